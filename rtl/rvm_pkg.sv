@@ -242,11 +242,12 @@ package rvm_pkg;
   } rvm_l1_lreq_t;
 
   // l1 internal: beats toward the response assembly
-  typedef enum logic [1:0] {
-    RVM_BEAT_LINE  = 2'd0,
-    RVM_BEAT_LANES = 2'd1,
-    RVM_BEAT_STORE = 2'd2,
-    RVM_BEAT_ERROR = 2'd3
+  typedef enum logic [2:0] {
+    RVM_BEAT_LINE   = 3'd0,
+    RVM_BEAT_LANES  = 3'd1,
+    RVM_BEAT_STORE  = 3'd2,
+    RVM_BEAT_ERROR  = 3'd3,
+    RVM_BEAT_SHARED = 3'd4
   } rvm_beat_e;
 
   typedef struct packed {
@@ -256,7 +257,7 @@ package rvm_pkg;
     rvm_err_e [RVM_LANES-1:0]     lane_err;
     logic [1:0][4:0]              amo_lane;
     logic [1:0]                   amo_valid;
-    logic [RVM_LINE_BITS-1:0]     data;
+    logic [2*RVM_LINE_BITS-1:0]   data;
   } rvm_l1_beat_t;
 
   // pending request table entry written by the coalescer
