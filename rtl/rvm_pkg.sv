@@ -405,6 +405,39 @@ package rvm_pkg;
     logic                   error;
   } rvm_mem_wr_rsp_t;
 
+  // slice to atomic unit
+  typedef struct packed {
+    logic [6:0] set;
+    logic [3:0] way;
+    logic [1:0] sector;
+  } rvm_l2_amo_key_t;
+
+  typedef struct packed {
+    rvm_l2_amo_key_t        key;
+    rvm_amo_e               amo;
+    logic                   wide;
+    logic [1:0]             lane_valid;
+    logic [1:0][2:0]        word;
+    logic [1:0][63:0]       operand;
+    logic [1:0][63:0]       compare;
+    rvm_sector_data_t       sector_data;
+    logic                   poison;
+    logic [RVM_SM_W-1:0]    src;
+    logic [RVM_FLIT_ID_W-1:0] id;
+    rvm_warp_t              warp;
+  } rvm_l2_amo_op_t;
+
+  typedef struct packed {
+    rvm_l2_amo_key_t        key;
+    rvm_sector_data_t       sector_data;
+    logic [1:0][63:0]       old_value;
+    logic [1:0]             lane_valid;
+    logic                   poison;
+    logic [RVM_SM_W-1:0]    src;
+    logic [RVM_FLIT_ID_W-1:0] id;
+    rvm_warp_t              warp;
+  } rvm_l2_amo_result_t;
+
   // error records
   typedef enum logic [3:0] {
     RVM_EV_MALFORMED   = 4'd0,
