@@ -48,4 +48,241 @@ module rvm_mss
     output logic                           irq
 );
 
+  localparam int unsigned NumSms = CFG.num_sms;
+  localparam int unsigned NumSlices = CFG.num_slices;
+  localparam int unsigned NumPorts = CFG.num_ports;
+  localparam int unsigned NumErrSources = NumSms + NumSlices;
+
+  logic                       rst_n_sync;
+
+  // l1 side
+  logic [NumSms-1:0]          l1_req_valid;
+  rvm_req_flit_t              l1_req             [NumSms];
+  logic [NumSms-1:0]          l1_req_credit;
+  logic [2*NumSms-1:0]        l1_rsp_valid;
+  rvm_rsp_flit_t              l1_rsp             [2*NumSms];
+  logic [NumSms-1:0]          l1_idle;
+  logic                       l2_ready;
+
+  // slice side
+  logic [NumSlices-1:0]       slice_req_valid;
+  rvm_req_flit_t              slice_req          [NumSlices];
+  logic [NumSlices-1:0]       slice_req_credit;
+  logic [NumSlices-1:0]       slice_rsp_valid;
+  rvm_rsp_flit_t              slice_rsp          [NumSlices];
+  logic [NumSlices-1:0]       slice_rsp_credit;
+  logic [NumSlices-1:0]       slice_init_done;
+
+  // slice to memory port
+  logic [NumSlices-1:0]       rd_req_valid;
+  logic [NumSlices-1:0]       rd_req_ready;
+  rvm_mem_rd_req_t            rd_req             [NumSlices];
+  logic [NumSlices-1:0]       rd_rsp_valid;
+  rvm_mem_rd_rsp_t            rd_rsp             [NumSlices];
+  logic [NumSlices-1:0]       wr_req_valid;
+  logic [NumSlices-1:0]       wr_req_ready;
+  rvm_mem_wr_req_t            wr_req             [NumSlices];
+  logic [NumSlices-1:0]       wr_data_valid;
+  logic [NumSlices-1:0]       wr_data_ready;
+  rvm_mem_wr_data_t           wr_data            [NumSlices];
+  logic [NumSlices-1:0]       wr_rsp_valid;
+  rvm_mem_wr_rsp_t            wr_rsp             [NumSlices];
+
+  // modes and error records
+  logic [NumSms-1:0]          mode_request;
+  logic [NumSms-1:0]          mode_applied;
+  logic [NumSms-1:0][2:0]     carve_ways_shadow;
+  rvm_addr_t                  aperture_base_shadow;
+  rvm_addr_t                  aperture_limit_shadow;
+  logic                       hash_select;
+  logic [NumErrSources-1:0]   err_src_valid;
+  logic [NumErrSources-1:0]   err_src_ready;
+  rvm_err_rec_t               err_src            [NumErrSources];
+  logic                       err_valid;
+  logic                       err_ready;
+  rvm_err_rec_t               err_rec;
+
+  rvm_reset_sync u_reset_sync (
+      .clk        (clk),
+      .rst_n_async(rst_n),
+      .rst_n_sync (rst_n_sync)
+  );
+
+  assign l2_ready = &slice_init_done;
+
+  // l1 per sm
+  for (genvar sm = 0; sm < NumSms; sm++) begin : g_l1
+    rvm_l1 #(
+        .CFG     (CFG),
+        .sm_req_t(sm_req_t),
+        .sm_rsp_t(sm_rsp_t)
+    ) u_l1 (
+        .clk                  (clk),
+        .rst_n                (rst_n_sync),
+        .sm_id                (RVM_SM_W'(sm)),
+        .l2_ready             (l2_ready),
+        .sm_req_valid         (sm_req_valid[sm]),
+        .sm_req_ready         (sm_req_ready[sm]),
+        .sm_req               (sm_req[sm]),
+        .sm_rsp_valid         (sm_rsp_valid[sm]),
+        .sm_rsp_ready         (sm_rsp_ready[sm]),
+        .sm_rsp               (sm_rsp[sm]),
+        .mode_request         (mode_request[sm]),
+        .mode_applied         (mode_applied[sm]),
+        .carve_ways_shadow    (carve_ways_shadow[sm]),
+        .aperture_base_shadow (aperture_base_shadow),
+        .aperture_limit_shadow(aperture_limit_shadow),
+        .hash_select          (hash_select),
+        .net_req_valid        (l1_req_valid[sm]),
+        .net_req              (l1_req[sm]),
+        .net_req_credit       (l1_req_credit[sm]),
+        .net_rsp_valid        (l1_rsp_valid[2*sm+:2]),
+        .net_rsp              (l1_rsp[2*sm+:2]),
+        .err_valid            (err_src_valid[sm]),
+        .err_ready            (err_src_ready[sm]),
+        .err                  (err_src[sm]),
+        .idle                 (l1_idle[sm])
+    );
+  end
+
+  rvm_xbar #(
+      .CFG(CFG)
+  ) u_xbar (
+      .clk           (clk),
+      .rst_n         (rst_n_sync),
+      .req_in_valid  (l1_req_valid),
+      .req_in        (l1_req),
+      .req_in_credit (l1_req_credit),
+      .req_out_valid (slice_req_valid),
+      .req_out       (slice_req),
+      .req_out_credit(slice_req_credit),
+      .rsp_in_valid  (slice_rsp_valid),
+      .rsp_in        (slice_rsp),
+      .rsp_in_credit (slice_rsp_credit),
+      .rsp_out_valid (l1_rsp_valid),
+      .rsp_out       (l1_rsp)
+  );
+
+  // l2 slices
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+    rvm_l2_slice #(
+        .CFG(CFG)
+    ) u_slice (
+        .clk          (clk),
+        .rst_n        (rst_n_sync),
+        .slice_id     (RVM_SLICE_W'(slice)),
+        .init_done    (slice_init_done[slice]),
+        .req_valid    (slice_req_valid[slice]),
+        .req          (slice_req[slice]),
+        .req_credit   (slice_req_credit[slice]),
+        .rsp_valid    (slice_rsp_valid[slice]),
+        .rsp          (slice_rsp[slice]),
+        .rsp_credit   (slice_rsp_credit[slice]),
+        .rd_req_valid (rd_req_valid[slice]),
+        .rd_req_ready (rd_req_ready[slice]),
+        .rd_req       (rd_req[slice]),
+        .rd_rsp_valid (rd_rsp_valid[slice]),
+        .rd_rsp       (rd_rsp[slice]),
+        .wr_req_valid (wr_req_valid[slice]),
+        .wr_req_ready (wr_req_ready[slice]),
+        .wr_req       (wr_req[slice]),
+        .wr_data_valid(wr_data_valid[slice]),
+        .wr_data_ready(wr_data_ready[slice]),
+        .wr_data      (wr_data[slice]),
+        .wr_rsp_valid (wr_rsp_valid[slice]),
+        .wr_rsp       (wr_rsp[slice]),
+        .err_valid    (err_src_valid[NumSms+slice]),
+        .err_ready    (err_src_ready[NumSms+slice]),
+        .err          (err_src[NumSms+slice])
+    );
+  end
+
+  // memory ports, slices 2k and 2k+1 on port k
+  for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    rvm_mem_port #(
+        .CFG(CFG)
+    ) u_port (
+        .clk          (clk),
+        .rst_n        (rst_n_sync),
+        .rd_req_valid (rd_req_valid[2*port+:2]),
+        .rd_req_ready (rd_req_ready[2*port+:2]),
+        .rd_req       (rd_req[2*port+:2]),
+        .rd_rsp_valid (rd_rsp_valid[2*port+:2]),
+        .rd_rsp       (rd_rsp[2*port+:2]),
+        .wr_req_valid (wr_req_valid[2*port+:2]),
+        .wr_req_ready (wr_req_ready[2*port+:2]),
+        .wr_req       (wr_req[2*port+:2]),
+        .wr_data_valid(wr_data_valid[2*port+:2]),
+        .wr_data_ready(wr_data_ready[2*port+:2]),
+        .wr_data      (wr_data[2*port+:2]),
+        .wr_rsp_valid (wr_rsp_valid[2*port+:2]),
+        .wr_rsp       (wr_rsp[2*port+:2]),
+        .axi_aw_valid (axi_aw_valid[port]),
+        .axi_aw_ready (axi_aw_ready[port]),
+        .axi_aw       (axi_aw[port]),
+        .axi_w_valid  (axi_w_valid[port]),
+        .axi_w_ready  (axi_w_ready[port]),
+        .axi_w        (axi_w[port]),
+        .axi_b_valid  (axi_b_valid[port]),
+        .axi_b_ready  (axi_b_ready[port]),
+        .axi_b        (axi_b[port]),
+        .axi_ar_valid (axi_ar_valid[port]),
+        .axi_ar_ready (axi_ar_ready[port]),
+        .axi_ar       (axi_ar[port]),
+        .axi_r_valid  (axi_r_valid[port]),
+        .axi_r_ready  (axi_r_ready[port]),
+        .axi_r        (axi_r[port])
+    );
+  end
+
+  // control, status and error records
+  rvm_err_log #(
+      .SOURCES(NumErrSources)
+  ) u_err_log (
+      .clk      (clk),
+      .rst_n    (rst_n_sync),
+      .in_valid (err_src_valid),
+      .in_ready (err_src_ready),
+      .in_rec   (err_src),
+      .out_valid(err_valid),
+      .out_ready(err_ready),
+      .out_rec  (err_rec)
+  );
+
+  rvm_csr #(
+      .CFG(CFG)
+  ) u_csr (
+      .clk                  (clk),
+      .rst_n                (rst_n_sync),
+      .psel                 (apb_psel),
+      .penable              (apb_penable),
+      .pwrite               (apb_pwrite),
+      .paddr                (apb_paddr),
+      .pwdata               (apb_pwdata),
+      .pstrb                (apb_pstrb),
+      .pprot                (apb_pprot),
+      .pready               (apb_pready),
+      .prdata               (apb_prdata),
+      .pslverr              (apb_pslverr),
+      .mode_request         (mode_request),
+      .mode_applied         (mode_applied),
+      .carve_ways_shadow    (carve_ways_shadow),
+      .aperture_base_shadow (aperture_base_shadow),
+      .aperture_limit_shadow(aperture_limit_shadow),
+      .hash_select          (hash_select),
+      .err_valid            (err_valid),
+      .err_ready            (err_ready),
+      .err                  (err_rec),
+      .irq                  (irq)
+  );
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (CFG.num_slices == 2 * CFG.num_ports)
+    else $fatal(1, "rvm_mss: two slices per memory port");
+    assert (CFG.num_lanes == RVM_LANES)
+    else $fatal(1, "rvm_mss: lane count differs from the request type");
+  end
+`endif
+
 endmodule

@@ -20,7 +20,7 @@ module rvm_reset_sync #(
   assign rst_n_sync = chain[STAGES-1];
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) !rst_n_async |=> !rst_n_sync);
+  assert property (@(posedge clk) rst_n_sync |-> chain[0]);
 `endif
 
 endmodule

@@ -1,0 +1,34 @@
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+RTL_F     := rtl/rvm_mss.f
+SMALL_TOP := syn/rvm_mss_small.sv
+BUILD     := build
+
+# waiver: assertions sample rst_n in `disable iff` while the flops use it as an asynchronous reset
+VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
+
+.PHONY: all lint test elab clean
+
+all: lint test elab
+
+lint:
+	$(VERILATOR_LINT) -f $(RTL_F) --top-module rvm_mss
+	$(VERILATOR_LINT) -f $(RTL_F) $(SMALL_TOP) --top-module rvm_mss_small
+	slang --quiet -f $(RTL_F) --top rvm_mss
+	slang --quiet -f $(RTL_F) $(SMALL_TOP) --top rvm_mss_small
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	yosys -q -l $(BUILD)/elab/yosys.log syn/elab.ys
+	@echo "elab: passed"
+
+test: test-xbar test-atomic test-top
+
+include dv/xbar/xbar.mk
+include dv/atomic/atomic.mk
+include dv/top.mk
+include dv/model/model.mk
+
+clean:
+	rm -rf $(BUILD)
