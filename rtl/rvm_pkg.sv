@@ -257,6 +257,7 @@ package rvm_pkg;
     rvm_err_e [RVM_LANES-1:0]     lane_err;
     logic [1:0][4:0]              amo_lane;
     logic [1:0]                   amo_valid;
+    rvm_sector_mask_t             sector_err;
     logic [2*RVM_LINE_BITS-1:0]   data;
   } rvm_l1_beat_t;
 
