@@ -199,6 +199,9 @@ begin
       case 2: return mk(OP_LD, X, WG, ACQ, 1);
       else
       end;
+    elsif m = 1 & w = 1 & pc = 0 then
+      -- unsynchronized reader that may refill the consumer L1
+      return mk(OP_LD, X, WG, ACQ, 0);
     end;
   case T_SB_DEV, T_SB_SYS:
     if w = 0 then
@@ -226,7 +229,7 @@ begin
     if w = 0 then
       switch pc
       case 0: return mk(OP_LD, m, DEV, ACQ, 0);
-      case 1: return mk(OP_FENCE, X, DEV, ACQREL, 0);
+      case 1: return mk(OP_FENCE, X, DEV, (m = 0) ? REL : ACQ, 0);
       case 2: return mk(OP_ST, 1 - m, WG, ACQ, 0);
       else
       end;
@@ -275,7 +278,7 @@ end;
 
 procedure pop_rq(m: sm_t; s: line_t);
 begin
-  for i: 0..RQCAP-2 do
+  for i: 0..RQCAP-1 do
     if i + 1 < rq[m][s].n then
       rq[m][s].slot[i] := rq[m][s].slot[i + 1];
     end;
@@ -295,7 +298,7 @@ end;
 
 procedure take_rs(m: sm_t; j: 0..RSCAP-1);
 begin
-  for i: 0..RSCAP-2 do
+  for i: 0..RSCAP-1 do
     if i >= j & i + 1 < rs[m].n then
       rs[m].slot[i] := rs[m].slot[i + 1];
     end;
@@ -572,20 +575,22 @@ ruleset t: test_t; warm: boolean do
       end;
     end;
 
-    -- consumers start with a stale copy that an acquire must remove
-    switch t
-    case T_MP_DEV, T_MP_SYS:
-      l1[1].valid[X] := true;
-      l1[1].data[X] := 0;
-    case T_SB_DEV, T_SB_SYS:
-      l1[0].valid[Y] := true;
-      l1[0].data[Y] := 0;
-      l1[1].valid[X] := true;
-      l1[1].data[X] := 0;
-    case T_MP_HOST:
-      l1[0].valid[X] := true;
-      l1[0].data[X] := 0;
-    else
+    -- warm caches start with stale copies that an acquire must remove
+    if warm then
+      switch t
+      case T_MP_DEV, T_MP_SYS:
+        l1[1].valid[X] := true;
+        l1[1].data[X] := 0;
+      case T_SB_DEV, T_SB_SYS:
+        l1[0].valid[Y] := true;
+        l1[0].data[Y] := 0;
+        l1[1].valid[X] := true;
+        l1[1].data[X] := 0;
+      case T_MP_HOST:
+        l1[0].valid[X] := true;
+        l1[0].data[X] := 0;
+      else
+      end;
     end;
   end;
 end;

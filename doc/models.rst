@@ -1,0 +1,239 @@
+Protocol models
+===============
+
+The scope protocol is checked with two Murphi models before the L1 scope
+engine is built. The message model follows every message between two L1s, two
+L2 slices and the memory, and checks litmus outcomes at device and system
+scope. The pipeline model follows one L1 cycle by cycle through its T, H, D
+and R stages with its tag, valid, MSHR and fill-buffer state, and checks data,
+write order at a release and progress. Both are explored exhaustively by
+rumur with deadlock detection in stuck mode, so a state in which no rule can
+fire is an error unless the model has come to rest.
+
+``make model`` generates each verifier, compiles it with ``-O2 -mcx16`` and
+runs it under a limit of 300 seconds. The target fails when a verifier reports
+an error or a deadlock, leaves a cover property unreached, or does not
+finish. It then checks that each
+deliberately faulty variant listed below is caught. Model runs are not part of
+CI.
+
+Message model
+-------------
+
+The model holds two SMs with two warps each, two L2 slices and the memory.
+Line X belongs to slice 0 and line Y to slice 1, and every line holds one
+value of 0 or 1. Each warp runs a fixed litmus program and does not wait for
+load or store responses, only for fences.
+
+Each L1 holds a valid bit and a value per line, an epoch, two MSHRs with an
+epoch, a no-install bit and up to two waiters each, and the state of its one
+system acquire. Each warp holds its program counter, its open fence phase, an
+outstanding-write counter and an outstanding-read counter. Each slice holds
+its line with valid bit and value, two MSHRs with a closed bit, a merged write
+and up to three waiters, and the system-invalidate requests not yet swept. A
+host agent writes the memory directly.
+
+The request network is a FIFO of two credits per SM and slice, which keeps
+the order of one source and destination. The response network into each L1
+is an unordered set of six reserved slots, because the two response ports of
+an L1 do not keep order between each other. A response sent to a full set of
+slots is an error, as is any message that its receiver does not expect (a
+fill for an idle MSHR, an acknowledgment with no write outstanding, a second
+or unrequested system-invalidate acknowledgment, a second system-invalidate
+from one L1).
+
+.. list-table:: Litmus programs
+   :header-rows: 1
+   :widths: 14 46 40
+
+   * - program
+     - warps
+     - forbidden outcome
+   * - MP, device
+     - SM0: store X, device release, store Y. SM1 warp 0: device load Y,
+       device acquire, workgroup load X. SM1 warp 1: workgroup load X
+     - SM1 warp 0 sees Y new and X old
+   * - MP, system
+     - as MP, device, with system scope and system-shared lines
+     - as above
+   * - MP, host
+     - host: memory X, then memory Y. SM0 warp 0: system load Y, system
+       acquire, workgroup load X. SM0 warp 1: workgroup load X
+     - SM0 warp 0 sees Y new and X old
+   * - SB, device
+     - SMi: store line i, device acq_rel, workgroup load of the other line
+     - both loads old
+   * - SB, system
+     - as SB, device, with system scope and system-shared lines
+     - both loads old
+   * - LB, device
+     - SMi: device load of line i, fence, store of the other line. SM0 uses a
+       release and SM1 an acquire
+     - both loads new
+
+Each program starts once with cold caches and once with warm ones, in which
+the L2 holds every line and the reading L1s hold old copies that an acquire
+must remove. The forbidden outcomes are invariants checked as soon as both
+loads have returned, so they also check that no warp reads a value older than
+a release it synchronized with. At rest, every store must be visible at its
+point of coherence. Cover properties confirm that the synchronized outcomes
+(MP with new data, SB with both loads new) are reached.
+
+Pipeline model
+--------------
+
+The model holds one L1 with one line, two warps, two MSHRs with two waiters
+each, a request output queue of two entries, one request-network credit, and
+a slice that serves requests in order and returns responses in any order. A
+remote SM can store to the line at the L2 whenever no local write to it is on
+its way there. Each warp issues up to two operations, chosen freely from
+load, store, atomic, device acquire and device release, and three values are
+written in all.
+
+A clock rule moves every stage at once and takes one T-stage input: the
+coalescer's next entry, the invalidation of a pending acquire, the install
+pass of a filled MSHR, or a bubble while the pipeline holds work. T reads the
+valid bit in the same cycle in which H updates it. H makes every state
+change: hit or miss, MSHR allocation and merge, store update, atomic
+invalidation, acquire clear with epoch increment, and install. The one
+forwarding path gives H the valid state that the older operation left.
+Loads and install passes carry their returned values through D and R, where
+the warp's read counter drops.
+
+A ghost value records the oldest value that a load may return: the last
+local store or atomic that passed H, raised to the L2 value when an acquire
+passes H. Every load hit and every waiter answered by a fill is checked
+against it, as is the resident copy. A release that completes while a write
+of its warp is still inside the L1 is an error. Cover properties confirm that
+fills arrive for MSHRs closed by a write and for MSHRs of an older epoch, and
+that H uses a forwarded valid bit that differs from its T-stage read.
+
+Results
+-------
+
+.. list-table:: Results of ``make model``
+   :header-rows: 1
+   :widths: 24 18 18 14 26
+
+   * - model
+     - states
+     - rules fired
+     - time
+     - result
+   * - message model
+     - 18,739
+     - 53,844
+     - 1 s
+     - no error, no deadlock
+   * - pipeline model
+     - 1,225,306
+     - 3,797,291
+     - 13 s
+     - no error, no deadlock
+
+Times are those the verifiers report, on eight threads. Generating and
+compiling each verifier takes about 40 seconds. The message model was also
+run by hand with one constant changed, outside ``make model``, and found no
+error with one request credit (18,507 states) and with one L2 MSHR per slice
+(17,537 states).
+
+Faulty variants
+---------------
+
+These are deliberate test bugs. ``make model`` applies each one to a copy of
+the model in the build folder by setting one constant to 0, and passes only
+if the copy reports an error. Faulty copies keep exploring after an error, so
+the last column lists every property that ``make model`` saw fail. A faulty
+copy of the pipeline model also reports deadlocks, which are states whose
+every successor fails a check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 42 30
+
+   * - constant
+     - fault
+     - caught by
+   * - ``ACQ_WAITS_READS``
+     - an acquire does not wait for the warp's loads
+     - MP (device, system and host) and LB
+   * - ``REL_WAITS_READS``
+     - a release does not wait for the warp's loads
+     - LB
+   * - ``SYS_CLEAR_AFTER_ACKS``
+     - a system acquire clears the L1 when it sends its invalidations
+     - MP, host
+   * - ``SWEEP_CLOSES_MSHRS``
+     - the sweep leaves pending system-shared L2 misses open and acknowledges
+       at once when no line is valid
+     - MP, host
+   * - ``STORE_CLOSES_MSHR``
+     - a store or atomic leaves the line's MSHR open
+     - resident copy, fill waiters
+   * - ``EPOCH_CHECK``
+     - merge and install ignore the MSHR epoch
+     - resident copy, fill waiters
+   * - ``FORWARD_H``
+     - no forwarding from H to the operation in T
+     - resident copy, load hit
+   * - ``COUNT_AT_EMIT``
+     - the write counter counts a write when it leaves the L1
+     - release check
+
+Rules the models rely on
+------------------------
+
+The protocol that both models implement, and that the design must follow, is:
+
+* Each warp counts its outstanding reads, one per line read request or atomic
+  flit that the coalescer emits, down when the value reaches the response
+  path. A device or system acquire starts its invalidation only when the
+  count is zero.
+* A device or system release completes only when the warp has no write and
+  no read outstanding. A load still in flight when a release completes can
+  return a store that the release orders after it.
+* A system acquire sends its invalidation to every slice, and clears the L1
+  valid bits and increments the epoch only after the last slice
+  acknowledgment, just before its response.
+* An L1 MSHR is open when it has no no-install mark and carries the L1's
+  current epoch. Only an open MSHR takes new waiters and only an open MSHR
+  installs. A closed one still answers its waiters.
+* A store or atomic marks every MSHR of its line no-install. An atomic also
+  invalidates the resident line, and a store updates it.
+* A device-scope or system-scope load takes an MSHR that is closed from the
+  start, so it is never joined and never installed.
+* The coalescer emits a line request only when H can finish it without a
+  stall, that is, when the request output queue and, for a load, the MSHRs
+  have room for it and for the requests in T and H. An H stall would hold
+  back the install pass that frees an MSHR.
+* The coalescer counts a write when it emits it, and a fence passes the
+  coalescer in order.
+* An acquire clears the valid bits and increments the epoch in H, and the
+  forwarding path carries that clear, an install, a store update and an
+  atomic invalidation to the operation in T.
+* A slice sweep invalidates every system-shared line and closes every pending
+  system-shared MSHR to joining and installing. A slice acknowledges at once
+  only when it holds neither.
+* An L2 MSHR answers every waiter, older or younger, with the bytes of the
+  writes merged into it.
+* A system-scope load of a system-shared line reads memory and leaves the L2
+  line as it is.
+
+What the models leave out
+-------------------------
+
+Lines have one sector and one value, so byte masks, partial writes and
+out-of-order sectors in the fill buffer are not modeled. There is no
+replacement or eviction in the L1 or the L2, no write-back buffer (a
+write-through reaches memory in the same step as the L2 update), no replay
+queue beyond holding a slice input until it can proceed, and no crossbar
+arbitration or starvation bound. Atomics appear only in the pipeline model,
+as exchanges. Errors, parity, poison, shared memory, carve-out changes,
+maintenance operations, uncached and streaming policies and SM response
+backpressure are left out. The pipeline model is cut to two operations per warp, because with three it
+reaches about 55 million states and runs close to the five-minute limit.
+Only one warp per SM issues system acquires, so
+queued system acquires are not exercised. The pipeline model has a single
+set, so forwarding between different lines of one set is not exercised. The
+12-cycle release bound is not checked. The message model asserts that
+responses are reserved but contains no variant that fails to reserve them.
