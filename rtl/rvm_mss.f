@@ -1,16 +1,37 @@
 rtl/rvm_pkg.sv
+rtl/rvm_l2_atomic_fp_pkg.sv
+rtl/rvm_age_arb.sv
 rtl/rvm_coalescer.sv
 rtl/rvm_csr.sv
 rtl/rvm_err_log.sv
 rtl/rvm_fifo.sv
 rtl/rvm_l1.sv
+rtl/rvm_l1_banks.sv
+rtl/rvm_l1_mshr.sv
+rtl/rvm_l1_pipe.sv
 rtl/rvm_l1_rsp.sv
 rtl/rvm_l1_scope.sv
+rtl/rvm_l1_sender.sv
+rtl/rvm_l1_shared.sv
+rtl/rvm_l1_tags.sv
 rtl/rvm_l2_atomic.sv
+rtl/rvm_l2_atomic_fadd.sv
+rtl/rvm_l2_data.sv
+rtl/rvm_l2_ecc.sv
+rtl/rvm_l2_mshr.sv
+rtl/rvm_l2_replay.sv
+rtl/rvm_l2_rsp.sv
 rtl/rvm_l2_slice.sv
+rtl/rvm_l2_tag.sv
+rtl/rvm_l2_wbuf.sv
 rtl/rvm_mem_port.sv
 rtl/rvm_mss.sv
 rtl/rvm_reset_sync.sv
+rtl/rvm_secded_dec.sv
+rtl/rvm_secded_enc.sv
 rtl/rvm_sram_1p.sv
 rtl/rvm_sram_1r1w.sv
 rtl/rvm_xbar.sv
+rtl/rvm_xbar_alloc.sv
+rtl/rvm_xbar_net.sv
+rtl/rvm_xbar_voq.sv

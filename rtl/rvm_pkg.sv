@@ -364,7 +364,9 @@ package rvm_pkg;
 
   localparam logic [1:0] RVM_AXI_OKAY = 2'b00;
   localparam logic [1:0] RVM_AXI_SLVERR = 2'b10;
+  /* verilator lint_off UNUSEDPARAM */  // named for the memory model of the testbench
   localparam logic [1:0] RVM_AXI_DECERR = 2'b11;
+  /* verilator lint_on UNUSEDPARAM */
   localparam logic [1:0] RVM_AXI_INCR = 2'b01;
   localparam logic [2:0] RVM_AXI_SIZE_32B = 3'd5;
 
@@ -384,6 +386,7 @@ package rvm_pkg;
     logic [1:0]               sector;
     rvm_sector_data_t         data;
     logic                     error;
+    logic [1:0]               resp;
     logic                     poison;
   } rvm_mem_rd_rsp_t;
 
