@@ -26,9 +26,9 @@ module rvm_l2_atomic_fadd
     logic                  valid  [TreeLevels][TreePairs];
     logic [TreeLevels-1:0] count  [TreeLevels][TreePairs];
     padded = {value, {(TreeW - MantW) {1'b1}}};
-    for (int i = 0; i < TreePairs; i++) begin
-      valid[0][i] = padded[2*i+1] || padded[2*i];
-      count[0][i] = TreeLevels'(!padded[2*i+1]);
+    for (int pair = 0; pair < TreePairs; pair++) begin
+      valid[0][pair] = padded[2*pair+1] || padded[2*pair];
+      count[0][pair] = TreeLevels'(!padded[2*pair+1]);
     end
     for (int level = 1; level < TreeLevels; level++) begin
       for (int i = 0; i < (TreePairs >> level); i++) begin

@@ -363,8 +363,8 @@ package rvm_pkg;
   } rvm_axi_r_t;
 
   localparam logic [1:0] RVM_AXI_OKAY = 2'b00;
-  localparam logic [1:0] RVM_AXI_SLVERR = 2'b10;
   /* verilator lint_off UNUSEDPARAM */  // named for the memory model of the testbench
+  localparam logic [1:0] RVM_AXI_SLVERR = 2'b10;
   localparam logic [1:0] RVM_AXI_DECERR = 2'b11;
   /* verilator lint_on UNUSEDPARAM */
   localparam logic [1:0] RVM_AXI_INCR = 2'b01;
