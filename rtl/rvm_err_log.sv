@@ -3,14 +3,79 @@ module rvm_err_log
 #(
     parameter int unsigned SOURCES = 32
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic [SOURCES-1:0]   in_valid,
-    output logic [SOURCES-1:0]   in_ready,
-    input  rvm_err_rec_t         in_rec     [SOURCES],
-    output logic                 out_valid,
-    input  logic                 out_ready,
-    output rvm_err_rec_t         out_rec
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic         [SOURCES-1:0] in_valid,
+    output logic         [SOURCES-1:0] in_ready,
+    input  rvm_err_rec_t               in_rec   [SOURCES],
+    output logic                       out_valid,
+    input  logic                       out_ready,
+    output rvm_err_rec_t               out_rec
 );
+
+  localparam int unsigned IndexW = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+
+  logic [ IndexW-1:0] last_grant;
+  logic [ IndexW-1:0] grant;
+  logic               grant_valid;
+  logic [SOURCES-1:0] after_last;
+  logic               load;
+
+  // round-robin pick, first requester after the last grant
+  always_comb begin
+    for (int unsigned i = 0; i < SOURCES; i++) begin
+      after_last[i] = in_valid[i] && (IndexW'(i) > last_grant);
+    end
+  end
+
+  always_comb begin
+    grant = '0;
+    for (int i = SOURCES - 1; i >= 0; i--) begin
+      if (in_valid[i]) grant = IndexW'(i);
+    end
+    for (int i = SOURCES - 1; i >= 0; i--) begin
+      if (after_last[i]) grant = IndexW'(i);
+    end
+  end
+
+  assign grant_valid = |in_valid;
+  assign load        = !out_valid || out_ready;
+
+  always_comb begin
+    in_ready = '0;
+    if (load && grant_valid) in_ready[grant] = 1'b1;
+  end
+
+  // output stage
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid  <= 1'b0;
+      last_grant <= IndexW'(SOURCES - 1);
+    end else if (load) begin
+      out_valid <= grant_valid;
+      if (grant_valid) last_grant <= grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load && grant_valid) out_rec <= in_rec[grant];
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid)
+  else $error("rvm_err_log: record withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> $stable(out_rec))
+  else $error("rvm_err_log: record changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_ready))
+  else $error("rvm_err_log: more than one source taken");
+  assert property (@(posedge clk) disable iff (!rst_n) (in_ready & ~in_valid) == '0)
+  else $error("rvm_err_log: ready to an idle source");
+
+  for (genvar i = 0; i < SOURCES; i++) begin : gen_source_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_valid[i] && !in_ready[i] |=> in_valid[i])
+    else $error("rvm_err_log: source %0d dropped a record", i);
+  end
+`endif
 
 endmodule

@@ -1,0 +1,1474 @@
+Ruvuma-MSS interface specification
+==================================
+
+Ruvuma-MSS is the memory subsystem of a GPU with ``CFG.num_sms`` streaming
+multiprocessors (SMs). Each SM has its own L1 that also holds the SM's shared
+memory. A crossbar connects the L1s to ``CFG.num_slices`` L2 slices, and every
+two slices share one AXI4 memory port. An APB4 slave holds the mode, error and
+interrupt registers. The whole subsystem runs on one clock and one reset.
+
+The SM sees a scoped release-consistency memory model. The L1 is the point of
+coherence at workgroup scope, the L2 at device scope and memory at system scope.
+L1s are write-through and never snooped, so a device-scope acquire clears the
+L1 and a device-scope release waits until the L2 has acknowledged every earlier
+write of the warp. System scope works the same way one level down for lines that
+requests mark as system-shared.
+
+This document specifies everything that can be observed at the top-level ports
+and registers of ``rvm_mss``. Behaviour that is specified here but not yet
+implemented is listed under `Not yet built`_.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - parameter
+     - default
+     - meaning
+   * - ``CFG``
+     - ``rvm_pkg::RVM_CFG_DEFAULT``
+     - configuration struct ``rvm_cfg_t``, sizes every unit
+   * - ``sm_req_t``
+     - ``rvm_pkg::rvm_sm_req_t``
+     - SM request struct
+   * - ``sm_rsp_t``
+     - ``rvm_pkg::rvm_sm_rsp_t``
+     - SM response beat struct
+
+The configuration fields that can be observed at the ports are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 12 52
+
+   * - field
+     - default
+     - small
+     - effect at the ports
+   * - ``num_sms``
+     - 16
+     - 2
+     - number of SM request and response ports
+   * - ``num_slices``
+     - 16
+     - 2
+     - number of L2 slices, a power of two
+   * - ``num_ports``
+     - 8
+     - 1
+     - number of AXI4 ports, ``num_slices / 2``
+   * - ``num_lanes``
+     - 32
+     - 32
+     - lanes per request
+   * - ``num_warps``
+     - 48
+     - 48
+     - valid warp numbers are 0 to ``num_warps - 1``
+   * - ``l1_ways``, ``l1_sets``
+     - 4, 256
+     - 4, 256
+     - L1 array of ``l1_ways`` ways of ``l1_sets * 128`` bytes (32 KiB each)
+   * - ``l2_sets``
+     - 128
+     - 128
+     - sets per slice, also the length of the tag sweep after reset
+   * - ``rd_sectors``
+     - 160
+     - 160
+     - read sectors outstanding per AXI port
+   * - ``rd_ids``
+     - 64
+     - 64
+     - ARID values per AXI port
+   * - ``wr_ids``
+     - 32
+     - 32
+     - AWID values per AXI port (two slices of 16 write-back entries)
+   * - ``err_queue_depth``
+     - 16
+     - 16
+     - entries of the error-record queue
+
+Ports
+-----
+
+Every port is synchronous to ``clk``. Arrays indexed by SM, port or slice use
+the unpacked dimension, element 0 first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 22 48
+
+   * - port
+     - dir
+     - type
+     - description
+   * - ``clk``
+     - in
+     - ``logic``
+     - clock, 360 MHz
+   * - ``rst_n``
+     - in
+     - ``logic``
+     - asynchronous reset, active low
+   * - ``sm_req_valid``
+     - in
+     - ``[num_sms]``
+     - request valid per SM
+   * - ``sm_req_ready``
+     - out
+     - ``[num_sms]``
+     - request ready per SM
+   * - ``sm_req``
+     - in
+     - ``sm_req_t [num_sms]``
+     - request per SM
+   * - ``sm_rsp_valid``
+     - out
+     - ``[num_sms]``
+     - response beat valid per SM
+   * - ``sm_rsp_ready``
+     - in
+     - ``[num_sms]``
+     - response beat ready per SM
+   * - ``sm_rsp``
+     - out
+     - ``sm_rsp_t [num_sms]``
+     - response beat per SM
+   * - ``axi_aw_valid``, ``axi_aw_ready``, ``axi_aw``
+     - out, in, out
+     - ``rvm_axi_aw_t [num_ports]``
+     - AXI4 write address channel per port
+   * - ``axi_w_valid``, ``axi_w_ready``, ``axi_w``
+     - out, in, out
+     - ``rvm_axi_w_t [num_ports]``
+     - AXI4 write data channel per port
+   * - ``axi_b_valid``, ``axi_b_ready``, ``axi_b``
+     - in, out, in
+     - ``rvm_axi_b_t [num_ports]``
+     - AXI4 write response channel per port
+   * - ``axi_ar_valid``, ``axi_ar_ready``, ``axi_ar``
+     - out, in, out
+     - ``rvm_axi_ar_t [num_ports]``
+     - AXI4 read address channel per port
+   * - ``axi_r_valid``, ``axi_r_ready``, ``axi_r``
+     - in, out, in
+     - ``rvm_axi_r_t [num_ports]``
+     - AXI4 read data channel per port
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - ``logic``
+     - APB4 select, enable and direction
+   * - ``apb_paddr``
+     - in
+     - ``[11:0]``
+     - APB4 byte address
+   * - ``apb_pwdata``, ``apb_pstrb``, ``apb_pprot``
+     - in
+     - ``[31:0]``, ``[3:0]``, ``[2:0]``
+     - APB4 write data, strobes and protection (``apb_pprot`` is ignored)
+   * - ``apb_pready``, ``apb_prdata``, ``apb_pslverr``
+     - out
+     - ``logic``, ``[31:0]``, ``logic``
+     - APB4 ready, read data and error
+   * - ``irq``
+     - out
+     - ``logic``
+     - level interrupt, high while any enabled interrupt status bit is set
+
+The AXI4 structs carry only the signals listed under `AXI4 master`_. The
+integrator ties the other AXI4 signals (AxLOCK normal, AxCACHE, AxPROT, AxQOS,
+AxREGION and the unused user fields) to the values the system needs.
+
+SM request and response
+-----------------------
+
+A request is one warp instruction of 32 lanes. Each SM port carries requests
+from every warp of that SM, and the SM may keep many requests of one warp
+outstanding. The ports of different SMs are independent, and their requests are
+ordered only as the memory model states. Every request gets exactly one response, made of one or more
+beats.
+
+Request fields
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - field
+     - bits
+     - meaning
+   * - ``warp``
+     - 6
+     - issuing warp, 0 to ``num_warps - 1``
+   * - ``tag``
+     - 8
+     - copied unchanged into every beat of the response
+   * - ``op``
+     - 3
+     - ``RVM_OP_LOAD`` 0, ``RVM_OP_STORE`` 1, ``RVM_OP_ATOMIC`` 2,
+       ``RVM_OP_FENCE`` 3, codes 4 to 7 reserved
+   * - ``space``
+     - 1
+     - ``RVM_SPACE_GLOBAL`` 0, ``RVM_SPACE_SHARED`` 1
+   * - ``size``
+     - 2
+     - access size of every lane: 1, 2, 4 or 8 bytes (codes 0 to 3)
+   * - ``scope``
+     - 2
+     - ``RVM_SCOPE_WG`` 0, ``RVM_SCOPE_DEV`` 1, ``RVM_SCOPE_SYS`` 2, code 3
+       reserved
+   * - ``policy``
+     - 2
+     - ``RVM_POL_NORMAL`` 0, ``RVM_POL_STREAM`` 1, ``RVM_POL_UNCACHED`` 2,
+       code 3 reserved
+   * - ``sys_shared``
+     - 1
+     - the addressed lines belong to a system-shared page
+   * - ``amo``
+     - 4
+     - atomic operation (see `Atomics`_), codes 11 to 15 reserved
+   * - ``sem``
+     - 2
+     - fence semantics: ``RVM_SEM_ACQUIRE`` 0, ``RVM_SEM_RELEASE`` 1,
+       ``RVM_SEM_ACQ_REL`` 2, code 3 reserved
+   * - ``lane_mask``
+     - 32
+     - active lanes, bit *i* for lane *i*
+   * - ``lane[i].addr``
+     - 40
+     - global byte address, or shared-memory byte offset in bits 16:0
+   * - ``lane[i].data``
+     - 64
+     - store data or atomic operand, low ``size`` bytes used
+   * - ``lane[i].compare``
+     - 64
+     - compare value of a compare-and-swap, low ``size`` bytes used
+
+The fields used by each operation are these. A field that an operation does not
+use is ignored, and so is every lane outside ``lane_mask``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - op
+     - fields used
+   * - load
+     - ``warp``, ``tag``, ``space``, ``size``, ``scope``, ``policy``,
+       ``sys_shared``, ``lane_mask``, ``addr``
+   * - store
+     - as a load, and ``data``
+   * - atomic
+     - as a load, and ``amo``, ``data``, ``compare``
+   * - fence
+     - ``warp``, ``tag``, ``scope``, ``sem``
+
+Response fields
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 8 76
+
+   * - field
+     - bits
+     - meaning
+   * - ``warp``
+     - 6
+     - ``warp`` of the request
+   * - ``tag``
+     - 8
+     - ``tag`` of the request
+   * - ``last``
+     - 1
+     - set on the final beat of the response and on no other
+   * - ``status``
+     - 4
+     - request status, ``rvm_err_e``
+   * - ``lane_mask``
+     - 32
+     - lanes answered by this beat
+   * - ``lane_err[i]``
+     - 4
+     - error code of lane *i*, ``rvm_err_e``, ``RVM_ERR_NONE`` outside
+       ``lane_mask``
+   * - ``lane_data[i]``
+     - 64
+     - data of lane *i*, 0 outside ``lane_mask``
+
+Handshake and beats
+~~~~~~~~~~~~~~~~~~~
+
+Both ports use a valid/ready handshake. A transfer takes place in a cycle in
+which valid and ready are both high. Once valid is high, the sender holds it
+and the payload unchanged until the transfer. The subsystem obeys this on
+``sm_rsp`` and the SM must obey it on ``sm_req``. ``sm_req_ready`` may be low
+in any cycle, and the SM may hold ``sm_rsp_ready`` low for any time. An SM
+that holds its response port back can stall only its own request port. Every
+other SM keeps being served.
+
+The response rules are:
+
+* The beats of one request answer disjoint sets of lanes, and together they
+  answer exactly the request's ``lane_mask``. Every beat except the final one
+  answers at least one lane.
+* The final beat of a request, in time, carries ``last``. A request with an
+  empty ``lane_mask`` and every fence gets exactly one beat, with
+  ``lane_mask`` 0.
+* The beats of one request may arrive in any lane order, and beats of
+  different requests may interleave. Responses to different requests, also of
+  one warp, may return in any order, except that a device-scope or
+  system-scope acquire is answered after the final beat of every earlier load
+  and atomic of its warp.
+* ``status`` is ``RVM_ERR_NONE`` on every beat of a load, store or atomic,
+  except for a request rejected as malformed, whose single beat carries
+  ``RVM_ERR_MALFORMED``. A fence's status is described under `Fences`_.
+* The data of a lane with an error code is unspecified.
+
+Lane errors
+~~~~~~~~~~~
+
+The L1 checks every request when it accepts it. A lane that fails a check is
+answered with its error code, takes no further part, and never changes memory.
+The other lanes proceed. Every request with at least one lane that failed a
+check, and every malformed request, leaves exactly one error record (see
+`Error records`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - code
+     - condition
+   * - ``RVM_ERR_MALFORMED`` 5
+     - every lane, and the request status: reserved ``op``, reserved
+       ``scope``, reserved ``policy`` on a load, store or atomic, reserved
+       ``sem`` on a fence, ``warp`` not below ``num_warps``, or a request from
+       a warp whose fence is still open
+   * - ``RVM_ERR_ATOMIC`` 3
+     - atomic to shared memory, atomic of size 1 or 2, ``FADD`` of size 8,
+       reserved ``amo``
+   * - ``RVM_ERR_MISALIGN`` 2
+     - address not a multiple of the access size (any operation)
+   * - ``RVM_ERR_SHARED`` 4
+     - shared offset plus size past the shared window, or ``addr`` bits 39:17
+       not zero
+   * - ``RVM_ERR_APERTURE`` 1
+     - first or last byte of a global access outside the aperture
+   * - ``RVM_ERR_DATA`` 6
+     - uncorrectable data: L2 double-bit ECC error, poisoned L2 sector, AXI
+       SLVERR or DECERR or RUSER poison on the fill of the sector, L1
+       shared-memory parity error
+   * - ``RVM_ERR_WRITE`` 7
+     - fence status only: the warp's sticky write error
+
+When several checks fail on one lane, the code is the first in the order
+MALFORMED, ATOMIC, MISALIGN, then SHARED or APERTURE (these two never meet,
+because they apply to different spaces). ``RVM_ERR_DATA`` is found after the
+checks and only on lanes that passed them.
+
+Loads and stores
+~~~~~~~~~~~~~~~~
+
+A load lane returns its ``size`` bytes zero-extended in the low bytes of
+``lane_data``. A store lane writes the low ``size`` bytes of ``lane.data``.
+When two lanes of one store write the same byte, the higher-numbered lane
+wins. Lanes of one load that read the same byte read the same value.
+
+A store is answered once all of its line requests have left the L1, which is
+before the L2 has performed it. Errors that the L2 or memory report for a store
+set the warp's sticky write error, which the warp sees as the status of its
+next device-scope or system-scope release.
+
+Where a global access is performed depends on its scope and policy.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - access
+     - L1
+     - L2
+   * - load, scope WG, policy NORMAL
+     - hit, or allocate on a miss
+     - hit, or allocate on a miss (most recent)
+   * - load, scope WG, policy STREAM
+     - hit, or allocate as next victim
+     - hit, or allocate as least recent
+   * - load, scope DEV or SYS, or policy UNCACHED
+     - neither hit nor allocate
+     - as the policy, UNCACHED hits but never allocates
+   * - load, scope SYS, ``sys_shared`` 1
+     - neither hit nor allocate
+     - memory, merged with the subsystem's own writes still in flight, the L2
+       line neither allocated nor updated
+   * - store
+     - update resident sectors under the byte mask, never allocate
+     - as the policy, ``sys_shared`` lines also written to memory
+   * - atomic
+     - bypass, invalidate a resident sector it touches
+     - performed in the L2
+
+The scope of a store does not change where it is performed. Every store
+reaches the L2, and a store to a system-shared line also reaches memory before
+it is acknowledged. A line of a system-shared page is never dirty in the L2.
+
+Atomics
+~~~~~~~
+
+Atomics are performed in the L2 whatever their scope. Each lane returns the old
+value of its word. Lanes of one request that address the same word are
+performed in lane order, lowest first, each returning the value left by the one
+before. An atomic to a system-shared line is performed in the L2 and written
+through to memory, whatever its scope, so it is atomic only among the SMs. Its
+response returns after the AXI write response, because the response is also the
+acknowledgment that a release waits for.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 12 58
+
+   * - code
+     - ``amo``
+     - sizes
+     - new value
+   * - 0
+     - ``RVM_AMO_ADD``
+     - 4, 8
+     - old + data, modulo 2^32 or 2^64
+   * - 1, 2
+     - ``RVM_AMO_SMIN``, ``SMAX``
+     - 4, 8
+     - signed minimum or maximum of old and data
+   * - 3, 4
+     - ``RVM_AMO_UMIN``, ``UMAX``
+     - 4, 8
+     - unsigned minimum or maximum of old and data
+   * - 5, 6, 7
+     - ``RVM_AMO_AND``, ``OR``, ``XOR``
+     - 4, 8
+     - bitwise operation of old and data
+   * - 8
+     - ``RVM_AMO_EXCH``
+     - 4, 8
+     - data
+   * - 9
+     - ``RVM_AMO_CAS``
+     - 4, 8
+     - data if old equals compare, otherwise old
+   * - 10
+     - ``RVM_AMO_FADD``
+     - 4
+     - IEEE 754 binary32 old + data, round to nearest even, subnormal inputs
+       and results kept, every NaN result is 0x7FC00000
+
+A 4-byte atomic returns the old value zero-extended to 64 bits. An atomic lane
+answered with ``RVM_ERR_DATA`` leaves its word either unchanged or updated, and
+a word of a poisoned sector stays poisoned.
+
+Fences
+~~~~~~
+
+A fence orders the warp's memory accesses as described under `Memory model`_.
+After a fence the warp must issue nothing until the fence's response has
+returned. A fence is open from the cycle its request is accepted through the
+cycle its response is transferred, and a request of the warp accepted in that
+time is malformed on every lane. A fence passes through the L1 in order
+behind the warp's earlier requests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 42 38
+
+   * - fence
+     - action
+     - completes when
+   * - release, WG
+     - none
+     - at once
+   * - release, DEV or SYS
+     - wait until every earlier store and atomic of the warp is acknowledged
+       and every earlier load and atomic of the warp has returned its value
+     - the warp has no write or read outstanding
+   * - acquire, WG
+     - none
+     - at once
+   * - acquire, DEV
+     - wait until every earlier load and atomic of the warp has returned its
+       value, then clear every L1 valid bit and close every L1 miss to
+       merging and installing
+     - the cycle after the clear
+   * - acquire, SYS
+     - wait as for DEV, then send a system invalidation to every slice, wait
+       for every slice's acknowledgment, then clear the L1 as for DEV
+     - the cycle after the clear
+   * - acq_rel
+     - the release, then the acquire, of the fence's scope
+     - both done
+
+A store or atomic is acknowledged once every later access to its line in the
+L2 will see it. For a line of a system-shared page that is after the AXI write
+response. An acquire that waited for the warp's earlier loads cannot be
+overtaken by a flag load still in flight. The system acquire clears the L1
+only after the last slice acknowledgment because another warp's miss may bring
+a stale system-shared line into the L1 while the slices sweep.
+
+Only one system invalidation per L1 is in flight to the slices. Further
+system acquires of that SM wait and are answered in turn.
+
+A load or atomic has returned its value when its final beat is presented at the
+SM response port. The response to a device-scope or system-scope release comes
+at most 12 cycles after the later of the last acknowledgment of the warp's
+writes reaching that SM's L1 and the return of the warp's last earlier load or
+atomic, provided ``sm_rsp_ready`` is high. A release waits for earlier loads
+so that a load cannot return a value that another SM wrote after it had
+synchronized with the release.
+
+Fence status:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - status
+     - when
+   * - ``RVM_ERR_MALFORMED``
+     - reserved ``scope`` or ``sem``, ``warp`` out of range, or an open fence
+       of the same warp
+   * - ``RVM_ERR_WRITE``
+     - DEV or SYS release or acq_rel, and an acknowledgment with an error
+       reached the warp since its previous DEV or SYS release, which this
+       fence clears
+   * - ``RVM_ERR_NONE``
+     - otherwise
+
+A WG release neither reports nor clears the sticky write error.
+
+Memory model
+------------
+
+The model is stated per byte. Requests of one warp are in program order, the
+order in which the SM port accepted them. A store lane writes bytes, a load
+lane reads bytes, and an atomic lane reads and then writes the bytes of its
+word in one step.
+
+Ordering
+~~~~~~~~
+
+*Scope inclusion.* Workgroup scope contains the warps of one SM. Device and
+system scope contain every warp of the subsystem.
+
+*Same-address order.* Two accesses of one warp to a common byte take effect in
+program order. This holds across loads, stores and atomics, across scopes and
+policies, and within one request as stated for stores and atomics above.
+
+*Fence instants.* A DEV or SYS fence takes effect at one instant between the
+cycle it is accepted and the cycle its response is transferred. An acq_rel
+fence has a release instant followed by an acquire instant. WG fences of one
+SM take effect in the order the SM port accepted them.
+
+*Synchronization.* A release fence F of warp P synchronizes with an acquire
+fence G of another warp Q when the smaller of the two fence scopes contains
+both P and Q and either of these holds:
+
+* A store or atomic W follows F in P's program order, a load or atomic R
+  precedes G in Q's program order, and R returns the value written by W for
+  the bytes it reads. R may also return the value of an atomic that follows W
+  in the order of that byte's writes with only atomics between them.
+* F takes effect before G. This holds whenever F's response was transferred
+  before G was accepted. Of two acq_rel fences whose common scope contains both
+  warps, one always synchronizes with the other.
+
+An acq_rel fence acts as a release and an acquire.
+
+*Happens-before* is the smallest transitive order that contains same-address
+order, and that orders every access before F in P's program order before every
+access after G in Q's program order whenever F synchronizes with G.
+
+*Visibility on other SMs.* A WG release does not wait for the L2, and a DEV
+or SYS release waits only for its own warp's accesses. An access X of warp P
+is therefore *ordered before* an access Y when X happens before Y and, if Y
+belongs to a warp on another SM and X or Y is a write, P issues a DEV or SYS
+release F after X in program order from which a happens-before chain leads to
+Y. For example, when warp A has observed a write of warp C on its own SM
+through WG fences, a DEV release of A does not carry C's write to other SMs.
+Between two accesses of one SM, ordered before is the same as happens before.
+
+Values
+~~~~~~
+
+Each atomic and store lane to a byte is performed at one point in a single
+order of the writes to that byte, and this order is consistent with ordered
+before. An atomic returns the value of the write just before it in that
+order, or the initial memory value.
+
+A load is *synchronized* when every write of another warp to the bytes it reads
+is ordered before it or after it. A synchronized load returns exactly the value
+of the latest write ordered before it, or the initial memory value if there is
+none.
+
+Any other load is *racy*. A racy load may return, for each byte, any value in
+its window. The window holds every write to that byte except the writes that
+the load is ordered before and the writes that are ordered before another
+write that is ordered before the load. The initial value is in the window when
+no write is ordered before the load. Two racy loads, also of one warp, may
+observe the writes to a byte in different orders. For example, a DEV-scope
+load may return a newer value than a later WG-scope load of the same warp that
+hits an older copy in the L1. A load may also return a store of another SM that
+reached the slice after it, when both meet in one L2 miss, because the fill
+answers every waiter with the merged bytes.
+
+A program that synchronizes across SMs must use device or system scope on both
+fences. A WG-scope flag load can keep hitting an old L1 copy, so a warp that
+spins on a flag written by another SM should use a DEV-scope or SYS-scope load
+or an atomic.
+
+Shared memory follows the same rules, with the warps of one SM only. Its
+accesses are ordered between warps by WG fences.
+
+System scope and memory
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The AXI memory behind the ports can be written and read by other agents. Only
+lines of system-shared pages are coherent with them.
+
+* A store to a system-shared line is written to memory before its
+  acknowledgment, so a SYS-scope release makes every earlier such store of the
+  warp visible in memory.
+* A SYS-scope load of a system-shared line reads memory, merged with the
+  subsystem's own writes to that line that are still in flight.
+* A SYS-scope acquire invalidates every system-shared line in the L2 and
+  clears the L1, so later loads of any scope read such lines from memory.
+* Lines that are not system-shared are coherent among the SMs at the L2. Their
+  stores reach memory only when the L2 evicts the line. Other agents must not
+  write such lines in memory, because the L2 may hold an older copy.
+
+``sys_shared`` is an attribute of the page. Every access to one 128 B line
+must carry the same ``sys_shared`` value. If it does not, the values returned
+for that line are unspecified. Other lines are not affected and every request
+is still answered. ``policy`` only changes allocation and never a returned
+value.
+
+Shared memory and carve-out
+---------------------------
+
+The L1 array of an SM has ``l1_ways`` ways of 32 KiB. The carve-out gives the
+first ``c`` ways to the cache and the rest to shared memory. ``c`` is the
+``WAYS`` field of the SM's ``CARVE`` register.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - ``WAYS``
+     - L1 cache
+     - shared window
+   * - 0
+     - none, every global load is answered from the L2
+     - 128 KiB
+   * - 1
+     - 32 KiB
+     - 96 KiB
+   * - 2
+     - 64 KiB
+     - 64 KiB
+   * - 3
+     - 96 KiB
+     - 32 KiB
+   * - 4 (reset)
+     - 128 KiB
+     - none, every shared access fails with ``RVM_ERR_SHARED``
+
+A shared-memory lane addresses byte offset ``addr[16:0]`` of the SM's window.
+The access must lie inside ``(l1_ways - c) * 32 KiB`` and ``addr[39:17]`` must
+be zero. Shared memory has no atomics. Bank conflicts only cost time. The
+contents of shared memory are unspecified after reset and after every carve-out
+apply on that SM, also one that writes the unchanged value. A load lane that
+reads a 32-bit word with a byte not written since then returns an unspecified
+value and may be answered with ``RVM_ERR_DATA`` (with a ``SHM_PARITY`` record),
+because the parity of such a word is unspecified too. A load lane whose words
+were fully written since then gets ``RVM_ERR_DATA`` only for a real parity
+error. A store lane to shared memory is never answered with an error other than
+the request checks.
+
+A write to ``CARVE_i`` changes the shadow and raises the apply request of SM
+*i*. The L1 of SM *i* then stops accepting requests, waits until every request
+it accepted has been answered and every write acknowledged, takes every
+shadow value that applies to it (its ``WAYS`` and the aperture), clears its L1
+valid bits and accepts requests again. The change thus happens at one point in
+the stream of requests accepted by SM *i*, at or after the write. Every request accepted after ``CARVE_i.PENDING`` reads 0 uses the
+new value. Other SMs are not held. Global data is not affected because the L1
+holds no dirty data.
+
+Aperture
+--------
+
+A global access is inside the aperture when its first and its last byte lie in
+``[BASE * 4096, LIMIT * 4096 + 4095]``. The aperture is set in 4 KiB units by
+``APERTURE_BASE`` and ``APERTURE_LIMIT``, and at reset it covers the whole 40-bit
+space. If ``BASE`` is above ``LIMIT`` every global access fails with
+``RVM_ERR_APERTURE``. A write to either register raises the apply request of
+every SM, and each SM changes to the new aperture at its own drain, as for the
+carve-out.
+
+Address mapping
+---------------
+
+A line address is ``addr[39:7]``. Its slice is
+``rvm_pkg::rvm_slice_of(line, hash, log2(num_slices), log2(l2_sets))``. At the
+default sizes the two hashes are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - hash
+     - slice
+   * - 0
+     - ``addr[10:7] ^ addr[21:18]``
+   * - 1
+     - ``addr[10:7] ^ addr[21:18] ^ addr[25:22] ^ addr[29:26]``
+
+The active hash is 0 (see `Not yet built`_). Slices ``2k`` and ``2k+1`` use AXI
+port ``k``. Every port addresses the same memory with the untranslated byte
+address, and all traffic of one line appears on one port.
+
+AXI4 master
+-----------
+
+Each port is an AXI4 master with a 256-bit data bus. Every burst covers 1 to 4
+contiguous 32 B sectors of one line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - signal
+     - value
+   * - AxADDR
+     - line address times 128 plus first sector times 32
+   * - AxLEN
+     - beats minus 1, 0 to 3
+   * - AxSIZE
+     - 5 (32 bytes)
+   * - AxBURST
+     - 1 (INCR), no burst crosses a 128 B boundary
+   * - ARID
+     - 0 to ``rd_ids - 1``, unique among the reads outstanding on the port
+   * - AWID
+     - bit 4 is bit 0 of the slice number, bits 3:0 the write-back entry,
+       higher bits 0, unique among the writes outstanding on the port
+   * - WSTRB
+     - bytes to write, a beat may have no strobe set
+   * - WUSER (``w.user``)
+     - 1 when the beat's sector is poisoned
+   * - WLAST
+     - set on the final beat of the burst
+   * - RREADY, BREADY
+     - high in every cycle outside reset
+
+Reads:
+
+* A read is issued only while the sectors of the port's outstanding reads plus
+  its own beats stay within ``rd_sectors`` (160). A read is outstanding from
+  its AR transfer until its RLAST beat.
+* R beats may arrive in any order across IDs and must be in order within a
+  burst.
+* RRESP SLVERR or DECERR, and RUSER 1, fail the sector of that beat only.
+  The memory must not answer EXOKAY, because the subsystem issues no
+  exclusive access.
+
+Writes:
+
+* At most ``wr_ids`` writes are outstanding per port. W beats follow the AW
+  order, and W may lead, match or follow its AW as AXI4 allows.
+* Two writes to one line are never outstanding together on the subsystem's
+  ports. A write is outstanding from its AW transfer until its B transfer.
+* A write answered with SLVERR or DECERR is issued again with the
+  same address, data, strobes and poison, up to two more times. The retry may
+  reuse the AWID.
+* A read of a line may be issued while a write to the line is outstanding.
+  The read's data for the bytes of that write is never used, so the memory may
+  return either the old or the new bytes.
+
+The subsystem expects the memory to keep one poison flag per 32 B sector. A
+beat with WUSER 1 sets it. A beat with WUSER 0 and all 32 strobes set clears
+it, and a beat with fewer strobes keeps it. A read beat of a poisoned sector
+returns RUSER 1.
+
+APB4 slave
+----------
+
+The APB4 slave has no wait states. ``apb_pready`` is low during reset and high
+in every cycle from the second cycle after reset, so a transfer whose setup
+phase is in the first cycle after reset completes in the next cycle. A write
+takes effect at the clock edge that completes the transfer. A read returns the
+value the register held before that edge.
+
+``apb_pslverr`` is set, and the transfer has no effect, for:
+
+* an address that no register occupies, including absent registers,
+* a write to a read-only register,
+* a write with ``apb_pstrb`` other than 0xF,
+* a write of a ``CARVE_i.WAYS`` value above ``l1_ways``.
+
+``apb_paddr[1:0]`` is ignored. ``apb_prdata`` is 0 for a transfer with
+``apb_pslverr`` and for every write.
+
+Register map
+------------
+
+Access types: RO read-only, RW read and write, W1C write 1 to clear, RC read
+has a side effect, WC any write clears. Bits not listed read 0 and ignore
+writes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 10 54
+
+   * - offset
+     - register
+     - access
+     - description
+   * - 0x000
+     - ``ID``
+     - RO
+     - identity
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - register map version
+   * - 0x008
+     - ``CONFIG``
+     - RO
+     - configuration
+   * - 0x010
+     - ``APERTURE_BASE``
+     - RW
+     - aperture base shadow
+   * - 0x014
+     - ``APERTURE_LIMIT``
+     - RW
+     - aperture limit shadow
+   * - 0x018
+     - ``HASH``
+     - RW
+     - slice hash shadow and active hash
+   * - 0x01C
+     - ``MODE_PENDING``
+     - RO
+     - apply request per SM
+   * - 0x040 + 4i
+     - ``CARVE_i``
+     - RW
+     - carve-out shadow of SM *i*, for *i* below ``num_sms``
+   * - 0x080
+     - ``ERR_STATUS``
+     - RO
+     - error-record queue fill
+   * - 0x084
+     - ``ERR_OVERFLOW``
+     - WC
+     - records dropped
+   * - 0x088
+     - ``ERR_INFO``
+     - RO
+     - head record, type and source
+   * - 0x08C
+     - ``ERR_ADDR_LO``
+     - RO
+     - head record, address bits 31:0
+   * - 0x090
+     - ``ERR_ADDR_HI``
+     - RO, RC
+     - head record, address bits 39:32 and syndrome, read removes the record
+   * - 0x0A0
+     - ``IRQ_STATUS``
+     - W1C
+     - interrupt status
+   * - 0x0A4
+     - ``IRQ_ENABLE``
+     - RW
+     - interrupt enable
+
+Offsets reserved for absent registers are listed under `Not yet built`_.
+
+Identity
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 14 54
+
+   * - field
+     - bits
+     - reset
+     - description
+   * - ``ID.VALUE``
+     - 31:0
+     - 0x52564D53
+     - ASCII "RVMS"
+   * - ``VERSION.MAJOR``
+     - 23:16
+     - 0
+     -
+   * - ``VERSION.MINOR``
+     - 15:8
+     - 1
+     -
+   * - ``VERSION.PATCH``
+     - 7:0
+     - 0
+     -
+   * - ``CONFIG.NUM_SMS``
+     - 7:0
+     - ``num_sms``
+     -
+   * - ``CONFIG.NUM_SLICES``
+     - 15:8
+     - ``num_slices``
+     -
+   * - ``CONFIG.NUM_PORTS``
+     - 23:16
+     - ``num_ports``
+     -
+   * - ``CONFIG.ERR_DEPTH``
+     - 31:24
+     - ``err_queue_depth``
+     -
+
+Modes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 8 14 44
+
+   * - field
+     - bits
+     - access
+     - reset
+     - description
+   * - ``APERTURE_BASE.BASE``
+     - 27:0
+     - RW
+     - 0
+     - address bits 39:12 of the first byte, a write raises every apply
+       request
+   * - ``APERTURE_LIMIT.LIMIT``
+     - 27:0
+     - RW
+     - 0x0FFFFFFF
+     - address bits 39:12 of the last byte, a write raises every apply
+       request
+   * - ``HASH.SELECT``
+     - 0
+     - RW
+     - 0
+     - slice hash to use after the next apply
+   * - ``HASH.ACTIVE``
+     - 8
+     - RO
+     - 0
+     - slice hash in use
+   * - ``MODE_PENDING.SM``
+     - ``num_sms-1``:0
+     - RO
+     - 0
+     - bit *i* is ``CARVE_i.PENDING``
+   * - ``CARVE_i.WAYS``
+     - 2:0
+     - RW
+     - 4
+     - L1 cache ways of SM *i*, 0 to ``l1_ways``, a write raises the apply
+       request of SM *i*
+   * - ``CARVE_i.PENDING``
+     - 8
+     - RO
+     - 0
+     - the apply request of SM *i* is raised and the L1 has not yet applied
+
+Reads of ``APERTURE_BASE``, ``APERTURE_LIMIT`` and ``CARVE_i.WAYS`` return the
+shadow. An apply request is raised by the write and cleared when the L1
+applies. A write in the same cycle as an apply keeps the request raised, so the
+new value is applied at the following drain. Several writes before one apply
+lead to one apply of the latest values.
+
+Error-record queue
+~~~~~~~~~~~~~~~~~~
+
+The queue holds ``err_queue_depth`` records in arrival order. A record that
+arrives while the queue holds ``err_queue_depth`` records is dropped and counted
+in ``ERR_OVERFLOW``. A read of ``ERR_ADDR_HI`` in the same cycle does not make
+room for it, and a write that clears ``ERR_OVERFLOW`` in the same cycle leaves
+the count at 1. Software reads ``ERR_INFO``, ``ERR_ADDR_LO`` and then
+``ERR_ADDR_HI``, which removes the record. While the queue is empty the three
+record registers read 0 and a read of ``ERR_ADDR_HI`` removes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 10 8 10 46
+
+   * - field
+     - bits
+     - access
+     - reset
+     - description
+   * - ``ERR_STATUS.COUNT``
+     - 7:0
+     - RO
+     - 0
+     - records in the queue
+   * - ``ERR_OVERFLOW.COUNT``
+     - 15:0
+     - WC
+     - 0
+     - records dropped, saturates at 0xFFFF, any write clears
+   * - ``ERR_INFO.EVENT``
+     - 3:0
+     - RO
+     - 0
+     - ``rvm_event_e``
+   * - ``ERR_INFO.UNIT``
+     - 5:4
+     - RO
+     - 0
+     - ``rvm_unit_e``
+   * - ``ERR_INFO.INDEX``
+     - 11:8
+     - RO
+     - 0
+     - SM or slice number
+   * - ``ERR_INFO.WARP``
+     - 21:16
+     - RO
+     - 0
+     - warp, when ``WARP_VALID``
+   * - ``ERR_INFO.WARP_VALID``
+     - 22
+     - RO
+     - 0
+     -
+   * - ``ERR_INFO.UNCONTAINED``
+     - 23
+     - RO
+     - 0
+     - data may have been lost without an error to any warp
+   * - ``ERR_INFO.VALID``
+     - 31
+     - RO
+     - 0
+     - the queue holds a record
+   * - ``ERR_ADDR_LO.ADDR``
+     - 31:0
+     - RO
+     - 0
+     - address bits 31:0
+   * - ``ERR_ADDR_HI.ADDR``
+     - 7:0
+     - RC
+     - 0
+     - address bits 39:32
+   * - ``ERR_ADDR_HI.SYNDROME``
+     - 15:8
+     - RC
+     - 0
+     - syndrome
+
+Interrupts
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 8 8 8 56
+
+   * - field
+     - bit
+     - status
+     - enable
+     - set when
+   * - ``RECORD``
+     - 0
+     - W1C
+     - RW, 0
+     - a record enters the queue
+   * - ``OVERFLOW``
+     - 1
+     - W1C
+     - RW, 0
+     - a record is dropped because the queue is full
+   * - ``FATAL``
+     - 2
+     - W1C
+     - RW, 0
+     - a record with ``UNCONTAINED`` set, or of event ``LOST_WRITE``,
+       arrives, whether it is queued or dropped
+
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. A status bit
+and ``irq`` are set in the cycle after the record arrives. When a bit is set
+and cleared in the same cycle, it stays set. To avoid missing a record,
+software clears ``RECORD`` before it empties the queue.
+
+Error records
+-------------
+
+Records from every L1 and slice reach the queue one per cycle, taken from the
+sources in turn. A record is lost only at a full queue, with one exception: an
+L1 drops a parity record (``L1_PARITY`` or ``SHM_PARITY``) that finds its
+two-entry parity record buffer full, and that drop is not counted. Records of
+different sources arrive in any order, and records of one source in the order
+the source made them. A line address is the byte address of the line's first
+byte, and a sector address that of the sector's first byte. L1
+records have ``UNIT`` ``RVM_UNIT_L1`` and the SM number in ``INDEX``. Slice
+records have ``UNIT`` ``RVM_UNIT_SLICE``, the slice number in ``INDEX`` and
+``WARP_VALID`` 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 26 16
+
+   * - ``EVENT``
+     - one record for
+     - address
+     - syndrome
+   * - ``MALFORMED`` 0
+     - each request with a lane that failed a check, or malformed (warp
+       valid)
+     - ``addr`` of the lowest failed lane, 0 for a fence or an empty
+       ``lane_mask``
+     - its lane error code
+   * - ``L1_PARITY`` 1
+     - each L1 tag or data parity error (warp valid unless a fill met it)
+     - line address
+     - location, not checked
+   * - ``SHM_PARITY`` 2
+     - each shared-memory request that read a word with a parity error (warp
+       valid)
+     - not checked
+     - location, not checked
+   * - ``ECC_SINGLE`` 3
+     - each sector read with a corrected data error
+     - sector address
+     - nonzero
+   * - ``ECC_DOUBLE`` 4
+     - each sector read with an uncorrectable data error
+     - sector address
+     - nonzero
+   * - ``TAG_SINGLE`` 5
+     - each corrected tag entry
+     - set * ``l2_ways`` + way
+     - nonzero
+   * - ``TAG_DOUBLE`` 6
+     - each uncorrectable tag entry, ``UNCONTAINED`` when the way held dirty
+       data
+     - set * ``l2_ways`` + way
+     - nonzero
+   * - ``AXI_READ`` 7
+     - each R beat with SLVERR or DECERR
+     - sector address
+     - not checked
+   * - ``POISON_READ`` 8
+     - each R beat with RUSER 1 and RRESP OKAY
+     - sector address
+     - 0
+   * - ``AXI_WRITE`` 9
+     - each B with an error, except the third for a write no warp waits for
+     - line address
+     - attempt, 1 to 3
+   * - ``LOST_WRITE`` 10
+     - a write no warp waits for that failed three times, ``UNCONTAINED``
+     - line address
+     - 3
+   * - ``POISON_WRITE`` 11
+     - each write burst with WUSER set on a beat
+     - AWADDR of the burst
+     - 0
+
+A read of a sector that is already poisoned answers ``RVM_ERR_DATA`` without a
+new record. The ECC syndrome values belong to the SECDED code and are only
+checked to be nonzero.
+
+Error containment
+-----------------
+
+An error costs only the requests that meet it. It never changes data that
+another warp reads without an error, except where the record is marked
+``UNCONTAINED``, and it never stops a request from being answered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 34 36
+
+   * - event
+     - the warp that met it
+     - everything else
+   * - malformed request
+     - every lane ``RVM_ERR_MALFORMED``, status MALFORMED, no effect
+     - ``MALFORMED`` record
+   * - lane check failed
+     - that lane's code, other lanes proceed
+     - ``MALFORMED`` record
+   * - L1 cache parity error
+     - none, the access is served from the L2
+     - line invalidated in the L1, record
+   * - L1 shared-memory parity error
+     - ``RVM_ERR_DATA`` on the lanes that read the word
+     - record
+   * - AXI SLVERR or DECERR on a fill beat
+     - ``RVM_ERR_DATA`` on every lane waiting on that sector, from any SM
+     - sector not installed, bytes merged into the miss still written to
+       memory, record
+   * - RUSER poison on a fill beat
+     - as for SLVERR
+     - as for SLVERR
+   * - single-bit ECC error in L2 data
+     - none, corrected data
+     - corrected sector written back, record
+   * - double-bit ECC error in a clean L2 sector
+     - ``RVM_ERR_DATA`` on the lanes that read the sector
+     - sector invalidated, record
+   * - double-bit ECC error in a dirty L2 sector
+     - ``RVM_ERR_DATA`` on the lanes that read the sector
+     - sector poisoned, record, written back with WUSER and a
+       ``POISON_WRITE`` record
+   * - load or atomic of a poisoned sector
+     - ``RVM_ERR_DATA`` on its lanes
+     - sector stays poisoned
+   * - partial store to a poisoned sector
+     - ``RVM_ERR_WRITE`` on its next DEV or SYS release
+     - bytes merged, sector stays poisoned
+   * - full-sector store to a poisoned sector
+     - none
+     - poison cleared
+   * - single-bit tag ECC error
+     - none
+     - corrected, record
+   * - double-bit tag ECC error
+     - none, the access proceeds as a miss
+     - way invalidated, record, ``UNCONTAINED`` and ``FATAL`` if it was dirty
+   * - first or second AXI write error
+     - none
+     - write issued again, record
+   * - third AXI write error, system-shared store
+     - ``RVM_ERR_WRITE`` on its next DEV or SYS release
+     - record, memory keeps the old bytes
+   * - third AXI write error, any other write
+     - none, no warp waits for it
+     - ``LOST_WRITE`` record, ``FATAL``
+
+Poison follows a sector wherever its data goes. The tag entry, every
+write-back buffer entry and every L2 miss line buffer hold one poison bit per
+sector. Forwarding from the write-back buffer into a miss copies the bit,
+waiters on a poisoned sector get ``RVM_ERR_DATA``, and installing the sector
+restores the bit in the tag. Only a full-sector store from an SM clears it.
+
+Reset
+-----
+
+The subsystem has one clock and one reset domain. ``rst_n`` is asserted
+asynchronously. Its release is synchronized by two flops on ``clk``, so the
+logic leaves reset at the second rising edge of ``clk`` after ``rst_n`` rises.
+The cycle after that edge is the first cycle after reset.
+
+During reset every valid and ready output is low: ``sm_req_ready``,
+``sm_rsp_valid``, ``axi_aw_valid``, ``axi_w_valid``, ``axi_ar_valid``,
+``axi_r_ready``, ``axi_b_ready`` and ``apb_pready``. ``irq`` and
+``apb_pslverr`` are low as well.
+
+A reset in mid-traffic discards every request, response and AXI transaction in
+flight, the contents of every L1, the contents of the L2 including dirty data
+not yet written to memory, the error queue, and every register (they return to
+their reset values). Memory is not changed by the reset itself. The SMs and the
+AXI slaves must be reset with the subsystem, and no response to a transaction
+from before the reset may be presented after it.
+
+After reset, the APB port accepts a transfer in the first cycle. The AXI ports
+are idle. Each slice sweeps its ``l2_sets`` tag sets to invalid, and every
+``sm_req_ready`` stays low until every slice has finished, at most
+``2 * l2_sets`` cycles (256 at the default) after the first cycle after reset.
+The modes start at their register reset values with no apply pending.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - case
+     - outcome
+   * - one warp, one address, any operations
+     - performed in program order
+   * - message passing: data store, DEV release, flag store against flag
+       load, DEV acquire, data load, on two SMs
+     - once the flag load returns the flag, the data load returns the data
+   * - store buffering: store, acq_rel, load on two warps, the common fence
+       scope containing both
+     - at least one load returns the other warp's store. Without fences, or
+       with WG fences on two SMs, both loads may return the old values
+   * - load buffering: load, DEV release, store against load, DEV acquire,
+       store, on two SMs
+     - when the second warp's load returns the first warp's store, the first
+       warp's load does not return the second warp's store
+   * - chain through a WG observer: warp C stores Y, WG release, stores F1.
+       Warp A of the same SM reads F1, WG acquire, DEV release, stores F2.
+       Warp B of another SM reads F2, DEV acquire, loads Y
+     - B may return the value of Y from before C's store, because only a DEV
+       or SYS release of C carries C's store to other SMs
+   * - two warps, one address, not synchronized
+     - order is free. The writes to each byte take one order in the L2, loads
+       return a value in their window, atomics return exact predecessors
+   * - two stores of one warp to one line
+     - performed in program order byte by byte, each byte reaches the L2 once,
+       for a system-shared line the second write merges into the first before
+       its AW or is issued after the first one's B
+   * - store racing a load miss of another warp of the same SM
+     - the load returns the old or the new value. The fill is not installed, so
+       every load accepted at that SM after the store returns the stored value
+       or a newer one
+   * - store from another SM racing a load miss
+     - the load returns the old or the new value, and the fill may be
+       installed, so WG loads of that SM may return the old value until the
+       line is evicted or an acquire clears the L1
+   * - atomic racing an L1 fill of the same SM
+     - loads that joined the miss before the atomic return the old or the new
+       value, the fill is not installed
+   * - atomic racing an L2 fill
+     - the atomic waits for the fill and is performed on the filled data with
+       every earlier write merged
+   * - atomic to a line in the write-back buffer
+     - performed on the buffered bytes, the old value is exact
+   * - atomic and a plain store to one sector
+     - both take effect, in L2 arrival order, neither is lost
+   * - many atomics to one word
+     - performed one after another in L2 arrival order, one per cycle
+   * - DEV acquire racing an L1 fill
+     - the fill is not installed, and no load after the acquire joins it
+   * - DEV or SYS acquire while the warp's own load is in flight
+     - the acquire waits until that load has returned
+   * - SYS acquire racing a system-shared L2 fill
+     - the slice closes the miss to joining and installing before it
+       acknowledges, so no later load sees its data
+   * - SYS acquire racing other warps' L1 misses
+     - the L1 is cleared after the last slice acknowledgment, so no stale
+       system-shared line survives the acquire
+   * - system-shared store, then a SYS-scope load ordered after it
+     - the load returns the stored bytes, also before the AXI write response
+   * - store racing a single-bit ECC correction of its sector
+     - the correction is written first and the store is kept. A younger access
+       to a sector with a correction or partial-write merge pending waits for
+       the array write
+   * - load miss racing a write of the line still in the write-back buffer
+     - the load returns the buffered bytes, with their poison
+   * - fill failure (SLVERR, DECERR or RUSER) with waiters from several SMs
+     - every waiting lane of that sector gets ``RVM_ERR_DATA``, and exactly one
+       record is made per failed R beat, by the slice. L1s make no record for
+       a failed fill
+   * - partial store merged into an L2 miss whose fill fails
+     - the store's bytes are written to memory under their strobes and its
+       acknowledgment carries no error, so the warp's next release does not
+       report ``RVM_ERR_WRITE``. For a system-shared line the acknowledgment
+       follows that write's response
+   * - carve-out or aperture change under traffic
+     - applied at one point of the SM's accepted requests, see
+       `Shared memory and carve-out`_
+
+Progress
+--------
+
+Every request is answered, and every crossbar credit, MSHR and AXI ID is freed,
+provided each SM eventually accepts its response beats and each AXI slave
+eventually accepts and answers every transfer.
+
+The crossbar keeps flits from one L1 to one slice in order, which the ordering
+rules of one SM rely on. It gives a flit at the head of its queue a grant
+within ``2**clog2(xbar_starve_limit) - 1 + xbar_buf_depth * inputs`` cycles
+(287 on either network at the default sizes, 63 at two SMs and two slices).
+On the request network this holds while the destination slice returns input
+credit, so a slice that stops taking flits delays only the flits sent to it.
+The two response ports of one L1 are separate crossbar outputs with no order
+between them, which is not visible at the SM port.
+
+Performance targets
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - target
+     - conditions
+   * - L2-hit load bandwidth at least 85% of 512 B per cycle
+     - 16 SMs, fully coalesced loads, 2 MiB resident footprint, 20,000 cycles
+   * - streaming read bandwidth at least 90% of the AXI read bandwidth
+     - memory returns data after 144 cycles plus 0 to 32 random
+   * - DEV release response within 12 cycles of the warp's last
+       acknowledgment at its L1
+     - ``sm_rsp_ready`` high
+   * - every request answered within 20,000 cycles
+     - 2% malformed requests, 1e-4 bit flips per L2 data read, 1e-3 AXI error
+       responses
+
+Not yet built
+-------------
+
+The ports accept the following, but the design does not yet implement it. The
+README states which of these the current build has.
+
+L2 atomic unit
+   Atomics are specified above. Whether they are performed in the current build
+   is stated in the README.
+
+Maintenance operations
+   Write back all (dirty sectors go to memory, lines stay valid), invalidate
+   all (write back, then invalidate) and invalidate range (the same for the
+   lines of an address range). When an operation starts, new SM requests are
+   held until every L1 has sent every request it accepted and every warp's
+   write count is zero. Only then do the slice sweeps start. A slice finishes
+   the misses it holds before it sweeps, so a fill in flight when the operation
+   starts is covered by the operation. An operation completes when every slice
+   has swept and every resulting write has its response.
+
+Slice hash apply
+   ``HASH.SELECT`` is stored but never applied, and ``HASH.ACTIVE`` stays 0.
+   For a hash change every SM request port will be held and the L1s and
+   crossbar drained before the sweep, and ports and slice inputs will be
+   released only after every slice has finished and the hash has switched.
+
+Patrol scrubber
+   ECC errors are found only by requests.
+
+Event counters
+   None.
+
+The registers of these features are absent. Their offsets are reserved and
+every access to them is answered with ``apb_pslverr``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 30 50
+
+   * - offset
+     - register
+     - feature
+   * - 0x100
+     - ``MAINT_CMD``
+     - maintenance operation start
+   * - 0x104
+     - ``MAINT_STATUS``
+     - maintenance busy and done
+   * - 0x108, 0x10C
+     - ``MAINT_RANGE_BASE``, ``MAINT_RANGE_LIMIT``
+     - range of invalidate range
+   * - 0x110
+     - ``SCRUB_INTERVAL``
+     - patrol scrubber
+   * - 0x200 to 0x2FC
+     - ``COUNTER_n``
+     - event counters
