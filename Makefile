@@ -8,9 +8,11 @@ BUILD     := build
 # waiver: assertions sample rst_n in `disable iff` while the flops use it as an asynchronous reset
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
 
-.PHONY: all lint test elab clean
+.PHONY: all check lint test elab mutants clean
 
-all: lint test elab
+all: check
+
+check: lint test elab formal mutants
 
 lint:
 	$(VERILATOR_LINT) -f $(RTL_F) --top-module rvm_mss
@@ -29,6 +31,10 @@ include dv/xbar/xbar.mk
 include dv/atomic/atomic.mk
 include dv/top.mk
 include dv/model/model.mk
+include dv/formal/formal.mk
+
+mutants:
+	python3 dv/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)
