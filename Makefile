@@ -25,10 +25,11 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log syn/elab.ys
 	@echo "elab: passed"
 
-test: test-xbar test-atomic test-top
+test: test-xbar test-atomic test-coalescer test-top
 
 include dv/xbar/xbar.mk
 include dv/atomic/atomic.mk
+include dv/coalescer/coalescer.mk
 include dv/top.mk
 include dv/model/model.mk
 include dv/formal/formal.mk

@@ -4,54 +4,561 @@ module rvm_coalescer
     parameter rvm_cfg_t CFG      = RVM_CFG_DEFAULT,
     parameter type      sm_req_t = rvm_sm_req_t
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic [RVM_SM_W-1:0]       sm_id,
+    input logic                clk,
+    input logic                rst_n,
+    input logic [RVM_SM_W-1:0] sm_id,
 
     // sm request port
-    input  logic                      req_valid,
-    output logic                      req_ready,
-    input  sm_req_t                   req,
+    input  logic    req_valid,
+    output logic    req_ready,
+    input  sm_req_t req,
 
     // active modes and port hold from the scope engine
-    input  logic [2:0]                carve_ways,
-    input  rvm_addr_t                 aperture_base,
-    input  rvm_addr_t                 aperture_limit,
-    input  logic                      hold,
-    input  logic [CFG.num_warps-1:0]  fence_open,
+    input logic      [              2:0] carve_ways,
+    input rvm_addr_t                     aperture_base,
+    input rvm_addr_t                     aperture_limit,
+    input logic                          hold,
+    input logic      [CFG.num_warps-1:0] fence_open,
 
     // pending request table
-    output logic                      prt_alloc_valid,
-    input  logic                      prt_alloc_ready,
-    input  logic [RVM_PRT_W-1:0]      prt_alloc_index,
-    output rvm_prt_entry_t            prt_alloc_entry,
-    output logic                      prt_line_valid,
-    output logic [RVM_PRT_W-1:0]      prt_line_index,
-    output logic                      prt_line_last,
+    output logic                           prt_alloc_valid,
+    input  logic                           prt_alloc_ready,
+    input  logic           [RVM_PRT_W-1:0] prt_alloc_index,
+    output rvm_prt_entry_t                 prt_alloc_entry,
+    output logic                           prt_line_valid,
+    output logic           [RVM_PRT_W-1:0] prt_line_index,
+    output logic                           prt_line_last,
 
     // answer for the failed lanes
-    output logic                      err_beat_valid,
-    input  logic                      err_beat_ready,
-    output rvm_l1_beat_t              err_beat,
+    output logic         err_beat_valid,
+    input  logic         err_beat_ready,
+    output rvm_l1_beat_t err_beat,
 
     // line requests
-    output logic                      lreq_valid,
-    input  logic                      lreq_ready,
-    output rvm_l1_lreq_t              lreq,
+    output logic         lreq_valid,
+    input  logic         lreq_ready,
+    output rvm_l1_lreq_t lreq,
 
     // counts and fences toward the scope engine
-    output logic                      count_valid,
-    output rvm_warp_t                 count_warp,
-    output logic [5:0]                count_writes,
-    output logic                      count_read,
-    output logic                      fence_valid,
-    input  logic                      fence_ready,
-    output rvm_l1_fence_t             fence,
+    output logic                count_valid,
+    output rvm_warp_t           count_warp,
+    output logic          [5:0] count_writes,
+    output logic                count_read,
+    output logic                fence_valid,
+    input  logic                fence_ready,
+    output rvm_l1_fence_t       fence,
 
     // error record of a malformed request
-    output logic                      err_valid,
-    input  logic                      err_ready,
-    output rvm_err_rec_t              err
+    output logic         err_valid,
+    input  logic         err_ready,
+    output rvm_err_rec_t err,
+
+    output logic idle
 );
+
+  localparam int unsigned Lanes = RVM_LANES;
+  localparam int unsigned LaneW = $clog2(RVM_LANES);
+  localparam int unsigned LineBytes = RVM_LINE_BYTES;
+  localparam int unsigned Warps = CFG.num_warps;
+  localparam int unsigned ShmChunkW = 4;
+  localparam int unsigned RecordDepth = 2;
+
+  typedef enum logic [1:0] {
+    ITEM_LINE,
+    ITEM_ERROR,
+    ITEM_FENCE
+  } item_e;
+
+  // lowest set bit through a log-depth prefix or
+  function automatic rvm_lane_mask_t lowest(input rvm_lane_mask_t request);
+    rvm_lane_mask_t below;
+    below = request << 1;
+    for (int step = 1; step < Lanes; step = step * 2) below = below | (below << step);
+    return request & ~below;
+  endfunction
+
+  function automatic logic [LaneW-1:0] encode(input rvm_lane_mask_t onehot);
+    logic [LaneW-1:0] index;
+    for (int bit_index = 0; bit_index < LaneW; bit_index++) begin
+      rvm_lane_mask_t column;
+      for (int lane = 0; lane < Lanes; lane++)
+      column[lane] = onehot[lane] && (((lane >> bit_index) & 1) != 0);
+      index[bit_index] = |column;
+    end
+    return index;
+  endfunction
+
+  // request checks, done on the port so that the first stage holds checked lanes
+  logic                           accept;
+  logic                           is_fence;
+  logic                           op_reserved;
+  logic                           fields_reserved;
+  logic                           warp_bad;
+  logic                           warp_open;
+  logic                           malformed;
+  logic                           atomic_bad;
+  logic           [          2:0] size_mask;
+  logic           [ShmChunkW-1:0] shm_chunks;
+  rvm_err_e       [    Lanes-1:0] check_err;
+  rvm_lane_mask_t                 check_failed;
+  rvm_lane_mask_t                 check_good;
+  logic           [    Warps-1:0] fence_inflight;
+
+  always_comb begin
+    is_fence = (req.op == RVM_OP_FENCE);
+    op_reserved = (req.op > RVM_OP_FENCE);
+    warp_bad = (32'(req.warp) >= Warps);
+    warp_open = !warp_bad && (fence_open[req.warp] || fence_inflight[req.warp]);
+    if (is_fence) begin
+      fields_reserved = (req.scope == RVM_SCOPE_RESERVED) || (req.sem == RVM_SEM_RESERVED);
+    end else begin
+      fields_reserved = (req.scope == RVM_SCOPE_RESERVED) || (req.policy == RVM_POL_RESERVED);
+    end
+    malformed = op_reserved || fields_reserved || warp_bad || warp_open;
+    atomic_bad = (req.op == RVM_OP_ATOMIC) &&
+        ((req.space == RVM_SPACE_SHARED) || (req.size == RVM_SIZE_1) ||
+         (req.size == RVM_SIZE_2) || (req.amo > RVM_AMO_FADD) ||
+         ((req.amo == RVM_AMO_FADD) && (req.size == RVM_SIZE_8)));
+    size_mask = 3'((4'd1 << req.size) - 4'd1);
+    shm_chunks = (32'(carve_ways) >= CFG.l1_ways) ? '0 : ShmChunkW'(CFG.l1_ways - 32'(carve_ways));
+
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic      misalign;
+      logic      outside;
+      rvm_addr_t addr;
+      rvm_addr_t last_byte;
+      addr = req.lane[lane].addr;
+      last_byte = {addr[RVM_ADDR_W-1:3], addr[2:0] | size_mask};
+      misalign = |(addr[2:0] & size_mask);
+      if (req.space == RVM_SPACE_SHARED) begin
+        outside = (addr[RVM_ADDR_W-1:RVM_SHARED_OFFSET_W] != '0) ||
+            (ShmChunkW'(addr[RVM_SHARED_OFFSET_W-1-:2]) >= shm_chunks);
+      end else begin
+        outside = (addr < aperture_base) || (last_byte > aperture_limit);
+      end
+      // a malformed request marks inactive lanes too, which gives its beat the request status
+      if (is_fence) check_err[lane] = RVM_ERR_NONE;
+      else if (malformed) check_err[lane] = RVM_ERR_MALFORMED;
+      else if (!req.lane_mask[lane]) check_err[lane] = RVM_ERR_NONE;
+      else if (atomic_bad) check_err[lane] = RVM_ERR_ATOMIC;
+      else if (misalign) check_err[lane] = RVM_ERR_MISALIGN;
+      else if (outside && req.space == RVM_SPACE_SHARED) check_err[lane] = RVM_ERR_SHARED;
+      else if (outside) check_err[lane] = RVM_ERR_APERTURE;
+      else check_err[lane] = RVM_ERR_NONE;
+      check_failed[lane] = req.lane_mask[lane] && (check_err[lane] != RVM_ERR_NONE);
+    end
+    check_good = req.lane_mask & ~check_failed;
+  end
+
+  // first stage: checked request
+  logic                           b_valid;
+  sm_req_t                        b_req;
+  logic           [RVM_PRT_W-1:0] b_prt;
+  rvm_lane_mask_t                 b_remaining;
+  rvm_lane_mask_t                 b_failed;
+  rvm_err_e       [    Lanes-1:0] b_err;
+  logic                           b_fence;
+  logic                           b_malformed;
+  logic                           b_error_pending;
+  logic                           b_free;
+  logic                           b_move;
+  logic                           b_done;
+
+  assign req_ready = !hold && b_free && prt_alloc_ready;
+  assign accept = req_valid && req_ready;
+  assign prt_alloc_valid = req_valid && !hold && b_free && !is_fence;
+
+  always_comb begin
+    prt_alloc_entry.warp = req.warp;
+    prt_alloc_entry.tag  = req.tag;
+    prt_alloc_entry.op   = req.op;
+    prt_alloc_entry.size = req.size;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      prt_alloc_entry.offset[lane] = req.lane[lane].addr[RVM_LINE_OFFSET_W-1:0];
+    end
+  end
+
+  // line grouping: lowest remaining lane leads
+  rvm_lane_mask_t                  lead;
+  rvm_lane_mask_t                  same_line;
+  rvm_lane_mask_t                  same_sector;
+  rvm_lane_mask_t                  second;
+  rvm_lane_mask_t                  group;
+  logic           [RVM_ADDR_W-1:5] lead_addr;
+  logic           [     LaneW-1:0] lead_index;
+  logic           [     LaneW-1:0] second_index;
+  logic                            group_last;
+
+  always_comb begin
+    lead = lowest(b_remaining);
+    lead_index = encode(lead);
+    for (int bit_index = 5; bit_index < RVM_ADDR_W; bit_index++) begin
+      rvm_lane_mask_t column;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        column[lane] = lead[lane] && b_req.lane[lane].addr[bit_index];
+      end
+      lead_addr[bit_index] = |column;
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      same_line[lane] = b_remaining[lane] &&
+          (b_req.lane[lane].addr[RVM_ADDR_W-1:RVM_LINE_OFFSET_W] ==
+           lead_addr[RVM_ADDR_W-1:RVM_LINE_OFFSET_W]);
+      same_sector[lane] = b_remaining[lane] &&
+          (b_req.lane[lane].addr[RVM_ADDR_W-1:5] == lead_addr[RVM_ADDR_W-1:5]);
+    end
+    second = lowest(same_sector & ~lead);
+    second_index = encode(second);
+    if (b_req.space == RVM_SPACE_SHARED) group = b_remaining;
+    else if (b_req.op == RVM_OP_ATOMIC) group = lead | second;
+    else group = same_line;
+    group_last = ((b_remaining & ~group) == '0);
+  end
+
+  // error record of the request
+  rvm_err_rec_t   record;
+  logic           record_push;
+  logic           record_ready;
+
+  rvm_lane_mask_t first_failed;
+
+  always_comb begin
+    first_failed = lowest(b_failed);
+    record = '0;
+    record.event_type = RVM_EV_MALFORMED;
+    record.unit = RVM_UNIT_L1;
+    record.index = sm_id;
+    record.warp_valid = 1'b1;
+    record.warp = b_req.warp;
+    record.syndrome = 8'(RVM_ERR_MALFORMED);
+    for (int bit_index = 0; bit_index < RVM_ADDR_W; bit_index++) begin
+      rvm_lane_mask_t column;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        column[lane] = first_failed[lane] && b_req.lane[lane].addr[bit_index];
+      end
+      record.addr[bit_index] = |column;
+    end
+    if (b_failed != '0) record.syndrome = 8'(b_err[encode(first_failed)]);
+  end
+
+  // second stage: one group per cycle
+  logic                                      c_valid;
+  item_e                                     c_item;
+  logic                                      c_last;
+  logic           [RVM_PRT_W-1:0]            c_prt;
+  sm_req_t                                   c_req;
+  rvm_lane_mask_t                            c_lanes;
+  rvm_err_e       [    Lanes-1:0]            c_err;
+  logic           [          1:0][LaneW-1:0] c_amo_lane;
+  logic           [          1:0]            c_amo_valid;
+  logic                                      c_free;
+  logic                                      c_move;
+  item_e                                     b_item;
+
+  always_comb begin
+    if (b_fence) b_item = ITEM_FENCE;
+    else if (b_error_pending) b_item = ITEM_ERROR;
+    else b_item = ITEM_LINE;
+  end
+
+  assign record_push = b_valid && c_free && (b_item != ITEM_LINE) && b_malformed;
+  assign b_move = b_valid && c_free && (record_ready || !record_push);
+  assign b_done = b_move && (b_fence || (b_item == ITEM_ERROR && b_remaining == '0) ||
+                             (b_item == ITEM_LINE && group_last));
+  assign b_free = !b_valid || b_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      b_valid <= 1'b0;
+      b_remaining <= '0;
+      b_error_pending <= 1'b0;
+      fence_inflight <= '0;
+    end else begin
+      if (accept) begin
+        b_valid <= 1'b1;
+        b_remaining <= (is_fence || malformed) ? '0 : check_good;
+        b_error_pending <= !is_fence && (check_failed != '0 || check_good == '0);
+      end else if (b_move) begin
+        if (b_done) b_valid <= 1'b0;
+        if (b_item == ITEM_ERROR) b_error_pending <= 1'b0;
+        else b_remaining <= b_remaining & ~group;
+      end
+      if (accept && is_fence && !malformed) fence_inflight[req.warp] <= 1'b1;
+      if (fence_valid && fence_ready && fence.sem != RVM_SEM_RESERVED) begin
+        fence_inflight[fence.warp] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      b_req <= req;
+      b_prt <= prt_alloc_index;
+      b_failed <= check_failed;
+      b_err <= check_err;
+      b_fence <= is_fence;
+      b_malformed <= malformed || (check_failed != '0);
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // the record queue fill level is not needed
+  rvm_fifo #(
+      .T    (rvm_err_rec_t),
+      .DEPTH(RecordDepth)
+  ) u_record_fifo (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(record_push),
+      .push_ready(record_ready),
+      .push_data (record),
+      .pop_valid (err_valid),
+      .pop_ready (err_ready),
+      .pop_data  (err),
+      .count     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // b to c
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      c_valid <= 1'b0;
+    end else if (b_move) begin
+      c_valid <= 1'b1;
+    end else if (c_move) begin
+      c_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_move) begin
+      c_item <= b_item;
+      c_last <= b_done;
+      c_prt <= b_prt;
+      c_req <= b_req;
+      c_lanes <= (b_item == ITEM_ERROR) ? b_failed : (b_item == ITEM_LINE) ? group : '0;
+      c_err <= b_err;
+      c_amo_lane <= {second_index, lead_index};
+      c_amo_valid <= {second != '0, 1'b1};
+      if (b_fence && b_malformed) c_req.sem <= RVM_SEM_RESERVED;
+    end
+  end
+
+  // store bytes, the highest lane wins. The winner is found per byte with a log-depth suffix or,
+  // and each byte is its own block to stay under the elaboration unroll limits.
+  logic [        Lanes-1:0][63:0] replicated;
+  logic [    LineBytes-1:0]       store_mask;
+  logic [RVM_LINE_BITS-1:0]       store_data;
+  logic [              2:0]       store_size_bits;
+
+  assign store_size_bits = 3'((4'd1 << c_req.size) - 4'd1);
+
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      unique case (c_req.size)
+        RVM_SIZE_1: replicated[lane] = {8{c_req.lane[lane].data[7:0]}};
+        RVM_SIZE_2: replicated[lane] = {4{c_req.lane[lane].data[15:0]}};
+        RVM_SIZE_4: replicated[lane] = {2{c_req.lane[lane].data[31:0]}};
+        default: replicated[lane] = c_req.lane[lane].data;
+      endcase
+    end
+  end
+
+  for (genvar b = 0; b < LineBytes; b++) begin : g_store_byte
+    rvm_lane_mask_t writers;
+    rvm_lane_mask_t above;
+    rvm_lane_mask_t winner;
+
+    always_comb begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        writers[lane] = c_lanes[lane] && (c_req.lane[lane].addr[6:3] == 4'(b / 8)) &&
+            (((3'(b % 8) ^ c_req.lane[lane].addr[2:0]) & ~store_size_bits) == 3'd0);
+      end
+      above = writers >> 1;
+      for (int step = 1; step < Lanes; step = step * 2) above = above | (above >> step);
+      winner = writers & ~above;
+      store_data[8*b+:8] = '0;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (winner[lane]) store_data[8*b+:8] = store_data[8*b+:8] | replicated[lane][8*(b%8)+:8];
+      end
+      store_mask[b] = |writers;
+    end
+  end
+
+  // line request formation
+  rvm_l1_lreq_t       form;
+  logic         [5:0] form_writes;
+  logic               form_read;
+  logic               form_global;
+
+  always_comb begin
+
+    form = '0;
+    form.prt = c_prt;
+    form.warp = c_req.warp;
+    form.op = c_req.op;
+    form.space = c_req.space;
+    form.size = c_req.size;
+    form.scope = c_req.scope;
+    form.policy = c_req.policy;
+    form.sys_shared = c_req.sys_shared;
+    form.amo = c_req.amo;
+    form.lanes = c_lanes;
+    form.line = c_req.lane[c_amo_lane[0]].addr[RVM_ADDR_W-1:RVM_LINE_OFFSET_W];
+    form_global = (c_req.space == RVM_SPACE_GLOBAL);
+
+    // sectors and shared offsets
+    for (int lane = 0; lane < Lanes; lane++) begin
+      // global requests carry the line offset here, the pipeline takes atomic words from it
+      if (form_global) form.shared_offset[lane] = RVM_SHARED_OFFSET_W'(c_req.lane[lane].addr[6:0]);
+      else form.shared_offset[lane] = c_req.lane[lane].addr[RVM_SHARED_OFFSET_W-1:0];
+      if (c_lanes[lane] && form_global) begin
+        form.sectors[c_req.lane[lane].addr[6:5]] = 1'b1;
+      end
+    end
+
+    // store bytes
+    if (form_global && c_req.op == RVM_OP_STORE) begin
+      form.byte_mask = store_mask;
+      form.data[RVM_LINE_BITS-1:0] = store_data;
+    end
+
+    // atomic operands and shared store data
+    if (c_req.op == RVM_OP_ATOMIC) begin
+      form.amo_lane  = c_amo_lane;
+      form.amo_valid = c_amo_valid;
+      for (int slot = 0; slot < 2; slot++) begin
+        if (c_amo_valid[slot]) begin
+          form.data[128*slot+:128] = {
+            c_req.lane[c_amo_lane[slot]].compare, c_req.lane[c_amo_lane[slot]].data
+          };
+        end
+      end
+    end else if (!form_global && c_req.op == RVM_OP_STORE) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (c_lanes[lane]) form.data[64*lane+:64] = c_req.lane[lane].data;
+      end
+    end
+
+    // scope engine counts
+    form_writes = '0;
+    if (c_item != ITEM_LINE) begin
+      form_writes = '0;
+    end else if (form_global && c_req.op == RVM_OP_STORE) begin
+      form_writes = 6'(form.sectors[0]) + 6'(form.sectors[1]) + 6'(form.sectors[2]) +
+          6'(form.sectors[3]);
+    end else if (form_global && c_req.op == RVM_OP_ATOMIC) begin
+      form_writes = 6'd1;
+    end
+    // every beat of a load or atomic is counted as a read, shared and error beats too, because an
+    // acquire or release must not overtake any of them at the sm port
+    if (c_item == ITEM_ERROR) begin
+      form_read = (c_req.op == RVM_OP_LOAD) || (c_req.op == RVM_OP_ATOMIC);
+    end else begin
+      form_read = (c_req.op == RVM_OP_LOAD) || (form_global && c_req.op == RVM_OP_ATOMIC);
+    end
+  end
+
+  // output stage
+  logic                         d_valid;
+  item_e                        d_item;
+  logic                         d_last;
+  rvm_l1_lreq_t                 d_lreq;
+  rvm_err_e     [    Lanes-1:0] d_err;
+  logic         [RVM_TAG_W-1:0] d_tag;
+  rvm_sem_e                     d_sem;
+  logic         [          5:0] d_writes;
+  logic                         d_read;
+  logic                         d_fire;
+
+  assign c_free = !c_valid || c_move;
+  assign c_move = c_valid && (!d_valid || d_fire);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      d_valid <= 1'b0;
+    end else if (c_move) begin
+      d_valid <= 1'b1;
+    end else if (d_fire) begin
+      d_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (c_move) begin
+      d_item <= c_item;
+      d_last <= c_last;
+      d_lreq <= form;
+      d_err <= c_err;
+      d_tag <= c_req.tag;
+      d_sem <= c_req.sem;
+      d_writes <= form_writes;
+      d_read <= form_read;
+    end
+  end
+
+  assign lreq_valid = d_valid && (d_item == ITEM_LINE);
+  assign lreq = d_lreq;
+  assign err_beat_valid = d_valid && (d_item == ITEM_ERROR);
+  assign fence_valid = d_valid && (d_item == ITEM_FENCE);
+  assign d_fire = (lreq_valid && lreq_ready) || (err_beat_valid && err_beat_ready) ||
+      (fence_valid && fence_ready);
+
+  always_comb begin
+    err_beat = '0;
+    err_beat.prt = d_lreq.prt;
+    err_beat.kind = RVM_BEAT_ERROR;
+    err_beat.lanes = d_lreq.lanes;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      err_beat.lane_err[lane] = d_err[lane];
+    end
+    fence.warp  = d_lreq.warp;
+    fence.tag   = d_tag;
+    fence.scope = d_lreq.scope;
+    fence.sem   = d_sem;
+  end
+
+  assign idle = !b_valid && !c_valid && !d_valid && !err_valid;
+
+  assign prt_line_valid = (lreq_valid && lreq_ready) || (err_beat_valid && err_beat_ready);
+  assign prt_line_index = d_lreq.prt;
+  assign prt_line_last = d_last;
+
+  assign count_valid = (lreq_valid && lreq_ready && (d_read || d_writes != '0)) ||
+      (err_beat_valid && err_beat_ready && d_read);
+  assign count_warp = d_lreq.warp;
+  assign count_writes = d_writes;
+  assign count_read = d_read;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) lreq_valid && !lreq_ready |=> lreq_valid && $stable(
+      lreq
+  ))
+  else $error("rvm_coalescer: line request changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_beat_valid && !err_beat_ready |=> err_beat_valid && $stable(
+      err_beat
+  ))
+  else $error("rvm_coalescer: error beat changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) fence_valid && !fence_ready |=> fence_valid && $stable(
+      fence
+  ))
+  else $error("rvm_coalescer: fence changed while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !req_ready)
+  else $error("rvm_coalescer: request accepted under hold");
+  assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> count_writes <= 6'd4)
+  else $error("rvm_coalescer: more than four writes in one line request");
+  assert property (@(posedge clk) disable iff (!rst_n) lreq_valid |-> lreq.lanes != '0)
+  else $error("rvm_coalescer: global line request without lanes");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      c_valid && c_item == ITEM_LINE |-> (c_lanes & ~c_req.lane_mask) == '0)
+  else $error("rvm_coalescer: inactive lane in a line request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lreq_valid && lreq.op == RVM_OP_ATOMIC |-> $countones(
+      lreq.lanes
+  ) <= 2)
+  else $error("rvm_coalescer: more than two atomic lanes in one line request");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fence_valid && fence.sem != RVM_SEM_RESERVED |-> 32'(fence.warp) < Warps)
+  else $error("rvm_coalescer: fence from a warp out of range");
+`endif
 
 endmodule
