@@ -61,7 +61,9 @@ module rvm_mss
   logic [NumSms-1:0]          l1_req_credit;
   logic [2*NumSms-1:0]        l1_rsp_valid;
   rvm_rsp_flit_t              l1_rsp             [2*NumSms];
+  /* verilator lint_off UNUSEDSIGNAL */  // for the maintenance drain, which is not built yet
   logic [NumSms-1:0]          l1_idle;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                       l2_ready;
 
   // slice side
