@@ -1415,6 +1415,33 @@ Performance targets
      - 2% malformed requests, 1e-4 bit flips per L2 data read, 1e-3 AXI error
        responses
 
+Verification hooks
+------------------
+
+The simulation models of the RAM wrappers can invert read data on request, so
+a testbench can inject ECC and parity errors without reaching into the design.
+The hook is absent in synthesis. Three plusargs control it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - plusarg
+     - effect
+   * - ``+rvm_flip_width=W``
+     - selects every one-port RAM of width ``W`` (288 for the L2 data banks,
+       34 for the L1 data banks)
+   * - ``+rvm_flip_single_ppm=N``
+     - each read of a selected RAM inverts one random bit with probability
+       ``N`` per million
+   * - ``+rvm_flip_double_ppm=N``
+     - each read inverts two random bits of one 64-bit word with probability
+       ``N`` per million
+
+The stored contents are never changed, so an inverted bit is seen by one read
+only. The probe nets ``l1_rsp_valid`` and ``l1_rsp`` of ``rvm_mss`` carry the
+response flits into the L1s and may be observed by a testbench.
+
 Not yet built
 -------------
 
