@@ -1,5 +1,6 @@
 rtl/rvm_pkg.sv
 rtl/rvm_l2_atomic_fp_pkg.sv
+rtl/rvm_l2_pkg.sv
 rtl/rvm_age_arb.sv
 rtl/rvm_coalescer.sv
 rtl/rvm_csr.sv
@@ -17,7 +18,9 @@ rtl/rvm_l1_tags.sv
 rtl/rvm_l2_atomic.sv
 rtl/rvm_l2_atomic_fadd.sv
 rtl/rvm_l2_data.sv
+rtl/rvm_l2_decide.sv
 rtl/rvm_l2_ecc.sv
+rtl/rvm_l2_errq.sv
 rtl/rvm_l2_mshr.sv
 rtl/rvm_l2_replay.sv
 rtl/rvm_l2_rsp.sv

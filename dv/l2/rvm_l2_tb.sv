@@ -1,0 +1,1149 @@
+module rvm_l2_tb;
+  import rvm_pkg::*;
+  import rvm_l2_tb_pkg::*;
+
+  localparam rvm_cfg_t CFG = RVM_CFG_DEFAULT;
+  localparam int unsigned Watchdog = 200000;
+  localparam int unsigned Sets = CFG.l2_sets;
+  localparam int unsigned SliceBits = $clog2(CFG.num_slices);
+
+  logic             clk;
+  logic             rst_n;
+  logic             init_done;
+  logic             req_valid;
+  rvm_req_flit_t    req;
+  logic             req_credit;
+  logic             rsp_valid;
+  rvm_rsp_flit_t    rsp;
+  logic             rsp_credit;
+  logic             rd_req_valid;
+  logic             rd_req_ready;
+  rvm_mem_rd_req_t  rd_req;
+  logic             rd_rsp_valid;
+  rvm_mem_rd_rsp_t  rd_rsp;
+  logic             wr_req_valid;
+  logic             wr_req_ready;
+  rvm_mem_wr_req_t  wr_req;
+  logic             wr_data_valid;
+  logic             wr_data_ready;
+  rvm_mem_wr_data_t wr_data;
+  logic             wr_rsp_valid;
+  rvm_mem_wr_rsp_t  wr_rsp;
+  logic             err_valid;
+  logic             err_ready;
+  rvm_err_rec_t     err;
+
+  rvm_l2_slice #(
+      .CFG(CFG)
+  ) dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .slice_id     (4'd0),
+      .init_done    (init_done),
+      .req_valid    (req_valid),
+      .req          (req),
+      .req_credit   (req_credit),
+      .rsp_valid    (rsp_valid),
+      .rsp          (rsp),
+      .rsp_credit   (rsp_credit),
+      .rd_req_valid (rd_req_valid),
+      .rd_req_ready (rd_req_ready),
+      .rd_req       (rd_req),
+      .rd_rsp_valid (rd_rsp_valid),
+      .rd_rsp       (rd_rsp),
+      .wr_req_valid (wr_req_valid),
+      .wr_req_ready (wr_req_ready),
+      .wr_req       (wr_req),
+      .wr_data_valid(wr_data_valid),
+      .wr_data_ready(wr_data_ready),
+      .wr_data      (wr_data),
+      .wr_rsp_valid (wr_rsp_valid),
+      .wr_rsp       (wr_rsp),
+      .err_valid    (err_valid),
+      .err_ready    (err_ready),
+      .err          (err)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  rvm_l2_ref     reference;
+  int unsigned   cycle;
+  int unsigned   errors;
+  int unsigned   checks;
+  int unsigned   credits;
+  rvm_l2_pending reads            [        64];
+  rvm_l2_pending writes           [        48];
+  int unsigned   line_reads       [rvm_line_t];
+  int unsigned   line_writes      [rvm_line_t];
+  rvm_line_t     pool             [         $];
+  int unsigned   read_latency;
+  int unsigned   write_error_rate;
+
+  // memory model: random latency, beats of different reads interleave
+  line_image_t   memory           [rvm_line_t];
+  typedef struct {
+    int unsigned      due;
+    logic [4:0]       mshr;
+    rvm_line_t        line;
+    logic [1:0]       sector;
+    rvm_sector_data_t data;
+  } beat_t;
+  beat_t                  beats         [         $];
+  logic        [3:0][1:0] read_fault    [rvm_line_t];
+  int unsigned            write_faults  [rvm_line_t];
+  int unsigned            sysinv_pending[        16];
+  // written bytes reach memory with their write response, as seen from a later read
+  typedef struct {
+    int unsigned  due;
+    logic [3:0]   entry;
+    logic         error;
+    rvm_line_t    line;
+    line_image_t  data;
+    logic [127:0] strobe;
+  } bresp_t;
+  line_image_t             burst_data;
+  logic            [127:0] burst_strobe;
+  int unsigned             write_latency;
+  bresp_t                  bresps         [         $];
+  rvm_mem_wr_req_t         write_burst    [         $];
+  logic            [  1:0] write_beat;
+  bit                      write_line_busy[rvm_line_t];
+
+  function automatic line_image_t memory_line(input rvm_line_t line);
+    if (!memory.exists(line)) memory[line] = initial_line(line);
+    return memory[line];
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  // read channel
+  // ready signals change only at clock edges
+  logic rd_ready_random;
+  logic wr_req_ready_random;
+  logic wr_data_ready_random;
+
+  always @(posedge clk) begin
+    rd_ready_random      <= $urandom_range(0, 3) != 0;
+    wr_req_ready_random  <= $urandom_range(0, 3) != 0;
+    wr_data_ready_random <= $urandom_range(0, 3) != 0;
+  end
+
+  assign rd_req_ready = rst_n && rd_ready_random;
+
+  int unsigned memory_reads;
+  int unsigned memory_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && rd_req_valid && rd_req_ready) memory_reads++;
+    if (rst_n && wr_req_valid && wr_req_ready) memory_writes++;
+  end
+
+  always @(posedge clk) begin
+    rd_rsp_valid <= 1'b0;
+    if (rst_n && rd_req_valid && rd_req_ready) begin
+      // read data is taken when the request is accepted
+      line_image_t image_at_request;
+      image_at_request = memory_line(rd_req.line);
+      for (int b = 0; b <= int'(rd_req.beats); b++) begin
+        beat_t beat;
+        beat.due    = cycle + read_latency + $urandom_range(0, 16);
+        beat.mshr   = rd_req.mshr;
+        beat.line   = rd_req.line;
+        beat.sector = rd_req.first + 2'(b);
+        beat.data   = image_at_request[256*beat.sector+:256];
+        beats.push_back(beat);
+      end
+    end
+    if (rst_n) begin
+      for (int i = 0; i < beats.size(); i++) begin
+        if (beats[i].due <= cycle) begin
+          rd_rsp_valid  <= 1'b1;
+          rd_rsp.mshr   <= beats[i].mshr;
+          rd_rsp.sector <= beats[i].sector;
+          rd_rsp.data   <= beats[i].data;
+          rd_rsp.error  <= 1'b0;
+          rd_rsp.resp   <= RVM_AXI_OKAY;
+          rd_rsp.poison <= 1'b0;
+          if (read_fault.exists(
+                  beats[i].line
+              ) && read_fault[beats[i].line][beats[i].sector] != 2'b00) begin
+            rd_rsp.error <= read_fault[beats[i].line][beats[i].sector][0];
+            rd_rsp.resp   <= read_fault[beats[i].line][beats[i].sector][0] ? RVM_AXI_DECERR : RVM_AXI_OKAY;
+            rd_rsp.poison <= read_fault[beats[i].line][beats[i].sector][1];
+            read_fault[beats[i].line][beats[i].sector] = 2'b00;
+          end
+          beats.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // write channel
+  assign wr_req_ready  = rst_n && wr_req_ready_random;
+  assign wr_data_ready = rst_n && write_burst.size() != 0 && wr_data_ready_random;
+
+  always @(posedge clk) begin
+    wr_rsp_valid <= 1'b0;
+    if (rst_n && wr_req_valid && wr_req_ready) begin
+      if (write_line_busy.exists(wr_req.line) && write_line_busy[wr_req.line]) begin
+        $display("error: ", "two writes to line %h outstanding", wr_req.line);
+        errors++;
+      end
+      write_line_busy[wr_req.line] = 1'b1;
+      write_burst.push_back(wr_req);
+      write_beat <= wr_req.first;
+    end
+    if (rst_n && wr_data_valid && wr_data_ready) begin
+      line_image_t image;
+      rvm_mem_wr_req_t burst;
+      logic [1:0] sector;
+      burst  = write_burst[0];
+      sector = write_beat;
+      if (sector == burst.first) burst_strobe = '0;
+      burst_data[256*sector+:256] = wr_data.data;
+      burst_strobe[32*sector+:32] = wr_data.strb;
+      write_beat <= write_beat + 1'b1;
+      if (wr_data.last) begin
+        bresp_t response;
+        if (sector != burst.first + burst.beats) begin
+          $display("error: ", "write burst length mismatch");
+          errors++;
+        end
+        response.due    = cycle + write_latency + $urandom_range(0, 20);
+        response.entry  = burst.entry;
+        response.error  = 1'b0;
+        response.line   = burst.line;
+        response.data   = burst_data;
+        response.strobe = burst_strobe;
+        if (write_faults.exists(burst.line) && write_faults[burst.line] != 0) begin
+          response.error = 1'b1;
+          write_faults[burst.line]--;
+        end
+        bresps.push_back(response);
+        write_burst.pop_front();
+        write_line_busy[burst.line] = 1'b0;
+      end
+    end
+    if (rst_n) begin
+      for (int i = 0; i < bresps.size(); i++) begin
+        if (bresps[i].due <= cycle) begin
+          line_image_t image;
+          wr_rsp_valid <= 1'b1;
+          wr_rsp.entry <= bresps[i].entry;
+          wr_rsp.error <= bresps[i].error;
+          if (!bresps[i].error) begin
+            image = memory_line(bresps[i].line);
+            for (int b = 0; b < 128; b++) begin
+              if (bresps[i].strobe[b]) image[8*b+:8] = bresps[i].data[8*b+:8];
+            end
+            memory[bresps[i].line] = image;
+          end
+          bresps.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // responses: the crossbar buffer always drains, so each credit returns the next cycle
+  always @(posedge clk) begin
+    rsp_credit <= rst_n && rsp_valid;
+    if (rst_n && rsp_valid) begin
+      unique case (rsp.kind)
+        RVM_RSP_FILL: begin
+          rvm_l2_pending p;
+          p = reads[rsp.id];
+          if (p == null || !p.left[rsp.sector]) begin
+            $display("error: ", "unexpected fill id %0d sector %0d", rsp.id, rsp.sector);
+            errors++;
+          end else begin
+            checks++;
+            if (rsp.status != (p.bad[rsp.sector] ? RVM_ERR_DATA : RVM_ERR_NONE)
+                || (rsp.status == RVM_ERR_NONE
+                    && !reference.in_window(
+                    p.line, p.first_version, rsp.sector, rsp.data
+                ))) begin
+              $display("error: ", "fill line %h sector %0d: status %0d data %h, expected %h",
+                       p.line, rsp.sector, rsp.status, rsp.data,
+                       p.expect_data[256*rsp.sector+:256]);
+              errors++;
+            end
+            if (rsp.dst != 4'd0 || rsp.port != rsp.id[0]) begin
+              $display("error: ", "fill routed to %0d port %0d", rsp.dst, rsp.port);
+              errors++;
+            end
+            p.left[rsp.sector] = 1'b0;
+            if (p.left == '0) begin
+              line_reads[p.line]--;
+              reads[rsp.id] = null;
+            end
+          end
+        end
+        RVM_RSP_ATOMIC: begin
+          rvm_l2_pending p;
+          p = reads[rsp.id];
+          if (p == null || p.kind != RVM_REQ_ATOMIC) begin
+            $display("error: unexpected atomic response id %0d", rsp.id);
+            errors++;
+          end else begin
+            checks++;
+            if (rsp.status != p.expect_status || rsp.data[127:0] != p.expect_old) begin
+              $display("error: atomic line %h: status %0d old %h, expected %h", p.line, rsp.status,
+                       rsp.data[127:0], p.expect_old);
+              errors++;
+            end
+            line_writes[p.line]--;
+            reads[rsp.id] = null;
+          end
+        end
+        RVM_RSP_SYSINV: begin
+          if (sysinv_pending[rsp.dst] == 0) begin
+            $display("error: unexpected system invalidation ack to %0d", rsp.dst);
+            errors++;
+          end else begin
+            checks++;
+            sysinv_pending[rsp.dst]--;
+          end
+        end
+        RVM_RSP_ACK: begin
+          rvm_l2_pending p;
+          p = writes[rsp.warp];
+          if (p == null) begin
+            $display("error: ", "unexpected ack warp %0d", rsp.warp);
+            errors++;
+          end else begin
+            checks++;
+            if (rsp.status != p.expect_status) begin
+              $display("error: ", "ack warp %0d status %0d", rsp.warp, rsp.status);
+              errors++;
+            end
+            line_writes[p.line]--;
+            writes[rsp.warp] = null;
+          end
+        end
+        default: begin
+          $display("error: ", "unexpected response kind %0d", rsp.kind);
+          errors++;
+        end
+      endcase
+    end
+  end
+
+
+  bit trace;
+  bit watch_valid;
+  rvm_line_t watch_line;
+  initial begin
+    trace = $test$plusargs("trace");
+    watch_valid = $value$plusargs("watch=%h", watch_line);
+  end
+
+  always @(posedge clk) begin
+    if (trace && req_valid)
+      $display(
+          "%0d req kind %0d line %h id %0d warp %0d", cycle, req.kind, req.line, req.id, req.warp
+      );
+    if (trace && rsp_valid)
+      $display(
+          "%0d rsp kind %0d id %0d warp %0d sector %0d status %0d",
+          cycle,
+          rsp.kind,
+          rsp.id,
+          rsp.warp,
+          rsp.sector,
+          rsp.status
+      );
+    if (trace && rd_req_valid && rd_req_ready)
+      $display(
+          "%0d rd_req mshr %0d line %h first %0d beats %0d",
+          cycle,
+          rd_req.mshr,
+          rd_req.line,
+          rd_req.first,
+          rd_req.beats
+      );
+    if (trace && rd_rsp_valid)
+      $display("%0d rd_rsp mshr %0d sector %0d", cycle, rd_rsp.mshr, rd_rsp.sector);
+    if (trace && cycle % 1000 == 0) $display("%0d cycle", cycle);
+    if (watch_valid && req_valid && req.line == watch_line)
+      $display(
+          "%0d W req kind %0d sys %0d scope %0d pol %0d sector %0d mask %h data %h id %0d warp %0d",
+          cycle,
+          req.kind,
+          req.sys_shared,
+          req.scope,
+          req.policy,
+          req.sector,
+          req.byte_mask,
+          req.data,
+          req.id,
+          req.warp
+      );
+    if (watch_valid && wr_req_valid && wr_req_ready && wr_req.line == watch_line)
+      $display(
+          "%0d W wr_req entry %0d first %0d beats %0d",
+          cycle,
+          wr_req.entry,
+          wr_req.first,
+          wr_req.beats
+      );
+    if (watch_valid && wr_data_valid && wr_data_ready && write_burst.size() != 0 && write_burst[0].line == watch_line)
+      $display("%0d W wr_data strb %h data %h", cycle, wr_data.strb, wr_data.data);
+    if (watch_valid && wr_rsp_valid) $display("%0d W wr_rsp entry %0d", cycle, wr_rsp.entry);
+    if (watch_valid && rd_req_valid && rd_req_ready && rd_req.line == watch_line)
+      $display(
+          "%0d W rd_req mshr %0d first %0d beats %0d",
+          cycle,
+          rd_req.mshr,
+          rd_req.first,
+          rd_req.beats
+      );
+    if (watch_valid && rsp_valid && (rsp.kind == RVM_RSP_ACK || rsp.kind == RVM_RSP_SYSINV))
+      $display("%0d W rsp kind %0d warp %0d dst %0d", cycle, rsp.kind, rsp.warp, rsp.dst);
+    if (watch_valid && rsp_valid && rsp.kind == RVM_RSP_FILL && reads[rsp.id] != null && reads[rsp.id].line == watch_line)
+      $display("%0d W fill id %0d sector %0d data %h", cycle, rsp.id, rsp.sector, rsp.data);
+  end
+
+  assign err_ready = 1'b1;
+
+  // error records: each must be expected, by event and address
+  typedef struct {
+    rvm_event_e event_type;
+    rvm_addr_t  addr;
+    bit         uncontained;
+  } record_t;
+  record_t expected_records[$];
+  int unsigned records_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid) begin
+      bit found;
+      found = 1'b0;
+      records_seen++;
+      foreach (expected_records[i]) begin
+        if (!found && expected_records[i].event_type == err.event_type
+            && expected_records[i].addr == err.addr
+            && expected_records[i].uncontained == err.uncontained) begin
+          found = 1'b1;
+          expected_records.delete(i);
+        end
+      end
+      if (err.event_type == RVM_EV_AXI_READ && err.syndrome != 8'(RVM_AXI_DECERR)) found = 1'b0;
+      if ((err.event_type == RVM_EV_ECC_SINGLE || err.event_type == RVM_EV_ECC_DOUBLE
+           || err.event_type == RVM_EV_TAG_SINGLE || err.event_type == RVM_EV_TAG_DOUBLE)
+          && err.syndrome == 8'd0)
+        found = 1'b0;
+      if (!found || err.unit != RVM_UNIT_SLICE || err.index != 4'd0 || err.warp_valid) begin
+        $display("error: unexpected error record event %0d addr %h uncontained %0d",
+                 err.event_type, err.addr, err.uncontained);
+        errors++;
+      end else begin
+        checks++;
+      end
+    end
+  end
+
+  task automatic expect_record(input rvm_event_e event_type, input rvm_addr_t addr,
+                               input bit uncontained);
+    record_t r;
+    r.event_type  = event_type;
+    r.addr        = addr;
+    r.uncontained = uncontained;
+    expected_records.push_back(r);
+  endtask
+
+  task automatic check_records();
+    repeat (100) @(posedge clk);
+    if (expected_records.size() != 0) begin
+      $display("error: %0d expected records missing, first event %0d addr %h",
+               expected_records.size(), expected_records[0].event_type, expected_records[0].addr);
+      errors++;
+      expected_records.delete();
+    end
+  endtask
+
+  // fault injection into the tag and data rams
+  localparam int unsigned TagW = RVM_LINE_W - $clog2(Sets);
+  localparam int unsigned EntryW = TagW + 13;
+  localparam int unsigned TagCodeW = EntryW + 7;
+
+  function automatic int way_of(input rvm_line_t line);
+    logic [$clog2(Sets)-1:0] set;
+    logic [        TagW-1:0] tag;
+    set = line[SliceBits+:$clog2(Sets)];
+    tag = TagW'({line >> (SliceBits + $clog2(Sets)), line[SliceBits-1:0]});
+    for (int w = 0; w < CFG.l2_ways; w++) begin
+      logic [EntryW-1:0] entry;
+      entry = dut.u_tag.u_ram.memory[set][TagCodeW*w+:EntryW];
+      if (entry[3:0] != '0 && entry[EntryW-1-:TagW] == tag) return w;
+    end
+    return -1;
+  endfunction
+
+  int unsigned flip_way;
+  int unsigned flip_sector;
+  int unsigned flip_row;
+  int unsigned flip_bit;
+  bit          flip_now;
+
+  for (genvar w = 0; w < 8; w++) begin : gen_flip_way
+    for (genvar s = 0; s < 4; s++) begin : gen_flip_sector
+      always @(negedge clk) begin
+        if (flip_now && flip_way % 8 == w && flip_sector == s) begin
+          dut.u_data.gen_way[w].gen_sector[s].u_bank.memory[flip_row][flip_bit] =
+              !dut.u_data.gen_way[w].gen_sector[s].u_bank.memory[flip_row][flip_bit];
+        end
+      end
+    end
+  end
+
+  task automatic flip_data(input rvm_line_t line, input int unsigned sector,
+                           input int unsigned bit_index);
+    int way;
+    way = way_of(line);
+    if (way < 0) begin
+      $display("error: line %h is not resident for a fault", line);
+      errors++;
+      return;
+    end
+    flip_way    = way;
+    flip_sector = sector;
+    flip_row    = 2 * int'(line[SliceBits+:$clog2(Sets)]) + way / 8;
+    flip_bit    = bit_index;
+    flip_now    = 1'b1;
+    @(negedge clk);
+    #1;
+    flip_now = 1'b0;
+  endtask
+
+  // stimulus
+  function automatic rvm_line_t line_in_set(input int unsigned set, input int unsigned tag);
+    return rvm_line_t'((64'(tag) << (SliceBits + $clog2(Sets))) | (64'(set) << SliceBits));
+  endfunction
+
+  // driver: one flit per cycle while a credit is held
+  rvm_req_flit_t send_queue[$];
+
+  task automatic send(input rvm_req_flit_t flit);
+    send_queue.push_back(flit);
+    while (send_queue.size() != 0) @(posedge clk);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid <= 1'b0;
+      credits = CFG.l2_in_depth;
+    end else begin
+      if (req_credit) credits++;
+      req_valid <= 1'b0;
+      if (send_queue.size() != 0 && credits != 0) begin
+        req       <= send_queue.pop_front();
+        req_valid <= 1'b1;
+        credits--;
+      end
+    end
+  end
+
+  // ids 0 to 31 for reads and 32 to 63 for atomics, as in the L1
+  function automatic int free_read_slot();
+    for (int i = 0; i < 32; i++) if (reads[i] == null) return i;
+    return -1;
+  endfunction
+
+  function automatic int free_atomic_slot();
+    for (int i = 32; i < 64; i++) if (reads[i] == null) return i;
+    return -1;
+  endfunction
+
+  task automatic issue_atomic(input rvm_line_t line, input logic [1:0] sector, input rvm_amo_e op,
+                              input bit wide, input logic [1:0] lanes, input logic [1:0][2:0] word,
+                              input rvm_sector_data_t data);
+    rvm_req_flit_t flit;
+    rvm_l2_pending p;
+    int slot;
+    slot = free_atomic_slot();
+    while (slot < 0) begin
+      @(posedge clk);
+      slot = free_atomic_slot();
+    end
+    p               = new();
+    p.kind          = RVM_REQ_ATOMIC;
+    p.line          = line;
+    p.expect_old    = reference.atomic(line, sector, op, wide, lanes, word, data);
+    p.expect_status = RVM_ERR_NONE;
+    p.bad           = '0;
+    p.sent_cycle    = cycle;
+    reads[slot]     = p;
+    if (!line_writes.exists(line)) line_writes[line] = 0;
+    line_writes[line]++;
+    flit           = '0;
+    flit.kind      = RVM_REQ_ATOMIC;
+    flit.id        = 6'(slot);
+    flit.line      = line;
+    flit.sector    = sector;
+    flit.amo       = op;
+    flit.amo_wide  = wide;
+    flit.amo_valid = lanes;
+    flit.amo_word  = word;
+    flit.data      = data;
+    flit.policy    = RVM_POL_NORMAL;
+    flit.scope     = RVM_SCOPE_DEV;
+    send(flit);
+  endtask
+
+  task automatic random_atomic(input rvm_line_t line);
+    rvm_amo_e                    op;
+    bit                          wide;
+    logic             [1:0]      lanes;
+    logic             [1:0][2:0] word;
+    rvm_sector_data_t            data;
+    logic             [1:0]      sector;
+    sector = 2'($urandom_range(0, 3));
+    op    = rvm_amo_e'($urandom_range(0, 9));
+    wide  = $urandom_range(0, 1) == 1;
+    lanes = 2'($urandom_range(1, 3));
+    for (int k = 0; k < 2; k++) begin
+      word[k] = 3'($urandom_range(0, 7));
+      if (wide) word[k][0] = 1'b0;
+    end
+    if ($urandom_range(0, 3) == 0) word[1] = word[0];
+    data = random_data();
+    // compare values that sometimes match
+    if (op == RVM_AMO_CAS && $urandom_range(0, 1) == 1) begin
+      line_image_t image;
+      image = reference.get(line);
+      data[64+:64] = wide ? image[256*sector+32*word[0]+:64] : {32'h0, image[256*sector+32*word[0]+:32]};
+    end
+    issue_atomic(line, sector, op, wide, lanes, word, data);
+  endtask
+
+  function automatic int free_write_slot();
+    for (int i = 0; i < 48; i++) if (writes[i] == null) return i;
+    return -1;
+  endfunction
+
+  task automatic issue_read(input rvm_line_t line, input rvm_sector_mask_t sectors,
+                            input rvm_policy_e policy, input rvm_sector_mask_t bad = '0,
+                            input bit sys_shared = 1'b0, input rvm_scope_e scope = RVM_SCOPE_WG);
+    rvm_req_flit_t flit;
+    rvm_l2_pending p;
+    int slot;
+    slot = free_read_slot();
+    while (slot < 0 || (line_writes.exists(
+        line
+    ) && line_writes[line] != 0 && 0)) begin
+      @(posedge clk);
+      slot = free_read_slot();
+    end
+    p               = new();
+    p.kind          = RVM_REQ_READ;
+    p.line          = line;
+    p.left          = sectors;
+    p.expect_data   = reference.get(line);
+    p.first_version = reference.version(line);
+    p.expect_status = RVM_ERR_NONE;
+    p.bad           = bad;
+    p.bad           = bad;
+    p.sent_cycle    = cycle;
+    reads[slot]     = p;
+    if (!line_reads.exists(line)) line_reads[line] = 0;
+    line_reads[line]++;
+    flit            = '0;
+    flit.kind       = RVM_REQ_READ;
+    flit.id         = 6'(slot);
+    flit.line       = line;
+    flit.sectors    = sectors;
+    flit.policy     = policy;
+    flit.scope      = scope;
+    flit.sys_shared = sys_shared;
+    send(flit);
+  endtask
+
+  task automatic issue_write(input rvm_line_t line, input logic [1:0] sector,
+                             input rvm_sector_be_t mask, input rvm_sector_data_t data,
+                             input rvm_policy_e policy, input rvm_err_e status = RVM_ERR_NONE,
+                             input bit sys_shared = 1'b0);
+    rvm_req_flit_t flit;
+    rvm_l2_pending p;
+    int slot;
+    slot = free_write_slot();
+    while (slot < 0) begin
+      @(posedge clk);
+      slot = free_write_slot();
+    end
+    p               = new();
+    p.kind          = RVM_REQ_WRITE;
+    p.line          = line;
+    p.expect_status = status;
+    p.sent_cycle    = cycle;
+    writes[slot]    = p;
+    if (!line_writes.exists(line)) line_writes[line] = 0;
+    line_writes[line]++;
+    reference.write(line, sector, mask, data);
+    flit            = '0;
+    flit.kind       = RVM_REQ_WRITE;
+    flit.warp       = 6'(slot);
+    flit.line       = line;
+    flit.sector     = sector;
+    flit.byte_mask  = mask;
+    flit.data       = data;
+    flit.policy     = policy;
+    flit.scope      = RVM_SCOPE_WG;
+    flit.sys_shared = sys_shared;
+    send(flit);
+  endtask
+
+  function automatic rvm_sector_data_t random_data();
+    rvm_sector_data_t data;
+    for (int i = 0; i < 8; i++) data[32*i+:32] = $urandom;
+    return data;
+  endfunction
+
+  function automatic rvm_sector_be_t random_mask();
+    unique case ($urandom_range(
+        0, 3
+    ))
+      0: return '1;
+      1: return rvm_sector_be_t'({$urandom});
+      2: return rvm_sector_be_t'(8'hff) << (8 * $urandom_range(0, 3));
+      default: return rvm_sector_be_t'(1) << $urandom_range(0, 31);
+    endcase
+  endfunction
+
+  task automatic drain();
+    int unsigned start;
+    start = cycle;
+    forever begin
+      bit busy;
+      busy = 1'b0;
+      foreach (reads[i]) if (reads[i] != null) busy = 1'b1;
+      foreach (writes[i]) if (writes[i] != null) busy = 1'b1;
+      foreach (sysinv_pending[i]) if (sysinv_pending[i] != 0) busy = 1'b1;
+      if (!busy) break;
+      if (cycle - start > Watchdog) begin
+        $display("error: ", "watchdog: requests not answered");
+        errors++;
+        break;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // one request at a time to a line with a read outstanding, any number of writes
+  function automatic bit line_ready(input rvm_line_t line, input bit is_read);
+    if (line_reads.exists(line) && line_reads[line] != 0) return 1'b0;
+    if (!is_read) return 1'b1;
+    return 1'b1;
+  endfunction
+
+  task automatic random_phase(input int unsigned count, input int unsigned sets_used,
+                              input int unsigned tags_used, input bit system = 1'b0,
+                              input int unsigned first_tag = 1, input bit racy = 1'b0);
+    for (int n = 0; n < count && !abort; n++) begin
+      rvm_line_t   line;
+      bit          is_read;
+      bit          is_atomic;
+      bit          sys_line;
+      rvm_policy_e policy;
+      int unsigned pick;
+      pick = $urandom_range(0, 9);
+      is_read = pick < 4;
+      is_atomic = pick >= 8;
+      line = line_in_set($urandom_range(0, sets_used - 1),
+                         first_tag + $urandom_range(0, tags_used - 1));
+      pick = $urandom_range(0, 9);
+      policy = pick < 7 ? RVM_POL_NORMAL : (pick < 9 ? RVM_POL_STREAM : RVM_POL_UNCACHED);
+      if (trace) $display("%0d op %0d read %0d line %h", cycle, n, is_read, line);
+      while (!racy && !line_ready(line, is_read)) @(posedge clk);
+      // lines of odd tags belong to system-shared pages in the system mix
+      sys_line = system && line[SliceBits+$clog2(Sets)];
+      if (system && $urandom_range(0, 49) == 0) send_sysinv($urandom_range(0, 15));
+      if (is_atomic && !sys_line) begin
+        random_atomic(line);
+      end else if (is_read || is_atomic) begin
+        rvm_sector_mask_t sectors;
+        rvm_scope_e       scope;
+        sectors = rvm_sector_mask_t'($urandom_range(1, 15));
+        scope   = rvm_scope_e'($urandom_range(0, 2));
+        issue_read(line, sectors, policy, '0, sys_line, scope);
+      end else begin
+        issue_write(line, 2'($urandom_range(0, 3)), random_mask(), random_data(), policy,
+                    RVM_ERR_NONE, sys_line);
+      end
+    end
+    if (!abort) drain();
+  endtask
+
+  function automatic rvm_addr_t sector_addr(input rvm_line_t line, input int unsigned sector);
+    return {line, 2'(sector), 5'b0};
+  endfunction
+
+  task automatic flip_tag(input rvm_line_t line, input int way, input int unsigned bit_index);
+    int unsigned set;
+    set = int'(line[SliceBits+:$clog2(Sets)]);
+    dut.u_tag.u_ram.memory[set][TagCodeW*way+bit_index] = !dut.u_tag.u_ram.memory[set][TagCodeW*way+bit_index];
+  endtask
+
+  // ecc: corrected and uncorrectable errors in clean and dirty sectors and in tags
+  task automatic ecc_phase();
+    rvm_line_t clean_line;
+    rvm_line_t dirty_line;
+    rvm_line_t tag_line;
+    int        way;
+    clean_line = line_in_set(10, 1);
+    dirty_line = line_in_set(11, 1);
+    tag_line   = line_in_set(12, 1);
+
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    flip_data(clean_line, 1, 17);
+    expect_record(RVM_EV_ECC_SINGLE, sector_addr(clean_line, 1), 1'b0);
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    check_records();
+
+    flip_data(clean_line, 2, 3);
+    flip_data(clean_line, 2, 60);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(clean_line, 2), 1'b0);
+    issue_read(clean_line, 4'b0110, RVM_POL_NORMAL, 4'b0100);
+    drain();
+    check_records();
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    check_records();
+
+    issue_write(dirty_line, 2'd0, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    flip_data(dirty_line, 0, 5);
+    flip_data(dirty_line, 0, 6);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(dirty_line, 0), 1'b0);
+    issue_read(dirty_line, 4'b0001, RVM_POL_NORMAL, 4'b0001);
+    drain();
+    issue_read(dirty_line, 4'b0001, RVM_POL_NORMAL, 4'b0001);
+    drain();
+    issue_write(dirty_line, 2'd0, 32'h0000_00f0, random_data(), RVM_POL_NORMAL, RVM_ERR_WRITE);
+    drain();
+    issue_read(dirty_line, 4'b0011, RVM_POL_NORMAL, 4'b0001);
+    drain();
+    issue_write(dirty_line, 2'd0, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    issue_read(dirty_line, 4'b0001, RVM_POL_NORMAL);
+    drain();
+    check_records();
+
+    issue_read(tag_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    way = way_of(tag_line);
+    flip_tag(tag_line, way, 20);
+    expect_record(RVM_EV_TAG_SINGLE, rvm_addr_t'(12 * 16) + rvm_addr_t'(way), 1'b0);
+    issue_read(tag_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    check_records();
+    flip_tag(tag_line, way, 20);
+    flip_tag(tag_line, way, 30);
+    expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(12 * 16) + rvm_addr_t'(way), 1'b0);
+    issue_read(tag_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    check_records();
+  endtask
+
+  task automatic send_sysinv(input int unsigned src);
+    rvm_req_flit_t flit;
+    flit       = '0;
+    flit.kind  = RVM_REQ_SYSINV;
+    flit.src   = 4'(src);
+    flit.scope = RVM_SCOPE_SYS;
+    sysinv_pending[src]++;
+    send(flit);
+  endtask
+
+  // fill beats with SLVERR or poison, write responses with errors
+  task automatic memory_fault_phase();
+    int unsigned start;
+    rvm_line_t   line;
+    rvm_line_t   victim;
+    rvm_line_t   lost;
+
+    line = line_in_set(20, 1);
+    read_fault[line] = '0;
+    read_fault[line][1] = 2'b01;
+    read_fault[line][2] = 2'b10;
+    expect_record(RVM_EV_AXI_READ, sector_addr(line, 1), 1'b0);
+    expect_record(RVM_EV_POISON_READ, sector_addr(line, 2), 1'b0);
+    issue_read(line, 4'hf, RVM_POL_NORMAL, 4'b0110);
+    issue_read(line, 4'b0110, RVM_POL_NORMAL, 4'b0110);
+    drain();
+    check_records();
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    drain();
+
+    // bytes merged into a failed fill still reach memory
+    line = line_in_set(20, 2);
+    read_fault[line] = '0;
+    read_fault[line][0] = 2'b01;
+    expect_record(RVM_EV_AXI_READ, sector_addr(line, 0), 1'b0);
+    issue_write(line, 2'd0, 32'h00ff_0f00, random_data(), RVM_POL_NORMAL);
+    drain();
+    repeat (200) @(posedge clk);
+    check_records();
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    drain();
+
+    // a load miss while a partial uncached store waits for its write response returns the buffered bytes
+    write_latency = 400;
+    line = line_in_set(23, 1);
+    issue_write(line, 2'd1, 32'h0ff0_00ff, random_data(), RVM_POL_UNCACHED);
+    issue_write(line, 2'd3, '1, random_data(), RVM_POL_UNCACHED);
+    drain();
+    repeat (50) @(posedge clk);
+    start = cycle;
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_SYS);
+    drain();
+    if (cycle - start > 300) begin
+      $display("error: loads waited %0d cycles for the write response instead of forwarding",
+               cycle - start);
+      errors++;
+    end
+    write_latency = 20;
+    repeat (500) @(posedge clk);
+
+    // a write-back that fails once is issued again
+    victim = line_in_set(21, 1);
+    write_faults[victim] = 1;
+    expect_record(RVM_EV_AXI_WRITE, sector_addr(victim, 0), 1'b0);
+    issue_write(victim, 2'd0, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    for (int t = 2; t < 40; t++)
+      issue_write(line_in_set(21, t), 2'd1, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    repeat (300) @(posedge clk);
+    check_records();
+    issue_read(victim, 4'hf, RVM_POL_NORMAL);
+    drain();
+
+    // a write-back that fails three times is lost and memory keeps the old bytes
+    lost = line_in_set(22, 1);
+    write_faults[lost] = 3;
+    expect_record(RVM_EV_AXI_WRITE, sector_addr(lost, 3), 1'b0);
+    expect_record(RVM_EV_AXI_WRITE, sector_addr(lost, 3), 1'b0);
+    expect_record(RVM_EV_LOST_WRITE, sector_addr(lost, 3), 1'b1);
+    issue_write(lost, 2'd3, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    for (int t = 2; t < 40; t++)
+      issue_write(line_in_set(22, t), 2'd1, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    repeat (600) @(posedge clk);
+    check_records();
+    reference.set(lost, memory_line(lost));
+    issue_read(lost, 4'hf, RVM_POL_NORMAL);
+    drain();
+  endtask
+
+  // write-through, system-scope loads and system invalidation
+  task automatic system_phase();
+    rvm_line_t        line;
+    line_image_t      image;
+    rvm_sector_data_t host;
+
+    send_sysinv(3);
+    drain();
+
+    line = line_in_set(30, 1);
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1);
+    drain();
+    issue_write(line, 2'd1, '1, random_data(), RVM_POL_NORMAL, RVM_ERR_NONE, 1'b1);
+    issue_write(line, 2'd1, 32'h0000_ff00, random_data(), RVM_POL_NORMAL, RVM_ERR_NONE, 1'b1);
+    drain();
+    image = memory_line(line);
+    if (image != reference.get(line)) begin
+      $display("error: write-through not in memory at its acknowledgment");
+      errors++;
+    end
+    issue_write(line, 2'd2, 32'h0f0f_0000, random_data(), RVM_POL_NORMAL, RVM_ERR_NONE, 1'b1);
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1, RVM_SCOPE_SYS);
+    drain();
+
+    // a write from outside the subsystem is seen after the invalidation
+    host = random_data();
+    image = memory_line(line);
+    image[256*2+:256] = host;
+    memory[line] = image;
+    reference.set(line, image);
+    send_sysinv(5);
+    send_sysinv(6);
+    drain();
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1);
+    drain();
+
+    // an invalidation racing a system-shared fill closes the miss, so a later load sees the host bytes
+    line = line_in_set(31, 1);
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1, RVM_SCOPE_DEV);
+    while (beats.size() == 0) @(posedge clk);
+    host = random_data();
+    image = memory_line(line);
+    image[256*0+:256] = host;
+    memory[line] = image;
+    send_sysinv(7);
+    drain();
+    reference.set(line, image);
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1, RVM_SCOPE_WG);
+    drain();
+
+    // a write-through that fails three times is acknowledged with an error
+    line = line_in_set(30, 2);
+    write_faults[line] = 3;
+    expect_record(RVM_EV_AXI_WRITE, sector_addr(line, 0), 1'b0);
+    expect_record(RVM_EV_AXI_WRITE, sector_addr(line, 0), 1'b0);
+    expect_record(RVM_EV_AXI_WRITE, sector_addr(line, 0), 1'b0);
+    issue_write(line, 2'd0, '1, random_data(), RVM_POL_NORMAL, RVM_ERR_WRITE, 1'b1);
+    drain();
+    check_records();
+    reference.set(line, memory_line(line));
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1, RVM_SCOPE_SYS);
+    drain();
+  endtask
+
+  // reset in the middle of traffic: everything in flight is dropped, memory keeps what was answered
+  bit abort;
+
+  task automatic reset_phase();
+    rvm_req_flit_t flit;
+    abort = 1'b0;
+    fork
+      random_phase(100000, 4, 20);
+      begin
+        repeat (1500) @(posedge clk);
+        abort = 1'b1;
+      end
+    join
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    foreach (reads[i]) reads[i] = null;
+    foreach (writes[i]) writes[i] = null;
+    foreach (sysinv_pending[i]) sysinv_pending[i] = 0;
+    line_reads.delete();
+    line_writes.delete();
+    send_queue.delete();
+    beats.delete();
+    bresps.delete();
+    write_burst.delete();
+    write_line_busy.delete();
+    expected_records.delete();
+    reference.image = memory;
+    reference.history.delete();
+    abort                    = 1'b0;
+
+    // the first request is offered in the first cycle after reset
+    flit                     = '0;
+    flit.kind                = RVM_REQ_WRITE;
+    flit.warp                = 6'd47;
+    flit.line                = line_in_set(5, 7);
+    flit.sector              = 2'd2;
+    flit.byte_mask           = '1;
+    flit.data                = random_data();
+    flit.policy              = RVM_POL_NORMAL;
+    writes[47]               = new();
+    writes[47].kind          = RVM_REQ_WRITE;
+    writes[47].line          = flit.line;
+    writes[47].expect_status = RVM_ERR_NONE;
+    line_writes[flit.line]   = 1;
+    reference.write(flit.line, flit.sector, flit.byte_mask, flit.data);
+    send_queue.push_back(flit);
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+    drain();
+    random_phase(1500, 4, 20);
+  endtask
+
+  task automatic check_all_lines();
+    rvm_line_t lines[$];
+    foreach (reference.image[line]) lines.push_back(line);
+    foreach (lines[i]) begin
+      while (!line_ready(lines[i], 1'b1)) @(posedge clk);
+      issue_read(lines[i], 4'hf, RVM_POL_NORMAL);
+    end
+    drain();
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    reference        = new();
+    errors           = 0;
+    checks           = 0;
+    read_latency     = 40;
+    write_latency    = 20;
+    write_error_rate = 0;
+    rst_n            = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    while (!init_done) @(posedge clk);
+
+    // directed: miss, hit, full write, partial write, partial write miss
+    issue_read(line_in_set(3, 1), 4'hf, RVM_POL_NORMAL);
+    drain();
+    issue_read(line_in_set(3, 1), 4'b0101, RVM_POL_NORMAL);
+    issue_write(line_in_set(3, 1), 2'd1, '1, random_data(), RVM_POL_NORMAL);
+    issue_write(line_in_set(3, 1), 2'd2, 32'h0000_ff0f, random_data(), RVM_POL_NORMAL);
+    drain();
+    issue_read(line_in_set(3, 1), 4'hf, RVM_POL_NORMAL);
+    issue_write(line_in_set(4, 2), 2'd0, 32'h00ff_00f0, random_data(), RVM_POL_NORMAL);
+    issue_write(line_in_set(4, 2), 2'd0, 32'h0f00_0000, random_data(), RVM_POL_NORMAL);
+    issue_write(line_in_set(4, 3), 2'd3, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    issue_read(line_in_set(4, 2), 4'hf, RVM_POL_NORMAL);
+    issue_read(line_in_set(4, 3), 4'hf, RVM_POL_NORMAL);
+    drain();
+    $display("directed phase done: %0d checks, %0d errors", checks, errors);
+    ecc_phase();
+    $display("ecc phase done: %0d checks, %0d errors", checks, errors);
+    memory_fault_phase();
+    $display("memory fault phase done: %0d checks, %0d errors", checks, errors);
+    system_phase();
+    $display("system phase done: %0d checks, %0d errors", checks, errors);
+
+    // random traffic with eviction pressure in a few sets
+    random_phase(4000, 2, 24);
+    $display("random phase 1 done: %0d checks, %0d errors", checks, errors);
+    random_phase(4000, 16, 20);
+    $display("random phase 2 done: %0d checks, %0d errors", checks, errors);
+    // fresh lines, because a page does not change between system-shared and not
+    random_phase(3000, 1, 4, 1'b1, 101);
+    $display("random phase 3 done: %0d checks, %0d errors", checks, errors);
+    random_phase(3000, 2, 20, 1'b1, 201);
+    $display("random phase 4 done: %0d checks, %0d errors", checks, errors);
+    // loads, stores and atomics of one line in flight together
+    random_phase(3000, 1, 3, 1'b0, 301, 1'b1);
+    random_phase(3000, 2, 20, 1'b0, 401, 1'b1);
+    $display("racing phase done: %0d checks, %0d errors", checks, errors);
+    check_all_lines();
+    reset_phase();
+    $display("reset phase done: %0d checks, %0d errors", checks, errors);
+    check_all_lines();
+
+    $display(
+        "l2 slice test: %0d checks, %0d errors, %0d cycles, %0d memory reads, %0d memory writes",
+        checks, errors, cycle, memory_reads, memory_writes);
+    if (errors == 0 && checks > 0) $display("1 passed, 0 failed");
+    else $display("0 passed, 1 failed");
+    $finish;
+  end
+
+  initial begin
+    #(64'd10 * 64'd2000000);
+    $display("error: ", "watchdog: test did not finish");
+    $display("0 passed, 1 failed");
+    $finish;
+  end
+
+endmodule

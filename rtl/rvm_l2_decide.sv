@@ -1,0 +1,735 @@
+module rvm_l2_decide
+  import rvm_pkg::*;
+  import rvm_l2_pkg::*;
+#(
+    parameter rvm_cfg_t    CFG        = RVM_CFG_DEFAULT,
+    parameter type         req_flit_t = rvm_req_flit_t,
+    parameter type         entry_t    = logic,
+    parameter type         stage_t    = logic,
+    parameter int unsigned LOCK_W     = 3
+) (
+    // pass in the update stage
+    input logic                                   t_valid,
+    input rvm_l2_pass_e                           t_kind,
+    input logic                                   t_replay,
+    /* verilator lint_off UNUSEDSIGNAL */  // the flit is passed whole, its routing fields are used elsewhere
+    input req_flit_t                              t_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic         [$clog2(CFG.l2_sets)-1:0] t_set,
+    input rvm_line_t                              t_line,
+    input logic         [             LOCK_W-1:0] t_lock,
+    input entry_t       [        CFG.l2_ways-1:0] entry,
+    input logic         [        CFG.l2_ways-2:0] lru,
+
+    // line hazards and ways that must not be replaced
+    input logic                   lock_line_hit,
+    input logic                   amo_line_hit,
+    input logic                   replay_hit,
+    input logic [CFG.l2_ways-1:0] held_ways,
+
+    // miss handler and write-back buffer lookups
+    input  logic                           mshr_match,
+    input  logic      [ RVM_L2_MSHR_W-1:0] mshr_match_index,
+    input  logic                           mshr_match_open,
+    input  logic                           mshr_match_install,
+    input  logic                           mshr_match_sys,
+    input  logic                           mshr_match_full,
+    input  logic                           mshr_free,
+    input  logic      [ RVM_L2_MSHR_W-1:0] mshr_free_index,
+    input  logic                           wb_match,
+    input  logic      [   RVM_L2_WB_W-1:0] wb_match_index,
+    input  logic                           wb_match_open,
+    input  logic                           wb_free,
+    input  logic      [   RVM_L2_WB_W-1:0] wb_free_index,
+    input  logic      [RVM_LINE_BYTES-1:0] wb_match_mask,
+    input  logic                           wb_victim_match,
+    output rvm_line_t                      victim_line,
+
+    // lock of a lock pass, and a free lock for a new read-modify-write
+    input logic                                       lock_free_valid,
+    input logic             [             LOCK_W-1:0] lock_free_index,
+    input logic                                       lock_reading,
+    input logic             [$clog2(CFG.l2_ways)-1:0] lock_way,
+    input logic             [                    1:0] lock_sector,
+    input logic                                       lock_allocate,
+    input logic                                       lock_fix,
+    input logic                                       lock_dirty,
+    input logic                                       lock_poison,
+    input rvm_sector_data_t                           lock_data,
+
+    // line staged for an install pass
+    input logic                                       install_enable,
+    input logic             [     RVM_LINE_BYTES-1:0] install_failed_bytes,
+    input logic             [$clog2(CFG.l2_ways)-1:0] install_way,
+    input logic                                       install_sys,
+    input rvm_sector_mask_t                           install_sectors,
+    input rvm_sector_mask_t                           install_dirty,
+    input rvm_sector_mask_t                           install_poison,
+    input rvm_sector_data_t [        RVM_SECTORS-1:0] install_data,
+
+    // system invalidation state
+    input logic sweep_active,
+    input logic sys_present,
+    input logic mshr_sys_pending,
+
+    // tag and replacement updates
+    output entry_t [CFG.l2_ways-1:0] next_entry,
+    output logic   [CFG.l2_ways-2:0] lru_new,
+    output logic                     lru_write,
+    output logic                     do_replay,
+    output logic                     do_park,
+
+    // the pass as it continues to the data stage
+    output logic                               t_next_valid,
+    output stage_t                             t_next,
+    output rvm_sector_data_t [RVM_SECTORS-1:0] t_write_data,
+
+    // commands
+    output logic                                       mshr_cmd,
+    output logic                                       mshr_cmd_alloc,
+    output logic             [      RVM_L2_MSHR_W-1:0] mshr_cmd_index,
+    output logic             [$clog2(CFG.l2_ways)-1:0] mshr_cmd_way,
+    output logic                                       mshr_cmd_install,
+    output rvm_sector_mask_t                           mshr_cmd_need,
+    output logic                                       mshr_cmd_waiter,
+    output rvm_sector_mask_t                           mshr_cmd_waiter_sectors,
+    output logic                                       mshr_cmd_write,
+    output logic                                       mshr_cmd_forward,
+    output logic                                       wb_cmd,
+    output logic                                       wb_cmd_alloc,
+    output logic             [        RVM_L2_WB_W-1:0] wb_cmd_index,
+    output rvm_line_t                                  wb_cmd_line,
+    output logic             [     RVM_LINE_BYTES-1:0] wb_cmd_line_mask,
+    output logic                                       wb_cmd_write,
+    output logic                                       wb_cmd_poison,
+    output logic                                       wb_cmd_ack,
+    output logic                                       wb_cmd_ack_error,
+    output logic                                       lock_alloc,
+    output logic                                       lock_alloc_fix,
+    output logic                                       lock_alloc_allocate,
+    output logic                                       lock_alloc_dirty,
+    output logic                                       lock_alloc_ready,
+    output logic             [                    1:0] lock_alloc_sector,
+    output logic             [$clog2(CFG.l2_ways)-1:0] lock_alloc_way,
+    output logic                                       lock_done,
+    output logic                                       lock_retry,
+    output logic                                       install_done,
+    output logic                                       install_retry,
+    output logic                                       sysinv_start,
+    output logic                                       sysinv_queue,
+    output logic                                       sysinv_now,
+    output logic                                       sweep_finish
+);
+
+  localparam int unsigned Ways = CFG.l2_ways;
+  localparam int unsigned Sets = CFG.l2_sets;
+  localparam int unsigned SetW = $clog2(Sets);
+  localparam int unsigned WayW = $clog2(Ways);
+  localparam int unsigned SliceBits = $clog2(CFG.num_slices);
+  localparam int unsigned TagW = RVM_LINE_W - SetW;
+
+  // the tag holds every line address bit but the set index
+  function automatic logic [TagW-1:0] tag_of(input rvm_line_t line);
+    logic [RVM_LINE_W-1:0] high;
+    logic [RVM_LINE_W-1:0] low;
+    high = (line >> (SliceBits + SetW)) << SliceBits;
+    low  = line & ((RVM_LINE_W'(1) << SliceBits) - 1'b1);
+    return TagW'(high | low);
+  endfunction
+
+  function automatic rvm_line_t line_of(input logic [TagW-1:0] tag, input logic [SetW-1:0] set);
+    logic [RVM_LINE_W-1:0] wide;
+    logic [RVM_LINE_W-1:0] low;
+    wide = RVM_LINE_W'(tag);
+    low  = wide & ((RVM_LINE_W'(1) << SliceBits) - 1'b1);
+    return ((wide >> SliceBits) << (SliceBits + SetW)) | (RVM_LINE_W'(set) << SliceBits) | low;
+  endfunction
+
+  // tree pseudo-lru, a node bit of 1 sends the victim search to the upper half
+  function automatic logic [WayW-1:0] plru_victim(input logic [Ways-2:0] bits);
+    int unsigned node;
+    node = 0;
+    for (int level = 0; level < WayW; level++) begin
+      node = 2 * node + 1 + 32'(bits[node]);
+    end
+    return WayW'(node - (Ways - 1));
+  endfunction
+
+  function automatic logic [Ways-2:0] plru_update(input logic [Ways-2:0] bits,
+                                                  input logic [WayW-1:0] way, input logic toward);
+    int unsigned            node;
+    logic                   direction;
+    logic        [Ways-2:0] result;
+    result = bits;
+    node   = 0;
+    for (int level = 0; level < WayW; level++) begin
+      direction    = way[WayW-1-level];
+      result[node] = toward ? direction : !direction;
+      node         = 2 * node + 1 + 32'(direction);
+    end
+    return result;
+  endfunction
+
+  rvm_sector_mask_t            buffered_full;
+  logic             [Ways-1:0] hit_vector;
+  logic                        hit;
+  logic             [WayW-1:0] hit_way;
+  rvm_sector_mask_t            hit_valid;
+  rvm_sector_mask_t            hit_poison;
+  logic                        victim_found;
+  logic             [WayW-1:0] victim;
+  rvm_sector_mask_t            victim_dirty;
+  logic                        evict_ok;
+
+  // hit
+  always_comb begin
+    for (int s = 0; s < RVM_SECTORS; s++) begin
+      buffered_full[s] = &wb_match_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES];
+    end
+  end
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      hit_vector[w] = entry[w].valid != '0 && entry[w].tag == tag_of(t_line);
+    end
+    hit     = hit_vector != '0;
+    hit_way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (hit_vector[w]) hit_way = WayW'(w);
+    end
+    hit_valid  = entry[hit_way].valid;
+    hit_poison = entry[hit_way].poison;
+  end
+
+  // victim: a free way, else the pseudo-lru choice, else the lowest way not held
+  always_comb begin
+    logic [Ways-1:0] empty;
+    logic [WayW-1:0] lru_way;
+    victim_found = 1'b0;
+    victim       = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      empty[w] = !held_ways[w] && entry[w].valid == '0;
+    end
+    lru_way = plru_victim(lru);
+    if (empty != '0) begin
+      victim_found = 1'b1;
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (empty[w]) victim = WayW'(w);
+      end
+    end else if (!held_ways[lru_way]) begin
+      victim_found = 1'b1;
+      victim       = lru_way;
+    end else begin
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (!held_ways[w]) begin
+          victim_found = 1'b1;
+          victim       = WayW'(w);
+        end
+      end
+    end
+    victim_dirty = entry[victim].dirty & entry[victim].valid;
+    victim_line  = line_of(entry[victim].tag, t_set);
+    evict_ok     = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));
+  end
+
+  // decisions
+  always_comb begin
+    logic                   full;
+    logic                   present;
+    logic                   allocating;
+    logic                   force_memory;
+    rvm_sector_mask_t       hit_sectors;
+    rvm_sector_mask_t       miss_sectors;
+    logic             [1:0] sector;
+    entry_t                 fresh;
+
+    next_entry              = entry;
+    lru_new                 = lru;
+    lru_write               = 1'b0;
+    do_replay               = 1'b0;
+    do_park                 = 1'b0;
+    lock_retry              = 1'b0;
+    t_next_valid            = 1'b0;
+    t_next                  = '0;
+    t_write_data            = '0;
+    mshr_cmd                = 1'b0;
+    mshr_cmd_alloc          = 1'b0;
+    mshr_cmd_index          = mshr_match_index;
+    mshr_cmd_way            = hit_way;
+    mshr_cmd_install        = 1'b0;
+    mshr_cmd_need           = '0;
+    mshr_cmd_waiter         = 1'b0;
+    mshr_cmd_waiter_sectors = '0;
+    mshr_cmd_write          = 1'b0;
+    mshr_cmd_forward        = 1'b0;
+    wb_cmd                  = 1'b0;
+    wb_cmd_alloc            = 1'b0;
+    wb_cmd_index            = wb_match_index;
+    wb_cmd_line             = t_line;
+    wb_cmd_line_mask        = '0;
+    wb_cmd_write            = 1'b0;
+    wb_cmd_poison           = 1'b0;
+    wb_cmd_ack              = 1'b0;
+    wb_cmd_ack_error        = 1'b0;
+    lock_alloc              = 1'b0;
+    lock_alloc_fix          = 1'b0;
+    lock_alloc_allocate     = 1'b0;
+    lock_alloc_dirty        = 1'b0;
+    lock_alloc_ready        = 1'b0;
+    lock_alloc_sector       = t_flit.sector;
+    lock_alloc_way          = hit_way;
+    lock_done               = 1'b0;
+    install_done            = 1'b0;
+    install_retry           = 1'b0;
+    sysinv_start            = 1'b0;
+    sysinv_queue            = 1'b0;
+    sysinv_now              = 1'b0;
+    sweep_finish            = 1'b0;
+    full                    = &t_flit.byte_mask;
+    sector                  = t_flit.sector;
+    present                 = hit && hit_valid[sector];
+    allocating              = t_flit.policy == RVM_POL_NORMAL || t_flit.policy == RVM_POL_STREAM;
+    force_memory            = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared;
+    hit_sectors             = force_memory ? '0 : t_flit.sectors & (hit ? hit_valid : '0);
+    miss_sectors            = t_flit.sectors & ~hit_sectors;
+    fresh                   = '0;
+    fresh.tag               = tag_of(t_line);
+    fresh.sys               = t_flit.sys_shared;
+
+    t_next.set              = t_set;
+    t_next.line             = t_line;
+    t_next.sector           = sector;
+    t_next.byte_mask        = t_flit.byte_mask;
+    t_next.job_dst          = t_flit.src;
+    t_next.job_id           = t_flit.id;
+    t_next.job_warp         = t_flit.warp;
+    for (int s = 0; s < RVM_SECTORS; s++) t_write_data[s] = t_flit.data;
+
+    if (t_valid) begin
+      unique case (t_kind)
+        PASS_REQ: begin
+          unique case (t_flit.kind)
+            RVM_REQ_READ: begin
+              if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit)) begin
+                do_replay = 1'b1;
+              end else if (miss_sectors != '0 && mshr_match && (wb_match || !mshr_match_open
+                           || mshr_match_full || (force_memory && mshr_match_install))) begin
+                do_replay = 1'b1;
+              end else if (miss_sectors != '0 && !mshr_match && !mshr_free) begin
+                do_replay = 1'b1;
+              end else if (miss_sectors != '0 && !mshr_match && allocating && !force_memory
+                           && !hit && !evict_ok) begin
+                do_replay = 1'b1;
+              end else begin
+                // hit part from the array
+                if (hit_sectors != '0) begin
+                  t_next_valid       = 1'b1;
+                  t_next.op          = DOP_READ;
+                  t_next.access      = 1'b1;
+                  t_next.way         = hit_way;
+                  t_next.sectors     = hit_sectors;
+                  t_next.poison      = hit_poison;
+                  t_next.job         = 1'b1;
+                  t_next.job_kind    = RVM_RSP_FILL;
+                  t_next.job_sectors = hit_sectors;
+                  for (int s = 0; s < RVM_SECTORS; s++) begin
+                    t_next.job_status[s] = hit_poison[s] ? RVM_ERR_DATA : RVM_ERR_NONE;
+                  end
+                  if (t_flit.policy == RVM_POL_NORMAL) begin
+                    lru_new   = plru_update(lru, hit_way, 1'b0);
+                    lru_write = 1'b1;
+                  end
+                end
+                // miss part through an entry
+                if (miss_sectors != '0) begin
+                  mshr_cmd                = 1'b1;
+                  mshr_cmd_need           = miss_sectors;
+                  mshr_cmd_waiter         = 1'b1;
+                  mshr_cmd_waiter_sectors = miss_sectors;
+                  if (!mshr_match) begin
+                    mshr_cmd_alloc = 1'b1;
+                    mshr_cmd_index = mshr_free_index;
+                    // buffered bytes of the line are copied in, and a fully buffered sector is not read
+                    if (wb_match) begin
+                      mshr_cmd_forward    = 1'b1;
+                      mshr_cmd_need       = miss_sectors & ~buffered_full;
+                      t_next_valid        = 1'b1;
+                      t_next.forward      = 1'b1;
+                      t_next.forward_wb   = wb_match_index;
+                      t_next.forward_mshr = mshr_free_index;
+                    end
+                    mshr_cmd_install = allocating && !force_memory;
+                    mshr_cmd_way     = hit ? hit_way : victim;
+                    if (allocating && !force_memory && !hit) begin
+                      next_entry[victim] = fresh;
+                      lru_new = plru_update(lru, victim, t_flit.policy == RVM_POL_STREAM);
+                      lru_write = 1'b1;
+                      if (victim_dirty != '0) begin
+                        t_next_valid      = 1'b1;
+                        t_next.op         = DOP_EVICT;
+                        t_next.access     = 1'b1;
+                        t_next.way        = victim;
+                        t_next.sectors    = '1;
+                        t_next.line       = victim_line;
+                        t_next.poison     = entry[victim].poison;
+                        t_next.wb_line    = 1'b1;
+                        t_next.wb_index   = wb_free_index;
+                        t_next.wb_sectors = victim_dirty;
+                        wb_cmd            = 1'b1;
+                        wb_cmd_alloc      = 1'b1;
+                        wb_cmd_index      = wb_free_index;
+                        wb_cmd_line       = victim_line;
+                        for (int s = 0; s < RVM_SECTORS; s++) begin
+                          wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
+                        end
+                      end
+                    end
+                  end
+                end
+              end
+            end
+
+            RVM_REQ_WRITE: begin
+              if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit)) begin
+                do_replay = 1'b1;
+              end else if (t_flit.sys_shared) begin
+                // written through: the array if present, and the buffer in every case
+                if (mshr_match || (wb_match && !wb_match_open) || (!wb_match && !wb_free)
+                    || (present && !full && !lock_free_valid)) begin
+                  do_replay = 1'b1;
+                end else begin
+                  wb_cmd           = 1'b1;
+                  wb_cmd_alloc     = !wb_match;
+                  wb_cmd_index     = wb_match ? wb_match_index : wb_free_index;
+                  wb_cmd_write     = 1'b1;
+                  wb_cmd_ack       = 1'b1;
+                  wb_cmd_ack_error = present && !full && hit_poison[sector];
+                  wb_cmd_poison    = present && !full && hit_poison[sector];
+                  if (present && full) begin
+                    next_entry[hit_way].poison[sector] = 1'b0;
+                    t_next_valid                       = 1'b1;
+                    t_next.op                          = DOP_WRITE;
+                    t_next.access                      = 1'b1;
+                    t_next.write                       = 1'b1;
+                    t_next.way                         = hit_way;
+                    t_next.sectors                     = RVM_SECTORS'(1) << sector;
+                  end else if (present) begin
+                    lock_alloc     = 1'b1;
+                    lock_alloc_way = hit_way;
+                    t_next_valid   = 1'b1;
+                    t_next.op      = DOP_RMW;
+                    t_next.access  = 1'b1;
+                    t_next.way     = hit_way;
+                    t_next.sectors = RVM_SECTORS'(1) << sector;
+                    t_next.poison  = hit_poison;
+                    t_next.lock    = lock_free_index;
+                  end
+                end
+              end else if (present) begin
+                // hit on a valid sector
+                if (!full && !lock_free_valid) begin
+                  do_replay = 1'b1;
+                end else begin
+                  t_next_valid    = 1'b1;
+                  t_next.access   = 1'b1;
+                  t_next.way      = hit_way;
+                  t_next.sectors  = RVM_SECTORS'(1) << sector;
+                  t_next.job      = 1'b1;
+                  t_next.job_kind = RVM_RSP_ACK;
+                  t_next.poison   = hit_poison;
+                  if (t_flit.policy == RVM_POL_NORMAL) begin
+                    lru_new   = plru_update(lru, hit_way, 1'b0);
+                    lru_write = 1'b1;
+                  end
+                  if (full) begin
+                    next_entry[hit_way].dirty[sector]  = 1'b1;
+                    next_entry[hit_way].poison[sector] = 1'b0;
+                    t_next.op    = DOP_WRITE;
+                    t_next.write = 1'b1;
+                  end else begin
+                    lock_alloc       = 1'b1;
+                    lock_alloc_way   = hit_way;
+                    lock_alloc_dirty = 1'b1;
+                    t_next.op        = DOP_RMW;
+                    t_next.lock      = lock_free_index;
+                  end
+                end
+              end else if (mshr_match) begin
+                // merged under the fill, but never into a system-shared miss, which an invalidation may
+                // close and drop
+                if (mshr_match_open && mshr_match_install && !mshr_match_sys) begin
+                  mshr_cmd        = 1'b1;
+                  mshr_cmd_write  = 1'b1;
+                  mshr_cmd_need   = full ? '0 : RVM_SECTORS'(1) << sector;
+                  t_next_valid    = 1'b1;
+                  t_next.job      = 1'b1;
+                  t_next.job_kind = RVM_RSP_ACK;
+                end else begin
+                  do_replay = 1'b1;
+                end
+              end else if (hit && full) begin
+                // line present, sector filled by the write alone
+                next_entry[hit_way].valid[sector]  = 1'b1;
+                next_entry[hit_way].dirty[sector]  = 1'b1;
+                next_entry[hit_way].poison[sector] = 1'b0;
+                t_next_valid                       = 1'b1;
+                t_next.op                          = DOP_WRITE;
+                t_next.access                      = 1'b1;
+                t_next.write                       = 1'b1;
+                t_next.way                         = hit_way;
+                t_next.sectors                     = RVM_SECTORS'(1) << sector;
+                t_next.job                         = 1'b1;
+                t_next.job_kind                    = RVM_RSP_ACK;
+              end else if (!allocating) begin
+                // uncached miss to the buffer
+                if ((wb_match && !wb_match_open) || (!wb_match && !wb_free)) begin
+                  do_replay = 1'b1;
+                end else begin
+                  wb_cmd          = 1'b1;
+                  wb_cmd_alloc    = !wb_match;
+                  wb_cmd_index    = wb_match ? wb_match_index : wb_free_index;
+                  wb_cmd_write    = 1'b1;
+                  t_next_valid    = 1'b1;
+                  t_next.job      = 1'b1;
+                  t_next.job_kind = RVM_RSP_ACK;
+                end
+              end else if (wb_match || (!hit && !evict_ok) || (!full && !mshr_free)
+                           || (full && !hit && victim_dirty != '0 && !lock_free_valid)) begin
+                do_replay = 1'b1;
+              end else if (hit) begin
+                // partial write to an invalid sector of a present line
+                mshr_cmd         = 1'b1;
+                mshr_cmd_alloc   = 1'b1;
+                mshr_cmd_index   = mshr_free_index;
+                mshr_cmd_install = 1'b1;
+                mshr_cmd_way     = hit_way;
+                mshr_cmd_write   = 1'b1;
+                mshr_cmd_need    = RVM_SECTORS'(1) << sector;
+                t_next_valid     = 1'b1;
+                t_next.job       = 1'b1;
+                t_next.job_kind  = RVM_RSP_ACK;
+              end else begin
+                // allocate a way for the line
+                next_entry[victim] = fresh;
+                next_entry[victim].sys = 1'b0;
+                lru_new = plru_update(lru, victim, t_flit.policy == RVM_POL_STREAM);
+                lru_write = 1'b1;
+                t_next_valid = 1'b1;
+                t_next.job = 1'b1;
+                t_next.job_kind = RVM_RSP_ACK;
+                if (victim_dirty != '0) begin
+                  t_next.op         = DOP_EVICT;
+                  t_next.access     = 1'b1;
+                  t_next.way        = victim;
+                  t_next.sectors    = '1;
+                  t_next.line       = victim_line;
+                  t_next.poison     = entry[victim].poison;
+                  t_next.wb_line    = 1'b1;
+                  t_next.wb_index   = wb_free_index;
+                  t_next.wb_sectors = victim_dirty;
+                  wb_cmd            = 1'b1;
+                  wb_cmd_alloc      = 1'b1;
+                  wb_cmd_index      = wb_free_index;
+                  wb_cmd_line       = victim_line;
+                  for (int s = 0; s < RVM_SECTORS; s++) begin
+                    wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
+                  end
+                end
+                if (full && victim_dirty != '0) begin
+                  // the sector is written by a second pass after the victim has been read
+                  lock_alloc          = 1'b1;
+                  lock_alloc_way      = victim;
+                  lock_alloc_allocate = 1'b1;
+                  lock_alloc_dirty    = 1'b1;
+                  lock_alloc_ready    = 1'b1;
+                end else if (full) begin
+                  next_entry[victim].valid[sector] = 1'b1;
+                  next_entry[victim].dirty[sector] = 1'b1;
+                  t_next.op                        = DOP_WRITE;
+                  t_next.access                    = 1'b1;
+                  t_next.write                     = 1'b1;
+                  t_next.way                       = victim;
+                  t_next.sectors                   = RVM_SECTORS'(1) << sector;
+                end else begin
+                  mshr_cmd         = 1'b1;
+                  mshr_cmd_alloc   = 1'b1;
+                  mshr_cmd_index   = mshr_free_index;
+                  mshr_cmd_install = 1'b1;
+                  mshr_cmd_way     = victim;
+                  mshr_cmd_write   = 1'b1;
+                  mshr_cmd_need    = RVM_SECTORS'(1) << sector;
+                end
+              end
+            end
+
+            RVM_REQ_ATOMIC: begin
+              // performed on a valid sector, a missing one is fetched first and the atomic waits
+              if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit) || wb_match
+                  || mshr_match) begin
+                do_replay = 1'b1;
+              end else if (present) begin
+                next_entry[hit_way].dirty[sector] = 1'b1;
+                t_next_valid                      = 1'b1;
+                t_next.op                         = DOP_ATOMIC;
+                t_next.access                     = 1'b1;
+                t_next.way                        = hit_way;
+                t_next.sectors                    = RVM_SECTORS'(1) << sector;
+                t_next.poison                     = hit_poison;
+                t_next.amo                        = t_flit.amo;
+                t_next.amo_wide                   = t_flit.amo_wide;
+                t_next.amo_valid                  = t_flit.amo_valid;
+                t_next.amo_word                   = t_flit.amo_word;
+                if (t_flit.policy == RVM_POL_NORMAL) begin
+                  lru_new   = plru_update(lru, hit_way, 1'b0);
+                  lru_write = 1'b1;
+                end
+              end else if (!mshr_free || (!hit && !evict_ok)) begin
+                do_replay = 1'b1;
+              end else begin
+                do_park          = 1'b1;
+                mshr_cmd         = 1'b1;
+                mshr_cmd_alloc   = 1'b1;
+                mshr_cmd_index   = mshr_free_index;
+                mshr_cmd_install = 1'b1;
+                mshr_cmd_way     = hit ? hit_way : victim;
+                mshr_cmd_need    = RVM_SECTORS'(1) << sector;
+                if (!hit) begin
+                  next_entry[victim] = fresh;
+                  lru_new = plru_update(lru, victim, 1'b0);
+                  lru_write = 1'b1;
+                  if (victim_dirty != '0) begin
+                    t_next_valid      = 1'b1;
+                    t_next.op         = DOP_EVICT;
+                    t_next.access     = 1'b1;
+                    t_next.way        = victim;
+                    t_next.sectors    = '1;
+                    t_next.line       = victim_line;
+                    t_next.poison     = entry[victim].poison;
+                    t_next.wb_line    = 1'b1;
+                    t_next.wb_index   = wb_free_index;
+                    t_next.wb_sectors = victim_dirty;
+                    wb_cmd            = 1'b1;
+                    wb_cmd_alloc      = 1'b1;
+                    wb_cmd_index      = wb_free_index;
+                    wb_cmd_line       = victim_line;
+                    for (int s = 0; s < RVM_SECTORS; s++) begin
+                      wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
+                    end
+                  end
+                end
+              end
+            end
+
+            default: begin
+              // system invalidation
+              if (!sweep_active && !sys_present && !mshr_sys_pending) begin
+                sysinv_now = 1'b1;
+              end else if (!sweep_active) begin
+                sysinv_start = 1'b1;
+              end else begin
+                sysinv_queue = 1'b1;
+              end
+            end
+          endcase
+        end
+
+        PASS_LOCK: begin
+          if (amo_line_hit) begin
+            lock_retry = 1'b1;
+          end else if (lock_reading) begin
+            // correction read, skipped when the line has left its way
+            if (entry[lock_way].tag == tag_of(t_line) && entry[lock_way].valid[lock_sector]) begin
+              t_next_valid   = 1'b1;
+              t_next.op      = DOP_FIX_READ;
+              t_next.access  = 1'b1;
+              t_next.way     = lock_way;
+              t_next.sector  = lock_sector;
+              t_next.sectors = RVM_SECTORS'(1) << lock_sector;
+              t_next.poison  = entry[lock_way].poison;
+              t_next.lock    = t_lock;
+            end else begin
+              lock_done = 1'b1;
+            end
+          end else begin
+            lock_done = 1'b1;
+            if (entry[lock_way].tag == tag_of(
+                    t_line
+                ) && (lock_allocate || entry[lock_way].valid[lock_sector])) begin
+              if (lock_fix) begin
+                if (entry[lock_way].dirty[lock_sector]) begin
+                  next_entry[lock_way].poison[lock_sector] = 1'b1;
+                end else begin
+                  next_entry[lock_way].valid[lock_sector] = 1'b0;
+                end
+              end else begin
+                next_entry[lock_way].valid[lock_sector]  = 1'b1;
+                next_entry[lock_way].poison[lock_sector] = lock_poison;
+                if (lock_dirty) next_entry[lock_way].dirty[lock_sector] = 1'b1;
+                t_next_valid   = 1'b1;
+                t_next.op      = DOP_WRITE;
+                t_next.access  = 1'b1;
+                t_next.write   = 1'b1;
+                t_next.way     = lock_way;
+                t_next.sectors = RVM_SECTORS'(1) << lock_sector;
+                for (int s = 0; s < RVM_SECTORS; s++) t_write_data[s] = lock_data;
+              end
+            end
+          end
+        end
+
+        PASS_INSTALL: begin
+          if (!install_enable) begin
+            install_done = 1'b1;
+          end else if (install_failed_bytes != '0 && (!wb_free || wb_match)) begin
+            install_retry = 1'b1;
+          end else begin
+            install_done = 1'b1;
+            if (entry[install_way].tag != tag_of(t_line)) begin
+              next_entry[install_way]     = '0;
+              next_entry[install_way].tag = tag_of(t_line);
+            end
+            next_entry[install_way].sys = install_sys;
+            next_entry[install_way].valid = next_entry[install_way].valid | install_sectors;
+            next_entry[install_way].dirty = next_entry[install_way].dirty | install_dirty;
+            next_entry[install_way].poison = (next_entry[install_way].poison & ~install_sectors)
+                                           | install_poison;
+            t_next_valid = 1'b1;
+            t_next.op = DOP_WRITE;
+            t_next.access = install_sectors != '0;
+            t_next.write = 1'b1;
+            t_next.way = install_way;
+            t_next.sectors = install_sectors;
+            t_write_data = install_data;
+            if (install_failed_bytes != '0) begin
+              wb_cmd                 = 1'b1;
+              wb_cmd_alloc           = 1'b1;
+              wb_cmd_index           = wb_free_index;
+              wb_cmd_line_mask       = install_failed_bytes;
+              t_next.wb_line         = 1'b1;
+              t_next.wb_from_install = 1'b1;
+              t_next.wb_index        = wb_free_index;
+            end
+          end
+        end
+
+        default: begin
+          // sweep: system-shared lines are clean and simply dropped
+          for (int w = 0; w < Ways; w++) begin
+            if (entry[w].sys && entry[w].dirty == '0) next_entry[w].valid = '0;
+          end
+          sweep_finish = t_set == SetW'(Sets - 1);
+        end
+      endcase
+    end
+
+    if (do_replay) begin
+      next_entry   = entry;
+      lru_write    = 1'b0;
+      t_next_valid = 1'b0;
+      mshr_cmd     = 1'b0;
+      wb_cmd       = 1'b0;
+      lock_alloc   = 1'b0;
+    end
+  end
+
+endmodule

@@ -1,0 +1,91 @@
+module rvm_l2_errq
+  import rvm_pkg::*;
+#(
+    parameter int unsigned SOURCES = 4,
+    parameter int unsigned DEPTH   = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic         [SOURCES-1:0] rec_valid,
+    input  rvm_err_rec_t [SOURCES-1:0] rec,
+    output logic         [SOURCES-1:0] rec_room,
+
+    output logic         err_valid,
+    input  logic         err_ready,
+    output rvm_err_rec_t err
+);
+
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
+  localparam int unsigned SourceW = $clog2(SOURCES);
+  localparam int unsigned Reserve = 3;
+
+  logic         [SOURCES-1:0]             head_valid;
+  logic         [SOURCES-1:0]             head_take;
+  logic         [SOURCES-1:0]             push_ready;
+  rvm_err_rec_t [SOURCES-1:0]             head;
+  logic         [SOURCES-1:0][CountW-1:0] count;
+  logic         [SourceW-1:0]             last;
+  logic                                   load;
+
+  // one queue per source, so a burst from one source cannot push out another's records
+  for (genvar i = 0; i < SOURCES; i++) begin : gen_source
+    rvm_fifo #(
+        .T    (rvm_err_rec_t),
+        .DEPTH(DEPTH)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(rec_valid[i]),
+        .push_ready(push_ready[i]),
+        .push_data (rec[i]),
+        .pop_valid (head_valid[i]),
+        .pop_ready (head_take[i]),
+        .pop_data  (head[i]),
+        .count     (count[i])
+    );
+
+    // room for the records that passes already in flight may still make
+    assign rec_room[i] = 32'(count[i]) + Reserve < DEPTH;
+  end
+
+  // round robin into the output register
+  assign load = !err_valid || err_ready;
+
+  always_comb begin
+    head_take = '0;
+    for (int k = SOURCES; k >= 1; k--) begin
+      logic [SourceW-1:0] source;
+      source = SourceW'(32'(last) + 32'(k));
+      if (head_valid[source]) head_take = SOURCES'(1) << source;
+    end
+    if (!load) head_take = '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+      err       <= '0;
+      last      <= '0;
+    end else if (load) begin
+      err_valid <= head_take != '0;
+      for (int i = 0; i < SOURCES; i++) begin
+        if (head_take[i]) begin
+          err  <= head[i];
+          last <= SourceW'(i);
+        end
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  for (genvar i = 0; i < SOURCES; i++) begin : gen_check
+    assert property (@(posedge clk) disable iff (!rst_n) rec_valid[i] |-> push_ready[i])
+    else $error("rvm_l2_errq: record of source %0d dropped", i);
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid && $stable(
+      err
+  ));
+`endif
+
+endmodule

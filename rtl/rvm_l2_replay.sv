@@ -1,0 +1,97 @@
+module rvm_l2_replay
+  import rvm_pkg::*;
+#(
+    parameter rvm_cfg_t CFG        = RVM_CFG_DEFAULT,
+    parameter type      req_flit_t = rvm_req_flit_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input  logic                                          push,
+    input  req_flit_t                                     push_flit,
+    input  logic                                          pop,
+    output logic                                          head_valid,
+    output req_flit_t                                     head_flit,
+    output logic      [$clog2(CFG.l2_replay_depth+1)-1:0] count,
+
+    // an older request to the line is waiting
+    input  rvm_line_t lookup_line,
+    output logic      lookup_hit
+);
+
+  localparam int unsigned Depth = CFG.l2_replay_depth;
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = $clog2(Depth + 1);
+  localparam int unsigned FlitW = $bits(req_flit_t);
+
+  logic      [  PtrW-1:0] head;
+  logic      [  PtrW-1:0] tail;
+  logic      [CountW-1:0] fill;
+  logic      [ Depth-1:0] occupied;
+  rvm_line_t [ Depth-1:0] line;
+  logic      [  PtrW-1:0] read_ptr;
+  logic                   read_clean;
+  logic      [ FlitW-1:0] read_data;
+
+  function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
+    return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head       <= '0;
+      tail       <= '0;
+      fill       <= '0;
+      occupied   <= '0;
+      line       <= '0;
+      read_ptr   <= '0;
+      read_clean <= 1'b0;
+    end else begin
+      if (push) begin
+        tail           <= next_ptr(tail);
+        occupied[tail] <= 1'b1;
+        line[tail]     <= push_flit.line;
+      end
+      if (pop) begin
+        head           <= next_ptr(head);
+        occupied[head] <= 1'b0;
+      end
+      fill       <= fill + CountW'(push) - CountW'(pop);
+      read_ptr   <= head;
+      read_clean <= !(push && tail == head);
+    end
+  end
+
+  // payload in ram, read at the head every cycle
+  rvm_sram_1r1w #(
+      .DEPTH(Depth),
+      .WIDTH(FlitW)
+  ) u_ram (
+      .clk         (clk),
+      .read_enable (1'b1),
+      .read_addr   (head),
+      .read_data   (read_data),
+      .write_enable(push),
+      .write_addr  (tail),
+      .write_data  (push_flit)
+  );
+
+  assign head_valid = fill != '0 && read_ptr == head && read_clean;
+  assign head_flit  = read_data;
+  assign count      = fill;
+
+  always_comb begin
+    lookup_hit = 1'b0;
+    for (int i = 0; i < Depth; i++) begin
+      if (occupied[i] && line[i] == lookup_line) lookup_hit = 1'b1;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> fill != CountW'(Depth) || pop)
+  else $error("rvm_l2_replay: push into a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
+  else $error("rvm_l2_replay: pop of an empty queue");
+`endif
+
+endmodule

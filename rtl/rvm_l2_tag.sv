@@ -1,0 +1,156 @@
+module rvm_l2_tag
+  import rvm_pkg::*;
+#(
+    parameter rvm_cfg_t    CFG     = RVM_CFG_DEFAULT,
+    parameter int unsigned ENTRY_W = 39
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // read, issued by the arbiter
+    input logic                           read_valid,
+    input logic [$clog2(CFG.l2_sets)-1:0] read_set,
+
+    // entries of the set read the cycle before, with the last update forwarded
+    output logic [CFG.l2_ways-1:0][ENTRY_W-1:0] entry,
+    output logic [CFG.l2_ways-1:0]              single_error,
+    output logic [CFG.l2_ways-1:0]              double_error,
+    output logic [CFG.l2_ways-1:0][        7:0] syndrome,
+    output logic [CFG.l2_ways-2:0]              lru,
+
+    // update stage
+    input logic                                        write_valid,
+    input logic [$clog2(CFG.l2_sets)-1:0]              write_set,
+    input logic [        CFG.l2_ways-1:0][ENTRY_W-1:0] write_entry,
+    input logic                                        lru_write_valid,
+    input logic [        CFG.l2_ways-2:0]              lru_write
+);
+
+  localparam int unsigned Ways = CFG.l2_ways;
+  localparam int unsigned Sets = CFG.l2_sets;
+  localparam int unsigned SetW = $clog2(Sets);
+  localparam int unsigned CheckW = $clog2(ENTRY_W + 1 + $clog2(ENTRY_W + 1)) + 1;
+  localparam int unsigned CodeW = ENTRY_W + CheckW;
+
+  logic [      SetW-1:0]              sweep_set;
+  logic                               sweeping;
+  logic [      SetW-1:0]              stage_set;
+  logic                               forward_valid;
+  logic [      SetW-1:0]              forward_set;
+  logic [      Ways-1:0][ENTRY_W-1:0] forward_entry;
+  logic [Ways*CodeW-1:0]              ram_read;
+  logic [Ways*CodeW-1:0]              ram_write;
+  logic                               ram_write_enable;
+  logic [      SetW-1:0]              ram_write_set;
+  logic [      Ways-1:0][ENTRY_W-1:0] decoded;
+  logic [      Ways-1:0]              way_single;
+  logic [      Ways-1:0]              way_double;
+  logic [      Ways-1:0][ CheckW-1:0] way_syndrome;
+  logic [      Sets-1:0][   Ways-2:0] lru_bits;
+
+  // reset sweep
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_set <= '0;
+      sweeping  <= 1'b1;
+    end else if (sweeping) begin
+      sweep_set <= sweep_set + 1'b1;
+      if (sweep_set == SetW'(Sets - 1)) sweeping <= 1'b0;
+    end
+  end
+
+  assign init_done = !sweeping;
+
+  // ram, the all-zero codeword is an invalid entry
+  for (genvar w = 0; w < Ways; w++) begin : gen_encode
+    logic [CheckW-1:0] check;
+
+    rvm_secded_enc #(
+        .DATA_W(ENTRY_W)
+    ) u_enc (
+        .data (write_entry[w]),
+        .check(check)
+    );
+
+    assign ram_write[CodeW*w+:CodeW] = sweeping ? '0 : {check, write_entry[w]};
+  end
+
+  assign ram_write_enable = sweeping || write_valid;
+  assign ram_write_set    = sweeping ? sweep_set : write_set;
+
+  rvm_sram_1r1w #(
+      .DEPTH(Sets),
+      .WIDTH(Ways * CodeW)
+  ) u_ram (
+      .clk         (clk),
+      .read_enable (read_valid),
+      .read_addr   (read_set),
+      .read_data   (ram_read),
+      .write_enable(ram_write_enable),
+      .write_addr  (ram_write_set),
+      .write_data  (ram_write)
+  );
+
+  // check
+  for (genvar w = 0; w < Ways; w++) begin : gen_decode
+    rvm_secded_dec #(
+        .DATA_W(ENTRY_W)
+    ) u_dec (
+        .data        (ram_read[CodeW*w+:ENTRY_W]),
+        .check       (ram_read[CodeW*w+ENTRY_W+:CheckW]),
+        .corrected   (decoded[w]),
+        .syndrome    (way_syndrome[w]),
+        .single_error(way_single[w]),
+        .double_error(way_double[w])
+    );
+  end
+
+  // the ram returns old data for a read in the cycle of a write, so the last update is forwarded
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_set     <= '0;
+      forward_valid <= 1'b0;
+      forward_set   <= '0;
+    end else begin
+      if (read_valid) stage_set <= read_set;
+      forward_valid <= write_valid;
+      forward_set   <= write_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_valid) forward_entry <= write_entry;
+  end
+
+  always_comb begin
+    if (forward_valid && forward_set == stage_set) begin
+      entry        = forward_entry;
+      single_error = '0;
+      double_error = '0;
+    end else begin
+      entry        = decoded;
+      single_error = way_single;
+      double_error = way_double;
+    end
+    for (int w = 0; w < Ways; w++) syndrome[w] = 8'(way_syndrome[w]);
+  end
+
+  // pseudo-lru in flops
+  assign lru = lru_bits[stage_set];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lru_bits <= '0;
+    end else if (lru_write_valid) begin
+      lru_bits[write_set] <= lru_write;
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !write_valid && !read_valid)
+  else $error("rvm_l2_tag: access during the reset sweep");
+  assert property (@(posedge clk) disable iff (!rst_n) !sweeping |=> !sweeping);
+`endif
+
+endmodule

@@ -1,0 +1,494 @@
+module rvm_l2_wbuf
+  import rvm_pkg::*;
+#(
+    parameter rvm_cfg_t    CFG       = RVM_CFG_DEFAULT,
+    parameter int unsigned ACK_SLOTS = 4
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic [RVM_SLICE_W-1:0] slice_id,
+
+    // lookup by the update stage
+    input  rvm_line_t                             lookup_line,
+    output logic                                  match,
+    output logic             [   RVM_L2_WB_W-1:0] match_index,
+    output logic                                  match_open,
+    output logic             [RVM_LINE_BYTES-1:0] match_mask,
+    output rvm_sector_mask_t                      match_poison,
+    input  rvm_line_t                             victim_line,
+    output logic                                  victim_match,
+    output logic                                  free_valid,
+    output logic             [   RVM_L2_WB_W-1:0] free_index,
+
+    // command from the update stage
+    input logic                                  cmd_valid,
+    input logic                                  cmd_alloc,
+    input logic             [   RVM_L2_WB_W-1:0] cmd_index,
+    input rvm_line_t                             cmd_line,
+    input logic             [RVM_LINE_BYTES-1:0] cmd_line_mask,
+    input logic                                  cmd_write_valid,
+    input logic             [               1:0] cmd_write_sector,
+    input rvm_sector_be_t                        cmd_write_mask,
+    input rvm_sector_data_t                      cmd_write_data,
+    input logic                                  cmd_write_poison,
+    input logic                                  cmd_ack_valid,
+    input logic             [      RVM_SM_W-1:0] cmd_ack_src,
+    input rvm_warp_t                             cmd_ack_warp,
+    input logic                                  cmd_ack_error,
+
+    // whole line two cycles after its command
+    // read of a whole entry for forwarding, the data follows a cycle later
+    input  logic                               forward_read,
+    input  logic             [RVM_L2_WB_W-1:0] forward_index,
+    output rvm_sector_data_t [RVM_SECTORS-1:0] forward_data,
+    input  logic                               issue_hold,
+    input  logic                               line_valid,
+    input  logic             [RVM_L2_WB_W-1:0] line_index,
+    input  rvm_sector_data_t [RVM_SECTORS-1:0] line_data,
+    input  rvm_sector_mask_t                   line_poison,
+
+    // memory port
+    output logic             wr_req_valid,
+    input  logic             wr_req_ready,
+    output rvm_mem_wr_req_t  wr_req,
+    output logic             wr_data_valid,
+    input  logic             wr_data_ready,
+    output rvm_mem_wr_data_t wr_data,
+    input  logic             wr_rsp_valid,
+    input  rvm_mem_wr_rsp_t  wr_rsp,
+
+    // acknowledgments of write-through stores
+    output logic                     ack_valid,
+    input  logic                     ack_ready,
+    output logic      [RVM_SM_W-1:0] ack_dst,
+    output rvm_warp_t                ack_warp,
+    output rvm_err_e                 ack_status,
+
+    output logic         err_valid,
+    output rvm_err_rec_t err,
+    output logic         released
+);
+
+  localparam int unsigned Entries = CFG.l2_wb_entries;
+  localparam int unsigned IndexW = RVM_L2_WB_W;
+  localparam int unsigned AckW = $clog2(ACK_SLOTS + 1);
+  localparam int unsigned MaxAttempts = 3;
+
+  typedef enum logic [1:0] {
+    WB_FREE,
+    WB_OPEN,
+    WB_WAIT,
+    WB_ACK
+  } entry_state_e;
+
+  typedef enum logic [2:0] {
+    SEND_IDLE,
+    SEND_LOAD,
+    SEND_CAPTURE,
+    SEND_REQ,
+    SEND_DATA
+  } send_state_e;
+
+  entry_state_e     [Entries-1:0]                                   state;
+  rvm_line_t        [Entries-1:0]                                   line;
+  logic             [Entries-1:0][RVM_LINE_BYTES-1:0]               mask;
+  rvm_sector_mask_t [Entries-1:0]                                   poison;
+  logic             [Entries-1:0]                                   queued;
+  logic             [Entries-1:0]                                   issued_once;
+  logic             [Entries-1:0][               1:0]               pending;
+  logic             [Entries-1:0][               1:0]               attempts;
+  logic             [Entries-1:0][          AckW-1:0]               ack_count;
+  logic             [Entries-1:0][          AckW-1:0]               ack_next;
+  logic             [Entries-1:0]                                   ack_failed;
+  logic             [Entries-1:0][     ACK_SLOTS-1:0][RVM_SM_W-1:0] ack_src;
+  rvm_warp_t        [Entries-1:0][     ACK_SLOTS-1:0]               ack_warp_slot;
+  logic             [Entries-1:0][     ACK_SLOTS-1:0]               ack_error;
+
+  // lookup
+  always_comb begin
+    match        = 1'b0;
+    match_index  = '0;
+    victim_match = 1'b0;
+    free_valid   = 1'b0;
+    free_index   = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (state[e] != WB_FREE && line[e] == lookup_line) begin
+        match       = 1'b1;
+        match_index = IndexW'(e);
+      end
+      if (state[e] != WB_FREE && line[e] == victim_line) victim_match = 1'b1;
+      if (state[e] == WB_FREE) begin
+        free_valid = 1'b1;
+        free_index = IndexW'(e);
+      end
+    end
+    match_mask = mask[match_index];
+    match_poison = poison[match_index];
+    match_open = state[match_index] == WB_OPEN && !issued_once[match_index]
+        && !queued[match_index] && ack_count[match_index] != AckW'(ACK_SLOTS);
+  end
+
+  // data, one ram per sector with a read-modify-write path for single-sector merges
+  logic                               merge_read_valid;
+  logic             [     IndexW-1:0] merge_read_index;
+  logic             [            1:0] merge_read_sector;
+  rvm_sector_be_t                     merge_read_mask;
+  rvm_sector_data_t                   merge_read_data;
+  logic                               merge_write_valid;
+  logic             [     IndexW-1:0] merge_write_index;
+  logic             [            1:0] merge_write_sector;
+  rvm_sector_be_t                     merge_write_mask;
+  rvm_sector_data_t                   merge_write_new;
+  rvm_sector_data_t                   merge_write_data;
+  rvm_sector_data_t                   merge_old;
+  logic             [RVM_SECTORS-1:0] bank_write;
+  logic             [     IndexW-1:0] bank_write_index;
+  rvm_sector_data_t [RVM_SECTORS-1:0] bank_write_data;
+  logic             [RVM_SECTORS-1:0] last_valid;
+  logic             [     IndexW-1:0] last_index;
+  rvm_sector_data_t [RVM_SECTORS-1:0] last_data;
+  rvm_sector_data_t [RVM_SECTORS-1:0] bank_read;
+  logic                               burst_read;
+  send_state_e                        send_state;
+  logic             [     IndexW-1:0] send_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_read_valid  <= 1'b0;
+      merge_write_valid <= 1'b0;
+      last_valid        <= '0;
+    end else begin
+      merge_read_valid  <= cmd_valid && cmd_write_valid;
+      merge_write_valid <= merge_read_valid;
+      last_valid        <= bank_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid && cmd_write_valid) begin
+      merge_read_index  <= cmd_index;
+      merge_read_sector <= cmd_write_sector;
+      merge_read_mask   <= cmd_write_mask;
+      merge_read_data   <= cmd_write_data;
+    end
+    if (merge_read_valid) begin
+      merge_write_index  <= merge_read_index;
+      merge_write_sector <= merge_read_sector;
+      merge_write_mask   <= merge_read_mask;
+      merge_write_new    <= merge_read_data;
+    end
+    if (bank_write != '0) begin
+      last_index <= bank_write_index;
+      last_data  <= bank_write_data;
+    end
+  end
+
+  // the ram returns old data for a read in the cycle of a write, so the last write is forwarded
+  always_comb begin
+    if (last_valid[merge_write_sector] && last_index == merge_write_index) begin
+      merge_old = last_data[merge_write_sector];
+    end else begin
+      merge_old = bank_read[merge_write_sector];
+    end
+    for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
+      merge_write_data[8*b+:8] = merge_write_mask[b] ? merge_write_new[8*b+:8] : merge_old[8*b+:8];
+    end
+  end
+
+  always_comb begin
+    bank_write       = '0;
+    bank_write_index = line_index;
+    bank_write_data  = line_data;
+    if (line_valid) begin
+      bank_write = '1;
+    end else if (merge_write_valid) begin
+      bank_write[merge_write_sector]      = 1'b1;
+      bank_write_index                    = merge_write_index;
+      bank_write_data[merge_write_sector] = merge_write_data;
+    end
+  end
+
+  assign burst_read = send_state == SEND_LOAD && !merge_read_valid && !forward_read;
+
+  for (genvar s = 0; s < RVM_SECTORS; s++) begin : gen_bank
+    rvm_sram_1r1w #(
+        .DEPTH(Entries),
+        .WIDTH(RVM_SECTOR_BITS)
+    ) u_bank (
+        .clk(clk),
+        .read_enable ((merge_read_valid && merge_read_sector == 2'(s)) || forward_read || burst_read),
+        .read_addr   (merge_read_valid ? merge_read_index : (forward_read ? forward_index : send_index)),
+        .read_data(bank_read[s]),
+        .write_enable(bank_write[s]),
+        .write_addr(bank_write_index),
+        .write_data(bank_write_data[s])
+    );
+  end
+
+  // forwarded entry, with the write of the cycle of its read applied
+  logic [IndexW-1:0] forward_pending_index;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_pending_index <= '0;
+    end else if (forward_read) begin
+      forward_pending_index <= forward_index;
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < RVM_SECTORS; s++) begin
+      forward_data[s] = (last_valid[s] && last_index == forward_pending_index) ? last_data[s] : bank_read[s];
+    end
+  end
+
+  // burst sender
+  logic                                  send_pick_valid;
+  logic             [        IndexW-1:0] send_pick;
+  rvm_sector_data_t [   RVM_SECTORS-1:0] burst_data;
+  logic             [RVM_LINE_BYTES-1:0] burst_mask;
+  rvm_sector_mask_t                      burst_poison;
+  logic             [               1:0] burst_first;
+  logic             [               1:0] burst_last;
+  logic             [               1:0] beat;
+  rvm_sector_mask_t                      line_sectors;
+
+  always_comb begin
+    send_pick_valid = 1'b0;
+    send_pick       = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (queued[e] && pending[e] == '0 && !(cmd_valid && cmd_index == IndexW'(e))) begin
+        send_pick_valid = 1'b1;
+        send_pick       = IndexW'(e);
+      end
+    end
+    for (int s = 0; s < RVM_SECTORS; s++) begin
+      line_sectors[s] = |mask[send_index][RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      send_state <= SEND_IDLE;
+      send_index <= '0;
+      beat       <= '0;
+    end else begin
+      unique case (send_state)
+        SEND_IDLE: begin
+          if (send_pick_valid && !issue_hold) begin
+            send_state <= SEND_LOAD;
+            send_index <= send_pick;
+          end
+        end
+        SEND_LOAD: begin
+          if (burst_read) send_state <= SEND_CAPTURE;
+        end
+        SEND_CAPTURE: begin
+          send_state <= SEND_REQ;
+        end
+        SEND_REQ: begin
+          beat <= burst_first;
+          if (wr_req_ready) send_state <= SEND_DATA;
+        end
+        SEND_DATA: begin
+          if (wr_data_ready) begin
+            beat <= beat + 1'b1;
+            if (beat == burst_last) send_state <= SEND_IDLE;
+          end
+        end
+        default: send_state <= SEND_IDLE;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (send_state == SEND_CAPTURE) begin
+      burst_data   <= bank_read;
+      burst_mask   <= mask[send_index];
+      burst_poison <= poison[send_index];
+      burst_first  <= '0;
+      burst_last   <= '0;
+      for (int s = RVM_SECTORS - 1; s >= 0; s--) begin
+        if (line_sectors[s]) burst_first <= 2'(s);
+      end
+      for (int s = 0; s < RVM_SECTORS; s++) begin
+        if (line_sectors[s]) burst_last <= 2'(s);
+      end
+    end
+  end
+
+  assign wr_req_valid   = send_state == SEND_REQ;
+  assign wr_req.entry   = send_index;
+  assign wr_req.line    = line[send_index];
+  assign wr_req.first   = burst_first;
+  assign wr_req.beats   = burst_last - burst_first;
+  assign wr_data_valid  = send_state == SEND_DATA;
+  assign wr_data.data   = burst_data[beat];
+  assign wr_data.strb   = burst_mask[RVM_SECTOR_BYTES*beat+:RVM_SECTOR_BYTES];
+  assign wr_data.poison = burst_poison[beat];
+  assign wr_data.last   = beat == burst_last;
+
+  // acknowledgments
+  logic              ack_found;
+  logic [IndexW-1:0] ack_index;
+
+  always_comb begin
+    ack_found = 1'b0;
+    ack_index = '0;
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (state[e] == WB_ACK) begin
+        ack_found = 1'b1;
+        ack_index = IndexW'(e);
+      end
+    end
+  end
+
+  assign ack_valid = ack_found;
+  assign ack_dst = ack_src[ack_index][ack_next[ack_index][AckW-2:0]];
+  assign ack_warp = ack_warp_slot[ack_index][ack_next[ack_index][AckW-2:0]];
+  assign ack_status = (ack_failed[ack_index] || ack_error[ack_index][ack_next[ack_index][AckW-2:0]])
+      ? RVM_ERR_WRITE : RVM_ERR_NONE;
+
+  // entries
+  logic response_error;
+  logic response_final;
+
+  assign response_error = wr_rsp_valid && wr_rsp.error;
+  assign response_final = wr_rsp_valid
+      && (!wr_rsp.error || attempts[wr_rsp.entry] == 2'(MaxAttempts - 1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state         <= '{default: WB_FREE};
+      line          <= '0;
+      mask          <= '0;
+      poison        <= '0;
+      queued        <= '0;
+      issued_once   <= '0;
+      pending       <= '0;
+      attempts      <= '0;
+      ack_count     <= '0;
+      ack_next      <= '0;
+      ack_failed    <= '0;
+      ack_src       <= '0;
+      ack_warp_slot <= '0;
+      ack_error     <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (pending[e] != '0) pending[e] <= pending[e] - 1'b1;
+      end
+      if (cmd_valid) begin
+        pending[cmd_index] <= 2'd3;
+        queued[cmd_index]  <= 1'b1;
+        if (cmd_alloc) begin
+          state[cmd_index]       <= WB_OPEN;
+          line[cmd_index]        <= cmd_line;
+          mask[cmd_index]        <= cmd_line_mask;
+          poison[cmd_index]      <= '0;
+          issued_once[cmd_index] <= 1'b0;
+          attempts[cmd_index]    <= '0;
+          ack_count[cmd_index]   <= '0;
+          ack_next[cmd_index]    <= '0;
+          ack_failed[cmd_index]  <= 1'b0;
+        end
+        if (cmd_write_valid) begin
+          mask[cmd_index][RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES] <=
+              (cmd_alloc ? cmd_line_mask[RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES]
+                         : mask[cmd_index][RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES])
+              | cmd_write_mask;
+          if (cmd_write_poison) poison[cmd_index][cmd_write_sector] <= 1'b1;
+        end
+        if (cmd_ack_valid) begin
+          ack_src[cmd_index][(cmd_alloc?'0 : ack_count[cmd_index][AckW-2:0])] <= cmd_ack_src;
+          ack_warp_slot[cmd_index][(cmd_alloc?'0 : ack_count[cmd_index][AckW-2:0])] <= cmd_ack_warp;
+          ack_error[cmd_index][(cmd_alloc?'0 : ack_count[cmd_index][AckW-2:0])] <= cmd_ack_error;
+          ack_count[cmd_index] <= (cmd_alloc ? '0 : ack_count[cmd_index]) + 1'b1;
+        end
+      end
+      if (line_valid) poison[line_index] <= poison[line_index] | line_poison;
+      if (send_state == SEND_IDLE && send_pick_valid && !issue_hold) begin
+        queued[send_pick]      <= 1'b0;
+        issued_once[send_pick] <= 1'b1;
+        state[send_pick]       <= WB_WAIT;
+      end
+      if (wr_rsp_valid) begin
+        attempts[wr_rsp.entry] <= attempts[wr_rsp.entry] + 1'b1;
+        if (!response_final) begin
+          queued[wr_rsp.entry] <= 1'b1;
+        end else begin
+          ack_failed[wr_rsp.entry] <= wr_rsp.error;
+          state[wr_rsp.entry] <= ack_count[wr_rsp.entry] != '0 ? WB_ACK : WB_FREE;
+        end
+      end
+      if (ack_found && ack_ready) begin
+        ack_next[ack_index] <= ack_next[ack_index] + 1'b1;
+        if (ack_next[ack_index] + 1'b1 == ack_count[ack_index]) state[ack_index] <= WB_FREE;
+      end
+    end
+  end
+
+  assign released = (wr_rsp_valid && response_final && ack_count[wr_rsp.entry] == '0)
+      || (ack_found && ack_ready && ack_next[ack_index] + 1'b1 == ack_count[ack_index]);
+
+  // records for write errors and poisoned bursts carry the burst address
+  function automatic logic [1:0] first_sector(input logic [RVM_LINE_BYTES-1:0] bytes);
+    logic [1:0] first;
+    first = '0;
+    for (int s = RVM_SECTORS - 1; s >= 0; s--) begin
+      if (bytes[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] != '0) first = 2'(s);
+    end
+    return first;
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_valid <= 1'b0;
+      err       <= '0;
+    end else begin
+      err_valid <= response_error || (wr_req_valid && wr_req_ready && burst_poison != '0);
+      err       <= '0;
+      err.unit  <= RVM_UNIT_SLICE;
+      err.index <= slice_id;
+      if (response_error) begin
+        err.addr     <= {line[wr_rsp.entry], first_sector(mask[wr_rsp.entry]), 5'b0};
+        err.syndrome <= 8'(attempts[wr_rsp.entry]) + 8'd1;
+        if (response_final && ack_count[wr_rsp.entry] == '0) begin
+          err.event_type  <= RVM_EV_LOST_WRITE;
+          err.uncontained <= 1'b1;
+        end else begin
+          err.event_type <= RVM_EV_AXI_WRITE;
+        end
+      end else begin
+        err.event_type <= RVM_EV_POISON_WRITE;
+        err.addr       <= {line[send_index], burst_first, 5'b0};
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) forward_read |-> !merge_read_valid)
+  else $error("rvm_l2_wbuf: forward read and merge read in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> state[wr_rsp.entry] == WB_WAIT)
+  else $error("rvm_l2_wbuf: write response for an entry without a write");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_alloc |-> state[cmd_index] == WB_FREE)
+  else $error("rvm_l2_wbuf: entry allocated twice");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> match_open && cmd_index == match_index);
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
+      wr_req
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) wr_data_valid && !wr_data_ready |=> wr_data_valid && $stable(
+      wr_data
+  ));
+  assert property (@(posedge clk) disable iff (!rst_n) ack_valid && !ack_ready |=> ack_valid);
+
+  // no two entries of one line are outstanding on the port
+  for (genvar a = 0; a < Entries; a++) begin : gen_unique
+    for (genvar b = a + 1; b < Entries; b++) begin : gen_pair
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(state[a] != WB_FREE && state[b] != WB_FREE && line[a] == line[b]))
+      else $error("rvm_l2_wbuf: two entries hold one line");
+    end
+  end
+`endif
+
+endmodule
