@@ -1,0 +1,254 @@
+module rvm_l1_shared
+  import rvm_pkg::*;
+#(
+    parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
+    localparam int unsigned Banks = CFG.l1_banks,
+    localparam int unsigned RowW = $clog2(CFG.l1_ways * CFG.l1_sets)
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] carve_ways,
+
+    // shared-memory line request, held until its last pass retires
+    input  logic                                                          accept_valid,
+    output logic                                                          accept_ready,
+    input  logic           [      RVM_PRT_W-1:0]                          accept_prt,
+    input  rvm_lane_mask_t                                                accept_lanes,
+    input  rvm_warp_t                                                     accept_warp,
+    input  logic                                                          accept_store,
+    input  rvm_size_e                                                     accept_size,
+    input  logic           [      RVM_LANES-1:0][RVM_SHARED_OFFSET_W-1:0] accept_offset,
+    input  logic           [2*RVM_LINE_BITS-1:0]                          accept_data,
+    output logic                                                          busy,
+    output logic           [      RVM_PRT_W-1:0]                          held_prt,
+    output rvm_lane_mask_t                                                held_lanes,
+    output rvm_warp_t                                                     held_warp,
+    output logic                                                          held_store,
+
+    // passes, each serving the lanes whose bank has no other row requested
+    output logic           pass_valid,
+    input  logic           pass_ready,
+    output rvm_lane_mask_t pass_served,
+    output logic           pass_last,
+    output logic           pass_rmw,
+
+    // bank plan of the pass in H
+    input  rvm_lane_mask_t                       plan_served,
+    output logic           [Banks-1:0]           plan_enable,
+    output logic           [Banks-1:0][RowW-1:0] plan_row,
+    output logic           [Banks-1:0][    31:0] plan_data,
+    output logic           [Banks-1:0][     3:0] plan_byte_enable,
+
+    // lane crossbar of the pass in R
+    input  logic                                 gather_valid,
+    input  rvm_lane_mask_t                       gather_served,
+    input  logic           [    Banks-1:0][31:0] gather_data,
+    input  logic           [    Banks-1:0][ 1:0] gather_error,
+    output logic           [RVM_LANES-1:0][63:0] result_data,
+    output rvm_err_e       [RVM_LANES-1:0]       result_err,
+    output logic                                 result_parity,
+    input  logic                                 retire
+);
+
+  localparam int unsigned Lanes = RVM_LANES;
+  localparam int unsigned SetW = $clog2(CFG.l1_sets);
+
+  logic                                                issuing;
+  rvm_lane_mask_t                                      remaining;
+  logic           [Lanes-1:0][RVM_SHARED_OFFSET_W-1:0] offset;
+  logic           [Lanes-1:0][               RowW-1:0] row;
+  logic           [Lanes-1:0][                   63:0] store_data;
+  logic           [Lanes-1:0][              Lanes-1:0] same_group;
+  logic           [Lanes-1:0][              Lanes-1:0] same_row;
+  rvm_size_e                                           size;
+  logic                                                wide;
+  rvm_lane_mask_t                                      leader;
+  logic           [Lanes-1:0][                   63:0] lane_value;
+  rvm_err_e       [Lanes-1:0]                          lane_err;
+  logic           [Lanes-1:0][                   63:0] buffer_data;
+  rvm_err_e       [Lanes-1:0]                          buffer_err;
+  logic                                                buffer_parity;
+
+  function automatic logic [4:0] bank_of(input logic [6:2] word, input logic lane_wide);
+    return lane_wide ? {word[6:3], 1'b0} : word;
+  endfunction
+
+  function automatic logic covers(input logic [6:2] word, input logic lane_wide, input int bank);
+    return lane_wide ? word[6:3] == 4'(bank >> 1) : word == 5'(bank);
+  endfunction
+
+  // accept and conflict matrices
+  assign accept_ready = !busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy       <= 1'b0;
+      issuing    <= 1'b0;
+      remaining  <= '0;
+      offset     <= '0;
+      row        <= '0;
+      store_data <= '0;
+      same_group <= '0;
+      same_row   <= '0;
+      size       <= RVM_SIZE_1;
+      wide       <= 1'b0;
+      held_prt   <= '0;
+      held_lanes <= '0;
+      held_warp  <= '0;
+      held_store <= 1'b0;
+    end else if (accept_valid && accept_ready) begin
+      busy       <= 1'b1;
+      issuing    <= 1'b1;
+      remaining  <= accept_lanes;
+      offset     <= accept_offset;
+      store_data <= accept_data;
+      size       <= accept_size;
+      wide       <= accept_size == RVM_SIZE_8;
+      held_prt   <= accept_prt;
+      held_lanes <= accept_lanes;
+      held_warp  <= accept_warp;
+      held_store <= accept_store;
+      for (int lane = 0; lane < Lanes; lane++) begin
+        row[lane] <= (RowW'(carve_ways) << SetW) + RowW'(accept_offset[lane] >> RVM_LINE_OFFSET_W);
+        for (int other = 0; other < Lanes; other++) begin
+          same_group[lane][other] <= bank_of(
+              accept_offset[lane][6:2], accept_size == RVM_SIZE_8
+          ) == bank_of(
+              accept_offset[other][6:2], accept_size == RVM_SIZE_8
+          );
+          same_row[lane][other] <= accept_offset[lane][RVM_SHARED_OFFSET_W-1:7]
+              == accept_offset[other][RVM_SHARED_OFFSET_W-1:7];
+        end
+      end
+    end else begin
+      if (pass_valid && pass_ready) begin
+        remaining <= remaining & ~pass_served;
+        if (pass_last) issuing <= 1'b0;
+      end
+      if (retire) busy <= 1'b0;
+    end
+  end
+
+  // lowest remaining lane of each bank leads, every lane on its row goes along
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic below;
+      below = 1'b0;
+      for (int other = 0; other < lane; other++) begin
+        below = below | (remaining[other] && same_group[lane][other]);
+      end
+      leader[lane] = remaining[lane] && !below;
+    end
+    for (int lane = 0; lane < Lanes; lane++) begin
+      pass_served[lane] = remaining[lane] && |(leader & same_group[lane] & same_row[lane]);
+    end
+  end
+
+  assign pass_valid = issuing;
+  assign pass_last  = (remaining & ~pass_served) == '0;
+  assign pass_rmw   = held_store && (size == RVM_SIZE_1 || size == RVM_SIZE_2);
+
+  // bank plan, the highest lane wins a byte written twice
+  always_comb begin
+    plan_enable = '0;
+    plan_row = '0;
+    plan_data = '0;
+    plan_byte_enable = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (plan_served[lane] && covers(offset[lane][6:2], wide, bank)) begin
+          logic [31:0] word;
+          logic [ 3:0] bytes;
+          plan_enable[bank] = 1'b1;
+          plan_row[bank] = plan_row[bank] | row[lane];
+          case (size)
+            RVM_SIZE_8: begin
+              word  = bank[0] ? store_data[lane][63:32] : store_data[lane][31:0];
+              bytes = 4'hf;
+            end
+            RVM_SIZE_4: begin
+              word  = store_data[lane][31:0];
+              bytes = 4'hf;
+            end
+            RVM_SIZE_2: begin
+              word  = {2{store_data[lane][15:0]}};
+              bytes = offset[lane][1] ? 4'hc : 4'h3;
+            end
+            default: begin
+              word  = {4{store_data[lane][7:0]}};
+              bytes = 4'h1 << offset[lane][1:0];
+            end
+          endcase
+          for (int index = 0; index < 4; index++) begin
+            if (bytes[index]) plan_data[bank][8*index+:8] = word[8*index+:8];
+          end
+          plan_byte_enable[bank] = plan_byte_enable[bank] | bytes;
+        end
+      end
+    end
+  end
+
+  // lane crossbar
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      logic [4:0] bank;
+      logic [31:0] low;
+      logic [31:0] high;
+      logic bad;
+      bank = bank_of(offset[lane][6:2], wide);
+      low  = gather_data[bank];
+      high = gather_data[bank|5'd1];
+      bad  = |gather_error[bank] || (wide && |gather_error[bank|5'd1]);
+      case (size)
+        RVM_SIZE_8: lane_value[lane] = {high, low};
+        RVM_SIZE_4: lane_value[lane] = {32'd0, low};
+        RVM_SIZE_2: lane_value[lane] = {48'd0, offset[lane][1] ? low[31:16] : low[15:0]};
+        default: lane_value[lane] = {56'd0, low[8*offset[lane][1:0]+:8]};
+      endcase
+      lane_err[lane] = bad ? RVM_ERR_DATA : RVM_ERR_NONE;
+    end
+  end
+
+  always_comb begin
+    result_data = buffer_data;
+    result_err = buffer_err;
+    result_parity = buffer_parity;
+    if (gather_valid && !held_store) begin
+      for (int lane = 0; lane < Lanes; lane++) begin
+        if (gather_served[lane]) begin
+          result_data[lane] = lane_value[lane];
+          result_err[lane] = lane_err[lane];
+          result_parity = result_parity | (lane_err[lane] != RVM_ERR_NONE);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buffer_data   <= '0;
+      buffer_err    <= '{default: RVM_ERR_NONE};
+      buffer_parity <= 1'b0;
+    end else if (accept_valid && accept_ready) begin
+      buffer_parity <= 1'b0;
+    end else if (gather_valid) begin
+      buffer_data   <= result_data;
+      buffer_err    <= result_err;
+      buffer_parity <= result_parity;
+    end
+  end
+
+`ifndef SYNTHESIS
+  if (Banks != 32) begin : g_bank_check
+    $error("rvm_l1_shared: a line is 32 banks of one word");
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   pass_valid |-> pass_served != '0 || pass_last)
+  else $error("rvm_l1_shared: pass serves no lane");
+  assert property (@(posedge clk) disable iff (!rst_n) retire |-> busy && !issuing)
+  else $error("rvm_l1_shared: retire without a finished request");
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid && !pass_ready |=> pass_valid)
+  else $error("rvm_l1_shared: pass withdrawn");
+`endif
+
+endmodule
