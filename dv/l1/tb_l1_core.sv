@@ -1,0 +1,832 @@
+module tb_l1_core;
+  import rvm_pkg::*;
+
+  localparam rvm_cfg_t CFG = RVM_CFG_DEFAULT;
+  localparam int unsigned IndexW = $clog2(CFG.l1_mshrs);
+  localparam int unsigned WaiterW = $clog2(CFG.l1_waiters);
+  localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
+  localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
+  localparam int unsigned SendDepth = 4;
+  localparam int unsigned SendFreeW = $clog2(SendDepth + 1);
+
+  logic clk = 0;
+  logic rst_n = 0;
+  always #5 clk = !clk;
+
+  logic [2:0] carve_ways = 3'd4;
+  logic invalidate = 0;
+  logic lreq_valid = 0;
+  logic lreq_ready;
+  rvm_l1_lreq_t lreq;
+  logic beat_valid;
+  logic beat_ready;
+  rvm_l1_beat_t beat;
+  logic pipe_beat_valid, pipe_beat_ready;
+  rvm_l1_beat_t pipe_beat;
+  logic net_req_valid;
+  rvm_req_flit_t net_req;
+  logic net_req_credit = 0;
+  logic [1:0] net_rsp_valid = 0;
+  rvm_rsp_flit_t net_rsp[2];
+  logic sysinv_valid = 0;
+  logic sysinv_ready;
+  logic [3:0] sysinv_slice = 0;
+  logic err_valid;
+  logic err_ready = 1;
+  rvm_err_rec_t err;
+  logic pipe_idle, mshr_idle, sender_idle;
+
+`include "tb_l1_wiring.svh"
+
+  // ---------------------------------------------------------------- l2 model
+  byte unsigned mem[logic [39:0]];
+  logic [32:0] bad_lines[$];
+  int fills_sent;
+  int reads_of_line[logic [32:0]];
+  int slow_delay = 0;
+  int credit_delay = 0;
+  int sysinv_flits[16];
+  int reads_seen;
+  int writes_seen;
+
+  function automatic byte unsigned mem_byte(logic [39:0] addr);
+    if (!mem.exists(addr)) mem[addr] = byte'(addr[7:0] ^ addr[15:8] ^ addr[23:16] ^ 8'h5a);
+    return mem[addr];
+  endfunction
+
+  // program-order reference: stores and atomics take effect here when issued
+  byte unsigned ref_mem[logic [39:0]];
+
+  function automatic byte unsigned ref_byte(logic [39:0] addr);
+    if (!ref_mem.exists(addr)) ref_mem[addr] = byte'(addr[7:0] ^ addr[15:8] ^ addr[23:16] ^ 8'h5a);
+    return ref_mem[addr];
+  endfunction
+
+  function automatic logic is_bad(logic [32:0] line);
+    foreach (bad_lines[i]) if (bad_lines[i] == line) return 1;
+    return 0;
+  endfunction
+
+  typedef struct {
+    int due;
+    rvm_rsp_flit_t flit;
+  } pending_t;
+  pending_t port_queue[2][$];
+  int credit_due[$];
+  int cycle;
+
+  task automatic schedule(int port, rvm_rsp_flit_t flit, int delay);
+    pending_t item;
+    item.due = cycle + delay;
+    item.flit = flit;
+    port_queue[port].push_back(item);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (net_req_valid) begin
+      rvm_req_flit_t f;
+      f = net_req;
+      credit_due.push_back(cycle + 2 + credit_delay + $urandom_range(0, 3));
+      case (f.kind)
+        RVM_REQ_READ: begin
+          reads_seen++;
+          if (!reads_of_line.exists(f.line)) reads_of_line[f.line] = 0;
+          reads_of_line[f.line]++;
+          for (int s = 0; s < 4; s++) begin
+            if (f.sectors[s]) begin
+              rvm_rsp_flit_t r;
+              r = '0;
+              r.kind = RVM_RSP_FILL;
+              r.port = f.id[0];
+              r.id = f.id;
+              r.sector = 2'(s);
+              r.status = is_bad(f.line) ? RVM_ERR_DATA : RVM_ERR_NONE;
+              for (int b = 0; b < 32; b++) r.data[8*b+:8] = mem_byte({f.line, 2'(s), 5'(b)});
+              schedule(f.id[0], r, 4 + slow_delay + $urandom_range(0, 40));
+            end
+          end
+        end
+        RVM_REQ_WRITE: begin
+          writes_seen++;
+          for (int b = 0; b < 32; b++) begin
+            if (f.byte_mask[b]) mem[{f.line, f.sector, 5'(b)}] = f.data[8*b+:8];
+          end
+        end
+        RVM_REQ_ATOMIC: begin
+          rvm_rsp_flit_t r;
+          r = '0;
+          r.kind = RVM_RSP_ATOMIC;
+          r.port = f.id[0];
+          r.id = f.id;
+          for (int k = 0; k < 2; k++) begin
+            if (f.amo_valid[k]) begin
+              logic [39:0] a;
+              logic [63:0] old, operand;
+              int n;
+              n = f.amo_wide ? 8 : 4;
+              a = {f.line, f.sector, f.amo_word[k], 2'b00};
+              old = '0;
+              for (int b = 0; b < n; b++) old[8*b+:8] = mem_byte(a + 40'(b));
+              operand = f.data[128*k+:64];
+              r.data[64*k+:64] = old;
+              if (f.amo == RVM_AMO_EXCH) old = operand;
+              else old = old + operand;
+              for (int b = 0; b < n; b++) mem[a+40'(b)] = old[8*b+:8];
+            end
+          end
+          schedule(f.id[0], r, 4 + $urandom_range(0, 20));
+        end
+        default: sysinv_flits[f.dst]++;
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    net_req_credit <= 0;
+    if (credit_due.size() > 0 && credit_due[0] <= cycle) begin
+      void'(credit_due.pop_front());
+      net_req_credit <= 1;
+    end
+    for (int p = 0; p < 2; p++) begin
+      net_rsp_valid[p] <= 0;
+      foreach (port_queue[p][i]) begin
+        if (port_queue[p][i].due <= cycle) begin
+          net_rsp_valid[p] <= 1;
+          net_rsp[p] <= port_queue[p][i].flit;
+          if (port_queue[p][i].flit.kind == RVM_RSP_FILL) fills_sent++;
+          port_queue[p].delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------- requests and checks
+  typedef enum {EXP_LOAD, EXP_STORE, EXP_ATOMIC, EXP_SHARED} exp_kind_e;
+  typedef struct {
+    exp_kind_e kind;
+    rvm_l1_lreq_t req;
+    logic [1:0][63:0] amo_expect;
+    logic bad;
+    int issued;
+    logic [1023:0] snapshot;
+  } outstanding_t;
+  outstanding_t table_[64];
+  logic [63:0] busy_prt;
+  int errors;
+  int beats_seen;
+  int checks;
+  int issued_count;
+  byte unsigned shm[int];
+  int shm_bad_bank = -1;
+  int shm_bad_word = -1;
+  int l1_parity_records, shm_parity_records;
+  int backpressure = 0;
+
+  function automatic byte unsigned shm_byte(int offset);
+    if (!shm.exists(offset)) return 8'h00;
+    return shm[offset];
+  endfunction
+
+  always @(posedge clk) beat_ready <= ($urandom_range(0, 99) >= backpressure);
+
+  always @(posedge clk) begin
+    if (rst_n && beat_valid && beat_ready) begin
+      automatic int p = int'(beat.prt);
+      beats_seen++;
+      if (!busy_prt[p]) begin
+        $display("ERROR %0t beat for idle prt %0d", $time, p);
+        errors++;
+      end else begin
+        automatic outstanding_t o = table_[p];
+        case (o.kind)
+          EXP_LOAD: begin
+            if (beat.kind != RVM_BEAT_LINE) begin
+              $display("ERROR prt %0d expected LINE beat got %0d", p, beat.kind);
+              errors++;
+            end
+            if (o.bad) begin
+              if (beat.sector_err != o.req.sectors) begin
+                $display("ERROR prt %0d sector_err %b expected %b", p, beat.sector_err, o.req.sectors);
+                errors++;
+              end
+            end else begin
+              for (int s = 0; s < 4; s++) begin
+                if (o.req.sectors[s]) begin
+                  for (int b = 0; b < 32; b++) begin
+                    if (beat.data[8*(32*s+b)+:8] !== o.snapshot[8*(32*s+b)+:8]) begin
+                      $display("ERROR %0t prt %0d line %h sector %0d byte %0d got %h expected %h",
+                               $time, p, o.req.line, s, b, beat.data[8*(32*s+b)+:8],
+                               o.snapshot[8*(32*s+b)+:8]);
+                      errors++;
+                      s = 4;
+                      break;
+                    end
+                  end
+                end
+              end
+              for (int l = 0; l < 32; l++) begin
+                if (beat.lane_err[l] != RVM_ERR_NONE) begin
+                  $display("ERROR prt %0d unexpected lane error", p);
+                  errors++;
+                  break;
+                end
+              end
+              if (beat.sector_err != 0) begin
+                $display("ERROR prt %0d unexpected sector error", p);
+                errors++;
+              end
+              checks++;
+            end
+            if (beat.lanes != o.req.lanes) begin
+              $display("ERROR prt %0d lanes %h expected %h", p, beat.lanes, o.req.lanes);
+              errors++;
+            end
+          end
+          EXP_STORE: begin
+            if (beat.kind != RVM_BEAT_STORE || beat.lanes != o.req.lanes) begin
+              $display("ERROR prt %0d expected STORE beat", p);
+              errors++;
+            end
+            checks++;
+          end
+          EXP_ATOMIC: begin
+            if (beat.kind != RVM_BEAT_LANES) begin
+              $display("ERROR prt %0d expected LANES beat", p);
+              errors++;
+            end
+            for (int k = 0; k < 2; k++) begin
+              if (o.req.amo_valid[k] && beat.data[64*k+:64] !== o.amo_expect[k]) begin
+                $display("ERROR prt %0d atomic slot %0d old %h expected %h", p, k,
+                         beat.data[64*k+:64], o.amo_expect[k]);
+                errors++;
+              end
+            end
+            checks++;
+          end
+          EXP_SHARED: begin
+            if (beat.kind != RVM_BEAT_SHARED || beat.lanes != o.req.lanes) begin
+              $display("ERROR prt %0d expected SHARED beat", p);
+              errors++;
+            end
+            if (o.req.op == RVM_OP_LOAD) begin
+              for (int l = 0; l < 32; l++) begin
+                if (o.req.lanes[l]) begin
+                  automatic logic [63:0] e = '0;
+                  automatic logic [63:0] known = '0;
+                  automatic int n = 1 << o.req.size;
+                  automatic int word;
+                  automatic logic poisoned;
+                  for (int b = 0; b < n; b++) begin
+                    e[8*b+:8] = shm_byte(int'(o.req.shared_offset[l]) + b);
+                    if (shm.exists(int'(o.req.shared_offset[l]) + b)) known[8*b+:8] = 8'hff;
+                  end
+                  word = int'(o.req.shared_offset[l]) / 4;
+                  poisoned = (shm_bad_bank >= 0 && (word % 32 == shm_bad_bank
+                      || (n == 8 && (word + 1) % 32 == shm_bad_bank))) || word == shm_bad_word;
+                  if (poisoned) begin
+                    if (beat.lane_err[l] != RVM_ERR_DATA) begin
+                      $display("ERROR prt %0d shared lane %0d expected DATA error", p, l);
+                      errors++;
+                    end
+                  end else if (((beat.data[64*l+:64] ^ e) & known) != 0
+                      || (n < 8 && (beat.data[64*l+:64] >> (8 * n)) != 0)
+                      || beat.lane_err[l] != RVM_ERR_NONE) begin
+                    $display("ERROR prt %0d shared lane %0d got %h expected %h", p, l,
+                             beat.data[64*l+:64], e);
+                    errors++;
+                  end
+                end
+              end
+            end
+            checks++;
+          end
+          default: ;
+        endcase
+        busy_prt[p] = 0;
+      end
+    end
+  end
+
+  task automatic send_lreq(rvm_l1_lreq_t r, outstanding_t o);
+    automatic int p;
+    do begin
+      p = $urandom_range(0, 63);
+    end while (busy_prt[p]);
+    r.prt = 6'(p);
+    if (r.space == RVM_SPACE_GLOBAL) begin
+      case (r.op)
+        RVM_OP_LOAD: begin
+          for (int b = 0; b < 128; b++) o.snapshot[8*b+:8] = ref_byte({r.line, 7'(b)});
+        end
+        RVM_OP_STORE: begin
+          for (int b = 0; b < 128; b++) if (r.byte_mask[b]) ref_mem[{r.line, 7'(b)}] = r.data[8*b+:8];
+        end
+        default: begin
+          for (int k = 0; k < 2; k++) begin
+            if (r.amo_valid[k]) begin
+              logic [39:0] a;
+              logic [63:0] old;
+              int n;
+              n = r.size == RVM_SIZE_8 ? 8 : 4;
+              a = {r.line, r.shared_offset[r.amo_lane[k]][6:2], 2'b00};
+              old = '0;
+              for (int b = 0; b < n; b++) old[8*b+:8] = ref_byte(a + 40'(b));
+              o.amo_expect[k] = old;
+              old = (r.amo == RVM_AMO_EXCH) ? r.data[128*k+:64] : old + r.data[128*k+:64];
+              for (int b = 0; b < n; b++) ref_mem[a+40'(b)] = old[8*b+:8];
+            end
+          end
+        end
+      endcase
+    end
+    o.req = r;
+    o.issued = cycle;
+    table_[p] = o;
+    busy_prt[p] = 1;
+    @(negedge clk);
+    lreq = r;
+    lreq_valid = 1;
+    forever begin
+      #2;
+      if (lreq_ready) break;
+      @(negedge clk);
+    end
+    @(posedge clk);
+    #1;
+    lreq_valid = 0;
+    issued_count++;
+  endtask
+
+  task automatic wait_idle();
+    int guard;
+    guard = 0;
+    while ((busy_prt != 0 || !pipe_idle || !mshr_idle || !sender_idle) && guard < 20000) begin
+      @(posedge clk);
+      guard++;
+    end
+    if (guard >= 20000) begin
+      $display("ERROR wait_idle timed out busy=%h pipe=%0d mshr=%0d sender=%0d", busy_prt,
+               pipe_idle, mshr_idle, sender_idle);
+      errors++;
+    end
+  endtask
+
+  function automatic rvm_l1_lreq_t base_req();
+    rvm_l1_lreq_t r;
+    r = '0;
+    r.space = RVM_SPACE_GLOBAL;
+    r.scope = RVM_SCOPE_WG;
+    r.policy = RVM_POL_NORMAL;
+    r.size = RVM_SIZE_4;
+    r.warp = 6'($urandom_range(0, 47));
+    return r;
+  endfunction
+
+  function automatic logic [32:0] pick_line(int spread);
+    // lines spread over a few sets so ways fill and evict
+    return 33'h1000 + 33'($urandom_range(0, spread - 1)) * 33'h100 + 33'($urandom_range(0, 3));
+  endfunction
+
+  task automatic do_load(logic [32:0] line, rvm_policy_e policy = RVM_POL_NORMAL,
+                         rvm_scope_e scope = RVM_SCOPE_WG, logic [3:0] sectors = 4'h0);
+    rvm_l1_lreq_t r;
+    outstanding_t o;
+    r = base_req();
+    r.op = RVM_OP_LOAD;
+    r.line = line;
+    r.policy = policy;
+    r.scope = scope;
+    r.sectors = sectors != 0 ? sectors : 4'($urandom_range(1, 15));
+    r.lanes = $urandom;
+    o.kind = EXP_LOAD;
+    o.bad = is_bad(line);
+    send_lreq(r, o);
+  endtask
+
+  task automatic do_store(logic [32:0] line);
+    rvm_l1_lreq_t r;
+    outstanding_t o;
+    r = base_req();
+    r.op = RVM_OP_STORE;
+    r.line = line;
+    r.lanes = $urandom;
+    for (int w = 0; w < 32; w++) begin
+      case ($urandom_range(0, 5))
+        0: r.byte_mask[4*w+:4] = 4'hf;
+        1: r.byte_mask[4*w+:4] = 4'($urandom);
+        default: r.byte_mask[4*w+:4] = 4'h0;
+      endcase
+    end
+    for (int b = 0; b < 128; b++) r.data[8*b+:8] = 8'($urandom);
+    for (int s = 0; s < 4; s++) r.sectors[s] = |r.byte_mask[32*s+:32];
+    o.kind = EXP_STORE;
+    send_lreq(r, o);
+  endtask
+
+  task automatic do_atomic(logic [32:0] line);
+    rvm_l1_lreq_t r;
+    outstanding_t o;
+    int sector;
+    r = base_req();
+    r.op = RVM_OP_ATOMIC;
+    r.line = line;
+    r.amo = $urandom_range(0, 1) ? RVM_AMO_ADD : RVM_AMO_EXCH;
+    r.size = $urandom_range(0, 1) ? RVM_SIZE_8 : RVM_SIZE_4;
+    sector = $urandom_range(0, 3);
+    r.sectors = 4'(1 << sector);
+    r.amo_valid = 2'($urandom_range(1, 3));
+    r.amo_lane[0] = 5'($urandom_range(0, 15));
+    r.amo_lane[1] = 5'($urandom_range(16, 31));
+    for (int k = 0; k < 2; k++) begin
+      int word;
+      word = $urandom_range(0, 7);
+      if (r.size == RVM_SIZE_8) word = word & 6;
+      if (r.amo_valid[k]) r.lanes[r.amo_lane[k]] = 1;
+      r.shared_offset[r.amo_lane[k]] = 17'({sector[1:0], word[2:0], 2'b00});
+      r.data[128*k+:64] = {$urandom, $urandom};
+    end
+    o.kind = EXP_ATOMIC;
+    send_lreq(r, o);
+  endtask
+
+  task automatic do_shared(logic store, rvm_size_e size, int conflict);
+    rvm_l1_lreq_t r;
+    outstanding_t o;
+    int window;
+    int n;
+    window = (4 - int'(carve_ways)) * 32768;
+    n = 1 << size;
+    r = base_req();
+    r.space = RVM_SPACE_SHARED;
+    r.op = store ? RVM_OP_STORE : RVM_OP_LOAD;
+    r.size = size;
+    r.lanes = $urandom;
+    for (int l = 0; l < 32; l++) begin
+      int offset;
+      if (conflict == 0) offset = l * n;
+      else offset = $urandom_range(0, conflict - 1) * n;
+      if (offset + n > window) offset = 0;
+      r.shared_offset[l] = 17'(offset);
+      r.data[64*l+:64] = {$urandom, $urandom};
+    end
+    if (store) begin
+      for (int l = 0; l < 32; l++) begin
+        if (r.lanes[l]) begin
+          for (int b = 0; b < n; b++) shm[int'(r.shared_offset[l])+b] = r.data[64*l+8*b+:8];
+        end
+      end
+    end
+    o.kind = EXP_SHARED;
+    send_lreq(r, o);
+  endtask
+
+  // ---------------------------------------------------------------- tests
+  int hits, merges, allocs, closes, rmw_writes, shared_passes, retries, installs;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hits += int'(u_pipe.hit);
+      merges += int'(u_pipe.mshr_merge);
+      allocs += int'(u_pipe.mshr_alloc);
+      closes += int'(u_pipe.mshr_close_line && u_mshr.match != 0);
+      rmw_writes += int'(u_pipe.merge_write);
+      shared_passes += int'(u_pipe.admit_shared);
+      retries += int'(u_pipe.retry_push);
+      installs += int'(u_pipe.install);
+    end
+  end
+  int hit_cycles;
+  int hit_lines;
+
+  initial begin
+    lreq = '0;
+    busy_prt = 0;
+    errors = 0;
+    for (int p = 0; p < 2; p++) net_rsp[p] = '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1;
+    repeat (3) @(posedge clk);
+
+    $display("test 1: loads, hits, merges and evictions");
+    for (int i = 0; i < 3000; i++) do_load(pick_line(6), $urandom_range(0, 3) == 0 ? RVM_POL_STREAM
+                                            : RVM_POL_NORMAL);
+    wait_idle();
+
+    $display("test 2: uncached and device-scope loads");
+    for (int i = 0; i < 500; i++) do_load(pick_line(4), $urandom_range(0, 1) ? RVM_POL_UNCACHED
+                                          : RVM_POL_NORMAL, $urandom_range(0, 1) ? RVM_SCOPE_DEV
+                                          : RVM_SCOPE_WG);
+    wait_idle();
+
+    $display("test 3: stores and loads, one at a time");
+    for (int i = 0; i < 1500; i++) begin
+      automatic logic [32:0] line = pick_line(3);
+      if ($urandom_range(0, 2) == 0) do_store(line);
+      else do_load(line);
+      wait_idle();
+    end
+
+    $display("test 4: atomics between loads, one at a time");
+    for (int i = 0; i < 400; i++) begin
+      automatic logic [32:0] line = pick_line(2);
+      case ($urandom_range(0, 2))
+        0: do_atomic(line);
+        1: do_store(line);
+        default: do_load(line);
+      endcase
+      wait_idle();
+    end
+
+    $display("test 5: loads with invalidates and backpressure");
+    backpressure = 40;
+    fork
+      begin
+        for (int i = 0; i < 2000; i++) do_load(pick_line(6));
+      end
+      begin
+        repeat (200) begin
+          repeat ($urandom_range(5, 40)) @(posedge clk);
+          @(negedge clk);
+          invalidate = 1;
+          @(negedge clk);
+          invalidate = 0;
+        end
+      end
+    join
+    backpressure = 0;
+    wait_idle();
+
+    $display("test 6: failed fill sectors");
+    @(negedge clk);
+    invalidate = 1;
+    @(negedge clk);
+    invalidate = 0;
+    bad_lines.push_back(33'h1000);
+    bad_lines.push_back(33'h1101);
+    for (int i = 0; i < 500; i++) do_load(pick_line(2));
+    wait_idle();
+    bad_lines.delete();
+
+    $display("test 7: shared memory");
+    @(negedge clk);
+    carve_ways = 3'd2;
+    shm.delete();
+    invalidate = 1;
+    @(negedge clk);
+    invalidate = 0;
+    for (int i = 0; i < 300; i++) begin
+      automatic int c = $urandom_range(0, 3);
+      automatic int conflict = c == 0 ? 0 : c == 1 ? 8 : c == 2 ? 64 : 4096;
+      do_shared($urandom_range(0, 1), rvm_size_e'($urandom_range(0, 3)), conflict);
+      wait_idle();
+    end
+    for (int i = 0; i < 200; i++) do_load(pick_line(6));
+    wait_idle();
+
+    $display("test 9: loads, stores and atomics in flight together");
+    backpressure = 30;
+    fork
+      begin
+        for (int i = 0; i < 4000; i++) begin
+          automatic logic [32:0] line = pick_line(3);
+          case ($urandom_range(0, 5))
+            0: do_atomic(line);
+            1, 2: do_store(line);
+            default: do_load(line, $urandom_range(0, 3) == 0 ? RVM_POL_STREAM : RVM_POL_NORMAL);
+          endcase
+        end
+      end
+      begin
+        repeat (100) begin
+          repeat ($urandom_range(20, 200)) @(posedge clk);
+          @(negedge clk);
+          invalidate = 1;
+          @(negedge clk);
+          invalidate = 0;
+        end
+      end
+    join
+    backpressure = 0;
+    wait_idle();
+
+    $display("test 8: hit throughput");
+    @(negedge clk);
+    carve_ways = 3'd4;
+    shm.delete();
+    invalidate = 1;
+    @(negedge clk);
+    invalidate = 0;
+    for (int i = 0; i < 16; i++) begin
+      automatic rvm_l1_lreq_t r = base_req();
+      automatic outstanding_t o;
+      r.op = RVM_OP_LOAD;
+      r.line = 33'h4000 + 33'(i);
+      r.sectors = 4'hf;
+      r.lanes = '1;
+      o.kind = EXP_LOAD;
+      o.bad = 0;
+      send_lreq(r, o);
+    end
+    wait_idle();
+    hit_cycles = cycle;
+    for (int i = 0; i < 512; i++) begin
+      automatic rvm_l1_lreq_t r = base_req();
+      automatic outstanding_t o;
+      r.op = RVM_OP_LOAD;
+      r.line = 33'h4000 + 33'(i % 16);
+      r.sectors = 4'hf;
+      r.lanes = '1;
+      o.kind = EXP_LOAD;
+      o.bad = 0;
+      if (busy_prt == '1) @(posedge clk);
+      while (busy_prt == '1) @(posedge clk);
+      send_lreq(r, o);
+    end
+    wait_idle();
+    hit_cycles = cycle - hit_cycles;
+    $display("hit stream: 512 lines in %0d cycles", hit_cycles);
+
+    $display("test 10: parity errors");
+    for (int i = 0; i < 300; i++) do_load(pick_line(6));
+    wait_idle();
+    for (int row = 0; row < 1024; row++) u_pipe.u_banks.g_bank[3].u_ram.memory[row][0] ^= 1'b1;
+    for (int i = 0; i < 600; i++) do_load(pick_line(6));
+    wait_idle();
+    if (retries == 0 || l1_parity_records == 0) begin
+      $display("ERROR data parity not seen: retries %0d records %0d", retries, l1_parity_records);
+      errors++;
+    end
+    begin
+      automatic int records_before = l1_parity_records;
+      for (int set = 0; set < 256; set++) u_pipe.u_tags.u_ram.memory[set][0] ^= 1'b1;
+      for (int i = 0; i < 600; i++) do_load(pick_line(6));
+      wait_idle();
+      if (l1_parity_records == records_before) begin
+        $display("ERROR tag parity not seen");
+        errors++;
+      end
+    end
+    @(negedge clk);
+    carve_ways = 3'd2;
+    shm.delete();
+    invalidate = 1;
+    @(negedge clk);
+    invalidate = 0;
+    for (int i = 0; i < 20; i++) do_shared(1, RVM_SIZE_4, 64);
+    do_shared(1, RVM_SIZE_4, 0);
+    wait_idle();
+    for (int row = 512; row < 1024; row++) u_pipe.u_banks.g_bank[3].u_ram.memory[row][17] ^= 1'b1;
+    shm_bad_bank = 3;
+    for (int i = 0; i < 40; i++) do_shared(0, rvm_size_e'($urandom_range(0, 3)), 64);
+    wait_idle();
+    if (shm_parity_records == 0) begin
+      $display("ERROR shared parity not seen");
+      errors++;
+    end
+    shm_bad_bank = -1;
+    shm_bad_word = 3;
+    do_shared_one(1, RVM_SIZE_1, 5, 13, 64'h77);
+    wait_idle();
+    do_shared_one(0, RVM_SIZE_4, 6, 12, 0);
+    wait_idle();
+    shm_bad_word = -1;
+    do_shared_one(1, RVM_SIZE_4, 5, 12, 64'h12345678);
+    wait_idle();
+    do_shared_one(0, RVM_SIZE_4, 6, 12, 0);
+    do_shared_one(0, RVM_SIZE_1, 7, 15, 0);
+    wait_idle();
+    $display("records: l1 parity %0d shared parity %0d", l1_parity_records, shm_parity_records);
+
+    $display("test 11: system invalidates and slow credits");
+    @(negedge clk);
+    carve_ways = 3'd4;
+    shm.delete();
+    invalidate = 1;
+    @(negedge clk);
+    invalidate = 0;
+    credit_delay = 30;
+    fork
+      begin
+        for (int i = 0; i < 300; i++) begin
+          automatic logic [32:0] line = pick_line(3);
+          if ($urandom_range(0, 1) == 0) do_store(line);
+          else do_load(line);
+        end
+      end
+      begin
+        for (int slice = 0; slice < 16; slice++) begin
+          @(negedge clk);
+          sysinv_slice = 4'(slice);
+          sysinv_valid = 1;
+          forever begin
+            #2;
+            if (sysinv_ready) break;
+            @(negedge clk);
+          end
+          @(posedge clk);
+          #1;
+          sysinv_valid = 0;
+          repeat ($urandom_range(0, 20)) @(posedge clk);
+        end
+      end
+    join
+    credit_delay = 0;
+    wait_idle();
+    for (int slice = 0; slice < 16; slice++) begin
+      if (sysinv_flits[slice] != 1) begin
+        $display("ERROR slice %0d got %0d system invalidates", slice, sysinv_flits[slice]);
+        errors++;
+      end
+    end
+
+    $display("test 12: misses closed by an invalidate or a store are not installed");
+    begin
+      automatic logic [32:0] line = 33'h7777;
+      automatic int reads_before;
+      slow_delay = 200;
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      repeat (20) @(posedge clk);
+      @(negedge clk);
+      invalidate = 1;
+      @(negedge clk);
+      invalidate = 0;
+      reads_before = reads_of_line[line];
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      repeat (20) @(posedge clk);
+      if (reads_of_line[line] != reads_before + 1) begin
+        $display("ERROR load after an invalidate merged into an older miss");
+        errors++;
+      end
+      wait_idle();
+      slow_delay = 0;
+      reads_before = reads_of_line[line];
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      wait_idle();
+      if (reads_of_line[line] != reads_before) begin
+        $display("ERROR miss allocated after the invalidate was not installed");
+        errors++;
+      end
+      line = 33'h7778;
+      slow_delay = 100;
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      repeat (20) @(posedge clk);
+      do_store(line);
+      wait_idle();
+      slow_delay = 0;
+      reads_before = reads_of_line[line];
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      wait_idle();
+      if (reads_of_line[line] != reads_before + 1) begin
+        $display("ERROR miss closed by a store was installed");
+        errors++;
+      end
+    end
+
+    $display("events: hits %0d merges %0d allocations %0d closes %0d merge writes %0d shared passes %0d retries %0d installs %0d",
+             hits, merges, allocs, closes, rmw_writes, shared_passes, retries, installs);
+    $display("done: %0d requests, %0d beats, %0d checked, %0d reads, %0d writes, %0d errors",
+             issued_count, beats_seen, checks, reads_seen, writes_seen, errors);
+    if (errors == 0) begin
+      $display("1 passed, 0 failed");
+      $finish;
+    end else begin
+      $display("0 passed, 1 failed");
+      $fatal(1, "core bench failed");
+    end
+  end
+
+  initial begin
+    #20000000;
+    $display("ERROR watchdog");
+    $display("0 passed, 1 failed");
+    $fatal(1, "core bench watchdog");
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && err_valid && err_ready) begin
+      if (err.event_type == RVM_EV_L1_PARITY) l1_parity_records++;
+      else if (err.event_type == RVM_EV_SHM_PARITY) shm_parity_records++;
+      else begin
+        $display("ERROR unexpected record %0d", err.event_type);
+        errors++;
+      end
+    end
+  end
+
+  task automatic do_shared_one(logic store, rvm_size_e size, int lane, int offset, logic [63:0] data);
+    rvm_l1_lreq_t r;
+    outstanding_t o;
+    r = base_req();
+    r.space = RVM_SPACE_SHARED;
+    r.op = store ? RVM_OP_STORE : RVM_OP_LOAD;
+    r.size = size;
+    r.lanes = 32'(1) << lane;
+    r.shared_offset[lane] = 17'(offset);
+    r.data[64*lane+:64] = data;
+    if (store) for (int b = 0; b < (1 << size); b++) shm[offset+b] = data[8*b+:8];
+    o.kind = EXP_SHARED;
+    send_lreq(r, o);
+  endtask
+
+endmodule
