@@ -7,15 +7,17 @@ ATOMIC_JOBS    := $(shell nproc)
 
 # the testbench runs for about a second, so its c++ is built with light optimization to keep the build short
 
-.PHONY: test-atomic check-fp32-vectors
+.PHONY: build-atomic test-atomic check-fp32-vectors
 
-test-atomic:
+build-atomic:
 	@mkdir -p $(ATOMIC_BUILD)
 	verilator --binary --timing --assert \
 	  --x-initial unique --x-assign unique --build-jobs $(ATOMIC_JOBS) \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(ATOMIC_BUILD)/obj --top-module $(ATOMIC_TOP) -o $(ATOMIC_TOP) $(ATOMIC_SRCS) \
 	  > $(ATOMIC_BUILD)/build.log 2>&1 || { tail -40 $(ATOMIC_BUILD)/build.log; exit 1; }
+
+test-atomic: build-atomic
 	$(ATOMIC_BUILD)/obj/$(ATOMIC_TOP) +verilator+rand+reset+2 +verilator+seed+7 \
 	  +vectors=$(ATOMIC_VECTORS) +seed=7 | tee $(ATOMIC_BUILD)/sim.log
 	@grep -q '^atomic: [1-9][0-9]* passed, 0 failed$$' $(ATOMIC_BUILD)/sim.log

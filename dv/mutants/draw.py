@@ -43,7 +43,15 @@ def unit_test(path):
         return "test-xbar"
     if name.startswith("rvm_l2_atomic"):
         return "test-atomic"
-    return "run-top TEST=random_small"
+    if name.startswith(("rvm_coalescer", "rvm_l1_rsp", "rvm_l1_scope")):
+        return "test-coalescer"
+    if name.startswith("rvm_l1_"):
+        return "test-l1"
+    if name.startswith(("rvm_l2_", "rvm_secded")):
+        return "test-l2"
+    if name.startswith(("rvm_csr", "rvm_err_log")):
+        return "run-top TEST=csr_regs"
+    return "run-top TEST=random"
 
 
 def candidates():

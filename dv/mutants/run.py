@@ -46,7 +46,11 @@ def run_one(row):
     lines = source.read_text().splitlines(keepends=True)
     index = int(number) - 1
     if index >= len(lines) or lines[index].strip() != old:
-        return ident, "line-gone"
+        # a line that moved is still the drawn line when its text is unique in the file
+        matches = [i for i, text in enumerate(lines) if text.strip() == old]
+        if len(matches) != 1:
+            return ident, "line-gone"
+        index = matches[0]
     lines[index] = lines[index].replace(old, new, 1)
     source.write_text("".join(lines))
     make = ["make", "-C", str(copy), "--no-print-directory"]

@@ -1,0 +1,15 @@
+# Mutants
+
+The rows of `mutants.tsv` are deliberate test bugs: one-line faults planted in a copy of the
+repository to show that the named test catches them. They are never applied to the product.
+
+`draw.py N` draws N lines of `rtl/` with `shuf`, half from control logic and half from data logic,
+and picks each line's fault from the fixed operator list in the script. The table was committed
+before any run. Later draws only add rows, and a row leaves the table only when it does not build
+or its line is gone.
+
+`run.py` copies the repository into `build/mutants/<id>`, applies one row, builds the test's
+binary (a build error is not a kill) and runs the test. A failing test kills the mutant; a
+wall-clock time-out does not. Rows run in CI once they are listed in `joined.txt`, which happens in
+the landing where the unit's own tests first pass. A survivor fails the target unless it is listed
+in `waived.txt` with its reason (at most two).
