@@ -226,8 +226,14 @@ module rvm_l1_scope
     end
   end
 
+  // malformed fences and warp completions take turns, so that a stream of malformed fences
+  // cannot hold back the completions of other warps
+  logic prefer_warp;
+  logic load_bad;
+
   assign rsp_load = !rsp_busy || (fence_rsp_valid && fence_rsp_ready);
-  assign bad_free = !bad_valid || rsp_load;
+  assign load_bad = bad_valid && (!pick_valid || !prefer_warp);
+  assign bad_free = !bad_valid || (rsp_load && load_bad);
   assign fence_rsp_valid = rsp_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -240,11 +246,13 @@ module rvm_l1_scope
       bad_warp <= '0;
       bad_tag <= '0;
       pointer <= '0;
+      prefer_warp <= 1'b0;
     end else begin
       if (rsp_load) begin
         rsp_busy <= bad_valid || pick_valid;
-        rsp_from_warp <= !bad_valid && pick_valid;
-        if (bad_valid) begin
+        rsp_from_warp <= !load_bad && pick_valid;
+        if (bad_valid || pick_valid) prefer_warp <= load_bad;
+        if (load_bad) begin
           fence_rsp.warp <= bad_warp;
           fence_rsp.tag <= bad_tag;
           fence_rsp.status <= RVM_ERR_MALFORMED;
@@ -256,7 +264,7 @@ module rvm_l1_scope
           pointer <= (32'(pick) == Warps - 1) ? '0 : pick + 1'b1;
         end
       end
-      if (rsp_load && bad_valid) bad_valid <= 1'b0;
+      if (rsp_load && load_bad) bad_valid <= 1'b0;
       if (take_bad) begin
         bad_valid <= 1'b1;
         bad_warp  <= fence.warp;
@@ -324,7 +332,7 @@ module rvm_l1_scope
             if (sysinv_finish && sysinv_owner == RVM_WARP_W'(w)) phase[w] <= FENCE_DONE;
           end
           FENCE_DONE: begin
-            if (rsp_load && !bad_valid && pick_onehot[w]) begin
+            if (rsp_load && !load_bad && pick_onehot[w]) begin
               phase[w] <= FENCE_RESPOND;
             end
           end

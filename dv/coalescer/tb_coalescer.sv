@@ -507,6 +507,8 @@ module tb_coalescer;
   int             resets = 0;
   bit             applied_since_reset = 0;
   int             stream = 0;
+  int             directed = 0;
+  int             acquires_at_zero = 0;
   int             first_line = 0;
   int             last_line = 0;
   int             lines = 0;
@@ -530,6 +532,75 @@ module tb_coalescer;
       else r.lane[lane].addr = StreamBase + 40'(id * 4096 + lane * 128);
     end
     return r;
+  endfunction
+
+  // directed fence script: each step is a request and whether it waits until every earlier
+  // request is answered and every write acknowledged, so that the warp's counters are zero
+  typedef struct {
+    rvm_sm_req_t req;
+    bit          quiet;
+  } script_step_t;
+  script_step_t script[$];
+
+  function automatic rvm_sm_req_t script_access(input rvm_op_e op, input int warp, input int line);
+    rvm_sm_req_t r;
+    r = '0;
+    r.op = op;
+    r.warp = 6'(warp);
+    r.size = RVM_SIZE_8;
+    r.scope = RVM_SCOPE_WG;
+    r.lane_mask = '1;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      r.lane[lane].addr = StreamBase + 40'(line * 128 + (lane % 16) * 8);
+      r.lane[lane].data = {$urandom, $urandom};
+    end
+    return r;
+  endfunction
+
+  function automatic rvm_sm_req_t script_fence(input rvm_sem_e sem, input rvm_scope_e scope,
+                                               input int warp);
+    rvm_sm_req_t r;
+    r = '0;
+    r.op = RVM_OP_FENCE;
+    r.warp = 6'(warp);
+    r.sem = sem;
+    r.scope = scope;
+    return r;
+  endfunction
+
+  function automatic void script_add(input rvm_sm_req_t r, input bit quiet);
+    script_step_t step;
+    step.req = r;
+    step.quiet = quiet;
+    script.push_back(step);
+  endfunction
+
+  function automatic void build_script();
+    for (int round = 0; round < 12; round++) begin
+      int w;
+      int v;
+      w = (round * 7 + 2) % Warps;
+      v = (w + 1) % Warps;
+      // acquire accepted with the read counter already zero
+      script_add(script_access(RVM_OP_LOAD, w, round), 1'b0);
+      script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV, w), 1'b1);
+      // acquire accepted behind its own load
+      script_add(script_access(RVM_OP_LOAD, w, round + 1), 1'b1);
+      script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV, w), 1'b0);
+      // acq_rel with both counters zero, and behind a store
+      script_add(script_access(RVM_OP_STORE, w, round + 2), 1'b1);
+      script_add(script_fence(RVM_SEM_ACQ_REL, RVM_SCOPE_DEV, w), 1'b1);
+      script_add(script_access(RVM_OP_STORE, w, round + 3), 1'b1);
+      script_add(script_fence(RVM_SEM_ACQ_REL, RVM_SCOPE_DEV, w), 1'b0);
+      // two warps that reach the clear together
+      script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV, w), 1'b1);
+      script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV, v), 1'b0);
+      // release then acquire, and a system acquire, each with zero counters
+      script_add(script_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV, w), 1'b1);
+      script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV, w), 1'b1);
+      script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_SYS, v), 1'b1);
+      script_add(script_fence(RVM_SEM_ACQ_REL, RVM_SCOPE_SYS, w), 1'b1);
+    end
   endfunction
 
   function automatic rvm_sm_req_t random_request(input int id);
@@ -890,7 +961,12 @@ module tb_coalescer;
     void'($value$plusargs("rsp_always=%d", rsp_always));
     void'($value$plusargs("stream=%d", stream));
     void'($value$plusargs("reset_at=%d", reset_at));
-    if (stream != 0) begin
+    void'($value$plusargs("directed=%d", directed));
+    if (directed != 0) begin
+      build_script();
+      requests_total = script.size();
+    end
+    if (stream != 0 || directed != 0) begin
       rsp_always = 1;
       model.base = StreamBase;
       model.limit = StreamBase + 40'h0f_ffff_ffff;
@@ -1024,6 +1100,8 @@ module tb_coalescer;
         check_fence();
         fences_seen++;
         if (fence.sem != RVM_SEM_RESERVED) handoff[fence.warp] = cycle;
+        if (fence.sem == RVM_SEM_ACQUIRE && fence.scope != RVM_SCOPE_WG && reads_open[fence.warp] == 0)
+          acquires_at_zero++;
       end
       if (err_valid && err_ready) begin
         if (expected_records.size() == 0) fail("unexpected error record");
@@ -1112,7 +1190,7 @@ module tb_coalescer;
       if (l2_low > 0) l2_low--;
       else if (stream == 0 && $urandom_range(0, 999) == 0) l2_low = $urandom_range(1, 20);
       l2_ready <= (cycle > 5) && (l2_low == 0);
-      if (cycle == next_mode && !mode_request && stream == 0) begin
+      if (cycle == next_mode && !mode_request && stream == 0 && directed == 0) begin
         shadow_carve = 3'($urandom_range(0, 4));
         if ($urandom_range(0, 1) == 0) begin
           shadow_base = 40'({$urandom, $urandom}) & 40'h0f_ffff_f000;
@@ -1155,6 +1233,20 @@ module tb_coalescer;
         if (stream != 0 && sent < requests_total) begin
           req <= stream_request(sent);
           req_valid <= 1'b1;
+        end else if (directed != 0) begin
+          bit quiet_now;
+          quiet_now = (sent == answered) && (acks.size() == 0) && (ack_valid == 2'b00) &&
+              (pipe.size() == 0) && !beat_pending && !(req_valid && req_ready);
+          if (script.size() > 0 && (!script[0].quiet || quiet_now)) begin
+            rvm_sm_req_t r;
+            r = script[0].req;
+            r.tag = 8'(sent);
+            void'(script.pop_front());
+            req <= r;
+            req_valid <= 1'b1;
+          end else begin
+            req_valid <= 1'b0;
+          end
         end else if (stream == 0 && sent < requests_total && $urandom_range(0, 3) != 0) begin
           rvm_sm_req_t r;
           int tries;
@@ -1196,6 +1288,11 @@ module tb_coalescer;
         end
         foreach (tb_writes[w]) if (tb_writes[w] != 0) fail($sformatf("warp %0d has %0d writes not acknowledged at the end", w, tb_writes[w]));
         if (reset_at != 0 && resets == 0) fail("the reset in mid traffic did not happen");
+        if (directed != 0) begin
+          $display("tb_coalescer: directed script, %0d acquires handed over with no read outstanding",
+                   acquires_at_zero);
+          if (acquires_at_zero == 0) fail("no acquire handed over with the read counter at zero");
+        end
         if (errors == 0) $display("PASS tb_coalescer seed %0d", seed);
         else $display("FAIL tb_coalescer seed %0d: %0d errors", seed, errors);
         $finish;
