@@ -12,7 +12,7 @@ VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
 
 all: check
 
-check: lint test elab formal mutants
+check: lint test elab coverage formal mutants
 
 lint:
 	$(VERILATOR_LINT) -f $(RTL_F) --top-module rvm_mss
@@ -35,6 +35,7 @@ include dv/l1/l1.mk
 include dv/top.mk
 include dv/model/model.mk
 include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 mutants:
 	python3 dv/mutants/run.py

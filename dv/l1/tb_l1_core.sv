@@ -796,6 +796,18 @@ module tb_l1_core;
     end
   end
 
+  // cycle watchdog: a request outstanding for 20,000 cycles without any beat fails the bench
+  int quiet_cycles = 0;
+  always @(posedge clk) begin
+    if (beat_valid && beat_ready || issued_count == beats_seen) quiet_cycles <= 0;
+    else quiet_cycles <= quiet_cycles + 1;
+    if (quiet_cycles > 20000) begin
+      $display("ERROR watchdog: %0d requests without a beat for 20000 cycles", issued_count - beats_seen);
+      $display("0 passed, 1 failed");
+      $fatal(1, "core bench cycle watchdog");
+    end
+  end
+
   initial begin
     #20000000;
     $display("ERROR watchdog");

@@ -1,0 +1,387 @@
+Test plan
+=========
+
+The top-level testbench drives ``rvm_mss`` through class models of the SMs, the
+AXI4 memory and the APB4 host, and checks every response against the
+transaction-level reference model. Each test is one line of
+``dv/tests/cases/top_tests.txt``: its name, the configuration (``small`` for
+two SMs, two slices and one port, ``full`` for the 16-SM build), a fixed seed
+and optional plusargs. Every test starts from random initial state with the
+assertions of the RTL enabled.
+
+Features and corner cases are tied to tests and to cover points. A cover point
+is a ``cover property`` in ``dv/coverage/rvm_cover_bind.sv``. The file binds
+one checker module to ``rvm_mss`` and one to each unit boundary named below,
+and a cover point is named ``module.label`` after that module and the
+property label.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 10 66
+
+   * - test
+     - seed
+     - stimulus
+   * - ``first_access``
+     - 101
+     - an access from every SM in the first cycle after reset
+   * - ``csr_regs``
+     - 102
+     - reset values and accesses of the registers, reserved offsets
+   * - ``single_access``
+     - 103
+     - one store and the loads of it from every SM
+   * - ``coalescing``
+     - 104
+     - lane patterns stored and read back by one warp
+   * - ``checker_errors``
+     - 105
+     - lanes that fail each request check, and their error records
+   * - ``fence_open``
+     - 106
+     - a request of a warp behind its own open fence
+   * - ``shared_banks``
+     - 107
+     - shared-memory stores and loads of every size with bank conflicts
+   * - ``carve_traffic``
+     - 108
+     - every carve-out value, changed while traffic runs
+   * - ``byte_mask``
+     - 109
+     - byte-masked stores to sectors resident in the L1
+   * - ``mp_wg``, ``mp_dev``
+     - 110, 111
+     - message passing at workgroup and device scope
+   * - ``mp_dev_flag_in_flight``, ``mp_wg_flag_in_flight``
+     - 112, 113
+     - message passing with the flag load already in flight
+   * - ``sb_wg``, ``sb_dev``
+     - 114, 115
+     - store buffering at workgroup and device scope
+   * - ``fill_race``
+     - 116
+     - a store, an acquire and an atomic racing an L1 fill
+   * - ``write_order``
+     - 117
+     - write-throughs of one line completed out of order by memory
+   * - ``partial_uncached``
+     - 118
+     - a partial uncached store, then a load miss before its write response
+   * - ``fill_error``
+     - 119
+     - a failed beat of a fill merged from several requests
+   * - ``write_error``
+     - 120
+     - write errors that are retried, persistent on a write-through and
+       persistent on a write-back
+   * - ``sys_acquire_fill``
+     - 121
+     - a system acquire racing a system-shared L2 fill and a host write
+   * - ``atomics``
+     - 122
+     - every atomic operation at 32 and 64 bits, FP32 add vectors
+   * - ``reset_mid``
+     - 123
+     - a reset with requests outstanding, then traffic again
+   * - ``release_latency``
+     - 124
+     - device-scope releases behind stores, timed against the target
+   * - ``random``, ``random_seed2``, ``random_seed3``
+     - 11, 12, 13
+     - random traffic of both SMs with backpressure on every port
+   * - ``random_atomics``
+     - 14
+     - random traffic with 10% atomics
+   * - ``random_faults``
+     - 15
+     - random traffic with malformed requests and AXI error and poison
+       responses
+   * - ``random_faults_full``, ``random_faults_mixed``
+     - 16, 17
+     - the fault mix of the requirements: 2% malformed requests, bit flips on
+       L2 data reads (single, or single and double) and AXI errors
+   * - ``ecc_single``, ``ecc_double``
+     - 130, 131
+     - single-bit and double-bit flips on L2 data reads
+   * - ``l1_parity``
+     - 132
+     - bit flips on L1 shared-memory reads
+   * - ``atomic_lock``
+     - 133
+     - a lock taken and released with atomics by several warps
+   * - ``atomic_victim``
+     - 134
+     - atomics and stores to more lines than one L2 set holds
+   * - ``fill_race_atomic``
+     - 135
+     - an atomic meeting a fill of its line in flight for another warp
+   * - ``perf_l2_hit``, ``perf_stream``
+     - 201, 202
+     - L2-hit and streaming bandwidth in the full configuration
+
+Features
+--------
+
+The tests column names tests whose coverage data hit at least one of the
+listed cover points in the run under `Results`_. The random tests hit most
+points as well and are named only where a point relies on them. A point that
+no test hit is marked as missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 26 46
+
+   * - feature
+     - tests
+     - cover points
+   * - loads, stores and coalescing into sector and byte masks
+     - ``single_access``, ``coalescing``, ``byte_mask``
+     - ``rvm_cover_mss.cov_load``, ``cov_store``, ``cov_rsp_multi_beat``,
+       ``cov_two_sms_same_cycle``
+   * - request checks and lane errors
+     - ``checker_errors``, ``fence_open``, ``random_faults``
+     - ``rvm_cover_mss.cov_err_aperture``, ``cov_err_misalign``,
+       ``cov_err_atomic``, ``cov_err_shared``, ``cov_err_malformed``,
+       ``rvm_cover_l1_scope.cov_fence_malformed``
+   * - shared memory
+     - ``shared_banks``, ``carve_traffic``
+     - ``rvm_cover_mss.cov_shared_load``, ``cov_shared_store``
+   * - policies and system-shared pages
+     - ``write_order``, ``write_error``, ``single_access``, ``mp_dev``
+     - ``rvm_cover_mss.cov_stream_load``, ``cov_uncached_load``,
+       ``cov_sys_shared_store``
+   * - L1 miss handling
+     - ``mp_dev``, ``sb_wg``, ``reset_mid``. ``cov_l1_waiters_full`` missed
+     - ``rvm_cover_l1_mshr.cov_l1_mshr_full``, ``cov_l1_waiters_full``,
+       ``cov_l1_two_fills``
+   * - fences, releases and acquires
+     - ``fence_open``, ``mp_wg``, ``mp_dev``, ``sb_wg``, ``sys_acquire_fill``
+     - ``rvm_cover_mss.cov_fence``,
+       ``rvm_cover_l1_scope.cov_release_waits_writes``,
+       ``cov_acquire_waits_load``, ``cov_sys_acquire_active``,
+       ``cov_fence_rsp_wg``, ``cov_fence_rsp_dev``, ``cov_fence_rsp_sys``
+   * - crossbar credit flow
+     - ``atomics``, ``mp_dev``, ``random``
+     - ``rvm_cover_l1_sender.cov_credit_exhausted``
+   * - L2 tag pipeline and replay queue
+     - ``atomics``, ``write_order``, ``random``
+     - ``rvm_cover_l2_replay.cov_replay_not_empty``, ``cov_replay_full``,
+       ``rvm_cover_l2_slice.cov_l2_replay_pass``
+   * - L2 miss handling and write-back buffer
+     - ``partial_uncached``, ``write_order``, ``random``. ``cov_l2_waiters_full`` missed
+     - ``rvm_cover_l2_mshr.cov_l2_mshr_full``, ``cov_l2_waiters_full``,
+       ``rvm_cover_l2_slice.cov_l2_miss_mshr_full``, ``cov_read_wbuf_hit``,
+       ``rvm_cover_l2_wbuf.cov_wbuf_full``, ``cov_wbuf_hit``
+   * - atomics
+     - ``atomics``, ``atomic_lock``, ``atomic_victim``, ``random_atomics``
+     - ``rvm_cover_mss.cov_atomic`` and ``cov_amo_add`` to ``cov_amo_fadd``
+       (one per operation), ``rvm_cover_l2_atomic.cov_amo_forward_same_word``,
+       ``rvm_cover_l2_slice.cov_atomic_mshr_hit``
+   * - memory port
+     - ``write_order``, ``random``. ``cov_port_sector_limit`` missed
+     - ``rvm_cover_mss.cov_axi_ar_stall``, ``cov_axi_aw_stall``,
+       ``cov_axi_w_stall``, ``rvm_cover_mem_port.cov_port_sector_limit``,
+       ``cov_port_read_ids_busy``
+   * - ECC on the L2 data
+     - ``ecc_single``, ``ecc_double``
+     - ``rvm_cover_l2_slice.cov_ecc_single_corrected``,
+       ``cov_ecc_double_read``
+   * - error containment on AXI errors and poison
+     - ``fill_error``, ``write_error``, ``ecc_double``, ``random_faults``
+     - ``rvm_cover_mss.cov_axi_r_slverr``, ``cov_axi_r_decerr``,
+       ``cov_axi_r_poison``, ``cov_axi_b_error``, ``cov_err_data``,
+       ``cov_err_write``, ``rvm_cover_l1_mshr.cov_l1_fill_error``,
+       ``rvm_cover_l1_scope.cov_fence_rsp_write_error``
+   * - registers, error-record queue and interrupt
+     - ``csr_regs``, ``write_error``, ``carve_traffic``, ``random_faults``
+     - ``rvm_cover_mss.cov_apb_write``, ``cov_apb_read``,
+       ``cov_apb_slverr``, ``cov_irq``,
+       ``rvm_cover_csr.cov_err_queue_overflow``
+   * - backpressure on the SM ports
+     - ``fence_open``, ``single_access``, ``random``
+     - ``rvm_cover_mss.cov_req_stall``, ``cov_rsp_stall``
+   * - reset
+     - ``first_access``, ``reset_mid``
+     - ``rvm_cover_mss.cov_reset_under_traffic``, ``cov_req_after_reset``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 44
+
+   * - case
+     - tests
+     - cover point
+   * - an acquire while a fill is in flight (the invalidate-all of the
+       maintenance operations is not built, so the acquire stands in for it)
+     - ``sys_acquire_fill``, ``fill_race_atomic``, ``mp_dev``
+     - ``rvm_cover_l1_mshr.cov_l1_invalidate_miss_open``,
+       ``cov_l1_fill_after_invalidate``,
+       ``rvm_cover_l2_mshr.cov_fill_after_sys_acquire``
+   * - an atomic to a line in the write-back buffer
+     - ``atomic_lock``, ``atomic_victim``, ``random_atomics``
+     - ``rvm_cover_l2_slice.cov_atomic_wbuf_hit``
+   * - a double-bit error on a dirty victim, written back with WUSER poison
+     - ``ecc_double``, ``random_faults_mixed``
+     - ``rvm_cover_l2_slice.cov_ecc_double_dirty_victim``,
+       ``rvm_cover_mss.cov_axi_w_poison``
+   * - a DECERR on a fill with waiters from several SMs
+     - ``fill_error``
+     - ``rvm_cover_l2_mshr.cov_fill_decerr_several_sms``,
+       ``cov_fill_error_several_sms``
+   * - a carve-out change requested under traffic
+     - ``carve_traffic``, ``checker_errors``
+     - ``rvm_cover_l1_scope.cov_carve_change_under_traffic``,
+       ``cov_carve_applied``
+   * - a partial store merged into an L2 miss whose fill fails
+     - ``fill_error``, ``random_faults``
+     - ``rvm_cover_l2_mshr.cov_fill_error_partial_write``
+   * - a device or system acquire while the warp's own load is in flight
+     - ``mp_dev``, ``sb_wg``, ``atomic_lock``
+     - ``rvm_cover_l1_scope.cov_acquire_waits_load``
+   * - many atomics to one word, one per cycle
+     - ``atomics``, ``atomic_victim``
+     - ``rvm_cover_l2_atomic.cov_amo_forward_same_word``
+   * - all 32 MSHRs of an L1 or a slice busy
+     - ``carve_traffic``, ``random``
+     - ``rvm_cover_l1_mshr.cov_l1_mshr_full``,
+       ``rvm_cover_l2_mshr.cov_l2_mshr_full``
+   * - an L1 without crossbar credit while a flit waits
+     - ``atomics``, ``mp_dev``, ``random``
+     - ``rvm_cover_l1_sender.cov_credit_exhausted``
+   * - a set-conflict replay queue that is not empty
+     - ``atomics``, ``write_order``, ``random``
+     - ``rvm_cover_l2_replay.cov_replay_not_empty``
+   * - more error records than the 16-entry queue holds
+     - ``carve_traffic``, ``random_faults``
+     - ``rvm_cover_csr.cov_err_queue_overflow``
+
+Coverage measurement
+--------------------
+
+``make coverage`` builds the top-level testbench with Verilator line and
+branch coverage (``--coverage-line``) and cover points (``--coverage-user``),
+runs every ``small`` test of the list with its seed, four at a time and the
+longest first by the times of the previous run, and merges the data with
+``verilator_coverage``. The sources are copied to ``build/coverage/src``
+before the build, so the exclusions and the annotated sources refer to the
+text that was built. The ``full`` tests are left out, to keep
+the run within 15 minutes. Only ``rtl/`` is counted. Coverage of the testbench is switched
+off in ``dv/coverage/rvm_coverage.vlt``. The data of a failed test is not
+merged, and a failed test that is not a listed known failure fails the target.
+
+Verilator counts a line point for each block of statements and a branch point
+for each arm of an ``if`` and of a conditional operator. A module built with
+several parameter sets has one copy of its points per set. The copies of one
+source point are merged, so a point counts as hit when any instance reached
+it. The summary also prints the figure with the copies counted separately.
+
+An exclusion in ``dv/coverage/exclusions.txt`` removes code that cannot be
+reached by design, each with its reason: a default arm of a case that lists
+every value of its state, assertion-only code, code that runs only at
+elaboration, and features listed as not built. An entry names a file, a line
+and the text on that line. An excluded point that a test reaches fails the
+target, and an entry whose text is no longer found is reported and not
+applied.
+
+The target fails when line or branch coverage is below 90% or any cover point
+is missed. It prints ``coverage: line X%, branch Y% (target 90%)`` followed by
+the missed cover points. The tables and the list of missed points go to
+``build/coverage/report.txt`` and ``build/coverage/uncovered.txt``, and the
+annotated sources to ``build/coverage/annotated``.
+
+Results
+-------
+
+The figures below were measured by ``make coverage`` at 13:31 UTC on
+2026-12-20, on the design and tests as they stood when the build started
+(13:20 UTC). The design and the tests were still changing, so the figures hold
+for that snapshot only. The run took 10 minutes 15 seconds (build 229 s, tests
+and merge 384 s) on the shared eight-core machine, under a load average of
+about 30.
+
+Of the 37 small-configuration tests, 35 passed and were merged.
+``mp_dev_flag_in_flight`` failed as a listed known failure. ``l1_parity``
+failed with unexpected ``RVM_ERR_DATA`` lanes on shared-memory accesses and is
+not in the known-failures list, so the target failed on it as well.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - figure
+     - measured
+     - target
+   * - line coverage of ``rtl/``
+     - 99.7% (699 of 701)
+     - 90%
+   * - branch coverage of ``rtl/``
+     - 98.7% (1127 of 1142)
+     - 90%
+   * - line points, copies per parameter set counted apart, no exclusions
+     - 96.9% (800 of 826)
+     - none
+   * - branch points, copies per parameter set counted apart, no exclusions
+     - 98.2% (1342 of 1366)
+     - none
+   * - cover points hit
+     - 81 of 84
+     - 84 of 84
+   * - excluded points
+     - 14
+     - none
+
+Three cover points were missed:
+
+* ``rvm_cover_l1_mshr.cov_l1_waiters_full``: no L1 MSHR collected its eighth
+  waiter.
+* ``rvm_cover_l2_mshr.cov_l2_waiters_full``: no L2 MSHR collected its 16th
+  waiter.
+* ``rvm_cover_mem_port.cov_port_sector_limit``: the port never had 160 sectors
+  outstanding. With two slices on the port this may only be reachable by the
+  ``full`` tests, which are not part of the coverage run.
+
+The 17 points that no test reached (``build/coverage/uncovered.txt``) are
+these:
+
+* L2 decision logic: a write that joins the write-back buffer entry of its
+  line (two arms), a write hit that finds no free lock entry, and a lock pass
+  that meets an atomic on its line.
+* L2 lock table: the retry of a lock pass (three arms).
+* Write-back buffer: an AW held by the memory port, a command to an entry
+  that is already allocated, and an acknowledgment that is not the last of
+  its entry.
+* L1: a retried load that hits, an atomic that finds its line in the L1, and
+  the close of the open MSHR of a line.
+* FP32 adder: one arm of the exponent selection of the far path.
+* Error log: its output held for a cycle.
+* Registers: a read of ``ERR_ADDR_LO`` with the queue empty, and a write that
+  clears ``ERR_OVERFLOW``.
+
+The exclusions applied in this run are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - code
+     - reason
+   * - ``rvm_age_arb``, the clearing arm of ``consistent``
+     - assertion-only code. The signal feeds only the ordering assertion
+   * - ``rvm_l2_mshr``, default arm of the responder state case
+     - the case lists all nine values of the state enum, and the register is
+       reset and assigned only those values
+   * - ``rvm_l2_wbuf``, default arm of the send state case
+     - the case lists all five values of the state enum, and the register is
+       reset and assigned only those values
+   * - ``rvm_pkg``, the second hash in ``rvm_slice_of``
+     - slice hash apply is not built, and ``rvm_csr`` ties ``hash_select``
+       to 0
+   * - ``rvm_secded_enc`` and ``rvm_secded_dec``, the constant functions
+       (10 points)
+     - evaluated only at elaboration to build the parity masks
