@@ -7,7 +7,7 @@ TOP_TEST_LIST := dv/tests/cases/top_tests.txt
 TOP_KNOWN_FAILURES := dv/tests/known_failures.txt
 TOP_TEST_TIMEOUT ?= 900
 TOP_BUILD ?= build
-TOP_JOBS ?= 8
+TOP_JOBS ?= 4
 TOP_VERILATOR ?= verilator
 TOP_DEFINES ?=
 
@@ -43,7 +43,7 @@ $(TOP_FULL_BIN): $(TOP_RTL_SRC) $(TOP_TB_SRC)
 	  -o Vrvm_tb_top $(TOP_RTL_SRC) $(TOP_TB_SRC) > $(TOP_BUILD)/tb_full/build.log 2>&1 \
 	  || (tail -n 40 $(TOP_BUILD)/tb_full/build.log; exit 1)
 
-.PHONY: test-top build-small build-full run-top
+.PHONY: test-top perf-top build-small build-full run-top
 
 build-small: $(TOP_SMALL_BIN)
 
@@ -53,27 +53,35 @@ build-full: $(TOP_FULL_BIN)
 run-top:
 	@line=$$(grep -E "^$(TEST)[[:space:]]" $(TOP_TEST_LIST) | head -n 1); \
 	if [ -z "$(TEST)" ] || [ -z "$$line" ]; then echo "run-top: no test '$(TEST)' in $(TOP_TEST_LIST)"; exit 2; fi; \
-	set -- $$line; cfg=$$2; \
+	set -- $$line; name=$$1; cfg=$$2; seed=$$3; shift 3; \
 	$(MAKE) --no-print-directory build-$$cfg || exit 3; \
-	mkdir -p $(TOP_BUILD)/tb_$$cfg/logs; log=$(TOP_BUILD)/tb_$$cfg/logs/$$1.log; \
-	timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$1 +seed=$$3 \
-	  +verilator+seed+$$3 +verilator+rand+reset+2 $$4 $$5 $$6 > $$log 2>&1; rc=$$?; \
+	mkdir -p $(TOP_BUILD)/tb_$$cfg/logs; log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; \
+	timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
+	  +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; rc=$$?; \
 	grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log; \
-	if [ $$rc = 0 ] && grep -q "^test-top: $$1 PASS" $$log; then echo "PASS $$1"; \
-	else tail -n 20 $$log; echo "FAIL $$1 (exit $$rc), log $$log"; exit 1; fi
+	if [ $$rc = 0 ] && grep -q "^test-top: $$name PASS" $$log; then echo "PASS $$name"; \
+	else tail -n 20 $$log; echo "FAIL $$name (exit $$rc), log $$log"; exit 1; fi
 
 # each list line: name, configuration (small or full), seed, extra plusargs
-test-top:
-	@$(MAKE) --no-print-directory -j2 build-small build-full
+# the 16-SM model takes longer to build than a test run may last, so test-top builds only the
+# two-SM model and reports every full-configuration test as not run; perf-top builds and runs them
+test-top: TOP_CONFIGS ?= small
+perf-top: TOP_CONFIGS ?= full
+
+test-top perf-top:
+	@$(MAKE) --no-print-directory $(addprefix build-,$(TOP_CONFIGS))
 	@mkdir -p $(TOP_BUILD)/tb_small/logs $(TOP_BUILD)/tb_full/logs
 	@grep -v '^\s*#' $(TOP_TEST_LIST) | grep -v '^\s*$$' | \
-	  xargs -P $(TOP_JOBS) -L 1 sh -c 'log=$(TOP_BUILD)/tb_$$1/logs/$$0.log; \
-	    timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$1/Vrvm_tb_top +test=$$0 +seed=$$2 \
-	      +verilator+seed+$$2 +verilator+rand+reset+2 $$3 $$4 $$5 > $$log 2>&1; \
+	  xargs -P $(TOP_JOBS) -L 1 sh -c 'name=$$0; cfg=$$1; seed=$$2; shift 2; \
+	    log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; rm -f $$log.rc; \
+	    case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) echo "not run: the $$cfg model is built by perf-top" > $$log; exit 0;; esac; \
+	    timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
+	      +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; \
 	    echo $$? > $$log.rc'
 	@pass=0; fail=0; status=0; \
 	while read name cfg seed rest; do \
 	  case "$$name" in ''|'#'*) continue;; esac; \
+	  case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) [ "$(TOP_CONFIGS)" = full ] && continue;; esac; \
 	  log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; \
 	  rc=$$(cat $$log.rc 2>/dev/null || echo missing); \
 	  grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log 2>/dev/null | sed "s/^/  $$name: /"; \

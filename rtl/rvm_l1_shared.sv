@@ -230,6 +230,7 @@ module rvm_l1_shared
       buffer_err    <= '{default: RVM_ERR_NONE};
       buffer_parity <= 1'b0;
     end else if (accept_valid && accept_ready) begin
+      buffer_err    <= '{default: RVM_ERR_NONE};
       buffer_parity <= 1'b0;
     end else if (gather_valid) begin
       buffer_data   <= result_data;

@@ -828,6 +828,7 @@ package rvm_tb_pkg;
           aws[i].data[256*s+:256] = beat.data;
           aws[i].strb[32*s+:32] = beat.strb;
           aws[i].user[s] = beat.user;
+          env.log_write_beat(longint'(aws[i].addr) + 32 * s, beat.user, &beat.strb);
           aws[i].received++;
           if (beat.last != (aws[i].received == aws[i].beats))
             env.fail($sformatf(
@@ -1170,11 +1171,7 @@ package rvm_tb_pkg;
       op.id = writes.size();
       writes.push_back(op);
       for (int i = 0; i < RVM_LANES; i++) begin
-        bit maybe = lane_uncertain(
-            op, i
-        ) || (op.req.space == RVM_SPACE_SHARED && data_error_allowed(
-            op, i
-        ));
+        bit maybe = lane_uncertain(op, i);
         if (!lane_performs(op, i) && !lane_uncertain(op, i)) continue;
         for (int b = 0; b < int'(n); b++) begin
           longint unsigned k = key_of(op, i, b);
@@ -1496,11 +1493,25 @@ package rvm_tb_pkg;
       op.result_err[i] = err;
       checked_lanes++;
       if (err != want && !(op.mode_window && err == op.alt_err[i])) begin
-        if (err == RVM_ERR_DATA && want == RVM_ERR_NONE && ref_model.data_error_allowed(
+        // a shared store lane never answers DATA, whatever the parity of the word
+        if (err == RVM_ERR_DATA && want == RVM_ERR_NONE && op.req.op != RVM_OP_STORE &&
+            ref_model.data_error_allowed(
                 op, i
             )) begin
           data_errors_seen++;
           return;
+        end
+        if (err == RVM_ERR_DATA && want == RVM_ERR_NONE && op.req.op != RVM_OP_STORE) begin
+          if (op.req.space == RVM_SPACE_SHARED && env.shm_parity_ok) begin
+            data_errors_seen++;
+            env.shm_data_lanes++;
+            return;
+          end
+          if (op.req.space == RVM_SPACE_GLOBAL && env.defer_data) begin
+            data_errors_seen++;
+            env.defer_data_lane(op, i);
+            return;
+          end
         end
         env.fail($sformatf(
                  "%s: lane %0d addr %h err %0d, expected %0d%s",
@@ -1571,6 +1582,9 @@ package rvm_tb_pkg;
                  ));
       if (!op.malformed && (op.req.op == RVM_OP_LOAD || op.req.op == RVM_OP_ATOMIC))
         warp.reads_outstanding--;
+      env.note_read_done(op, now);
+      if (env.shm_parity_ok && op.req.op == RVM_OP_LOAD && op.req.space == RVM_SPACE_SHARED)
+        parity_lanes_agree(op);
       if (op.req.op == RVM_OP_FENCE) begin
         ref_model.fence_done(op);
         env.note_fence_done(op, now);
@@ -1581,6 +1595,28 @@ package rvm_tb_pkg;
       checked_requests++;
       env.note_done(op);
       env.sms[op.sm].release_op(op);
+    endfunction
+
+    // lanes that read the same shared words see one parity outcome
+    function void parity_lanes_agree(rvm_tb_op op);
+      rvm_err_e seen[longint unsigned];
+      for (int i = 0; i < RVM_LANES; i++) begin
+        longint unsigned words;
+        if (!op.req.lane_mask[i] || op.expect_err[i] != RVM_ERR_NONE) continue;
+        if (op.result_err[i] != RVM_ERR_NONE && op.result_err[i] != RVM_ERR_DATA) continue;
+        words = (longint'(op.req.lane[i].addr) & 64'h1FFFF) >> 2;
+        if (op.req.size == RVM_SIZE_8) words = words | (longint'(1) << 40);
+        if (!seen.exists(words)) seen[words] = op.result_err[i];
+        else if (seen[words] != op.result_err[i])
+          env.fail($sformatf(
+                   "%s: lane %0d addr %h err %0d, another lane of the same word %0d",
+                   op.describe(),
+                   i,
+                   op.req.lane[i].addr,
+                   op.result_err[i],
+                   seen[words]
+                   ));
+      end
     endfunction
 
     function void watchdog(longint unsigned now);
@@ -1795,10 +1831,37 @@ package rvm_tb_pkg;
     bit probe_valid[];
     rvm_rsp_flit_t probe_flit[];
     longint unsigned last_ack[][TB_WARPS];
+    longint unsigned last_read[][TB_WARPS];
     int release_latency_max = -1;
     int release_latency_count;
     int unsigned acks_seen;
     int release_late_count;
+    int unsigned release_after_read;
+    string release_worst;
+
+    // error records drained during traffic
+    rvm_err_rec_t seen_records[$];
+    bit collecting;
+    bit collector_running;
+    longint unsigned queue_empty_cycle;
+    int unsigned overflow_count;
+
+    // fault injection: plusargs of the RAM hook and lanes answered with DATA
+    int unsigned flip_width;
+    int unsigned flip_single_ppm;
+    int unsigned flip_double_ppm;
+    bit defer_data;
+    bit shm_parity_ok;
+    int unsigned shm_data_lanes;
+    longint unsigned data_sectors[$];
+    string data_lane_text[$];
+
+    // AXI write beats per sector with WUSER and full strobes, in arrival order
+    bit log_writes;
+    longint unsigned written_sector[$];
+    bit written_user[$];
+    bit written_full[$];
+    longint unsigned written_cycle[$];
 
     // throughput counters
     longint unsigned load_bytes;
@@ -1836,6 +1899,11 @@ package rvm_tb_pkg;
       probe_flit = new[2 * num_sms];
       last_ack = new[num_sms];
       foreach (last_ack[s, w]) last_ack[s][w] = 0;
+      last_read = new[num_sms];
+      foreach (last_read[s, w]) last_read[s][w] = 0;
+      void'($value$plusargs("rvm_flip_width=%d", flip_width));
+      void'($value$plusargs("rvm_flip_single_ppm=%d", flip_single_ppm));
+      void'($value$plusargs("rvm_flip_double_ppm=%d", flip_double_ppm));
     endfunction
 
     function void fail(string msg);
@@ -1956,12 +2024,170 @@ package rvm_tb_pkg;
       warp.fence_open = 0;
       // an acq_rel response also waits for its acquire, so only plain releases are timed
       if (op.malformed || op.req.sem != RVM_SEM_RELEASE || op.req.scope == RVM_SCOPE_WG) return;
-      if (last_ack[op.sm][op.req.warp] > op.accept_cycle) begin
-        int latency = int'(now - last_ack[op.sm][op.req.warp]);
-        if (latency > release_latency_max) release_latency_max = latency;
+      begin
+        longint unsigned ack = last_ack[op.sm][op.req.warp];
+        longint unsigned read = last_read[op.sm][op.req.warp];
+        longint unsigned from = (read > ack) ? read : ack;
+        int latency;
+        if (from <= op.accept_cycle) return;
+        latency = int'(now - from);
+        if (read > ack) release_after_read++;
+        if (latency > release_latency_max) begin
+          release_latency_max = latency;
+          release_worst = $sformatf(
+              "%s accepted %0d, last ack %0d, last load or atomic %0d, answered %0d",
+              op.describe(),
+              op.accept_cycle,
+              ack,
+              read,
+              now
+          );
+        end
         if (latency > 12) release_late_count++;
         release_latency_count++;
       end
+    endfunction
+
+    // final beat of a load or atomic at the SM port
+    function void note_read_done(rvm_tb_op op, longint unsigned now);
+      if (op.malformed || !(op.req.op == RVM_OP_LOAD || op.req.op == RVM_OP_ATOMIC)) return;
+      last_read[op.sm][op.req.warp] = now;
+    endfunction
+
+    // a lane answered with DATA where only a record can justify it
+    function void defer_data_lane(rvm_tb_op op, int lane);
+      longint unsigned sector = longint'(op.req.lane[lane].addr) & ~longint'(31);
+      data_sectors.push_back(sector);
+      data_lane_text.push_back(
+          $sformatf(
+          "%s lane %0d addr %h at cycle %0d", op.describe(), lane, op.req.lane[lane].addr, cycle));
+    endfunction
+
+    function void log_write_beat(longint unsigned sector, bit user, bit full);
+      if (!log_writes) return;
+      written_sector.push_back(sector);
+      written_user.push_back(user);
+      written_full.push_back(full);
+      written_cycle.push_back(cycle);
+    endfunction
+
+    // record queue drained in the background while traffic runs
+    task collect_records();
+      rvm_err_rec_t rec;
+      bit valid;
+      collector_running = 1;
+      while (collecting) begin
+        read_record(rec, valid);
+        if (valid) seen_records.push_back(rec);
+        else begin
+          queue_empty_cycle = cycle;
+          wait_cycles(4);
+        end
+      end
+      collector_running = 0;
+    endtask
+
+    task start_collector();
+      collecting = 1;
+      fork
+        collect_records();
+      join_none
+      while (!collector_running) @(tick);
+    endtask
+
+    // stop the collector, empty the queue and add up the dropped records
+    task stop_collector();
+      rvm_err_rec_t recs[$];
+      logic [31:0] dropped;
+      collecting = 0;
+      while (collector_running) @(tick);
+      wait_cycles(200);
+      drain_records(recs);
+      foreach (recs[i]) seen_records.push_back(recs[i]);
+      csr_read(CSR_ERR_OVERFLOW, dropped);
+      overflow_count += dropped[15:0];
+      if (dropped != 0) csr_write(CSR_ERR_OVERFLOW, 0);
+    endtask
+
+    // wait until every record made so far has been read
+    task settle_records();
+      longint unsigned start;
+      wait_cycles(100);
+      start = cycle;
+      while (queue_empty_cycle <= start) begin
+        @(tick);
+        if (cycle - start > 20000) begin
+          fail("error queue not drained after 20000 cycles");
+          return;
+        end
+      end
+    endtask
+
+    function int count_records(rvm_event_e ev, longint unsigned addr = 0, bit any_addr = 1);
+      int n = 0;
+      foreach (seen_records[i])
+      if (seen_records[i].event_type == ev && (any_addr || longint'(seen_records[i].addr) == addr))
+        n++;
+      return n;
+    endfunction
+
+    // every DATA lane needs a record of its sector that allows it
+    function void check_data_lanes();
+      int unmatched = 0;
+      foreach (data_sectors[i]) begin
+        longint unsigned a = data_sectors[i];
+        if (count_records(
+                RVM_EV_ECC_DOUBLE, a, 0
+            ) + count_records(
+                RVM_EV_POISON_READ, a, 0
+            ) + count_records(
+                RVM_EV_AXI_READ, a, 0
+            ) != 0)
+          continue;
+        unmatched++;
+        if (unmatched <= 5)
+          fail($sformatf(
+               "DATA without an ECC_DOUBLE, POISON_READ or AXI_READ record of sector %h: %s%s",
+               a,
+               data_lane_text[i],
+               overflow_count != 0 ? $sformatf(
+                   " (%0d records dropped at a full queue)", overflow_count
+               ) : ""
+               ));
+      end
+      if (unmatched > 5) fail($sformatf("%0d DATA lanes without a record in all", unmatched));
+    endfunction
+
+    // ECC records come from the sector's slice with a nonzero syndrome and no warp
+    function void check_slice_records();
+      foreach (seen_records[i]) begin
+        rvm_err_rec_t r = seen_records[i];
+        if (r.event_type != RVM_EV_ECC_SINGLE && r.event_type != RVM_EV_ECC_DOUBLE) continue;
+        if (r.unit != RVM_UNIT_SLICE || r.warp_valid || r.addr[4:0] != 0 || r.syndrome == 0 ||
+            int'(r.index) >= num_slices)
+          fail($sformatf(
+               "ECC record event %0d unit %0d index %0d warp valid %0d addr %h syndrome %0d",
+               r.event_type,
+               r.unit,
+               r.index,
+               r.warp_valid,
+               r.addr,
+               r.syndrome
+               ));
+        else if (int'(rvm_slice_of(
+                rvm_line_t'(r.addr >> 7), 1'b0, slice_bits, set_bits
+            )) != int'(r.index))
+          fail($sformatf("ECC record of sector %h from slice %0d", r.addr, r.index));
+      end
+    endfunction
+
+    function void show_records();
+      int n[16];
+      string s = "";
+      foreach (n[i]) n[i] = 0;
+      foreach (seen_records[i]) n[seen_records[i].event_type]++;
+      foreach (n[i]) if (n[i] != 0) s = {s, $sformatf(" event %0d: %0d", i, n[i])};
+      note($sformatf("records read%s, %0d dropped at a full queue", s, overflow_count));
     endfunction
 
     function void on_reset();
@@ -2144,10 +2370,13 @@ package rvm_tb_pkg;
     task read_record(output rvm_err_rec_t rec, output bit valid);
       logic [31:0] info, lo, hi;
       csr_read(CSR_ERR_INFO, info);
+      rec   = '0;
+      valid = info[31];
+
+      // a record arriving after an empty ERR_INFO read would be removed unseen by ERR_ADDR_HI
+      if (!valid) return;
       csr_read(CSR_ERR_ADDR_LO, lo);
       csr_read(CSR_ERR_ADDR_HI, hi);
-      valid = info[31];
-      rec = '0;
       rec.event_type = rvm_event_e'(info[3:0]);
       rec.unit = rvm_unit_e'(info[5:4]);
       rec.index = info[11:8];
@@ -2272,6 +2501,7 @@ package rvm_tb_pkg;
           o = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd3, flag_scope, RVM_POL_NORMAL);
           set_lane(o, 0, flag_addr);
           flag_op = o;
+          fence_op = null;
           state   = flag_in_flight ? 1 : 2;
           spins++;
           return o;
@@ -2342,6 +2572,121 @@ package rvm_tb_pkg;
     endfunction
   endclass
 
+  // shared state of the spin-lock test
+  class rvm_tb_lock_state;
+    int holder = -1;
+    int unsigned completed;
+    int unsigned failed_cas;
+  endclass
+
+  // spin lock: CAS to take it, counters read and written under it, plain store to free it
+  class rvm_tb_prog_lock extends rvm_tb_prog;
+    rvm_tb_lock_state shared;
+    rvm_tb_rng rng;
+    longint unsigned lock_addr;
+    longint unsigned counter_addr[2];
+    int owner;
+    int rounds;
+    int state;
+    longint unsigned resume_cycle;
+    rvm_tb_op waiting;
+    logic [63:0] counter_value[2];
+
+    function new(rvm_tb_lock_state shared, longint unsigned seed, longint unsigned lock_addr,
+                 longint unsigned far_counter, int owner, int rounds);
+      this.shared = shared;
+      rng = new(seed);
+      this.lock_addr = lock_addr;
+      counter_addr[0] = lock_addr + 8;
+      counter_addr[1] = far_counter;
+      this.owner = owner;
+      this.rounds = rounds;
+    endfunction
+
+    virtual function rvm_tb_op next(rvm_tb_env env, int sm, int warp, int outstanding,
+                                    longint unsigned now);
+      rvm_tb_op o;
+      if (rounds == 0 || waiting != null || now < resume_cycle) return null;
+      case (state)
+        0: begin
+          o = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV, RVM_POL_NORMAL);
+          o.req.amo = RVM_AMO_CAS;
+          set_lane(o, 0, lock_addr, 64'(owner), 64'd0);
+        end
+        1: o = make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV);
+        2: begin
+          o = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV, RVM_POL_NORMAL);
+          set_lane(o, 0, counter_addr[0]);
+          set_lane(o, 1, counter_addr[1]);
+        end
+        3: begin
+          o = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_WG, RVM_POL_NORMAL);
+          set_lane(o, 0, counter_addr[0], counter_value[0] + 1);
+          set_lane(o, 1, counter_addr[1], counter_value[1] + 1);
+        end
+        4: o = make_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV);
+        default: begin
+          o = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_WG, RVM_POL_NORMAL);
+          set_lane(o, 0, lock_addr, 64'd0);
+          shared.holder = -1;
+        end
+      endcase
+      waiting = o;
+      return o;
+    endfunction
+
+    virtual function void complete(rvm_tb_env env, rvm_tb_op op);
+      string who = $sformatf("lock sm%0d warp %0d", op.sm, op.req.warp);
+      if (op != waiting) return;
+      waiting = null;
+      if (op.req.op != RVM_OP_FENCE && op.result_err[0] != RVM_ERR_NONE) begin
+        env.fail($sformatf("%s: state %0d answered with error %0d", who, state, op.result_err[0]));
+        rounds = 0;
+        return;
+      end
+      if (op.req.op == RVM_OP_FENCE && op.status != RVM_ERR_NONE)
+        env.fail($sformatf("%s: fence status %0d", who, op.status));
+      case (state)
+        0: begin
+          if (op.result[0] == 0) begin
+            if (shared.holder >= 0)
+              env.fail($sformatf("%s: took the lock held by owner %0d", who, shared.holder));
+            shared.holder = owner;
+            state = 1;
+          end else begin
+            shared.failed_cas++;
+            resume_cycle = env.cycle + rng.below(24);
+          end
+        end
+        2: begin
+          counter_value[0] = op.result[0];
+          counter_value[1] = op.result[1];
+          for (int k = 0; k < 2; k++)
+          if (op.result[k] != 64'(shared.completed) || op.result_err[k] != RVM_ERR_NONE)
+            env.fail($sformatf(
+                     "%s: counter %0d read %h under the lock, %0d sections completed",
+                     who,
+                     k,
+                     op.result[k],
+                     shared.completed
+                     ));
+          shared.completed++;
+          state = 3;
+        end
+        5: begin
+          rounds--;
+          state = 0;
+          resume_cycle = env.cycle + rng.below(16);
+        end
+        default: state++;
+      endcase
+    endfunction
+
+    virtual function bit finished();
+      return rounds == 0 && waiting == null;
+    endfunction
+  endclass
+
   class rvm_tb_tests;
     rvm_tb_env env;
     rvm_tb_rng rng;
@@ -2382,6 +2727,13 @@ package rvm_tb_pkg;
         "random_long": random_traffic(0, 150, 0);
         "random_atomics": random_traffic(0, 60, 10);
         "random_faults": random_faults();
+        "random_faults_full", "random_faults_mixed": random_faults_full();
+        "ecc_single": ecc_single();
+        "ecc_double": ecc_double();
+        "l1_parity": l1_parity();
+        "atomic_lock": atomic_lock();
+        "atomic_victim": atomic_victim();
+        "fill_race_atomic": fill_race_atomic();
         "perf_l2_hit": perf_l2_hit();
         "perf_stream": perf_stream();
         default: env.fail({"unknown test ", name});
@@ -3533,6 +3885,22 @@ package rvm_tb_pkg;
             for (int i = 0; i < RVM_LANES; i++) set_lane(st, i, base + 8 * (i % 16), rng.next());
             p.add(st);
           end
+
+          // loads that miss to memory, so some releases wait for a load instead of an ack
+          if (rng.percent(50)) begin
+            rvm_tb_op ld = make_req(
+                RVM_OP_LOAD,
+                RVM_SPACE_GLOBAL,
+                2'd2,
+                rng.percent(
+                    50
+                ) ? RVM_SCOPE_DEV : RVM_SCOPE_WG,
+                RVM_POL_NORMAL
+            );
+            longint unsigned base = 40'h00_0060_0000 + 40'h4000 * w + 128 * (4 * r + rng.below(4));
+            for (int i = 0; i < RVM_LANES; i++) set_lane(ld, i, base + 4 * i);
+            p.add(ld);
+          end
           p.add(make_fence(
                 (r % 3 == 2) ? RVM_SEM_ACQ_REL : RVM_SEM_RELEASE,
                 (r % 4 == 3) ? RVM_SCOPE_SYS : RVM_SCOPE_DEV
@@ -3542,14 +3910,17 @@ package rvm_tb_pkg;
         env.start_prog(0, w, p);
       end
       env.wait_idle();
-      if (env.release_latency_count == 0) env.fail("no release waited for an acknowledgment");
+      if (env.release_latency_count == 0)
+        env.fail("no release waited for an acknowledgment or a load");
       $display("release latency: max %0d cycles (target 12)", env.release_latency_max);
-      $display("releases measured %0d, %0d later than 12 cycles, write acknowledgments seen %0d",
-               env.release_latency_count, env.release_late_count, env.acks_seen);
+      $display(
+          "releases measured %0d, %0d timed from a load, %0d later than 12 cycles, %0d acks seen",
+          env.release_latency_count, env.release_after_read, env.release_late_count, env.acks_seen);
+      if (env.release_after_read == 0) env.fail("no release was timed from a load");
       if (env.release_latency_max > 12)
-        env.fail(
-            $sformatf(
-            "release answered %0d cycles after the last acknowledgment", env.release_latency_max));
+        env.fail($sformatf(
+                 "release answered %0d cycles late: %s", env.release_latency_max, env.release_worst
+                 ));
     endtask
 
     function void random_start(int unsigned bad_per_10k, int ops, int unsigned atomic_pct);
@@ -3602,6 +3973,496 @@ package rvm_tb_pkg;
         rvm_err_rec_t recs[$];
         env.drain_records(recs);
         if (recs.size() == 0) env.fail("no error records after malformed requests");
+      end
+    endtask
+
+    // lines of one slice and one L2 set: equal line[11:0], so equal slice and low index bits
+    function longint unsigned set_line(longint unsigned base, int k);
+      return base + longint'(k) * (longint'(1) << 19);
+    endfunction
+
+    // random loads and stores with the error queue drained throughout
+    task fault_traffic(int unsigned bad_per_10k, int ops, int unsigned shared_pct = 10);
+      env.set_backpressure(15, 80, 75);
+      for (int s = 0; s < env.num_sms; s++) env.set_carve(s, 2);
+      env.start_collector();
+      for (int s = 0; s < env.num_sms; s++) begin
+        for (int w = 0; w < env.num_warps; w++) begin
+          rvm_tb_prog_random p = new(
+              env.seed * 100000 + s * 100 + w + env.cycle, ops, s * TB_WARPS + w
+          );
+          p.bad_per_10k = bad_per_10k;
+          p.shared_pct = shared_pct;
+          p.shared_window = longint'(TB_L1_WAYS - env.ref_model.carve[s]) * 32768;
+          env.start_prog(s, w, p);
+        end
+      end
+
+      // the mix of 2% malformed requests at 120 requests per warp runs for about 215,000 cycles
+      env.wait_idle(380000);
+    endtask
+
+    function void require_flips(int width);
+      if (env.flip_width != width || env.flip_single_ppm + env.flip_double_ppm == 0)
+        env.fail($sformatf("test needs +rvm_flip_width=%0d and a flip rate", width));
+    endfunction
+
+    task ecc_single();
+      require_flips(288);
+      if (env.flip_double_ppm != 0) env.fail("ecc_single runs without double flips");
+      fault_traffic(0, 80);
+      env.stop_collector();
+      env.show_records();
+      env.check_slice_records();
+      if (env.count_records(RVM_EV_ECC_SINGLE) == 0) env.fail("no ECC_SINGLE record");
+      for (int e = RVM_EV_ECC_DOUBLE; e <= RVM_EV_POISON_WRITE; e++)
+        if (env.count_records(rvm_event_e'(e)) != 0)
+          env.fail($sformatf(
+                   "%0d records of event %0d with single flips only",
+                   env.count_records(
+                       rvm_event_e'(e)
+                   ),
+                   e
+                   ));
+    endtask
+
+    // one line as 32 words, store data counting up from seed_value
+    function rvm_tb_op line_op(rvm_op_e op, longint unsigned line, rvm_scope_e scope,
+                               logic [63:0] seed_value = 0);
+      rvm_tb_op o = make_req(op, RVM_SPACE_GLOBAL, 2'd2, scope, RVM_POL_NORMAL);
+      for (int i = 0; i < RVM_LANES; i++) set_lane(o, i, line + 4 * i, seed_value + 64'(i));
+      return o;
+    endfunction
+
+    function rvm_tb_op sector_store(longint unsigned sector, logic [63:0] seed_value);
+      rvm_tb_op o = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
+      for (int i = 0; i < 8; i++) set_lane(o, i, sector + 4 * i, seed_value + 64'(i));
+      return o;
+    endfunction
+
+    // sectors of a line whose lanes came back with DATA
+    function bit [3:0] data_sectors(rvm_tb_op ld);
+      bit [3:0] m = '0;
+      for (int i = 0; i < RVM_LANES; i++) if (ld.result_err[i] == RVM_ERR_DATA) m[i/8] = 1;
+      return m;
+    endfunction
+
+    // push a line out of the L2 with loads of other lines of its set
+    task evict_line(longint unsigned line, int round);
+      rvm_tb_prog p = new();
+      for (int k = 1; k <= 40; k++) begin
+        rvm_tb_op ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
+        set_lane(ld, 0, set_line(line, 64 * round + k));
+        p.add(ld);
+      end
+      env.start_prog(0, 40, p);
+      env.wait_idle();
+      env.wait_cycles(300);
+    endtask
+
+    // index of the last logged write beat of a sector, or -1
+    function int last_write(longint unsigned sector, longint unsigned after);
+      int found = -1;
+      foreach (env.written_sector[i])
+      if (env.written_sector[i] == sector && env.written_cycle[i] > after) found = i;
+      return found;
+    endfunction
+
+    // poison of a dirty sector: reads, write-back with WUSER, clear by a full-sector store
+    task poison_sequence();
+      longint unsigned line = 40'h00_0066_0000;
+      longint unsigned sector;
+      bit [3:0] bad = '0;
+      rvm_tb_op ld;
+      int tries = 0;
+      int k;
+      longint unsigned mark;
+      longint unsigned poisoned_at;
+      env.log_writes = 1;
+      env.set_backpressure(0, 100, 100);
+
+      // dirty a line, then read it until a double flip meets a sector
+      while (bad == 0 && tries < 40) begin
+        line = line + 40'h1000;
+        env.run_op(0, 41, line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, 64'h5A00 * (tries + 1)));
+        for (int n = 0; n < 60 && bad == 0; n++) begin
+          ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
+          env.run_op(0, 41, ld);
+          bad = data_sectors(ld);
+          poisoned_at = ld.accept_cycle;
+        end
+        tries++;
+      end
+      if (bad == 0) begin
+        env.fail("no double flip met a dirty sector in 2400 line reads");
+        return;
+      end
+      k = 0;
+      while (!bad[k]) k++;
+      sector = line + 32 * k;
+      env.note($sformatf("sector %h met a double flip while dirty", sector));
+
+      // poisoned: every later read answers DATA
+      for (int n = 0; n < 4; n++) begin
+        ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
+        env.run_op(0, 41, ld);
+        if (!data_sectors(ld) [k])
+          env.fail($sformatf("read %0d of poisoned sector %h answered without DATA", n, sector));
+      end
+
+      // every write of the sector from now on carries WUSER, and one leaves a POISON_WRITE record
+      evict_line(line, 1);
+      begin
+        int writes = 0;
+        foreach (env.written_sector[i]) begin
+          if (env.written_sector[i] != sector || env.written_cycle[i] < poisoned_at) continue;
+          writes++;
+          if (!env.written_user[i])
+            env.fail($sformatf(
+                     "write of poisoned sector %h at cycle %0d without WUSER",
+                     sector,
+                     env.written_cycle[i]
+                     ));
+        end
+        if (writes == 0)
+          env.fail($sformatf("poisoned sector %h not written back after eviction", sector));
+        if (!env.mem.poisoned(sector))
+          env.fail($sformatf("memory does not hold poison for sector %h", sector));
+      end
+      env.settle_records();
+      if (env.count_records(RVM_EV_ECC_DOUBLE, sector, 0) == 0)
+        env.fail($sformatf("no ECC_DOUBLE record for sector %h", sector));
+      if (env.count_records(
+              RVM_EV_POISON_WRITE, sector & ~longint'(127), 0
+          ) + env.count_records(
+              RVM_EV_POISON_WRITE, sector, 0
+          ) == 0) begin
+        bit any = 0;
+        foreach (env.seen_records[i])
+        if (env.seen_records[i].event_type == RVM_EV_POISON_WRITE &&
+            longint'(env.seen_records[i].addr) >> 7 == sector >> 7)
+          any = 1;
+        if (!any) env.fail($sformatf("no POISON_WRITE record for the line of sector %h", sector));
+      end
+
+      // a reload from memory answers DATA
+      ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
+      env.run_op(0, 41, ld);
+      if (!data_sectors(ld) [k])
+        env.fail($sformatf("reload of poisoned sector %h answered without DATA", sector));
+
+      // a full-sector store clears the poison
+      begin
+        int doubles;
+        env.settle_records();
+        doubles = env.count_records(RVM_EV_ECC_DOUBLE, sector, 0);
+        env.run_op(0, 41, sector_store(sector, 64'h7700_0000));
+        ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
+        env.run_op(0, 41, ld);
+        env.settle_records();
+        if (data_sectors(ld) [k] && env.count_records(RVM_EV_ECC_DOUBLE, sector, 0) == doubles)
+          env.fail($sformatf("sector %h still answers DATA after a full-sector store", sector));
+        for (int i = 8 * k; i < 8 * k + 8; i++)
+        if (ld.result_err[i] == RVM_ERR_NONE && ld.result[i] != 64'h7700_0000 + 64'(i - 8 * k))
+          env.fail($sformatf("lane %0d read %h after the full-sector store", i, ld.result[i]));
+        if (data_sectors(ld) [k]) env.note("a new double flip met the sector after the store");
+        else begin
+          mark = env.cycle;
+          evict_line(line, 2);
+          begin
+            int w = last_write(sector, mark);
+            if (w < 0) env.fail($sformatf("sector %h not written back after its store", sector));
+            else if (env.written_user[w] || !env.written_full[w])
+              env.fail($sformatf(
+                       "write-back of cleared sector %h with WUSER %0d, full strobes %0d",
+                       sector,
+                       env.written_user[w],
+                       env.written_full[w]
+                       ));
+            else if (env.mem.poisoned(sector))
+              env.fail($sformatf("memory still holds poison for sector %h", sector));
+          end
+        end
+      end
+    endtask
+
+    task ecc_double();
+      require_flips(288);
+      env.defer_data = 1;
+      // a partial store to a poisoned sector makes the next DEV or SYS release report WRITE
+      env.ref_model.sticky_possible = 1;
+      fault_traffic(0, 60);
+      poison_sequence();
+      env.stop_collector();
+      env.show_records();
+      env.check_slice_records();
+      env.check_data_lanes();
+      if (env.count_records(RVM_EV_ECC_DOUBLE) == 0) env.fail("no ECC_DOUBLE record");
+      env.note($sformatf("%0d DATA lanes matched to records", env.data_sectors.size()));
+    endtask
+
+    // shared words written in full first, so DATA can only come from a parity error
+    task l1_parity();
+      require_flips(34);
+      env.set_backpressure(10, 85, 80);
+      for (int s = 0; s < env.num_sms; s++) env.set_carve(s, 2);
+      for (int s = 0; s < env.num_sms; s++) begin
+        for (int w = 0; w < 8; w++) begin
+          rvm_tb_prog p = new();
+          for (int k = 0; k < 64; k++) begin
+            rvm_tb_op st = make_req(
+                RVM_OP_STORE, RVM_SPACE_SHARED, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL
+            );
+            longint unsigned base = 128 * (w * 64 + k);
+            for (int i = 0; i < RVM_LANES; i++) set_lane(st, i, base + 4 * i, rng.next());
+            p.add(st);
+          end
+          env.start_prog(s, w, p);
+        end
+      end
+      env.wait_idle();
+      env.ref_model.strict_shared = 1;
+      env.shm_parity_ok = 1;
+      env.start_collector();
+      for (int s = 0; s < env.num_sms; s++) begin
+        for (int w = 0; w < env.num_warps; w++) begin
+          rvm_tb_prog_random p = new(env.seed * 100000 + s * 100 + w, 80, s * TB_WARPS + w);
+          p.shared_pct = 45;
+          p.sys_size = 0;
+          p.fence_pct = 4;
+          p.shared_window = 65536;
+          env.start_prog(s, w, p);
+        end
+      end
+      env.wait_idle();
+      env.stop_collector();
+      env.show_records();
+      env.note($sformatf("%0d shared lanes answered DATA", env.shm_data_lanes));
+      if (env.shm_data_lanes == 0) env.fail("no shared-memory lane met a parity error");
+      if (env.count_records(RVM_EV_SHM_PARITY) == 0) env.fail("no SHM_PARITY record");
+      if (env.count_records(RVM_EV_L1_PARITY) == 0) env.fail("no L1_PARITY record");
+      foreach (env.seen_records[i]) begin
+        rvm_err_rec_t r = env.seen_records[i];
+        if (r.event_type == RVM_EV_SHM_PARITY &&
+            (r.unit != RVM_UNIT_L1 || !r.warp_valid || int'(r.index) >= env.num_sms))
+          env.fail(
+              $sformatf(
+              "SHM_PARITY record unit %0d index %0d warp valid %0d", r.unit, r.index, r.warp_valid
+              ));
+        if (r.event_type == RVM_EV_L1_PARITY && (r.unit != RVM_UNIT_L1 || r.addr[6:0] != 0))
+          env.fail($sformatf("L1_PARITY record unit %0d addr %h", r.unit, r.addr));
+        if (r.event_type != RVM_EV_SHM_PARITY && r.event_type != RVM_EV_L1_PARITY &&
+            r.event_type != RVM_EV_MALFORMED)
+          env.fail($sformatf("record of event %0d with L1 flips only", r.event_type));
+      end
+    endtask
+
+    // 2% malformed requests, L2 data flips from the plusargs, 1e-3 AXI error responses
+    task random_faults_full();
+      require_flips(288);
+      foreach (env.axis[i]) begin
+        env.axis[i].slverr_ppm = 500;
+        env.axis[i].decerr_ppm = 500;
+        env.axis[i].write_err_ppm = 1000;
+      end
+      env.defer_data = 1;
+      if (env.flip_double_ppm != 0) env.ref_model.sticky_possible = 1;
+      fault_traffic(200, 120);
+      env.stop_collector();
+      env.show_records();
+      env.note($sformatf(
+               "%0d read faults and %0d write faults injected, %0d DATA lanes",
+               env.ref_model.read_faults,
+               env.ref_model.write_faults,
+               env.sb.data_errors_seen
+               ));
+      env.check_slice_records();
+      env.check_data_lanes();
+      if (env.flip_double_ppm == 0 && env.count_records(RVM_EV_ECC_DOUBLE) != 0)
+        env.fail("ECC_DOUBLE record with single flips only");
+      if (env.count_records(RVM_EV_MALFORMED) == 0) env.fail("no MALFORMED record");
+    endtask
+
+    task atomic_lock();
+      longint unsigned lock_addr = 40'h00_0068_0040;
+      longint unsigned far_counter = 40'h00_0069_0100;
+      rvm_tb_lock_state shared = new();
+      int owners = 0;
+      rvm_tb_op init = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_WG, RVM_POL_NORMAL);
+      rvm_tb_op ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV, RVM_POL_NORMAL);
+      env.set_backpressure(5, 90, 85);
+      set_lane(init, 0, lock_addr, 0);
+      set_lane(init, 1, lock_addr + 8, 0);
+      set_lane(init, 2, far_counter, 0);
+      env.run_op(0, 0, init);
+      env.run_op(0, 0, make_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV));
+      for (int s = 0; s < env.num_sms; s++) begin
+        for (int w = 0; w < 6; w++) begin
+          rvm_tb_prog_lock p = new(
+              shared, env.seed * 31 + 7 * s + w, lock_addr, far_counter, 1 + s * TB_WARPS + w, 5
+          );
+          env.start_prog(s, w, p);
+          owners++;
+        end
+      end
+      background(20, 2, 60, -1);
+      env.wait_idle();
+      env.run_op(1, 9, make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV));
+      set_lane(ld, 0, lock_addr);
+      set_lane(ld, 1, lock_addr + 8);
+      set_lane(ld, 2, far_counter);
+      env.run_op(1, 9, ld);
+      env.expect_lane(ld, 0, RVM_ERR_NONE, 0, 1, "lock word at the end");
+      env.expect_lane(ld, 1, RVM_ERR_NONE, 64'(owners * 5), 1, "counter beside the lock");
+      env.expect_lane(ld, 2, RVM_ERR_NONE, 64'(owners * 5), 1, "counter in another line");
+      if (shared.completed != owners * 5)
+        env.fail($sformatf("%0d critical sections, %0d expected", shared.completed, owners * 5));
+      env.note($sformatf(
+               "%0d critical sections, %0d failed CAS", shared.completed, shared.failed_cas));
+    endtask
+
+    // atomics and plain stores to the sectors of more lines than one L2 set holds
+    task atomic_victim();
+      longint unsigned base = 40'h00_006A_0000;
+      int lines = 24;
+      int writers = 2 * env.num_sms;
+      int adds[];
+      logic [63:0] last_value[longint unsigned];
+      logic [63:0] start[];
+      env.set_backpressure(5, 90, 80);
+      env.log_writes = 1;
+      adds = new[lines];
+      start = new[lines];
+      foreach (adds[k]) begin
+        adds[k]  = 0;
+        start[k] = memory_word(set_line(base, k), 8);
+      end
+      for (int s = 0; s < env.num_sms; s++) begin
+        for (int w = 0; w < 8; w++) begin
+          rvm_tb_prog p = new();
+          int writer = s * 8 + w;
+          for (int n = 0; n < 40; n++) begin
+            int k = rng.below(lines);
+            rvm_tb_op o = make_req(
+                RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV, RVM_POL_NORMAL
+            );
+            int lanes = 1 + rng.below(4);
+            o.req.amo = RVM_AMO_ADD;
+            for (int i = 0; i < lanes; i++)
+            set_lane(o, 4 * i + rng.below(4), set_line(base, k), 64'd1);
+            adds[k] += lanes;
+            p.add(o);
+
+            // the other words of sector 0 each have one writer
+            if (rng.percent(50)) begin
+              int word = 1 + rng.below(3);
+              int line_k = rng.below(lines);
+              if ((line_k * 3 + word) % (8 * env.num_sms) == writer) begin
+                longint unsigned a = set_line(base, line_k) + 8 * word;
+                logic [63:0] v = rng.next();
+                rvm_tb_op st = one_lane(RVM_OP_STORE, a, 3, RVM_SCOPE_WG, RVM_POL_NORMAL, v);
+                last_value[a] = v;
+                p.add(st);
+              end
+            end
+            if (rng.percent(20)) begin
+              rvm_tb_op ld = make_req(
+                  RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_WG, RVM_POL_NORMAL
+              );
+              set_lane(ld, 0, set_line(base, lines + rng.below(24)) + 64);
+              p.add(ld);
+            end
+          end
+          env.start_prog(s, w, p);
+        end
+      end
+      env.wait_idle();
+      env.run_op(0, 30, make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV));
+      for (int k = 0; k < lines; k++) begin
+        rvm_tb_op ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV, RVM_POL_NORMAL);
+        longint unsigned line = set_line(base, k);
+        for (int word = 0; word < 4; word++) set_lane(ld, word, line + 8 * word);
+        env.run_op(0, 30, ld);
+        env.expect_lane(ld, 0, RVM_ERR_NONE, start[k] + 64'(adds[k]), 1, $sformatf(
+                        "counter of line %h", line));
+        for (int word = 1; word < 4; word++)
+        if (last_value.exists(line + 8 * word))
+          env.expect_lane(ld, word, RVM_ERR_NONE, last_value[line+8*word], 1, $sformatf(
+                          "stored word %h beside the counter", line + 8 * word));
+      end
+      // the counters must have left the L2 under the pressure at least once
+      begin
+        int written = 0;
+        foreach (env.written_sector[i])
+        for (int k = 0; k < lines; k++) if (env.written_sector[i] == set_line(base, k)) written++;
+        env.note($sformatf(
+                 "%0d stored words checked, %0d write-backs of counter sectors",
+                 last_value.num(),
+                 written
+                 ));
+        if (written == 0)
+          env.fail("no counter sector was written back, the set was not overfilled");
+      end
+    endtask
+
+    // an atomic meets a fill of its line in flight for another warp
+    task fill_race_atomic();
+      env.set_backpressure(0, 100, 100);
+      for (int d = 0; d <= 36; d += 3) begin
+        longint unsigned line = 40'h00_006C_0000 + 40'h1000 * d;
+        logic [63:0] old_same = memory_word(line + 8, 8);
+        logic [63:0] old_dev = memory_word(line + 16, 8);
+        rvm_tb_op fill = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
+        rvm_tb_op amo = one_lane(RVM_OP_ATOMIC, line + 8, 3, RVM_SCOPE_WG, RVM_POL_NORMAL, 64'd5);
+        rvm_tb_op after_same = one_lane(RVM_OP_LOAD, line + 8, 3);
+        rvm_tb_op after_wg = one_lane(RVM_OP_LOAD, line + 8, 3);
+        rvm_tb_op amo_dev = one_lane(
+            RVM_OP_ATOMIC, line + 16, 3, RVM_SCOPE_DEV, RVM_POL_NORMAL, 64'd9
+        );
+        rvm_tb_op after_dev = one_lane(RVM_OP_LOAD, line + 16, 3);
+        rvm_tb_prog pa = new();
+        rvm_tb_prog pb = new();
+        rvm_tb_prog pc = new();
+        rvm_tb_prog pd = new();
+        rvm_tb_prog pe = new();
+        amo.req.amo = RVM_AMO_ADD;
+        amo_dev.req.amo = RVM_AMO_ADD;
+        pa.add(fill);
+        pb.add(make_item(ITEM_DELAY, d));
+        pb.add(amo);
+        pb.add(after_same);
+        pb.add(make_fence(RVM_SEM_RELEASE, RVM_SCOPE_WG));
+        pb.add(make_item(ITEM_SET_FLAG, 100 + d));
+        pc.add(make_item(ITEM_WAIT_FLAG, 100 + d));
+        pc.add(make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_WG));
+        pc.add(after_wg);
+        env.start_prog(0, 0, pa);
+        env.start_prog(0, 1, pb);
+        env.start_prog(0, 2, pc);
+        if (env.num_sms > 1) begin
+          pd.add(make_item(ITEM_DELAY, d));
+          pd.add(amo_dev);
+          pd.add(make_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV));
+          pd.add(make_item(ITEM_SET_FLAG, 200 + d));
+          pe.add(make_item(ITEM_WAIT_FLAG, 200 + d));
+          pe.add(make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV));
+          pe.add(after_dev);
+          env.start_prog(1, 3, pd);
+          env.start_prog(0, 4, pe);
+        end
+        env.wait_idle();
+        env.expect_lane(amo, 0, RVM_ERR_NONE, old_same, 1, "atomic old value during a fill");
+        env.expect_lane(after_same, 0, RVM_ERR_NONE, old_same + 5, 1, $sformatf(
+                        "same-warp load after an atomic racing a fill, delay %0d", d));
+        env.expect_lane(after_wg, 0, RVM_ERR_NONE, old_same + 5, 1, $sformatf(
+                        "WG-acquired load after an atomic racing a fill, delay %0d", d));
+        if (env.num_sms > 1) begin
+          env.expect_lane(amo_dev, 0, RVM_ERR_NONE, old_dev, 1, "other-SM atomic old value");
+          env.expect_lane(after_dev, 0, RVM_ERR_NONE, old_dev + 9, 1, $sformatf(
+                          "DEV-acquired load after another SM's atomic, delay %0d", d));
+        end
+        if (fill.done && amo.accept_cycle > fill.done_cycle)
+          env.note($sformatf("delay %0d: the atomic came after the fill", d));
       end
     endtask
 
