@@ -28,22 +28,23 @@ module rvm_l2_decide
     input logic [CFG.l2_ways-1:0] held_ways,
 
     // miss handler and write-back buffer lookups
-    input  logic                           mshr_match,
-    input  logic      [ RVM_L2_MSHR_W-1:0] mshr_match_index,
-    input  logic                           mshr_match_open,
-    input  logic                           mshr_match_install,
-    input  logic                           mshr_match_sys,
-    input  logic                           mshr_match_full,
-    input  logic                           mshr_free,
-    input  logic      [ RVM_L2_MSHR_W-1:0] mshr_free_index,
-    input  logic                           wb_match,
-    input  logic      [   RVM_L2_WB_W-1:0] wb_match_index,
-    input  logic                           wb_match_open,
-    input  logic                           wb_free,
-    input  logic      [   RVM_L2_WB_W-1:0] wb_free_index,
-    input  logic      [RVM_LINE_BYTES-1:0] wb_match_mask,
-    input  logic                           wb_victim_match,
-    output rvm_line_t                      victim_line,
+    input  logic                                  mshr_match,
+    input  logic             [ RVM_L2_MSHR_W-1:0] mshr_match_index,
+    input  logic                                  mshr_match_open,
+    input  logic                                  mshr_match_install,
+    input  logic                                  mshr_match_sys,
+    input  logic                                  mshr_match_full,
+    input  rvm_sector_mask_t                      mshr_match_readers,
+    input  logic                                  mshr_free,
+    input  logic             [ RVM_L2_MSHR_W-1:0] mshr_free_index,
+    input  logic                                  wb_match,
+    input  logic             [   RVM_L2_WB_W-1:0] wb_match_index,
+    input  logic                                  wb_match_open,
+    input  logic                                  wb_free,
+    input  logic             [   RVM_L2_WB_W-1:0] wb_free_index,
+    input  logic             [RVM_LINE_BYTES-1:0] wb_match_mask,
+    input  logic                                  wb_victim_match,
+    output rvm_line_t                             victim_line,
 
     // lock of a lock pass, and a free lock for a new read-modify-write
     input logic                                       lock_free_valid,
@@ -456,8 +457,10 @@ module rvm_l2_decide
                 end
               end else if (mshr_match) begin
                 // merged under the fill, but never into a system-shared miss, which an invalidation may
-                // close and drop
-                if (mshr_match_open && mshr_match_install && !mshr_match_sys) begin
+                // close and drop. a write to a sector that an older read waits on replays until the fill
+                // has answered that read, because the fill carries every merged byte
+                if (mshr_match_open && mshr_match_install && !mshr_match_sys
+                    && !mshr_match_readers[sector]) begin
                   mshr_cmd        = 1'b1;
                   mshr_cmd_write  = 1'b1;
                   mshr_cmd_need   = full ? '0 : RVM_SECTORS'(1) << sector;

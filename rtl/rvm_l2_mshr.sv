@@ -8,18 +8,19 @@ module rvm_l2_mshr
     input logic [RVM_SLICE_W-1:0] slice_id,
 
     // lookup by the update stage
-    input  rvm_line_t                           lookup_line,
-    input  logic      [$clog2(CFG.l2_sets)-1:0] lookup_set,
-    output logic                                match,
-    output logic      [      RVM_L2_MSHR_W-1:0] match_index,
-    output logic                                match_open,
-    output logic                                match_install,
-    output logic                                match_sys,
-    output logic                                match_waiters_full,
-    output logic                                free_valid,
-    output logic      [      RVM_L2_MSHR_W-1:0] free_index,
-    output logic      [        CFG.l2_ways-1:0] way_reserved,
-    output logic                                sys_pending,
+    input  rvm_line_t                                  lookup_line,
+    input  logic             [$clog2(CFG.l2_sets)-1:0] lookup_set,
+    output logic                                       match,
+    output logic             [      RVM_L2_MSHR_W-1:0] match_index,
+    output logic                                       match_open,
+    output logic                                       match_install,
+    output logic                                       match_sys,
+    output logic                                       match_waiters_full,
+    output rvm_sector_mask_t                           match_readers,
+    output logic                                       free_valid,
+    output logic             [      RVM_L2_MSHR_W-1:0] free_index,
+    output logic             [        CFG.l2_ways-1:0] way_reserved,
+    output logic                                       sys_pending,
 
     // command from the update stage
     input logic                                       cmd_valid,
@@ -125,6 +126,7 @@ module rvm_l2_mshr
   rvm_sector_mask_t [Mshrs-1:0]                     poison;
   logic             [Mshrs-1:0][RVM_LINE_BYTES-1:0] written;
   logic             [Mshrs-1:0][        CountW-1:0] waiters;
+  rvm_sector_mask_t [Mshrs-1:0]                     readers;
 
   // lookup
   always_comb begin
@@ -154,6 +156,7 @@ module rvm_l2_mshr
     match_install      = install[match_index];
     match_sys          = sys[match_index];
     match_waiters_full = waiters[match_index] == CountW'(Waiters);
+    match_readers      = readers[match_index];
   end
 
   // responder
@@ -416,6 +419,7 @@ module rvm_l2_mshr
       written   <= '0;
       poison    <= '0;
       waiters   <= '0;
+      readers   <= '0;
     end else begin
       if (cmd_valid && cmd_alloc) begin
         valid[cmd_index]     <= 1'b1;
@@ -436,6 +440,8 @@ module rvm_l2_mshr
       if (cmd_valid) begin
         need[cmd_index] <= (cmd_alloc ? '0 : need[cmd_index]) | cmd_need;
         waiters[cmd_index] <= (cmd_alloc ? '0 : waiters[cmd_index]) + CountW'(cmd_waiter_valid);
+        readers[cmd_index] <= (cmd_alloc ? '0 : readers[cmd_index])
+                            | (cmd_waiter_valid ? cmd_waiter_sectors : '0);
         if (cmd_write_valid) begin
           written[cmd_index][RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES] <=
               (cmd_alloc && !cmd_forward ? '0

@@ -228,6 +228,7 @@ module rvm_l2_slice
   logic                                              mshr_match_install;
   logic                                              mshr_match_sys;
   logic                                              mshr_match_full;
+  rvm_sector_mask_t                                  mshr_match_readers;
   logic                                              mshr_free;
   logic               [ RVM_L2_MSHR_W-1:0]           mshr_free_index;
   logic               [          Ways-1:0]           mshr_reserved;
@@ -556,6 +557,7 @@ module rvm_l2_slice
       .mshr_match_install     (mshr_match_install),
       .mshr_match_sys         (mshr_match_sys),
       .mshr_match_full        (mshr_match_full),
+      .mshr_match_readers     (mshr_match_readers),
       .mshr_free              (mshr_free),
       .mshr_free_index        (mshr_free_index),
       .wb_match               (wb_match),
@@ -988,6 +990,7 @@ module rvm_l2_slice
       .match_install       (mshr_match_install),
       .match_sys           (mshr_match_sys),
       .match_waiters_full  (mshr_match_full),
+      .match_readers       (mshr_match_readers),
       .free_valid          (mshr_free),
       .free_index          (mshr_free_index),
       .way_reserved        (mshr_reserved),

@@ -60,6 +60,7 @@ package rvm_pkg;
   };
 
   // two SMs, two slices and one port from the same RTL
+  /* verilator lint_off UNUSEDPARAM */  // used by the two-SM wrapper and the testbenches
   localparam rvm_cfg_t RVM_CFG_SMALL = '{
       num_sms: 2,
       num_slices: 2,
@@ -88,6 +89,7 @@ package rvm_pkg;
       wr_ids: 32,
       err_queue_depth: 16
   };
+  /* verilator lint_on UNUSEDPARAM */
 
   // fixed widths of the shared types, sized for the largest configuration
   localparam int unsigned RVM_ADDR_W = 40;

@@ -267,7 +267,8 @@ module rvm_l2_tb;
                 || (rsp.status == RVM_ERR_NONE
                     && !reference.in_window(
                     p.line, p.first_version, rsp.sector, rsp.data
-                ))) begin
+                )) || (rsp.status == RVM_ERR_NONE && p.exact &&
+                       rsp.data != p.expect_data[256*rsp.sector+:256])) begin
               $display("error: ", "fill line %h sector %0d: status %0d data %h, expected %h",
                        p.line, rsp.sector, rsp.status, rsp.data,
                        p.expect_data[256*rsp.sector+:256]);
@@ -629,7 +630,8 @@ module rvm_l2_tb;
 
   task automatic issue_read(input rvm_line_t line, input rvm_sector_mask_t sectors,
                             input rvm_policy_e policy, input rvm_sector_mask_t bad = '0,
-                            input bit sys_shared = 1'b0, input rvm_scope_e scope = RVM_SCOPE_WG);
+                            input bit sys_shared = 1'b0, input rvm_scope_e scope = RVM_SCOPE_WG,
+                            input bit exact = 1'b0);
     rvm_req_flit_t flit;
     rvm_l2_pending p;
     int slot;
@@ -648,7 +650,7 @@ module rvm_l2_tb;
     p.first_version = reference.version(line);
     p.expect_status = RVM_ERR_NONE;
     p.bad           = bad;
-    p.bad           = bad;
+    p.exact         = exact;
     p.sent_cycle    = cycle;
     reads[slot]     = p;
     if (!line_reads.exists(line)) line_reads[line] = 0;
@@ -862,6 +864,65 @@ module rvm_l2_tb;
     flit.scope = RVM_SCOPE_SYS;
     sysinv_pending[src]++;
     send(flit);
+  endtask
+
+  // writes that meet older reads in one miss: each read returns the line as it arrived
+  task automatic order_phase();
+    rvm_line_t   line;
+    int unsigned reads_before;
+
+    // read miss, then a partial write to the same sector before the fill
+    line = line_in_set(40, 1);
+    issue_read(line, 4'b0100, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    issue_write(line, 2'd2, 32'h0000_0003, random_data(), RVM_POL_NORMAL);
+    issue_read(line, 4'b0100, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    drain();
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    drain();
+
+    // a partial write opens the miss, reads join it, a second partial write follows them
+    line = line_in_set(40, 2);
+    issue_write(line, 2'd2, 32'h0000_0001, random_data(), RVM_POL_NORMAL);
+    issue_read(line, 4'b0100, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    issue_read(line, 4'b0110, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    issue_write(line, 2'd2, 32'h0000_0003, random_data(), RVM_POL_NORMAL);
+    issue_write(line, 2'd1, 32'h0000_f000, random_data(), RVM_POL_NORMAL);
+    issue_read(line, 4'b0110, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    drain();
+
+    // a write to a sector no older read waits on still merges, and a full-sector write waits too
+    line = line_in_set(40, 3);
+    issue_read(line, 4'b0001, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    issue_write(line, 2'd3, 32'h00ff_0000, random_data(), RVM_POL_NORMAL);
+    issue_write(line, 2'd0, '1, random_data(), RVM_POL_NORMAL);
+    issue_write(line, 2'd0, 32'h0000_00f0, random_data(), RVM_POL_UNCACHED);
+    issue_read(line, 4'b1001, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    drain();
+
+    // a load miss that copies buffered bytes returns them without a younger write
+    write_latency = 400;
+    line = line_in_set(40, 4);
+    issue_write(line, 2'd1, 32'h0ff0_00ff, random_data(), RVM_POL_UNCACHED);
+    repeat (20) @(posedge clk);
+    issue_read(line, 4'b0010, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    issue_write(line, 2'd1, 32'h0000_ff00, random_data(), RVM_POL_UNCACHED);
+    issue_read(line, 4'b0010, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    drain();
+    write_latency = 20;
+    repeat (500) @(posedge clk);
+
+    // a full-sector write to a line that is not present never reads memory
+    line = line_in_set(40, 5);
+    reads_before = memory_reads;
+    issue_write(line, 2'd1, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    repeat (50) @(posedge clk);
+    if (memory_reads != reads_before) begin
+      $display("error: full-sector write miss read memory %0d times", memory_reads - reads_before);
+      errors++;
+    end
+    issue_read(line, 4'b0010, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    drain();
   endtask
 
   // fill beats with SLVERR or poison, write responses with errors
@@ -1105,6 +1166,8 @@ module rvm_l2_tb;
     issue_read(line_in_set(4, 3), 4'hf, RVM_POL_NORMAL);
     drain();
     $display("directed phase done: %0d checks, %0d errors", checks, errors);
+    order_phase();
+    $display("order phase done: %0d checks, %0d errors", checks, errors);
     ecc_phase();
     $display("ecc phase done: %0d checks, %0d errors", checks, errors);
     memory_fault_phase();

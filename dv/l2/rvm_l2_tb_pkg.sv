@@ -125,6 +125,7 @@ package rvm_l2_tb_pkg;
     rvm_err_e                     expect_status;
     rvm_sector_mask_t             bad;
     int unsigned                  first_version;
+    bit                           exact;
     int unsigned                  sent_cycle;
   endclass
 
