@@ -11,15 +11,17 @@ L2_JOBS  := $(shell nproc)
 # the slice is large and the runs are short, so its c++ is built with light optimization.
 # Warnings do not stop this build (-Wno-fatal) because the lint target checks the rtl.
 
-.PHONY: test-l2
+.PHONY: build-l2 test-l2
 
-test-l2:
+build-l2:
 	@mkdir -p $(L2_BUILD)
 	verilator --binary --timing --assert -Wno-fatal \
 	  --x-initial unique --x-assign unique --build-jobs $(L2_JOBS) \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(L2_BUILD)/obj --top-module $(L2_TOP) -o $(L2_TOP) $(L2_SRCS) \
 	  > $(L2_BUILD)/build.log 2>&1 || { tail -40 $(L2_BUILD)/build.log; exit 1; }
+
+test-l2: build-l2
 	@passed=0; failed=0; \
 	for seed in $(L2_SEEDS); do \
 	  $(L2_BUILD)/obj/$(L2_TOP) +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
