@@ -4,8 +4,8 @@ Design review
 The plan of the subsystem was reviewed against the requirements before design
 work. Each finding below comes with a failing case, and the plan was changed
 before the RTL was written. The second group (R2) came from a review of the
-changed plan. The last column names the test or run that covers the case.
-Entries marked "planned" describe tests that are not yet in the suite.
+changed plan, and row M-1 was found by the protocol models. The last column
+names the test or run that covers the case.
 
 .. list-table::
    :header-rows: 1
@@ -25,9 +25,7 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - A load joins only a miss that is open and carries the current L1 epoch.
        A store or atomic closes the line's miss and stops its installation,
        so one line can have one open and several closed misses.
-     - ``make model`` variants ``STORE_CLOSES_MSHR`` and ``EPOCH_CHECK``,
-       planned: L1 tests of a store and of a device acquire against a held
-       fill
+     - ``make model`` variants ``STORE_CLOSES_MSHR`` and ``EPOCH_CHECK``, top-level tests ``fill_race`` and ``fill_race_atomic``, ``make test-l1``
    * - DR-2
      - The L2 atomic unit kept a modified sector outside its pipeline. A plain
        store to another word of the sector, or a lock release, was lost when
@@ -36,16 +34,14 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - The atomic unit holds nothing beyond a read, execute and write pipeline
        with forwarding. Lines in that pipeline take part in the same-line order
        and are never chosen as victims.
-     - planned: atomic stream with a store to the same sector, compare-and-swap
-       lock with a store unlock, victim pressure during atomics
+     - top-level tests ``atomic_lock`` and ``atomic_victim``, racing phase of ``make test-l2``
    * - DR-3
      - A store waits for credits inside the L1. The warp's device release sees
        a zero write count and completes, so the flag store overtakes the data.
      - data corruption
      - Writes are counted when the coalescer emits them, and fences pass the
        coalescer in order.
-     - ``make model`` variant ``COUNT_AT_EMIT``, planned: release behind a
-       store held by request-network backpressure
+     - ``make model`` variant ``COUNT_AT_EMIT``, top-level test ``mp_dev`` with competing traffic to the same slice, ``make test-coalescer``
    * - DR-4
      - Two write-throughs to one system-shared address leave with different
        AWIDs and complete in reverse order. A system-scope load after a
@@ -54,8 +50,7 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - Every write toward memory passes through the write-back buffer. A second
        write to a line merges into the entry before its AW or waits for its B,
        and reads merge the buffered bytes.
-     - planned: directed tests with the AXI model completing writes out of
-       order
+     - top-level test ``write_order``
    * - DR-5
      - An uncached partial store waits in the write-back buffer. A load miss
        takes the whole sector from the buffer and returns and installs bytes
@@ -63,8 +58,7 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - data corruption
      - Forwarding copies bytes under the byte mask into the miss line buffer.
        A partial sector is read from memory and merged under them.
-     - planned: partial uncached store, then a load miss before the write
-       response
+     - top-level test ``partial_uncached``, forwarding cases of ``make test-l2``
    * - DR-6
      - A system-shared fill is in flight in an L2 miss when a system acquire
        arrives. The sweep finds no valid line and acknowledges, then the old
@@ -72,8 +66,7 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - data corruption
      - The sweep closes pending system-shared misses to joining and
        installing, and the early acknowledgment counts them.
-     - ``make model`` variant ``SWEEP_CLOSES_MSHRS``, planned: delayed
-       system-shared fill with a memory-side write
+     - ``make model`` variant ``SWEEP_CLOSES_MSHRS``, top-level test ``sys_acquire_fill``, ``make test-l2``
    * - DR-7
      - A dirty sector with a double-bit error is later written in part. The
        read-modify-write computes fresh ECC, the error is lost, and bad data is
@@ -81,27 +74,26 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - silent corruption
      - A poison bit per sector, kept by partial writes and atomics, cleared
        only by a full-sector write, and sent as WUSER.
-     - planned: double-bit error in a dirty sector, partial write, read,
-       write-back
+     - top-level test ``ecc_double`` (poison, WUSER, clearing store), ECC cases of ``make test-l2``
    * - DR-8
      - A double-bit error in the tag of a dirty line leads to a write-back to
        an address that cannot be trusted.
      - data corruption
      - The way is invalidated, the record is marked uncontained and the
        interrupt is raised.
-     - planned: directed tag-error test
+     - tag-error cases of ``make test-l2``
    * - DR-9
      - A parity error in shared memory has no copy to refetch, yet the warp got
        no error.
      - silent corruption
      - The lanes that read the word get a data error.
-     - planned: directed shared-memory parity test
+     - top-level test ``l1_parity``
    * - DR-10
      - One poisoned beat of a fill gave every waiter of the line an error,
        also warps that never read that sector.
      - wrong attribution
      - Errors are tracked per beat, which is per sector.
-     - planned: fill with one failed beat of four
+     - top-level test ``fill_error``
    * - DR-11
      - One-pass separable allocation over a 16-by-16 response network
        saturates near 0.65 flit per output per cycle, below the 0.85 the
@@ -110,14 +102,14 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - Two response ports per L1 (a 16-by-32 network), 16-entry shared input
        buffers, and a 0.9 flit per input per cycle requirement measured by the
        crossbar testbench, with a second allocation pass if needed.
-     - planned: crossbar throughput test, top-level L2-hit measurement
+     - ``make test-xbar`` (0.982 flit per input per cycle), top-level ``perf_l2_hit`` not yet run
    * - DR-12
      - Each fill sector took its own L1 pipeline slot, so a line cost five
        slots and the L1 reached only 80% of its port.
      - target missed
      - Sectors collect in the fill buffer and one pass installs the line and
        frees the miss.
-     - planned: top-level L2-hit measurement
+     - top-level ``perf_l2_hit``, not yet run
    * - DR-13
      - The FP32 add forwarding loop is estimated at 2.85 to 4.25 ns against a
        2.78 ns period.
@@ -125,7 +117,7 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - The forwarded word stays unpacked, the operand is unpacked one stage
        early, and a dual-path adder rounds by selection, within a 2.5 ns
        budget. Open until synthesis shows the path.
-     - planned: first synthesis and timing run
+     - open: no synthesis run yet, and a placement probe of the loop gave about 3.8 ns
    * - DR-14
      - The AXI write of a write-back fails and the data is only logged, so a
        later reader gets old memory data without an error.
@@ -133,7 +125,7 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - A failed write is issued again from its buffer entry up to two more
        times, with forwarding meanwhile. After the third error a lost-data
        record with the address and the interrupt are raised.
-     - planned: AXI model write errors, one of them persistent
+     - top-level test ``write_error``, retry cases of ``make test-l2``
    * - DR-15
      - Two SMs and two slices at full size need about 410 macros and well over
        40,000 cells, so the planned layout run cannot finish.
@@ -141,28 +133,26 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - The configuration struct sizes lanes, L1 capacity and ways, L2 sets,
        misses and buffers, so ``make pnr`` builds reduced sizes stated in the
        README. ``make synth`` keeps the hierarchy at full size.
-     - ``make pnr``, ``make synth``
+     - not built: ``make synth`` and ``make pnr`` do not exist yet
    * - DR-16
      - Malformed requests were answered but left no record.
      - minor
      - They are logged.
-     - planned: malformed-request test that reads the error queue
+     - top-level tests ``checker_errors`` and ``fence_open`` (records read from the queue)
    * - R2-1
      - An acquire completes while the warp's earlier flag load is still in
        flight, so the load's data is older than the acquire.
      - data corruption
      - A device or system acquire starts its invalidation only after every
        earlier load and atomic of the warp has returned its value.
-     - ``make model`` variant ``ACQ_WAITS_READS``, planned: acquire issued
-       behind a delayed flag load
+     - ``make model`` variant ``ACQ_WAITS_READS``, top-level tests ``mp_dev_flag_in_flight`` and ``mp_wg_flag_in_flight``
    * - R2-2
      - A system acquire clears the L1 before the slices sweep, so another
        warp's miss brings a stale system-shared line back into the L1.
      - data corruption
      - The L1 clears its valid bits and moves its epoch after the last slice
        acknowledgment, just before the fence response.
-     - ``make model`` variant ``SYS_CLEAR_AFTER_ACKS``, planned: system
-       acquire with concurrent misses of other warps to system-shared lines
+     - ``make model`` variant ``SYS_CLEAR_AFTER_ACKS``; no top-level test yet
    * - R2-3
      - A hash change leaves dirty lines in a slice that no longer owns them.
      - data corruption
@@ -177,8 +167,7 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - The write-back buffer and the miss line buffer keep a poison bit per
        sector. Forwarding copies it, waiters get a data error, installation
        restores it, and only a full-sector store from an SM clears it.
-     - planned: poisoned dirty victim, then a load miss before its write
-       response
+     - forwarding cases of ``make test-l2``; no top-level test yet
    * - R2-5
      - An ECC correction is written back after a newer acknowledged store to
        the same sector and overwrites it.
@@ -186,8 +175,7 @@ Entries marked "planned" describe tests that are not yet in the suite.
      - Pending corrections and partial-write merges are part of the line
        hazard check, and younger accesses to the sector wait until the array
        write is done.
-     - planned: single-bit error injected on a sector with a store right
-       behind the read
+     - top-level test ``ecc_single`` with stores under single-bit errors, lock cases of ``make test-l2``
    * - R2-6
      - A maintenance operation completes before earlier stores have reached
        the L2.
@@ -196,3 +184,15 @@ Entries marked "planned" describe tests that are not yet in the suite.
        sent the requests it accepted and every write count is zero. Then the
        slice sweeps start. Not built yet.
      - none yet, maintenance is not built
+   * - M-1
+     - Found by the message model. A warp loads X, releases at device scope
+       and stores Y, while another warp loads Y, acquires and stores X. The
+       load of X waits in an L2 miss, the other warp's store of X merges into
+       it, and both loads return the new values although the release orders
+       the first load before the second store.
+     - data corruption
+     - A device or system release also waits until every earlier load and
+       atomic of the warp has returned its value, and the 12-cycle bound
+       counts from the later of the last acknowledgment and the last return.
+     - ``make model`` variant ``REL_WAITS_READS``, top-level test
+       ``release_latency`` (timing), ``make test-coalescer``

@@ -4,6 +4,7 @@ import concurrent.futures
 import os
 import pathlib
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -11,6 +12,7 @@ ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 JOINED = ROOT / "dv/mutants/joined.txt"
 WAIVED = ROOT / "dv/mutants/waived.txt"
+EQUIVALENT = ROOT / "dv/mutants/equivalent.txt"
 WORK = ROOT / "build/mutants"
 TIME_LIMIT = 1200
 
@@ -57,19 +59,27 @@ def run_one(row):
     built = subprocess.run(make + [build_target(test)], capture_output=True, text=True)
     if built.returncode != 0:
         return ident, "no-build"
+    process = subprocess.Popen(make + test.split(), stdout=subprocess.DEVNULL,
+                               stderr=subprocess.DEVNULL, start_new_session=True)
     try:
-        result = subprocess.run(make + test.split(), capture_output=True, text=True,
-                                timeout=TIME_LIMIT)
+        returncode = process.wait(timeout=TIME_LIMIT)
     except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
         return ident, "survived (wall-clock limit)"
-    return ident, "killed" if result.returncode != 0 else "survived"
+    return ident, "killed" if returncode != 0 else "survived"
 
 
 def main():
     rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
     joined = load(JOINED)
     waived = load(WAIVED)
-    selected = [row for row in rows if row[0] in joined or "all" in sys.argv[1:]]
+    equivalent = load(EQUIVALENT)
+    for row in rows:
+        if row[0] in equivalent:
+            print(f"{row[0]}: equivalent, {equivalent[row[0]]}")
+    selected = [row for row in rows
+                if (row[0] in joined or "all" in sys.argv[1:]) and row[0] not in equivalent]
     if not selected:
         print("mutants: no mutant has joined")
         sys.exit(1)
