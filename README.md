@@ -77,7 +77,7 @@ Each figure names the make target that measured it.
 | top-level tests, two-SM configuration | 36 of 37 pass; `l1_parity` fails | all | `test-top` |
 | RTL line and branch coverage | 99.7% line, 98.7% branch, 81 of 84 cover points | 90%, every cover point | `coverage` |
 | proofs | 15 of 15 (11 unbounded, 4 bounded with stated depth) | all | `formal` |
-| mutants | 21 joined: 19 killed, 2 waived survivors; 1 proved equivalent by eqy | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| mutants | 21 joined: 19 killed, 2 waived survivors; M26, M27 and M30 proved equivalent by eqy | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | protocol models | both pass, all eight faulty variants caught | all | `model` |
 
 The coverage figure was measured on the design of 13:20 on the day of this
@@ -102,7 +102,7 @@ Missed targets and tests that fail:
 - Two mutants survive and are waived (`dv/mutants/waived.txt`): the L1
   pseudo-LRU bit and a replay wake-up term change only replacement order or
   latency. Mutants whose survivor analysis was not finished are not yet in
-  `dv/mutants/joined.txt`: M11, M22 and M29 survive `test-l2` and need new tests (error-record backpressure, L2 victim order, victim search), and M19, M20, M24, M26 and M27 are not yet run to a verdict or proved equivalent.
+  `dv/mutants/joined.txt`: M11, M22 and M29 survive `test-l2` and need new tests (error-record backpressure, L2 victim order, victim search), and M19, M20 and M24 are not yet run to a verdict or proved equivalent.
 
 Not built:
 
