@@ -80,8 +80,8 @@ Each figure names the make target that measured it.
 | mutants | 21 joined: 19 killed, 2 waived survivors; M26, M27 and M30 proved equivalent by eqy | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | protocol models | both pass, all eight faulty variants caught | all | `model` |
 
-The coverage figure was measured on the design of 13:20 on the day of this
-build; `make coverage` prints the current one.
+The coverage figure was measured before the last fixes of this build, and
+`make coverage` prints the current one.
 
 ## Known issues
 
