@@ -4,6 +4,8 @@ import pathlib
 import subprocess
 import sys
 
+from run import mutate
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
 WORK = ROOT / "build/mutants/eqy"
@@ -24,13 +26,11 @@ def main():
     _, file_name, number, _, old, new, _ = row
     work = WORK / ident
     work.mkdir(parents=True, exist_ok=True)
-    lines = (ROOT / file_name).read_text().splitlines(keepends=True)
-    index = int(number) - 1
-    if lines[index].strip() != old:
-        index = next(i for i, text in enumerate(lines) if text.strip() == old)
-    lines[index] = lines[index].replace(old, new, 1)
+    mutated = mutate((ROOT / file_name).read_text(), number, old, new)
+    if mutated is None:
+        sys.exit(f"{ident}: line gone")
     gate = work / pathlib.Path(file_name).name
-    gate.write_text("".join(lines))
+    gate.write_text(mutated)
     top = pathlib.Path(file_name).stem
     listed = [ROOT / name for name in (ROOT / "rtl/rvm_mss.f").read_text().split()]
     gold_files = " ".join(str(path) for path in listed)

@@ -28,6 +28,20 @@ def load(path):
     return entries
 
 
+def mutate(text, number, old, new):
+    """Return text with the row's fault applied, or None when its line is gone."""
+    lines = text.splitlines(keepends=True)
+    index = int(number) - 1
+    if index >= len(lines) or lines[index].strip() != old:
+        # a line that moved is still the drawn line when its text is unique in the file
+        matches = [i for i, line in enumerate(lines) if line.strip() == old]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
+    lines[index] = lines[index].replace(old, new, 1)
+    return "".join(lines)
+
+
 def build_target(test):
     if test.startswith("run-top"):
         return "build-small"
@@ -45,16 +59,10 @@ def run_one(row):
         target.parent.mkdir(parents=True, exist_ok=True)
         shutil.copy2(ROOT / name, target)
     source = copy / file_name
-    lines = source.read_text().splitlines(keepends=True)
-    index = int(number) - 1
-    if index >= len(lines) or lines[index].strip() != old:
-        # a line that moved is still the drawn line when its text is unique in the file
-        matches = [i for i, text in enumerate(lines) if text.strip() == old]
-        if len(matches) != 1:
-            return ident, "line-gone"
-        index = matches[0]
-    lines[index] = lines[index].replace(old, new, 1)
-    source.write_text("".join(lines))
+    mutated = mutate(source.read_text(), number, old, new)
+    if mutated is None:
+        return ident, "line-gone"
+    source.write_text(mutated)
     make = ["make", "-C", str(copy), "--no-print-directory"]
     built = subprocess.run(make + [build_target(test)], capture_output=True, text=True)
     if built.returncode != 0:
