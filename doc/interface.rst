@@ -279,6 +279,9 @@ Response fields
    * - field
      - bits
      - meaning
+   * - ``beat_valid``
+     - 1
+     - the fields from ``warp`` to ``lane_data`` carry a beat
    * - ``warp``
      - 6
      - ``warp`` of the request
@@ -301,6 +304,19 @@ Response fields
    * - ``lane_data[i]``
      - 64
      - data of lane *i*, 0 outside ``lane_mask``
+   * - ``fence_done[w]``
+     - 48
+     - the open fence of warp *w* completes with this transfer
+   * - ``fence_error[w]``
+     - 48
+     - status of that completion: set for ``RVM_ERR_WRITE``, clear for
+       ``RVM_ERR_NONE``, 0 where ``fence_done`` is clear
+
+A transfer carries a beat, a set of fence completions, or both, and
+``sm_rsp_valid`` is high only when it carries at least one of them. Fence
+completions travel in their own field so that any number of warps complete
+together and never wait behind load data. A fence rejected as malformed is
+answered by a beat, as every other malformed request is.
 
 Handshake and beats
 ~~~~~~~~~~~~~~~~~~~

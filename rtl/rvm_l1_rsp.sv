@@ -197,6 +197,7 @@ module rvm_l1_rsp
         (s1_beat.kind == RVM_BEAT_ERROR &&
          (entry_data.op == RVM_OP_LOAD || entry_data.op == RVM_OP_ATOMIC));
     assembled.warp = entry_data.warp;
+    assembled.rsp.beat_valid = 1'b1;
     assembled.rsp.warp = entry_data.warp;
     assembled.rsp.tag = entry_data.tag;
     assembled.rsp.last = s1_last;
@@ -270,6 +271,7 @@ module rvm_l1_rsp
 
   always_comb begin
     fence_beat = '0;
+    fence_beat.beat_valid = 1'b1;
     fence_beat.warp = fence_rsp.warp;
     fence_beat.tag = fence_rsp.tag;
     fence_beat.last = 1'b1;

@@ -100,6 +100,7 @@ package rvm_pkg;
   localparam int unsigned RVM_LINE_W = RVM_ADDR_W - RVM_LINE_OFFSET_W;
   localparam int unsigned RVM_LANES = 32;
   localparam int unsigned RVM_WARP_W = 6;
+  localparam int unsigned RVM_WARPS = 48;
   localparam int unsigned RVM_TAG_W = 8;
   localparam int unsigned RVM_SM_W = 4;
   localparam int unsigned RVM_SLICE_W = 4;
@@ -119,6 +120,7 @@ package rvm_pkg;
   typedef logic [RVM_SECTOR_BYTES-1:0] rvm_sector_be_t;
   typedef logic [RVM_SECTOR_BITS-1:0] rvm_sector_data_t;
   typedef logic [RVM_LANES-1:0] rvm_lane_mask_t;
+  typedef logic [RVM_WARPS-1:0] rvm_warp_mask_t;
 
   // sm request fields
   typedef enum logic [2:0] {
@@ -208,7 +210,9 @@ package rvm_pkg;
     rvm_lane_t [RVM_LANES-1:0]    lane;
   } rvm_sm_req_t;
 
+  // a response carries a beat, fence completions, or both
   typedef struct packed {
+    logic                         beat_valid;
     rvm_warp_t                    warp;
     logic [RVM_TAG_W-1:0]         tag;
     logic                         last;
@@ -216,6 +220,8 @@ package rvm_pkg;
     rvm_lane_mask_t               lane_mask;
     rvm_err_e [RVM_LANES-1:0]     lane_err;
     logic [RVM_LANES-1:0][63:0]   lane_data;
+    rvm_warp_mask_t               fence_done;
+    rvm_warp_mask_t               fence_error;
   } rvm_sm_rsp_t;
 
   // l1 internal: coalescer to pipeline
@@ -476,6 +482,45 @@ package rvm_pkg;
     rvm_addr_t           addr;
     logic [7:0]          syndrome;
   } rvm_err_rec_t;
+
+  // maintenance operations and the slice sweeps that carry them out
+  typedef enum logic [1:0] {
+    RVM_MAINT_WB_ALL    = 2'd0,
+    RVM_MAINT_INV_ALL   = 2'd1,
+    RVM_MAINT_INV_RANGE = 2'd2,
+    RVM_MAINT_RESERVED  = 2'd3
+  } rvm_maint_op_e;
+
+  // lines from base to limit inclusive when ranged, every line otherwise
+  typedef struct packed {
+    logic      invalidate;
+    logic      ranged;
+    rvm_line_t base;
+    rvm_line_t limit;
+  } rvm_sweep_cmd_t;
+
+  // event counter increments, one cycle each
+  typedef struct packed {
+    logic hit;
+    logic miss;
+    logic parity;
+  } rvm_l1_events_t;
+
+  typedef struct packed {
+    logic hit;
+    logic miss;
+    logic ecc_corrected;
+    logic ecc_uncorrectable;
+    logic replay;
+    logic scrub_pass;
+    logic scrub_corrected;
+    logic scrub_uncorrectable;
+    logic maint_error;
+  } rvm_l2_events_t;
+
+  // records a source could not hold, counted as overflow
+  localparam int unsigned RVM_ERR_DROP_W = 2;
+  typedef logic [RVM_ERR_DROP_W-1:0] rvm_err_drop_t;
 
   // slice selection, two xor hashes of the line address
   function automatic logic [RVM_SLICE_W-1:0] rvm_slice_of(input rvm_line_t line,
