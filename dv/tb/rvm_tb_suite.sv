@@ -1,0 +1,113 @@
+// shared by the core test list and the feature test files
+virtual class rvm_tb_suite;
+  rvm_tb_env env;
+  rvm_tb_rng rng;
+
+  function new(rvm_tb_env env, longint unsigned rng_seed);
+    this.env = env;
+    rng = new(rng_seed);
+  endfunction
+
+  // found is cleared when the name is not one of this suite's tests
+  pure virtual task run_case(string name, output bit found);
+
+  function rvm_tb_op one_lane(rvm_op_e op, longint unsigned addr, int size_code,
+                              rvm_scope_e scope = RVM_SCOPE_WG,
+                              rvm_policy_e policy = RVM_POL_NORMAL, logic [63:0] data = '0);
+    rvm_tb_op o = make_req(op, RVM_SPACE_GLOBAL, 2'(size_code), scope, policy);
+    set_lane(o, 0, addr, data);
+    return o;
+  endfunction
+
+  function logic [63:0] memory_word(longint unsigned addr, int n);
+    logic [63:0] v = '0;
+    for (int b = 0; b < n; b++) v[8*b+:8] = env.mem.read(addr + b);
+    return v;
+  endfunction
+
+  // address of a line in a chosen slice, for the small and full hashes alike
+  function longint unsigned line_in_slice(longint unsigned base, int slice, int index);
+    longint unsigned a = base + 128 * index;
+    for (int k = 0; k < 64; k++) begin
+      longint unsigned c = a + 128 * k * 1024;
+      if (int'(rvm_slice_of(rvm_line_t'(c >> 7), 1'b0, env.slice_bits, env.set_bits)) == slice)
+        return c;
+      c = a + 128 * k;
+      if (int'(rvm_slice_of(rvm_line_t'(c >> 7), 1'b0, env.slice_bits, env.set_bits)) == slice)
+        return c;
+    end
+    return a;
+  endfunction
+
+  // background traffic of some warps, optionally aimed at one slice
+  function void background(int first_warp, int warps, int ops, int slice = -1);
+    for (int s = 0; s < env.num_sms; s++) begin
+      for (int w = first_warp; w < first_warp + warps; w++) begin
+        rvm_tb_prog_random p = new(env.seed * 7777 + s * 100 + w, ops, s * TB_WARPS + w);
+        p.fence_pct  = 4;
+        p.shared_pct = 0;
+        if (slice >= 0) begin
+          for (longint unsigned a = 40'h00_0030_0000; p.lines.size() < 16; a += 128)
+          if (int'(rvm_slice_of(
+                  rvm_line_t'(a >> 7), 1'b0, env.slice_bits, env.set_bits
+              )) == slice)
+            p.lines.push_back(a);
+          p.sys_size = 0;
+        end
+        env.start_prog(s, w, p);
+      end
+    end
+  endfunction
+
+  // lines of one slice and one L2 set: equal line[11:0], so equal slice and low index bits
+  function longint unsigned set_line(longint unsigned base, int k);
+    return base + longint'(k) * (longint'(1) << 19);
+  endfunction
+
+  function void require_flips(int width);
+    if (env.flip_width != width || env.flip_single_ppm + env.flip_double_ppm == 0)
+      env.fail($sformatf("test needs +rvm_flip_width=%0d and a flip rate", width));
+  endfunction
+
+  // one line as 32 words, store data counting up from seed_value
+  function rvm_tb_op line_op(rvm_op_e op, longint unsigned line, rvm_scope_e scope,
+                             logic [63:0] seed_value = 0);
+    rvm_tb_op o = make_req(op, RVM_SPACE_GLOBAL, 2'd2, scope, RVM_POL_NORMAL);
+    for (int i = 0; i < RVM_LANES; i++) set_lane(o, i, line + 4 * i, seed_value + 64'(i));
+    return o;
+  endfunction
+
+  function rvm_tb_op sector_store(longint unsigned sector, logic [63:0] seed_value);
+    rvm_tb_op o = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
+    for (int i = 0; i < 8; i++) set_lane(o, i, sector + 4 * i, seed_value + 64'(i));
+    return o;
+  endfunction
+
+  // sectors of a line whose lanes came back with DATA
+  function bit [3:0] data_sectors(rvm_tb_op ld);
+    bit [3:0] m = '0;
+    for (int i = 0; i < RVM_LANES; i++) if (ld.result_err[i] == RVM_ERR_DATA) m[i/8] = 1;
+    return m;
+  endfunction
+
+  // push a line out of the L2 with loads of other lines of its set
+  task evict_line(longint unsigned line, int round);
+    rvm_tb_prog p = new();
+    for (int k = 1; k <= 40; k++) begin
+      rvm_tb_op ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
+      set_lane(ld, 0, set_line(line, 64 * round + k));
+      p.add(ld);
+    end
+    env.start_prog(0, 40, p);
+    env.wait_idle();
+    env.wait_cycles(300);
+  endtask
+
+  // index of the last logged write beat of a sector, or -1
+  function int last_write(longint unsigned sector, longint unsigned after);
+    int found = -1;
+    foreach (env.written_sector[i])
+    if (env.written_sector[i] == sector && env.written_cycle[i] > after) found = i;
+    return found;
+  endfunction
+endclass
