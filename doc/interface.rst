@@ -751,7 +751,8 @@ default sizes the two hashes are:
    * - 1
      - ``addr[10:7] ^ addr[21:18] ^ addr[25:22] ^ addr[29:26]``
 
-The active hash is 0 (see `Not yet built`_). Slices ``2k`` and ``2k+1`` use AXI
+The active hash is ``HASH.ACTIVE``, 0 after reset. A new hash is made active
+only by a maintenance operation (see `Maintenance`_). Slices ``2k`` and ``2k+1`` use AXI
 port ``k``. Every port addresses the same memory with the untranslated byte
 address, and all traffic of one line appears on one port.
 
@@ -912,8 +913,43 @@ writes.
      - ``IRQ_ENABLE``
      - RW
      - interrupt enable
-
-Offsets reserved for absent registers are listed under `Not yet built`_.
+   * - 0x100
+     - ``MAINT_CMD``
+     - RW
+     - maintenance operation, a write starts it
+   * - 0x104
+     - ``MAINT_STATUS``
+     - RO
+     - maintenance busy, done and error count
+   * - 0x108
+     - ``MAINT_RANGE_BASE``
+     - RW
+     - first line of invalidate range, address bits 31:7
+   * - 0x10C
+     - ``MAINT_RANGE_LIMIT``
+     - RW
+     - last line of invalidate range, address bits 31:7
+   * - 0x110
+     - ``SCRUB_INTERVAL``
+     - RW
+     - cycles between patrol scrub reads
+   * - 0x114
+     - ``MAINT_RANGE_HI``
+     - RW
+     - address bits 39:32 of the range base and limit
+   * - 0x1F0
+     - ``COUNTER_CTRL``
+     - RW
+     - event counter freeze and clear
+   * - 0x200 + 8n
+     - ``COUNTER_n_LO``
+     - RO
+     - event counter *n*, bits 31:0, for *n* from 0 to 14
+   * - 0x204 + 8n
+     - ``COUNTER_n_HI``
+     - RO
+     - event counter *n*, bits 47:32 as captured by the last ``COUNTER_LO``
+       read
 
 Identity
 ~~~~~~~~
@@ -987,7 +1023,8 @@ Modes
      - 0
      - RW
      - 0
-     - slice hash to use after the next apply
+     - slice hash that the next write-back-all or invalidate-all makes
+       active
    * - ``HASH.ACTIVE``
      - 8
      - RO
@@ -1022,8 +1059,11 @@ Error-record queue
 The queue holds ``err_queue_depth`` records in arrival order. A record that
 arrives while the queue holds ``err_queue_depth`` records is dropped and counted
 in ``ERR_OVERFLOW``. A read of ``ERR_ADDR_HI`` in the same cycle does not make
-room for it, and a write that clears ``ERR_OVERFLOW`` in the same cycle leaves
-the count at 1. Software reads ``ERR_INFO``, ``ERR_ADDR_LO`` and then
+room for it. A record that an L1 or a slice cannot buffer on its way to the
+queue is counted in ``ERR_OVERFLOW`` as well, so every error event ends either
+as a record in the queue or as exactly one count. Several drops in one cycle
+add together. A write that clears ``ERR_OVERFLOW`` leaves the count at the
+number of records dropped in the cycle of the write. Software reads ``ERR_INFO``, ``ERR_ADDR_LO`` and then
 ``ERR_ADDR_HI``, which removes the record. While the queue is empty the three
 record registers read 0 and a read of ``ERR_ADDR_HI`` removes nothing.
 
@@ -1045,7 +1085,8 @@ record registers read 0 and a read of ``ERR_ADDR_HI`` removes nothing.
      - 15:0
      - WC
      - 0
-     - records dropped, saturates at 0xFFFF, any write clears
+     - records dropped at the queue or at a source, saturates at 0xFFFF,
+       any write clears
    * - ``ERR_INFO.EVENT``
      - 3:0
      - RO
@@ -1118,26 +1159,290 @@ Interrupts
      - 1
      - W1C
      - RW, 0
-     - a record is dropped because the queue is full
+     - a record is dropped, at the queue or at a source
    * - ``FATAL``
      - 2
      - W1C
      - RW, 0
      - a record with ``UNCONTAINED`` set, or of event ``LOST_WRITE``,
        arrives, whether it is queued or dropped
+   * - ``MAINT``
+     - 3
+     - W1C
+     - RW, 0
+     - a maintenance operation completes
+   * - ``UNCORRECTABLE``
+     - 4
+     - W1C
+     - RW, 0
+     - an ``ECC_DOUBLE`` or ``TAG_DOUBLE`` record arrives at the queue, or
+       a slice counts an uncorrectable ECC error (counters 7 and 14)
 
 ``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. A status bit
-and ``irq`` are set in the cycle after the record arrives. When a bit is set
+and ``irq`` are set in the cycle after the record arrives or the operation
+completes, and within four cycles of a slice's event for ``UNCORRECTABLE``. When a bit is set
 and cleared in the same cycle, it stays set. To avoid missing a record,
 software clears ``RECORD`` before it empties the queue.
+
+Maintenance
+~~~~~~~~~~~
+
+A maintenance operation acts on the L2 of every slice and is ordered behind
+every SM request accepted before it. Three operations are defined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - ``OP``
+     - operation
+     - effect on the lines in scope
+   * - 0
+     - ``WB_ALL``
+     - every dirty sector is written to memory and becomes clean, lines stay
+       valid
+   * - 1
+     - ``INV_ALL``
+     - every dirty sector is written to memory, then every line is
+       invalidated
+   * - 2
+     - ``INV_RANGE``
+     - as ``INV_ALL``, for the lines from ``MAINT_RANGE_BASE`` to
+       ``MAINT_RANGE_LIMIT`` inclusive
+
+A write of ``MAINT_CMD`` starts an operation and sets ``MAINT_STATUS.BUSY``
+and clears ``DONE`` and ``ERRORS`` at the edge that completes the transfer.
+The operation then runs in this order:
+
+#. Every L1 stops accepting SM requests. The hold takes effect within three
+   cycles of the write, and requests accepted before it are part of the
+   traffic the operation is ordered behind.
+#. Each L1 sends every request it accepted into the crossbar and waits until
+   the write count of every warp is zero, so every store and atomic accepted
+   before the hold has been acknowledged by its slice. Loads may still be in
+   flight.
+#. When every L1 has drained, every slice starts its sweep. A slice finishes
+   the misses it holds, takes no new request from the crossbar while it
+   sweeps, writes back the dirty sectors in scope and, for an invalidating
+   operation, invalidates the lines in scope. A slice finishes when every
+   write-back of its sweep has its AXI write response.
+#. When no slice is sweeping, a pending hash change is applied and the L1s
+   accept requests again. ``BUSY`` clears and ``DONE`` and
+   ``IRQ_STATUS.MAINT`` are set in the same cycle, and counter 11 counts the
+   operation.
+
+SM requests presented during an operation wait at their port and are served
+after it. Load responses of loads accepted before the hold may be returned
+while the operation runs. An operation does not change the contents of an L1.
+Software that needs an SM to see memory written behind the subsystem's back
+still uses a device- or system-scope acquire in that SM.
+
+When ``DONE`` is set, memory holds every byte written by a store or atomic that
+the SMs had issued before the hold, for every line in scope, and after
+``INV_ALL`` or ``INV_RANGE`` the next access to such a line misses in the L2.
+A write-back that fails three times is handled as any other lost write (a
+``LOST_WRITE`` record and ``FATAL``), and a write-back of a poisoned sector
+sets WUSER and makes a ``POISON_WRITE`` record as usual. Each such write-back
+of the operation also adds 1 to ``MAINT_STATUS.ERRORS``.
+
+A write of ``MAINT_CMD`` while ``BUSY`` is set, or with ``OP`` 3, is answered
+with ``apb_pslverr`` and has no effect. The range registers and ``HASH.SELECT``
+are sampled when an operation starts and may be written while it runs. A range
+whose base is above its limit holds no line, and the operation then holds and
+drains as usual and changes nothing in the L2.
+
+Slice hash change
+   The slice hash can only change while no line is cached under the old hash.
+   When a ``WB_ALL`` or ``INV_ALL`` starts with ``HASH.SELECT`` different from
+   ``HASH.ACTIVE``, it sweeps with invalidation (so ``WB_ALL`` acts as
+   ``INV_ALL``), and ``HASH.ACTIVE`` takes the value of ``HASH.SELECT`` before
+   the L1s accept requests again. Invalidation is needed also because a load
+   that was still in the crossbar when the sweep started may allocate its line
+   in the slice of the old hash afterwards. That copy is clean and never
+   accessed under the new hash, and the next hash change invalidates it.
+   ``INV_RANGE`` never changes the hash.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 8 12 42
+
+   * - field
+     - bits
+     - access
+     - reset
+     - description
+   * - ``MAINT_CMD.OP``
+     - 1:0
+     - RW
+     - 0
+     - operation, a write starts it, a read returns the last one started
+   * - ``MAINT_STATUS.BUSY``
+     - 0
+     - RO
+     - 0
+     - an operation is running
+   * - ``MAINT_STATUS.DONE``
+     - 1
+     - RO
+     - 0
+     - the last operation has completed, cleared when the next one starts
+   * - ``MAINT_STATUS.ERRORS``
+     - 31:16
+     - RO
+     - 0
+     - failed or poisoned write-backs of the current or last operation,
+       saturates at 0xFFFF
+   * - ``MAINT_RANGE_BASE.ADDR``
+     - 31:7
+     - RW
+     - 0
+     - address bits 31:7 of the first line
+   * - ``MAINT_RANGE_LIMIT.ADDR``
+     - 31:7
+     - RW
+     - 0
+     - address bits 31:7 of the last line
+   * - ``MAINT_RANGE_HI.BASE``
+     - 7:0
+     - RW
+     - 0
+     - address bits 39:32 of the first line
+   * - ``MAINT_RANGE_HI.LIMIT``
+     - 15:8
+     - RW
+     - 0
+     - address bits 39:32 of the last line
+
+Patrol scrubber
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 10 8 12 42
+
+   * - field
+     - bits
+     - access
+     - reset
+     - description
+   * - ``SCRUB_INTERVAL.CYCLES``
+     - 15:0
+     - RW
+     - 0
+     - cycles between two scrub passes of each slice, 0 stops the scrubber
+
+The value reaches every slice in the cycle after the write.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Each counter is 48 bits wide, starts at 0 and wraps from 0xFFFF_FFFF_FFFF to
+0. It adds the events of every SM, slice or port that occur in one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 26 68
+
+   * - n
+     - counter
+     - counts
+   * - 0
+     - ``L1_HIT``
+     - line requests that hit in an L1 cache
+   * - 1
+     - ``L1_MISS``
+     - line requests looked up in an L1 cache that missed
+   * - 2
+     - ``L2_HIT``
+     - requests that hit in an L2 slice
+   * - 3
+     - ``L2_MISS``
+     - requests that missed in an L2 slice
+   * - 4
+     - ``AXI_READ_BEATS``
+     - R transfers on every AXI port
+   * - 5
+     - ``AXI_WRITE_BEATS``
+     - W transfers on every AXI port
+   * - 6
+     - ``ECC_CORRECTED``
+     - corrected L2 data or tag errors met by requests
+   * - 7
+     - ``ECC_UNCORRECTABLE``
+     - uncorrectable L2 data or tag errors met by requests
+   * - 8
+     - ``L1_PARITY``
+     - L1 parity errors
+   * - 9
+     - ``L2_REPLAY``
+     - requests that entered an L2 replay queue
+   * - 10
+     - ``XBAR_STALL``
+     - cycles in which a request-network input buffer of the crossbar holds
+       a flit and sends none
+   * - 11
+     - ``MAINT_DONE``
+     - maintenance operations completed
+   * - 12
+     - ``SCRUB_PASS``
+     - scrub passes, every slice counted
+   * - 13
+     - ``SCRUB_CORRECTED``
+     - corrected errors found by the scrubber
+   * - 14
+     - ``SCRUB_UNCORRECTABLE``
+     - uncorrectable errors found by the scrubber
+
+An event reaches its counter after a fixed delay. A read of a counter in cycle
+*c* returns the events of every cycle up to *c* - 3, where the cycle of an
+event is the cycle in which its unit raises it (for the AXI beats, the cycle of
+the transfer). ``COUNTER_n_LO`` returns bits 31:0 and captures bits 47:32 of
+the same counter, which every ``COUNTER_n_HI`` then returns until the next
+``COUNTER_n_LO`` read, so a LO and HI pair read in that order is consistent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 8 10 50
+
+   * - field
+     - bits
+     - access
+     - reset
+     - description
+   * - ``COUNTER_CTRL.FREEZE``
+     - 0
+     - RW
+     - 0
+     - counters hold their values and events are not counted
+   * - ``COUNTER_CTRL.CLEAR``
+     - 1
+     - RW
+     - 0
+     - writing 1 sets every counter to 0, reads 0
+   * - ``COUNTER_n_LO.VALUE``
+     - 31:0
+     - RO
+     - 0
+     - counter bits 31:0
+   * - ``COUNTER_n_HI.VALUE``
+     - 15:0
+     - RO
+     - 0
+     - counter bits 47:32 captured by the last ``COUNTER_n_LO`` read
+
+A write of ``COUNTER_CTRL`` in cycle *w* takes effect for the events of cycle
+*w* - 1 and later. With ``CLEAR`` the counters are 0 at the end of cycle *w*
+and count from the events of cycle *w* - 1 on. With ``FREEZE`` set the events
+of cycle *w* - 1 and later are not counted until a write that clears
+``FREEZE``, and the events of the cycle before that write are counted again.
 
 Error records
 -------------
 
 Records from every L1 and slice reach the queue one per cycle, taken from the
-sources in turn. A record is lost only at a full queue, with one exception: an
-L1 drops a parity record (``L1_PARITY`` or ``SHM_PARITY``) that finds its
-two-entry parity record buffer full, and that drop is not counted. Records of
+sources in turn. A record is lost only at a full queue or at a full buffer of
+its source (the two-entry parity record buffer of an L1, the per-source record
+queues of a slice), and every such loss is counted in ``ERR_OVERFLOW``. Records of
 different sources arrive in any order, and records of one source in the order
 the source made them. A line address is the byte address of the line's first
 byte, and a sector address that of the sector's first byte. L1
@@ -1468,50 +1773,7 @@ L2 atomic unit
    Atomics are specified above. Whether they are performed in the current build
    is stated in the README.
 
-Maintenance operations
-   Write back all (dirty sectors go to memory, lines stay valid), invalidate
-   all (write back, then invalidate) and invalidate range (the same for the
-   lines of an address range). When an operation starts, new SM requests are
-   held until every L1 has sent every request it accepted and every warp's
-   write count is zero. Only then do the slice sweeps start. A slice finishes
-   the misses it holds before it sweeps, so a fill in flight when the operation
-   starts is covered by the operation. An operation completes when every slice
-   has swept and every resulting write has its response.
-
-Slice hash apply
-   ``HASH.SELECT`` is stored but never applied, and ``HASH.ACTIVE`` stays 0.
-   For a hash change every SM request port will be held and the L1s and
-   crossbar drained before the sweep, and ports and slice inputs will be
-   released only after every slice has finished and the hash has switched.
-
 Patrol scrubber
    ECC errors are found only by requests.
 
-Event counters
-   None.
-
-The registers of these features are absent. Their offsets are reserved and
-every access to them is answered with ``apb_pslverr``.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 20 30 50
-
-   * - offset
-     - register
-     - feature
-   * - 0x100
-     - ``MAINT_CMD``
-     - maintenance operation start
-   * - 0x104
-     - ``MAINT_STATUS``
-     - maintenance busy and done
-   * - 0x108, 0x10C
-     - ``MAINT_RANGE_BASE``, ``MAINT_RANGE_LIMIT``
-     - range of invalidate range
-   * - 0x110
-     - ``SCRUB_INTERVAL``
-     - patrol scrubber
-   * - 0x200 to 0x2FC
-     - ``COUNTER_n``
-     - event counters
+The scrubber's interval register exists and is passed to every slice.

@@ -111,6 +111,71 @@
 #define RVM_IRQ_OVERFLOW_MASK           0x00000002u
 #define RVM_IRQ_FATAL_SHIFT             2u
 #define RVM_IRQ_FATAL_MASK              0x00000004u
+#define RVM_IRQ_MAINT_SHIFT             3u
+#define RVM_IRQ_MAINT_MASK              0x00000008u
+#define RVM_IRQ_UNCORRECTABLE_SHIFT     4u
+#define RVM_IRQ_UNCORRECTABLE_MASK      0x00000010u
+
+/* maintenance, a write of RVM_REG_MAINT_CMD starts an operation */
+#define RVM_REG_MAINT_CMD               0x100u
+#define RVM_REG_MAINT_STATUS            0x104u
+#define RVM_REG_MAINT_RANGE_BASE        0x108u
+#define RVM_REG_MAINT_RANGE_LIMIT       0x10Cu
+#define RVM_REG_MAINT_RANGE_HI          0x114u
+
+#define RVM_MAINT_CMD_OP_SHIFT          0u
+#define RVM_MAINT_CMD_OP_MASK           0x00000003u
+#define RVM_MAINT_OP_WB_ALL             0u
+#define RVM_MAINT_OP_INV_ALL            1u
+#define RVM_MAINT_OP_INV_RANGE          2u
+
+#define RVM_MAINT_STATUS_BUSY_SHIFT     0u
+#define RVM_MAINT_STATUS_BUSY_MASK      0x00000001u
+#define RVM_MAINT_STATUS_DONE_SHIFT     1u
+#define RVM_MAINT_STATUS_DONE_MASK      0x00000002u
+#define RVM_MAINT_STATUS_ERRORS_SHIFT   16u
+#define RVM_MAINT_STATUS_ERRORS_MASK    0xFFFF0000u
+
+#define RVM_MAINT_RANGE_ADDR_SHIFT      7u
+#define RVM_MAINT_RANGE_ADDR_MASK       0xFFFFFF80u
+#define RVM_MAINT_RANGE_HI_BASE_SHIFT   0u
+#define RVM_MAINT_RANGE_HI_BASE_MASK    0x000000FFu
+#define RVM_MAINT_RANGE_HI_LIMIT_SHIFT  8u
+#define RVM_MAINT_RANGE_HI_LIMIT_MASK   0x0000FF00u
+
+/* patrol scrubber */
+#define RVM_REG_SCRUB_INTERVAL          0x110u
+
+#define RVM_SCRUB_INTERVAL_CYCLES_SHIFT 0u
+#define RVM_SCRUB_INTERVAL_CYCLES_MASK  0x0000FFFFu
+
+/* event counters, 48 bits, reading LO captures the HI half */
+#define RVM_REG_COUNTER_CTRL            0x1F0u
+#define RVM_REG_COUNTER_LO(n)           (0x200u + 8u * (unsigned)(n))
+#define RVM_REG_COUNTER_HI(n)           (0x204u + 8u * (unsigned)(n))
+
+#define RVM_COUNTER_CTRL_FREEZE_SHIFT   0u
+#define RVM_COUNTER_CTRL_FREEZE_MASK    0x00000001u
+#define RVM_COUNTER_CTRL_CLEAR_SHIFT    1u
+#define RVM_COUNTER_CTRL_CLEAR_MASK     0x00000002u
+#define RVM_COUNTER_HI_VALUE_MASK       0x0000FFFFu
+
+#define RVM_COUNTER_L1_HIT              0u
+#define RVM_COUNTER_L1_MISS             1u
+#define RVM_COUNTER_L2_HIT              2u
+#define RVM_COUNTER_L2_MISS             3u
+#define RVM_COUNTER_AXI_READ_BEATS      4u
+#define RVM_COUNTER_AXI_WRITE_BEATS     5u
+#define RVM_COUNTER_ECC_CORRECTED       6u
+#define RVM_COUNTER_ECC_UNCORRECTABLE   7u
+#define RVM_COUNTER_L1_PARITY           8u
+#define RVM_COUNTER_L2_REPLAY           9u
+#define RVM_COUNTER_XBAR_STALL          10u
+#define RVM_COUNTER_MAINT_DONE          11u
+#define RVM_COUNTER_SCRUB_PASS          12u
+#define RVM_COUNTER_SCRUB_CORRECTED     13u
+#define RVM_COUNTER_SCRUB_UNCORRECTABLE 14u
+#define RVM_COUNTERS                    15u
 
 /* reset values */
 #define RVM_VERSION_RESET               0x00000100u
@@ -119,5 +184,9 @@
 #define RVM_HASH_RESET                  0x00000000u
 #define RVM_CARVE_RESET                 0x00000004u
 #define RVM_IRQ_ENABLE_RESET            0x00000000u
+#define RVM_MAINT_CMD_RESET             0x00000000u
+#define RVM_MAINT_STATUS_RESET          0x00000000u
+#define RVM_SCRUB_INTERVAL_RESET        0x00000000u
+#define RVM_COUNTER_CTRL_RESET          0x00000000u
 
 #endif
