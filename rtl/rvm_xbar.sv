@@ -21,7 +21,10 @@ module rvm_xbar
     input  rsp_flit_t                      rsp_in       [CFG.num_slices],
     output logic      [CFG.num_slices-1:0] rsp_in_credit,
     output logic      [ 2*CFG.num_sms-1:0] rsp_out_valid,
-    output rsp_flit_t                      rsp_out      [ 2*CFG.num_sms]
+    output rsp_flit_t                      rsp_out      [ 2*CFG.num_sms],
+
+    // request network input holding a flit that sends none
+    output logic stall
 );
 
   localparam int unsigned NumSms = CFG.num_sms;
@@ -32,6 +35,7 @@ module rvm_xbar
 
   logic [NumSms-1:0][ReqOutW-1:0]    req_dest;
   logic [NumSlices-1:0][RspOutW-1:0] rsp_dest;
+  logic                              unused_rsp_stall;
 
   // routing
   for (genvar sm = 0; sm < NumSms; sm++) begin : g_req_dest
@@ -57,7 +61,8 @@ module rvm_xbar
       .in_credit (req_in_credit),
       .out_valid (req_out_valid),
       .out_flit  (req_out),
-      .out_credit(req_out_credit)
+      .out_credit(req_out_credit),
+      .stall     (stall)
   );
 
   rvm_xbar_net #(
@@ -75,7 +80,8 @@ module rvm_xbar
       .in_credit (rsp_in_credit),
       .out_valid (rsp_out_valid),
       .out_flit  (rsp_out),
-      .out_credit('0)
+      .out_credit('0),
+      .stall     (unused_rsp_stall)
   );
 
 `ifndef SYNTHESIS

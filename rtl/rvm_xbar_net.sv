@@ -18,7 +18,9 @@ module rvm_xbar_net
 
     output logic  [NUM_OUT-1:0] out_valid,
     output flit_t               out_flit  [NUM_OUT],
-    input  logic  [NUM_OUT-1:0] out_credit
+    input  logic  [NUM_OUT-1:0] out_credit,
+
+    output logic stall
 );
 
   localparam int unsigned Depth = CFG.xbar_buf_depth;
@@ -137,6 +139,12 @@ module rvm_xbar_net
   end
 
   assign out_valid = out_valid_q;
+
+  // an input with a queue head that wins nothing this cycle
+  always_comb begin
+    stall = 1'b0;
+    for (int i = 0; i < NUM_IN; i++) stall = stall | (|head_valid[i] && !in_grant[i]);
+  end
 
 `ifndef SYNTHESIS
   logic grants_match;

@@ -51,6 +51,7 @@ module rvm_xbar_net_formal
   logic  [NUM_OUT-1:0]           out_valid;
   flit_t                         out_flit  [NUM_OUT];
   logic  [NUM_OUT-1:0]           out_credit;
+  logic                          stall;
 
   rvm_xbar_net #(
       .CFG        (Cfg),
@@ -67,7 +68,8 @@ module rvm_xbar_net_formal
       .in_credit (in_credit),
       .out_valid (out_valid),
       .out_flit  (out_flit),
-      .out_credit(out_credit)
+      .out_credit(out_credit),
+      .stall     (stall)
   );
 
 `ifdef FORMAL

@@ -47,6 +47,7 @@ module rvm_xbar_bench
   logic          [NumSlices-1:0] rsp_in_credit;
   logic          [NumRspOut-1:0] rsp_out_valid;
   rvm_rsp_flit_t                 rsp_out        [NumRspOut];
+  logic                          req_stall;
 
   rvm_xbar #(
       .CFG(CFG)
@@ -63,7 +64,8 @@ module rvm_xbar_bench
       .rsp_in        (rsp_in),
       .rsp_in_credit (rsp_in_credit),
       .rsp_out_valid (rsp_out_valid),
-      .rsp_out       (rsp_out)
+      .rsp_out       (rsp_out),
+      .stall         (req_stall)
   );
 
   // models
@@ -159,6 +161,9 @@ module rvm_xbar_bench
                              cycle);
           rsp_delivered++;
         end
+      end
+      if (req_stall && req_board.outstanding() == 0) begin
+        error("stall asserted with no request flit in the network");
       end
       for (int i = 0; i < NumSms; i++) if (req_in_credit[i]) req_source[i].credit_pulse();
       for (int i = 0; i < NumSlices; i++) if (rsp_in_credit[i]) rsp_source[i].credit_pulse();
@@ -324,6 +329,10 @@ module rvm_xbar_bench
       run(4 * CFG.xbar_buf_depth);
       traffic_on = 0;
       run(32);
+      if (req_board.outstanding() > req_sink[out].occupancy && !req_stall) begin
+        error($sformatf("stall low while %0d flits wait for stopped slice %0d",
+                        req_board.outstanding() - req_sink[out].occupancy, out));
+      end
       if (req_sink[out].occupancy != CFG.l2_in_depth) begin
         error($sformatf(
               "stopped slice %0d holds %0d flits, its queue depth is %0d",
