@@ -212,14 +212,13 @@ module rvm_l2_decide
       empty[w] = !held_ways[w] && entry[w].valid == '0;
     end
     lru_way = plru_victim(lru);
+    victim_found = empty != '0 || !held_ways[lru_way];
     if (empty != '0) begin
-      victim_found = 1'b1;
       for (int w = Ways - 1; w >= 0; w--) begin
         if (empty[w]) victim = WayW'(w);
       end
     end else if (!held_ways[lru_way]) begin
-      victim_found = 1'b1;
-      victim       = lru_way;
+      victim = lru_way;
     end else begin
       for (int w = Ways - 1; w >= 0; w--) begin
         if (!held_ways[w]) begin
@@ -243,6 +242,7 @@ module rvm_l2_decide
     rvm_sector_mask_t       miss_sectors;
     logic             [1:0] sector;
     entry_t                 fresh;
+    logic                   allocate_victim;
 
     next_entry              = entry;
     lru_new                 = lru;
@@ -294,6 +294,7 @@ module rvm_l2_decide
     hit_sectors             = force_memory ? '0 : t_flit.sectors & (hit ? hit_valid : '0);
     miss_sectors            = t_flit.sectors & ~hit_sectors;
     fresh                   = '0;
+    allocate_victim         = 1'b0;
     fresh.tag               = tag_of(t_line);
     fresh.sys               = t_flit.sys_shared;
 
@@ -336,10 +337,8 @@ module rvm_l2_decide
                   for (int s = 0; s < RVM_SECTORS; s++) begin
                     t_next.job_status[s] = hit_poison[s] ? RVM_ERR_DATA : RVM_ERR_NONE;
                   end
-                  if (t_flit.policy == RVM_POL_NORMAL) begin
-                    lru_new   = plru_update(lru, hit_way, 1'b0);
-                    lru_write = 1'b1;
-                  end
+                  lru_new   = plru_update(lru, hit_way, 1'b0);
+                  lru_write = t_flit.policy == RVM_POL_NORMAL;
                 end
                 // miss part through an entry
                 if (miss_sectors != '0) begin
@@ -361,30 +360,7 @@ module rvm_l2_decide
                     end
                     mshr_cmd_install = allocating && !force_memory;
                     mshr_cmd_way     = hit ? hit_way : victim;
-                    if (allocating && !force_memory && !hit) begin
-                      next_entry[victim] = fresh;
-                      lru_new = plru_update(lru, victim, t_flit.policy == RVM_POL_STREAM);
-                      lru_write = 1'b1;
-                      if (victim_dirty != '0) begin
-                        t_next_valid      = 1'b1;
-                        t_next.op         = DOP_EVICT;
-                        t_next.access     = 1'b1;
-                        t_next.way        = victim;
-                        t_next.sectors    = '1;
-                        t_next.line       = victim_line;
-                        t_next.poison     = entry[victim].poison;
-                        t_next.wb_line    = 1'b1;
-                        t_next.wb_index   = wb_free_index;
-                        t_next.wb_sectors = victim_dirty;
-                        wb_cmd            = 1'b1;
-                        wb_cmd_alloc      = 1'b1;
-                        wb_cmd_index      = wb_free_index;
-                        wb_cmd_line       = victim_line;
-                        for (int s = 0; s < RVM_SECTORS; s++) begin
-                          wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
-                        end
-                      end
-                    end
+                    allocate_victim  = allocating && !force_memory && !hit;
                   end
                 end
               end
@@ -438,10 +414,8 @@ module rvm_l2_decide
                   t_next.job      = 1'b1;
                   t_next.job_kind = RVM_RSP_ACK;
                   t_next.poison   = hit_poison;
-                  if (t_flit.policy == RVM_POL_NORMAL) begin
-                    lru_new   = plru_update(lru, hit_way, 1'b0);
-                    lru_write = 1'b1;
-                  end
+                  lru_new         = plru_update(lru, hit_way, 1'b0);
+                  lru_write       = t_flit.policy == RVM_POL_NORMAL;
                   if (full) begin
                     next_entry[hit_way].dirty[sector]  = 1'b1;
                     next_entry[hit_way].poison[sector] = 1'b0;
@@ -499,68 +473,36 @@ module rvm_l2_decide
               end else if (wb_match || (!hit && !evict_ok) || (!full && !mshr_free)
                            || (full && !hit && victim_dirty != '0 && !lock_free_valid)) begin
                 do_replay = 1'b1;
-              end else if (hit) begin
-                // partial write to an invalid sector of a present line
-                mshr_cmd         = 1'b1;
-                mshr_cmd_alloc   = 1'b1;
-                mshr_cmd_index   = mshr_free_index;
-                mshr_cmd_install = 1'b1;
-                mshr_cmd_way     = hit_way;
-                mshr_cmd_write   = 1'b1;
-                mshr_cmd_need    = RVM_SECTORS'(1) << sector;
-                t_next_valid     = 1'b1;
-                t_next.job       = 1'b1;
-                t_next.job_kind  = RVM_RSP_ACK;
               end else begin
-                // allocate a way for the line
-                next_entry[victim] = fresh;
-                next_entry[victim].sys = 1'b0;
-                lru_new = plru_update(lru, victim, t_flit.policy == RVM_POL_STREAM);
-                lru_write = 1'b1;
-                t_next_valid = 1'b1;
-                t_next.job = 1'b1;
+                // a partial write fetches its sector into the present line or a new way
+                allocate_victim = !hit;
+                fresh.sys       = 1'b0;
+                t_next_valid    = 1'b1;
+                t_next.job      = 1'b1;
                 t_next.job_kind = RVM_RSP_ACK;
-                if (victim_dirty != '0) begin
-                  t_next.op         = DOP_EVICT;
-                  t_next.access     = 1'b1;
-                  t_next.way        = victim;
-                  t_next.sectors    = '1;
-                  t_next.line       = victim_line;
-                  t_next.poison     = entry[victim].poison;
-                  t_next.wb_line    = 1'b1;
-                  t_next.wb_index   = wb_free_index;
-                  t_next.wb_sectors = victim_dirty;
-                  wb_cmd            = 1'b1;
-                  wb_cmd_alloc      = 1'b1;
-                  wb_cmd_index      = wb_free_index;
-                  wb_cmd_line       = victim_line;
-                  for (int s = 0; s < RVM_SECTORS; s++) begin
-                    wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
-                  end
-                end
-                if (full && victim_dirty != '0) begin
+                if (!full) begin
+                  mshr_cmd         = 1'b1;
+                  mshr_cmd_alloc   = 1'b1;
+                  mshr_cmd_index   = mshr_free_index;
+                  mshr_cmd_install = 1'b1;
+                  mshr_cmd_way     = hit ? hit_way : victim;
+                  mshr_cmd_write   = 1'b1;
+                  mshr_cmd_need    = RVM_SECTORS'(1) << sector;
+                end else if (victim_dirty != '0) begin
                   // the sector is written by a second pass after the victim has been read
                   lock_alloc          = 1'b1;
                   lock_alloc_way      = victim;
                   lock_alloc_allocate = 1'b1;
                   lock_alloc_dirty    = 1'b1;
                   lock_alloc_ready    = 1'b1;
-                end else if (full) begin
-                  next_entry[victim].valid[sector] = 1'b1;
-                  next_entry[victim].dirty[sector] = 1'b1;
-                  t_next.op                        = DOP_WRITE;
-                  t_next.access                    = 1'b1;
-                  t_next.write                     = 1'b1;
-                  t_next.way                       = victim;
-                  t_next.sectors                   = RVM_SECTORS'(1) << sector;
                 end else begin
-                  mshr_cmd         = 1'b1;
-                  mshr_cmd_alloc   = 1'b1;
-                  mshr_cmd_index   = mshr_free_index;
-                  mshr_cmd_install = 1'b1;
-                  mshr_cmd_way     = victim;
-                  mshr_cmd_write   = 1'b1;
-                  mshr_cmd_need    = RVM_SECTORS'(1) << sector;
+                  fresh.valid[sector] = 1'b1;
+                  fresh.dirty[sector] = 1'b1;
+                  t_next.op           = DOP_WRITE;
+                  t_next.access       = 1'b1;
+                  t_next.write        = 1'b1;
+                  t_next.way          = victim;
+                  t_next.sectors      = RVM_SECTORS'(1) << sector;
                 end
               end
             end
@@ -582,10 +524,8 @@ module rvm_l2_decide
                 t_next.amo_wide                   = t_flit.amo_wide;
                 t_next.amo_valid                  = t_flit.amo_valid;
                 t_next.amo_word                   = t_flit.amo_word;
-                if (t_flit.policy == RVM_POL_NORMAL) begin
-                  lru_new   = plru_update(lru, hit_way, 1'b0);
-                  lru_write = 1'b1;
-                end
+                lru_new                           = plru_update(lru, hit_way, 1'b0);
+                lru_write                         = t_flit.policy == RVM_POL_NORMAL;
               end else if (!mshr_free || (!hit && !evict_ok)) begin
                 do_replay = 1'b1;
               end else begin
@@ -596,30 +536,7 @@ module rvm_l2_decide
                 mshr_cmd_install = 1'b1;
                 mshr_cmd_way     = hit ? hit_way : victim;
                 mshr_cmd_need    = RVM_SECTORS'(1) << sector;
-                if (!hit) begin
-                  next_entry[victim] = fresh;
-                  lru_new = plru_update(lru, victim, 1'b0);
-                  lru_write = 1'b1;
-                  if (victim_dirty != '0) begin
-                    t_next_valid      = 1'b1;
-                    t_next.op         = DOP_EVICT;
-                    t_next.access     = 1'b1;
-                    t_next.way        = victim;
-                    t_next.sectors    = '1;
-                    t_next.line       = victim_line;
-                    t_next.poison     = entry[victim].poison;
-                    t_next.wb_line    = 1'b1;
-                    t_next.wb_index   = wb_free_index;
-                    t_next.wb_sectors = victim_dirty;
-                    wb_cmd            = 1'b1;
-                    wb_cmd_alloc      = 1'b1;
-                    wb_cmd_index      = wb_free_index;
-                    wb_cmd_line       = victim_line;
-                    for (int s = 0; s < RVM_SECTORS; s++) begin
-                      wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
-                    end
-                  end
-                end
+                allocate_victim  = !hit;
               end
             end
 
@@ -723,6 +640,33 @@ module rvm_l2_decide
           sweep_finish = t_set == SetW'(Sets - 1);
         end
       endcase
+    end
+
+    // a new way for the line, and the write-back of the dirty sectors it held
+    if (allocate_victim) begin
+      next_entry[victim] = fresh;
+      lru_new = plru_update(lru, victim,
+                            t_flit.kind != RVM_REQ_ATOMIC && t_flit.policy == RVM_POL_STREAM);
+      lru_write = 1'b1;
+      if (victim_dirty != '0) begin
+        t_next_valid      = 1'b1;
+        t_next.op         = DOP_EVICT;
+        t_next.access     = 1'b1;
+        t_next.way        = victim;
+        t_next.sectors    = '1;
+        t_next.line       = victim_line;
+        t_next.poison     = entry[victim].poison;
+        t_next.wb_line    = 1'b1;
+        t_next.wb_index   = wb_free_index;
+        t_next.wb_sectors = victim_dirty;
+        wb_cmd            = 1'b1;
+        wb_cmd_alloc      = 1'b1;
+        wb_cmd_index      = wb_free_index;
+        wb_cmd_line       = victim_line;
+        for (int s = 0; s < RVM_SECTORS; s++) begin
+          wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
+        end
+      end
     end
 
     if (do_replay) begin

@@ -46,14 +46,12 @@ module rvm_l2_slice
   localparam int unsigned Sets = CFG.l2_sets;
   localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned WayW = $clog2(Ways);
-  localparam int unsigned SliceBits = $clog2(CFG.num_slices);
   localparam int unsigned TagW = RVM_LINE_W - SetW;
   localparam int unsigned Locks = 8;
   localparam int unsigned LockW = $clog2(Locks);
   localparam int unsigned Jobs = 8;
   localparam int unsigned JobCountW = $clog2(Jobs + 1);
   localparam int unsigned ReplayCountW = $clog2(CFG.l2_replay_depth + 1);
-  localparam int unsigned WakeTimeout = 63;
 
   typedef struct packed {
     logic [TagW-1:0]  tag;
@@ -98,49 +96,8 @@ module rvm_l2_slice
     logic [1:0][2:0]            amo_word;
   } stage_t;
 
-  // address split
-  /* verilator lint_off UNUSEDSIGNAL */  // the set is a slice of the line address
-  function automatic logic [SetW-1:0] set_of(input rvm_line_t line);
-    return line[SliceBits+:SetW];
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
-
-
-
-
-  // input queue
-  logic      in_valid;
-  req_flit_t in_flit;
-  logic      in_pop;
-  logic      in_push_ready;
-
-  rvm_fifo #(
-      .T    (req_flit_t),
-      .DEPTH(CFG.l2_in_depth)
-  ) u_input (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(req_valid),
-      .push_ready(in_push_ready),
-      .push_data (req),
-      .pop_valid (in_valid),
-      .pop_ready (in_pop),
-      .pop_data  (in_flit),
-      /* verilator lint_off PINCONNECTEMPTY */  // the credits already bound the fill level
-      .count     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      req_credit <= 1'b0;
-    end else begin
-      req_credit <= in_pop;
-    end
-  end
-
-  // pipeline registers
+  // update stage registers and pass issue
   logic                                           t_valid;
   rvm_l2_pass_e                                   t_kind;
   logic                                           t_replay;
@@ -154,6 +111,13 @@ module rvm_l2_slice
   stage_t                                         r_stage;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                           r_valid;
+  logic                                           a_lock;
+  logic                                           a_install;
+  logic                                           a_sweep;
+  logic                                           amo_issue;
+  logic                                           amo_issue_pair;
+  logic             [            3:0]             record_room;
+
 
   // units
   logic                                           tag_read;
@@ -222,265 +186,194 @@ module rvm_l2_slice
   );
 
   // miss handler
-  logic                                              mshr_match;
-  logic               [ RVM_L2_MSHR_W-1:0]           mshr_match_index;
-  logic                                              mshr_match_open;
-  logic                                              mshr_match_install;
-  logic                                              mshr_match_sys;
-  logic                                              mshr_match_full;
-  rvm_sector_mask_t                                  mshr_match_readers;
-  logic                                              mshr_free;
-  logic               [ RVM_L2_MSHR_W-1:0]           mshr_free_index;
-  logic               [          Ways-1:0]           mshr_reserved;
-  logic                                              mshr_sys_pending;
-  logic                                              mshr_cmd;
-  logic                                              mshr_cmd_alloc;
-  logic               [ RVM_L2_MSHR_W-1:0]           mshr_cmd_index;
-  logic               [          WayW-1:0]           mshr_cmd_way;
-  logic                                              mshr_cmd_install;
-  rvm_sector_mask_t                                  mshr_cmd_need;
-  logic                                              mshr_cmd_waiter;
-  rvm_sector_mask_t                                  mshr_cmd_waiter_sectors;
-  logic                                              mshr_cmd_write;
-  logic                                              mshr_close_sys;
-  logic                                              install_valid;
-  logic                                              install_issue;
-  logic                                              install_done;
-  logic                                              install_retry;
-  rvm_line_t                                         install_line;
-  logic               [          SetW-1:0]           install_set;
-  logic               [          WayW-1:0]           install_way;
-  logic                                              install_enable;
-  logic                                              install_sys;
-  rvm_sector_mask_t                                  install_sectors;
-  rvm_sector_mask_t                                  install_dirty;
-  rvm_sector_mask_t                                  install_poison;
-  logic               [RVM_LINE_BYTES-1:0]           install_failed_bytes;
-  rvm_sector_data_t   [   RVM_SECTORS-1:0]           install_data;
-  logic                                              fill_valid;
-  logic                                              fill_ready;
-  logic               [      RVM_SM_W-1:0]           fill_dst;
-  logic               [ RVM_FLIT_ID_W-1:0]           fill_id;
-  logic               [               1:0]           fill_sector;
-  rvm_err_e                                          fill_status;
-  rvm_sector_data_t                                  fill_data;
-  logic                                              mshr_err_valid;
-  rvm_err_rec_t                                      mshr_err;
-  logic                                              mshr_released;
+  logic                                        mshr_match;
+  logic             [ RVM_L2_MSHR_W-1:0]       mshr_match_index;
+  logic                                        mshr_match_open;
+  logic                                        mshr_match_install;
+  logic                                        mshr_match_sys;
+  logic                                        mshr_match_full;
+  rvm_sector_mask_t                            mshr_match_readers;
+  logic                                        mshr_free;
+  logic             [ RVM_L2_MSHR_W-1:0]       mshr_free_index;
+  logic             [          Ways-1:0]       mshr_reserved;
+  logic                                        mshr_sys_pending;
+  logic                                        mshr_cmd;
+  logic                                        mshr_cmd_alloc;
+  logic             [ RVM_L2_MSHR_W-1:0]       mshr_cmd_index;
+  logic             [          WayW-1:0]       mshr_cmd_way;
+  logic                                        mshr_cmd_install;
+  rvm_sector_mask_t                            mshr_cmd_need;
+  logic                                        mshr_cmd_waiter;
+  rvm_sector_mask_t                            mshr_cmd_waiter_sectors;
+  logic                                        mshr_cmd_write;
+  logic                                        mshr_close_sys;
+  logic                                        install_valid;
+  logic                                        install_issue;
+  logic                                        install_done;
+  logic                                        install_retry;
+  rvm_line_t                                   install_line;
+  logic             [          SetW-1:0]       install_set;
+  logic             [          WayW-1:0]       install_way;
+  logic                                        install_enable;
+  logic                                        install_sys;
+  rvm_sector_mask_t                            install_sectors;
+  rvm_sector_mask_t                            install_dirty;
+  rvm_sector_mask_t                            install_poison;
+  logic             [RVM_LINE_BYTES-1:0]       install_failed_bytes;
+  rvm_sector_data_t [   RVM_SECTORS-1:0]       install_data;
+  logic                                        fill_valid;
+  logic                                        fill_ready;
+  logic             [      RVM_SM_W-1:0]       fill_dst;
+  logic             [ RVM_FLIT_ID_W-1:0]       fill_id;
+  logic             [               1:0]       fill_sector;
+  rvm_err_e                                    fill_status;
+  rvm_sector_data_t                            fill_data;
+  logic                                        mshr_err_valid;
+  rvm_err_rec_t                                mshr_err;
+  logic                                        mshr_released;
 
   // write-back buffer
-  logic                                              wb_match;
-  logic               [   RVM_L2_WB_W-1:0]           wb_match_index;
-  logic                                              wb_match_open;
-  rvm_line_t                                         victim_line;
-  logic                                              wb_victim_match;
-  logic               [RVM_LINE_BYTES-1:0]           wb_match_mask;
-  rvm_sector_mask_t                                  wb_match_poison;
-  rvm_sector_data_t   [   RVM_SECTORS-1:0]           wb_forward_data;
-  logic                                              mshr_cmd_forward;
-  logic                                              wb_free;
-  logic               [   RVM_L2_WB_W-1:0]           wb_free_index;
-  logic                                              wb_cmd;
-  logic                                              wb_cmd_alloc;
-  logic               [   RVM_L2_WB_W-1:0]           wb_cmd_index;
-  rvm_line_t                                         wb_cmd_line;
-  logic               [RVM_LINE_BYTES-1:0]           wb_cmd_line_mask;
-  logic                                              wb_cmd_write;
-  logic                                              wb_cmd_poison;
-  logic                                              wb_cmd_ack;
-  logic                                              wb_cmd_ack_error;
-  logic                                              wb_line_valid;
-  logic               [   RVM_L2_WB_W-1:0]           wb_line_index;
-  rvm_sector_data_t   [   RVM_SECTORS-1:0]           wb_line_data;
-  rvm_sector_mask_t                                  wb_line_poison;
-  logic                                              ack_valid;
-  logic                                              ack_ready;
-  logic               [      RVM_SM_W-1:0]           ack_dst;
-  rvm_warp_t                                         ack_warp;
-  rvm_err_e                                          ack_status;
-  logic                                              wb_err_valid;
-  rvm_err_rec_t                                      wb_err;
-  logic                                              wb_released;
+  logic                                        wb_match;
+  logic             [   RVM_L2_WB_W-1:0]       wb_match_index;
+  logic                                        wb_match_open;
+  rvm_line_t                                   victim_line;
+  logic                                        wb_victim_match;
+  logic             [RVM_LINE_BYTES-1:0]       wb_match_mask;
+  rvm_sector_mask_t                            wb_match_poison;
+  rvm_sector_data_t [   RVM_SECTORS-1:0]       wb_forward_data;
+  logic                                        mshr_cmd_forward;
+  logic                                        wb_free;
+  logic             [   RVM_L2_WB_W-1:0]       wb_free_index;
+  logic                                        wb_cmd;
+  logic                                        wb_cmd_alloc;
+  logic             [   RVM_L2_WB_W-1:0]       wb_cmd_index;
+  rvm_line_t                                   wb_cmd_line;
+  logic             [RVM_LINE_BYTES-1:0]       wb_cmd_line_mask;
+  logic                                        wb_cmd_write;
+  logic                                        wb_cmd_poison;
+  logic                                        wb_cmd_ack;
+  logic                                        wb_cmd_ack_error;
+  logic                                        wb_line_valid;
+  logic             [   RVM_L2_WB_W-1:0]       wb_line_index;
+  rvm_sector_data_t [   RVM_SECTORS-1:0]       wb_line_data;
+  rvm_sector_mask_t                            wb_line_poison;
+  logic                                        ack_valid;
+  logic                                        ack_ready;
+  logic             [      RVM_SM_W-1:0]       ack_dst;
+  rvm_warp_t                                   ack_warp;
+  rvm_err_e                                    ack_status;
+  logic                                        wb_err_valid;
+  rvm_err_rec_t                                wb_err;
+  logic                                        wb_released;
 
   // replay queue and response sender
-  logic                                              replay_push;
-  logic                                              replay_pop;
-  logic                                              replay_head_valid;
-  req_flit_t                                         replay_head;
-  logic               [  ReplayCountW-1:0]           replay_count;
-  logic                                              replay_hit;
-  logic                                              job_valid;
-  rvm_err_e           [   RVM_SECTORS-1:0]           job_status;
-  logic               [     JobCountW-1:0]           job_count;
-  logic               [   CFG.num_sms-1:0]           sysinv_pending;
-  logic               [   CFG.num_sms-1:0]           sysinv_sent;
+  logic                                        replay_push;
+  logic                                        replay_pop;
+  logic                                        replay_head_valid;
+  req_flit_t                                   replay_head;
+  logic             [  ReplayCountW-1:0]       replay_count;
+  logic                                        replay_hit;
+  logic                                        job_valid;
+  rvm_err_e         [   RVM_SECTORS-1:0]       job_status;
+  logic             [     JobCountW-1:0]       job_count;
+  logic             [   CFG.num_sms-1:0]       sysinv_pending;
+  logic             [   CFG.num_sms-1:0]       sysinv_sent;
+
 
   // lock table for read-modify-writes and corrections
-  rvm_l2_lock_state_e [         Locks-1:0]           lock_state;
-  rvm_line_t          [         Locks-1:0]           lock_line;
-  logic               [         Locks-1:0][SetW-1:0] lock_set;
-  logic               [         Locks-1:0][WayW-1:0] lock_way;
-  logic               [         Locks-1:0][     1:0] lock_sector;
-  rvm_sector_data_t   [         Locks-1:0]           lock_data;
-  logic               [         Locks-1:0]           lock_poison;
-  logic               [         Locks-1:0]           lock_dirty;
-  logic               [         Locks-1:0]           lock_allocate;
-  logic               [         Locks-1:0]           lock_fix;
-  logic                                              lock_free_valid;
-  logic               [         LockW-1:0]           lock_free_index;
-  logic                                              lock_pick_valid;
-  logic               [         LockW-1:0]           lock_pick;
-  logic                                              lock_line_hit;
-  logic               [          Ways-1:0]           lock_ways;
-  logic                                              lock_released;
+  logic                                        lock_free_valid;
+  logic             [         LockW-1:0]       lock_free_index;
+  logic                                        lock_pick_valid;
+  logic             [         LockW-1:0]       lock_pick;
+  logic             [          SetW-1:0]       lock_pick_set;
+  logic                                        lock_line_hit;
+  logic             [          Ways-1:0]       lock_ways;
+  rvm_line_t                                   lock_pass_line;
+  logic                                        lock_pass_reading;
+  logic             [          WayW-1:0]       lock_pass_way;
+  logic             [               1:0]       lock_pass_sector;
+  logic                                        lock_pass_allocate;
+  logic                                        lock_pass_fix;
+  logic                                        lock_pass_dirty;
+  logic                                        lock_pass_poison;
+  rvm_sector_data_t                            lock_pass_data;
+  logic                                        lock_released;
 
-  always_comb begin
-    lock_free_valid = 1'b0;
-    lock_free_index = '0;
-    lock_pick_valid = 1'b0;
-    lock_pick       = '0;
-    lock_line_hit   = 1'b0;
-    lock_ways       = '0;
-    for (int i = Locks - 1; i >= 0; i--) begin
-      if (lock_state[i] == LOCK_FREE) begin
-        lock_free_valid = 1'b1;
-        lock_free_index = LockW'(i);
-      end
-      if (lock_state[i] == LOCK_ISSUE_READ || lock_state[i] == LOCK_WRITE_READY) begin
-        lock_pick_valid = 1'b1;
-        lock_pick       = LockW'(i);
-      end
-    end
-    for (int i = 0; i < Locks; i++) begin
-      if (lock_state[i] != LOCK_FREE && lock_line[i] == t_flit.line) lock_line_hit = 1'b1;
-      if (lock_state[i] != LOCK_FREE && lock_set[i] == t_set) lock_ways[lock_way[i]] = 1'b1;
-    end
-  end
-
-  // atomics: an op reads its sector in the data stage and is presented to the unit one cycle
-  // later, so the unit forwards over a window of one cycle
-  localparam int unsigned AmoWindow = 1;
-  localparam int unsigned AmoSlots = 8;
-  localparam int unsigned AmoHistory = 6;
-  localparam int unsigned AmoCountW = $clog2(AmoSlots + 1);
-
-  typedef struct packed {
-    logic [RVM_SM_W-1:0]      src;
-    logic [RVM_FLIT_ID_W-1:0] id;
-    rvm_warp_t                warp;
-    logic [1:0][63:0]         old_value;
-    logic                     poison;
-  } amo_response_t;
-
-  logic                                                     amo_op_valid;
-  rvm_l2_amo_op_t                                           amo_op;
-  logic                                                     amo_result_valid;
-  rvm_l2_amo_result_t                                       amo_result;
-  logic               [                      3:0]           amo_busy_valid;
-  rvm_l2_amo_key_t                                          amo_busy_key     [4];
-  logic               [           AmoHistory-1:0]           amo_recent;
-  rvm_line_t          [           AmoHistory-1:0]           amo_recent_line;
-  logic               [           AmoHistory-1:0][SetW-1:0] amo_recent_set;
-  logic               [           AmoHistory-1:0][WayW-1:0] amo_recent_way;
-  logic                                                     amo_line_hit;
-  logic               [                 Ways-1:0]           amo_ways;
-  logic               [                      4:0]           amo_bubble;
-  logic                                                     amo_pair_block;
-  logic               [            AmoCountW-1:0]           amo_outstanding;
-  logic                                                     amo_issue;
-  logic                                                     amo_dropped;
-  logic                                                     amo_rsp_valid;
-  logic                                                     amo_rsp_ready;
-  amo_response_t                                            amo_rsp;
-  logic                                                     amo_push_ready;
-  logic                                                     amo_new_ok;
-  logic                                                     amo_replay_ok;
+  // atomics
+  logic                                        amo_admit_ok;
+  logic                                        amo_bubble;
+  logic                                        amo_line_hit;
+  logic             [          Ways-1:0]       amo_ways;
+  logic                                        amo_dropped;
+  logic                                        amo_result_valid;
+  logic             [          SetW-1:0]       amo_result_set;
+  logic             [          WayW-1:0]       amo_result_way;
+  logic             [               1:0]       amo_result_sector;
+  rvm_sector_data_t                            amo_result_data;
+  logic             [               3:0]       amo_busy_valid;
+  rvm_l2_amo_key_t                             amo_busy_key            [4];
+  logic                                        amo_rsp_valid;
+  logic                                        amo_rsp_ready;
+  logic             [      RVM_SM_W-1:0]       amo_rsp_src;
+  logic             [ RVM_FLIT_ID_W-1:0]       amo_rsp_id;
+  rvm_warp_t                                   amo_rsp_warp;
+  logic             [               1:0][63:0] amo_rsp_old;
+  logic                                        amo_rsp_poison;
 
   // system invalidation sweep
-  logic                                                     sweep_active;
-  logic               [                 SetW-1:0]           sweep_issue_set;
-  logic                                                     sweep_issue_done;
-  logic               [          CFG.num_sms-1:0]           sweep_current;
-  logic               [          CFG.num_sms-1:0]           sweep_next;
-  logic               [                 Sets-1:0]           set_has_sys;
+  logic                                        sweep_issue_valid;
+  logic             [          SetW-1:0]       sweep_issue_set;
+  logic                                        sweep_active;
+  logic                                        sys_present;
+  logic                                        set_sys;
 
-  // arbiter: lock passes, installs, sweeps, replays, new requests
-  logic                                                     a_lock;
-  logic                                                     pipe_go;
-  logic               [                      3:0]           record_room;
-  logic                                                     a_install;
-  logic                                                     a_sweep;
-  logic                                                     a_replay;
-  logic                                                     a_new;
-  logic                                                     job_room;
-  logic                                                     replay_room;
-  logic                                                     replay_inflight;
-  logic                                                     replay_wake;
-  logic               [$clog2(WakeTimeout+1)-1:0]           wake_timer;
-  logic                                                     install_inflight;
-  int unsigned                                              jobs_inflight;
+  rvm_l2_issue #(
+      .CFG       (CFG),
+      .req_flit_t(req_flit_t),
+      .LOCK_W    (LockW),
+      .JOBS      (Jobs)
+  ) u_issue (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .req_valid     (req_valid),
+      .req           (req),
+      .req_credit    (req_credit),
+      .pipe_ready    (record_room[0] && record_room[1] && !amo_bubble),
+      .lock_valid    (lock_pick_valid),
+      .lock_index    (lock_pick),
+      .lock_set      (lock_pick_set),
+      .install_valid (install_valid),
+      .install_set   (install_set),
+      .sweep_valid   (sweep_issue_valid),
+      .sweep_set     (sweep_issue_set),
+      .replay_valid  (replay_head_valid),
+      .replay_flit   (replay_head),
+      .replay_count  (replay_count),
+      .amo_admit_ok  (amo_admit_ok),
+      .job_count     (job_count),
+      .jobs_later    (2'(d_valid && d_stage.job) + 2'(r_valid && r_stage.job)),
+      .mshr_released (mshr_released),
+      .wb_released   (wb_released),
+      .lock_released (lock_released),
+      .install_done  (install_done),
+      .a_lock        (a_lock),
+      .a_install     (a_install),
+      .a_sweep       (a_sweep),
+      .amo_issue     (amo_issue),
+      .amo_issue_pair(amo_issue_pair),
+      .tag_read      (tag_read),
+      .tag_read_set  (tag_read_set),
+      .t_valid       (t_valid),
+      .t_kind        (t_kind),
+      .t_replay      (t_replay),
+      .t_flit        (t_flit),
+      .t_set         (t_set),
+      .t_lock        (t_lock)
+  );
 
-  always_comb begin
-    jobs_inflight = 32'(t_valid && t_kind == PASS_REQ) + 32'(d_valid && d_stage.job)
-                  + 32'(r_valid && r_stage.job);
-  end
-
-  assign job_room = 32'(job_count) + jobs_inflight + 1 <= Jobs;
-  assign replay_room = 32'(replay_count) + 32'(t_valid && t_kind == PASS_REQ && !t_replay)
-                     < CFG.l2_replay_depth;
-  assign replay_inflight = t_valid && t_kind == PASS_REQ && t_replay;
-
-  // the result of an atomic takes the data stage of the pass issued five cycles after it
-  assign pipe_go = init_done && record_room[0] && record_room[1] && !amo_bubble[0];
-  assign amo_new_ok = in_flit.kind != RVM_REQ_ATOMIC
-                    || (!amo_pair_block && 32'(amo_outstanding) < AmoSlots);
-  assign amo_replay_ok = replay_head.kind != RVM_REQ_ATOMIC
-                       || (!amo_pair_block && 32'(amo_outstanding) < AmoSlots);
-  assign a_lock = pipe_go && lock_pick_valid;
-  assign a_install = pipe_go && !a_lock && install_valid && !install_inflight;
-  assign a_sweep = pipe_go && !a_lock && !a_install && sweep_active && !sweep_issue_done;
-  assign a_replay = pipe_go && !a_lock && !a_install && !a_sweep && replay_head_valid && amo_replay_ok
-                  && !replay_inflight && replay_wake && job_room;
-  assign a_new = pipe_go && !a_lock && !a_install && !a_sweep && !a_replay && in_valid && amo_new_ok
-               && job_room && replay_room;
-  assign in_pop = a_new;
   assign install_issue = a_install;
 
-  always_comb begin
-    tag_read     = a_lock || a_install || a_sweep || a_replay || a_new;
-    tag_read_set = '0;
-    if (a_lock) tag_read_set = lock_set[lock_pick];
-    else if (a_install) tag_read_set = install_set;
-    else if (a_sweep) tag_read_set = sweep_issue_set;
-    else if (a_replay) tag_read_set = set_of(replay_head.line);
-    else tag_read_set = set_of(in_flit.line);
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t_valid          <= 1'b0;
-      t_kind           <= PASS_REQ;
-      t_replay         <= 1'b0;
-      t_set            <= '0;
-      t_lock           <= '0;
-      install_inflight <= 1'b0;
-    end else begin
-      t_valid  <= tag_read;
-      t_replay <= a_replay;
-      t_set    <= tag_read_set;
-      t_lock   <= lock_pick;
-      if (a_lock) t_kind <= PASS_LOCK;
-      else if (a_install) t_kind <= PASS_INSTALL;
-      else if (a_sweep) t_kind <= PASS_SWEEP;
-      else t_kind <= PASS_REQ;
-      install_inflight <= a_install;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (a_replay) t_flit <= replay_head;
-    else if (a_new) t_flit <= in_flit;
-  end
 
   // update stage
   tag_entry_t [Ways-1:0] entry;
@@ -506,7 +399,7 @@ module rvm_l2_slice
   always_comb begin
     t_line = t_flit.line;
     unique case (t_kind)
-      PASS_LOCK:    t_line = lock_line[t_lock];
+      PASS_LOCK:    t_line = lock_pass_line;
       PASS_INSTALL: t_line = install_line;
       default:      t_line = t_flit.line;
     endcase
@@ -518,16 +411,6 @@ module rvm_l2_slice
       entry[w] = tag_double[w] ? '0 : tag_entry_t'(tag_entry_raw[w]);
     end
     tag_error = (tag_single | tag_double) != '0;
-  end
-
-  // a line stays busy from the update stage of its atomic until the result is in the array
-  always_comb begin
-    amo_line_hit = 1'b0;
-    amo_ways     = '0;
-    for (int i = 0; i < AmoHistory; i++) begin
-      if (amo_recent[i] && amo_recent_line[i] == t_line) amo_line_hit = 1'b1;
-      if (amo_recent[i] && amo_recent_set[i] == t_set) amo_ways[amo_recent_way[i]] = 1'b1;
-    end
   end
 
   // decisions of the update stage
@@ -570,14 +453,14 @@ module rvm_l2_slice
       .victim_line            (victim_line),
       .lock_free_valid        (lock_free_valid),
       .lock_free_index        (lock_free_index),
-      .lock_reading           (lock_state[t_lock] == LOCK_READING),
-      .lock_way               (lock_way[t_lock]),
-      .lock_sector            (lock_sector[t_lock]),
-      .lock_allocate          (lock_allocate[t_lock]),
-      .lock_fix               (lock_fix[t_lock]),
-      .lock_dirty             (lock_dirty[t_lock]),
-      .lock_poison            (lock_poison[t_lock]),
-      .lock_data              (lock_data[t_lock]),
+      .lock_reading           (lock_pass_reading),
+      .lock_way               (lock_pass_way),
+      .lock_sector            (lock_pass_sector),
+      .lock_allocate          (lock_pass_allocate),
+      .lock_fix               (lock_pass_fix),
+      .lock_dirty             (lock_pass_dirty),
+      .lock_poison            (lock_pass_poison),
+      .lock_data              (lock_pass_data),
       .install_enable         (install_enable),
       .install_failed_bytes   (install_failed_bytes),
       .install_way            (install_way),
@@ -587,7 +470,7 @@ module rvm_l2_slice
       .install_poison         (install_poison),
       .install_data           (install_data),
       .sweep_active           (sweep_active),
-      .sys_present            (set_has_sys != '0),
+      .sys_present            (sys_present),
       .mshr_sys_pending       (mshr_sys_pending),
       .next_entry             (next_entry),
       .lru_new                (lru_new),
@@ -639,8 +522,40 @@ module rvm_l2_slice
   end
 
   assign replay_push = t_valid && t_kind == PASS_REQ && (do_replay || do_park) && !t_replay;
-  assign replay_pop = t_valid && t_kind == PASS_REQ && !(do_replay || do_park) && t_replay;
-  assign mshr_close_sys = t_valid && (sysinv_start || (sweep_finish && sweep_next != '0));
+  assign replay_pop  = t_valid && t_kind == PASS_REQ && !(do_replay || do_park) && t_replay;
+
+
+  always_comb begin
+    set_sys = 1'b0;
+    for (int w = 0; w < Ways; w++)
+    set_sys = set_sys || (next_entry[w].sys && next_entry[w].valid != '0);
+  end
+
+  rvm_l2_sweep #(
+      .CFG(CFG)
+  ) u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .issue_valid   (sweep_issue_valid),
+      .issue_set     (sweep_issue_set),
+      .issue         (a_sweep),
+      .t_valid       (t_valid),
+      .t_set         (t_set),
+      .src           (t_flit.src),
+      .sysinv_now    (sysinv_now),
+      .sysinv_start  (sysinv_start),
+      .sysinv_queue  (sysinv_queue),
+      .finish        (sweep_finish),
+      .active        (sweep_active),
+      .close_sys     (mshr_close_sys),
+      .set_write     (tag_write),
+      .set_sys       (set_sys),
+      .sys_present   (sys_present),
+      .sysinv_pending(sysinv_pending),
+      .sysinv_sent   (sysinv_sent)
+  );
+
+
 
   // data stage
   always_ff @(posedge clk or negedge rst_n) begin
@@ -669,9 +584,6 @@ module rvm_l2_slice
   logic                   read_double;
   logic             [1:0] error_sector;
   logic                   fresh_double;
-  logic                   r_lock_alloc;
-  logic                   r_lock_fix;
-  logic                   r_lock_hit;
 
   always_comb begin
     for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
@@ -688,14 +600,6 @@ module rvm_l2_slice
       if (checked[s] && array_double[s]) read_double = 1'b1;
     end
     fresh_double = read_double && !r_stage.poison[error_sector];
-    r_lock_hit   = 1'b0;
-    for (int i = 0; i < Locks; i++) begin
-      if (lock_state[i] != LOCK_FREE && lock_line[i] == r_stage.line) r_lock_hit = 1'b1;
-    end
-    r_lock_alloc = r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_ATOMIC)
-                 && (read_single || fresh_double)
-                 && !r_lock_hit && lock_free_valid && !(t_valid && lock_alloc);
-    r_lock_fix = array_double[error_sector];
   end
 
   always_ff @(posedge clk) begin
@@ -720,111 +624,115 @@ module rvm_l2_slice
   assign wb_line_poison = r_stage.wb_from_install ? '0
                         : (r_stage.poison | array_double) & r_stage.wb_sectors;
 
-  // lock table updates
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lock_state    <= '{default: LOCK_FREE};
-      lock_line     <= '0;
-      lock_set      <= '0;
-      lock_way      <= '0;
-      lock_sector   <= '0;
-      lock_poison   <= '0;
-      lock_dirty    <= '0;
-      lock_allocate <= '0;
-      lock_fix      <= '0;
-    end else begin
-      if (a_lock) begin
-        lock_state[lock_pick] <= lock_state[lock_pick] == LOCK_ISSUE_READ ? LOCK_READING : LOCK_WRITING;
-      end
-      if (t_valid && t_kind == PASS_LOCK && lock_done) lock_state[t_lock] <= LOCK_FREE;
-      if (t_valid && t_kind == PASS_LOCK && lock_retry) begin
-        lock_state[t_lock] <= lock_state[t_lock] == LOCK_READING ? LOCK_ISSUE_READ : LOCK_WRITE_READY;
-      end
-      if (t_valid && lock_alloc) begin
-        lock_state[lock_free_index]    <= lock_alloc_ready ? LOCK_WRITE_READY : LOCK_READING;
-        lock_line[lock_free_index]     <= t_line;
-        lock_set[lock_free_index]      <= t_set;
-        lock_way[lock_free_index]      <= lock_alloc_way;
-        lock_sector[lock_free_index]   <= lock_alloc_sector;
-        lock_poison[lock_free_index]   <= 1'b0;
-        lock_dirty[lock_free_index]    <= lock_alloc_dirty;
-        lock_allocate[lock_free_index] <= lock_alloc_allocate;
-        lock_fix[lock_free_index]      <= lock_alloc_fix;
-      end
-      if (r_valid && r_stage.op == DOP_RMW) begin
-        lock_state[r_stage.lock] <= LOCK_WRITE_READY;
-        lock_poison[r_stage.lock] <= r_stage.poison[r_stage.sector] || array_double[r_stage.sector];
-      end
-      if (r_valid && r_stage.op == DOP_FIX_READ) begin
-        if (array_single[r_stage.sector] || array_double[r_stage.sector]) begin
-          lock_state[r_stage.lock]  <= LOCK_WRITE_READY;
-          lock_fix[r_stage.lock]    <= array_double[r_stage.sector];
-          lock_poison[r_stage.lock] <= r_stage.poison[r_stage.sector];
-        end else begin
-          lock_state[r_stage.lock] <= LOCK_FREE;
-        end
-      end
-      if (r_lock_alloc) begin
-        lock_state[lock_free_index]    <= r_lock_fix ? LOCK_WRITE_READY : LOCK_ISSUE_READ;
-        lock_line[lock_free_index]     <= r_stage.line;
-        lock_set[lock_free_index]      <= r_stage.set;
-        lock_way[lock_free_index]      <= r_stage.way;
-        lock_sector[lock_free_index]   <= error_sector;
-        lock_poison[lock_free_index]   <= r_stage.poison[error_sector];
-        lock_dirty[lock_free_index]    <= 1'b0;
-        lock_allocate[lock_free_index] <= 1'b0;
-        lock_fix[lock_free_index]      <= r_lock_fix;
-      end
-    end
-  end
 
-  always_ff @(posedge clk) begin
-    if (t_valid && lock_alloc) lock_data[lock_free_index] <= t_flit.data;
-    if (r_valid && r_stage.op == DOP_RMW) lock_data[r_stage.lock] <= merged;
-    if (r_valid && r_stage.op == DOP_FIX_READ)
-      lock_data[r_stage.lock] <= array_read[r_stage.sector];
-  end
-
-  assign lock_released = (t_valid && t_kind == PASS_LOCK && lock_done)
-                       || (r_valid && r_stage.op == DOP_FIX_READ
-                           && !(array_single[r_stage.sector] || array_double[r_stage.sector]));
-
-  // atomic unit
-  assign amo_op_valid = r_valid && r_stage.op == DOP_ATOMIC;
-
-  always_comb begin
-    amo_op            = '0;
-    amo_op.key.set    = 7'(r_stage.set);
-    amo_op.key.way    = 4'(r_stage.way);
-    amo_op.key.sector = r_stage.sector;
-    amo_op.amo        = r_stage.amo;
-    amo_op.wide       = r_stage.amo_wide;
-    amo_op.lane_valid = r_stage.amo_valid;
-    amo_op.word       = r_stage.amo_word;
-    for (int k = 0; k < 2; k++) begin
-      amo_op.operand[k] = r_write_data[128*k+:64];
-      amo_op.compare[k] = r_write_data[128*k+64+:64];
-    end
-    amo_op.sector_data = array_read[r_stage.sector];
-    amo_op.poison      = r_stage.poison[r_stage.sector] || array_double[r_stage.sector];
-    amo_op.src         = r_stage.job_dst;
-    amo_op.id          = r_stage.job_id;
-    amo_op.warp        = r_stage.job_warp;
-  end
-
-  rvm_l2_atomic #(
-      .CFG       (CFG),
-      .FWD_WINDOW(AmoWindow)
-  ) u_atomic (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .op_valid    (amo_op_valid),
-      .op          (amo_op),
-      .result_valid(amo_result_valid),
-      .result      (amo_result),
-      .busy_valid  (amo_busy_valid),
-      .busy_key    (amo_busy_key)
+  rvm_l2_lock #(
+      .CFG  (CFG),
+      .LOCKS(Locks)
+  ) u_lock (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lookup_line(t_flit.line),
+      .lookup_set(t_set),
+      .line_hit(lock_line_hit),
+      .held_ways(lock_ways),
+      .free_valid(lock_free_valid),
+      .free_index(lock_free_index),
+      .pick_valid(lock_pick_valid),
+      .pick(lock_pick),
+      .pick_set(lock_pick_set),
+      .pick_take(a_lock),
+      .pass_valid(t_valid && t_kind == PASS_LOCK),
+      .pass_index(t_lock),
+      .pass_done(lock_done),
+      .pass_retry(lock_retry),
+      .pass_line(lock_pass_line),
+      .pass_reading(lock_pass_reading),
+      .pass_way(lock_pass_way),
+      .pass_sector(lock_pass_sector),
+      .pass_allocate(lock_pass_allocate),
+      .pass_fix(lock_pass_fix),
+      .pass_dirty(lock_pass_dirty),
+      .pass_poison(lock_pass_poison),
+      .pass_data(lock_pass_data),
+      .alloc_valid(t_valid && lock_alloc),
+      .alloc_ready(lock_alloc_ready),
+      .alloc_line(t_line),
+      .alloc_set(t_set),
+      .alloc_way(lock_alloc_way),
+      .alloc_sector(lock_alloc_sector),
+      .alloc_dirty(lock_alloc_dirty),
+      .alloc_allocate(lock_alloc_allocate),
+      .alloc_fix(lock_alloc_fix),
+      .alloc_data(t_flit.data),
+      .result_rmw(r_valid && r_stage.op == DOP_RMW),
+      .result_fix_read(r_valid && r_stage.op == DOP_FIX_READ),
+      .result_index(r_stage.lock),
+      .result_single(array_single[r_stage.sector]),
+      .result_double(array_double[r_stage.sector]),
+      .result_poison(r_stage.poison[r_stage.sector]),
+      .result_merged(merged),
+      .result_read(array_read[r_stage.sector]),
+      .correct_valid  (r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_ATOMIC)
+                       && (read_single || fresh_double)),
+      .correct_line(r_stage.line),
+      .correct_set(r_stage.set),
+      .correct_way(r_stage.way),
+      .correct_sector(error_sector),
+      .correct_poison(r_stage.poison[error_sector]),
+      .correct_fix(array_double[error_sector]),
+      .released(lock_released)
   );
+
+  // atomics
+  assign amo_dropped = t_valid && t_kind == PASS_REQ && t_flit.kind == RVM_REQ_ATOMIC
+                     && !(t_next_valid && t_next.op == DOP_ATOMIC);
+
+  rvm_l2_amo_path #(
+      .CFG(CFG)
+  ) u_amo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .admit_ok      (amo_admit_ok),
+      .bubble        (amo_bubble),
+      .issue         (amo_issue),
+      .issue_pair    (amo_issue_pair),
+      .dropped       (amo_dropped),
+      .lookup_line   (t_line),
+      .lookup_set    (t_set),
+      .update_valid  (t_next_valid && t_next.op == DOP_ATOMIC),
+      .update_way    (t_next.way),
+      .line_hit      (amo_line_hit),
+      .held_ways     (amo_ways),
+      .op_valid      (r_valid && r_stage.op == DOP_ATOMIC),
+      .op_set        (r_stage.set),
+      .op_way        (r_stage.way),
+      .op_sector     (r_stage.sector),
+      .op_amo        (r_stage.amo),
+      .op_wide       (r_stage.amo_wide),
+      .op_lanes      (r_stage.amo_valid),
+      .op_word       (r_stage.amo_word),
+      .op_operands   (r_write_data),
+      .op_sector_data(array_read[r_stage.sector]),
+      .op_poison     (r_stage.poison[r_stage.sector] || array_double[r_stage.sector]),
+      .op_src        (r_stage.job_dst),
+      .op_id         (r_stage.job_id),
+      .op_warp       (r_stage.job_warp),
+      .result_valid  (amo_result_valid),
+      .result_set    (amo_result_set),
+      .result_way    (amo_result_way),
+      .result_sector (amo_result_sector),
+      .result_data   (amo_result_data),
+      .busy_valid    (amo_busy_valid),
+      .busy_key      (amo_busy_key),
+      .rsp_valid     (amo_rsp_valid),
+      .rsp_ready     (amo_rsp_ready),
+      .rsp_src       (amo_rsp_src),
+      .rsp_id        (amo_rsp_id),
+      .rsp_warp      (amo_rsp_warp),
+      .rsp_old       (amo_rsp_old),
+      .rsp_poison    (amo_rsp_poison)
+  );
+
 
   // results are written in the data stage slot left empty for them
   always_comb begin
@@ -837,128 +745,13 @@ module rvm_l2_slice
     if (amo_result_valid) begin
       array_valid   = 1'b1;
       array_write   = 1'b1;
-      array_set     = SetW'(amo_result.key.set);
-      array_way     = WayW'(amo_result.key.way);
-      array_sectors = RVM_SECTORS'(1) << amo_result.key.sector;
-      for (int s = 0; s < RVM_SECTORS; s++) array_write_data[s] = amo_result.sector_data;
+      array_set     = amo_result_set;
+      array_way     = amo_result_way;
+      array_sectors = RVM_SECTORS'(1) << amo_result_sector;
+      for (int s = 0; s < RVM_SECTORS; s++) array_write_data[s] = amo_result_data;
     end
   end
 
-  assign amo_issue = (a_replay && replay_head.kind == RVM_REQ_ATOMIC)
-                   || (a_new && in_flit.kind == RVM_REQ_ATOMIC);
-  assign amo_dropped = t_valid && t_kind == PASS_REQ && t_flit.kind == RVM_REQ_ATOMIC
-                     && !(t_next_valid && t_next.op == DOP_ATOMIC);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      amo_recent      <= '0;
-      amo_recent_line <= '0;
-      amo_recent_set  <= '0;
-      amo_recent_way  <= '0;
-      amo_bubble      <= '0;
-      amo_pair_block  <= 1'b0;
-      amo_outstanding <= '0;
-    end else begin
-      amo_recent <= {amo_recent[AmoHistory-2:0], t_next_valid && t_next.op == DOP_ATOMIC};
-      amo_recent_line <= {amo_recent_line[AmoHistory-2:0], t_line};
-      amo_recent_set <= {amo_recent_set[AmoHistory-2:0], t_set};
-      amo_recent_way <= {amo_recent_way[AmoHistory-2:0], t_next.way};
-      amo_bubble <= {amo_issue, amo_bubble[4:1]};
-      amo_pair_block  <= amo_issue && (a_replay ? replay_head.amo_valid : in_flit.amo_valid) == 2'b11;
-      amo_outstanding <= amo_outstanding + AmoCountW'(amo_issue) - AmoCountW'(amo_dropped)
-                       - AmoCountW'(amo_rsp_valid && amo_rsp_ready);
-    end
-  end
-
-  rvm_fifo #(
-      .T    (amo_response_t),
-      .DEPTH(AmoSlots)
-  ) u_amo_rsp (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(amo_result_valid),
-      .push_ready(amo_push_ready),
-      .push_data({
-        amo_result.src,
-        amo_result.id,
-        amo_result.warp,
-        amo_result.old_value[1] & {64{amo_result.lane_valid[1]}},
-        amo_result.old_value[0] & {64{amo_result.lane_valid[0]}},
-        amo_result.poison
-      }),
-      .pop_valid(amo_rsp_valid),
-      .pop_ready(amo_rsp_ready),
-      .pop_data(amo_rsp),
-      /* verilator lint_off PINCONNECTEMPTY */  // admission counts the queue with the ops in flight
-      .count()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
-
-  // sweep bookkeeping
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sweep_active     <= 1'b0;
-      sweep_issue_set  <= '0;
-      sweep_issue_done <= 1'b0;
-      sweep_current    <= '0;
-      sweep_next       <= '0;
-      sysinv_pending   <= '0;
-      set_has_sys      <= '0;
-    end else begin
-      sysinv_pending <= sysinv_pending & ~sysinv_sent;
-      if (a_sweep) begin
-        sweep_issue_set <= sweep_issue_set + 1'b1;
-        if (sweep_issue_set == SetW'(Sets - 1)) sweep_issue_done <= 1'b1;
-      end
-      if (t_valid && sysinv_now) begin
-        sysinv_pending <= (sysinv_pending & ~sysinv_sent) | (CFG.num_sms'(1) << t_flit.src);
-      end
-      if (t_valid && sysinv_start) begin
-        sweep_active     <= 1'b1;
-        sweep_issue_set  <= '0;
-        sweep_issue_done <= 1'b0;
-        sweep_current    <= CFG.num_sms'(1) << t_flit.src;
-      end
-      if (t_valid && sysinv_queue) sweep_next <= sweep_next | (CFG.num_sms'(1) << t_flit.src);
-      if (t_valid && sweep_finish) begin
-        sysinv_pending <= (sysinv_pending & ~sysinv_sent) | sweep_current;
-        if (sweep_next != '0) begin
-          sweep_current    <= sweep_next;
-          sweep_next       <= '0;
-          sweep_issue_set  <= '0;
-          sweep_issue_done <= 1'b0;
-        end else begin
-          sweep_active <= 1'b0;
-        end
-      end
-      if (tag_write) begin
-        logic any;
-        any = 1'b0;
-        for (int w = 0; w < Ways; w++)
-        any = any || (next_entry[w].sys && next_entry[w].valid != '0);
-        set_has_sys[t_set] <= any;
-      end
-    end
-  end
-
-  // replay wake-up on any freed resource
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      replay_wake <= 1'b1;
-      wake_timer  <= '0;
-    end else begin
-      wake_timer <= wake_timer + 1'b1;
-      if (a_replay) begin
-        replay_wake <= 1'b0;
-        wake_timer  <= '0;
-      end
-      if (mshr_released || wb_released || lock_released || install_done || wake_timer == ($clog2(
-              WakeTimeout + 1
-          ))'(WakeTimeout)) begin
-        replay_wake <= 1'b1;
-      end
-    end
-  end
 
   rvm_l2_replay #(
       .CFG       (CFG),
@@ -1137,11 +930,11 @@ module rvm_l2_slice
       .ack_status    (ack_status),
       .amo_valid     (amo_rsp_valid),
       .amo_ready     (amo_rsp_ready),
-      .amo_dst       (amo_rsp.src),
-      .amo_id        (amo_rsp.id),
-      .amo_warp      (amo_rsp.warp),
-      .amo_status    (amo_rsp.poison ? RVM_ERR_DATA : RVM_ERR_NONE),
-      .amo_data      (RVM_SECTOR_BITS'(amo_rsp.old_value)),
+      .amo_dst       (amo_rsp_src),
+      .amo_id        (amo_rsp_id),
+      .amo_warp      (amo_rsp_warp),
+      .amo_status    (amo_rsp_poison ? RVM_ERR_DATA : RVM_ERR_NONE),
+      .amo_data      (RVM_SECTOR_BITS'(amo_rsp_old)),
       .sysinv_pending(sysinv_pending),
       .sysinv_sent   (sysinv_sent),
       .rsp_valid     (rsp_valid),
@@ -1200,6 +993,7 @@ module rvm_l2_slice
       .err      (err)
   );
 
+
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) amo_result_valid |-> !(d_valid && d_stage.access))
   else $error("rvm_l2_slice: atomic result met a data stage access");
@@ -1210,17 +1004,10 @@ module rvm_l2_slice
         |-> !d_stage.sectors[amo_busy_key[i].sector])
     else $error("rvm_l2_slice: array access to a sector with an atomic in flight");
   end
-  assert property (@(posedge clk) disable iff (!rst_n) amo_result_valid |-> amo_push_ready)
-  else $error("rvm_l2_slice: atomic response queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> in_push_ready)
-  else $error("rvm_l2_slice: flit arrived without a credit");
-  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !in_pop && !tag_read);
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_count < JobCountW'(Jobs))
   else $error("rvm_l2_slice: response job queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !rd_req_ready |=> rd_req_valid);
   assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid);
-  assert property (@(posedge clk) disable iff (!rst_n) t_valid && lock_alloc |-> lock_free_valid)
-  else $error("rvm_l2_slice: lock table overflow");
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && mshr_cmd && mshr_cmd_alloc |-> mshr_free);
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && wb_cmd && wb_cmd_alloc |-> wb_free);
 `endif

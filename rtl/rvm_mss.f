@@ -15,16 +15,20 @@ rtl/rvm_l1_scope.sv
 rtl/rvm_l1_sender.sv
 rtl/rvm_l1_shared.sv
 rtl/rvm_l1_tags.sv
+rtl/rvm_l2_amo_path.sv
 rtl/rvm_l2_atomic.sv
 rtl/rvm_l2_atomic_fadd.sv
 rtl/rvm_l2_data.sv
 rtl/rvm_l2_decide.sv
 rtl/rvm_l2_ecc.sv
 rtl/rvm_l2_errq.sv
+rtl/rvm_l2_issue.sv
+rtl/rvm_l2_lock.sv
 rtl/rvm_l2_mshr.sv
 rtl/rvm_l2_replay.sv
 rtl/rvm_l2_rsp.sv
 rtl/rvm_l2_slice.sv
+rtl/rvm_l2_sweep.sv
 rtl/rvm_l2_tag.sv
 rtl/rvm_l2_wbuf.sv
 rtl/rvm_mem_port.sv

@@ -1,0 +1,201 @@
+module rvm_l2_amo_path
+  import rvm_pkg::*;
+  import rvm_l2_pkg::*;
+#(
+    parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // admission and issue
+    output logic admit_ok,
+    output logic bubble,
+    input  logic issue,
+    input  logic issue_pair,
+    input  logic dropped,
+
+    // line and way hazards of the pass in the update stage
+    input  rvm_line_t                           lookup_line,
+    input  logic      [$clog2(CFG.l2_sets)-1:0] lookup_set,
+    input  logic                                update_valid,
+    input  logic      [$clog2(CFG.l2_ways)-1:0] update_way,
+    output logic                                line_hit,
+    output logic      [        CFG.l2_ways-1:0] held_ways,
+
+    // operation in the result stage
+    input logic                                            op_valid,
+    input logic             [$clog2(CFG.l2_sets)-1:0]      op_set,
+    input logic             [$clog2(CFG.l2_ways)-1:0]      op_way,
+    input logic             [                    1:0]      op_sector,
+    input rvm_amo_e                                        op_amo,
+    input logic                                            op_wide,
+    input logic             [                    1:0]      op_lanes,
+    input logic             [                    1:0][2:0] op_word,
+    input rvm_sector_data_t                                op_operands,
+    input rvm_sector_data_t                                op_sector_data,
+    input logic                                            op_poison,
+    input logic             [           RVM_SM_W-1:0]      op_src,
+    input logic             [      RVM_FLIT_ID_W-1:0]      op_id,
+    input rvm_warp_t                                       op_warp,
+
+    // result written back into the array
+    output logic                                       result_valid,
+    output logic             [$clog2(CFG.l2_sets)-1:0] result_set,
+    output logic             [$clog2(CFG.l2_ways)-1:0] result_way,
+    output logic             [                    1:0] result_sector,
+    output rvm_sector_data_t                           result_data,
+    output logic             [                    3:0] busy_valid,
+    output rvm_l2_amo_key_t                            busy_key     [4],
+
+    // response toward the sender
+    output logic                                rsp_valid,
+    input  logic                                rsp_ready,
+    output logic      [     RVM_SM_W-1:0]       rsp_src,
+    output logic      [RVM_FLIT_ID_W-1:0]       rsp_id,
+    output rvm_warp_t                           rsp_warp,
+    output logic      [              1:0][63:0] rsp_old,
+    output logic                                rsp_poison
+);
+
+  localparam int unsigned SetW = $clog2(CFG.l2_sets);
+  localparam int unsigned WayW = $clog2(CFG.l2_ways);
+
+  // an op reads its sector in the data stage and is presented to the unit one cycle later, so the
+  // unit forwards over a window of one cycle
+  localparam int unsigned Window = 1;
+  localparam int unsigned Slots = 8;
+  localparam int unsigned History = 6;
+  localparam int unsigned CountW = $clog2(Slots + 1);
+
+  typedef struct packed {
+    logic [RVM_SM_W-1:0]      src;
+    logic [RVM_FLIT_ID_W-1:0] id;
+    rvm_warp_t                warp;
+    logic [1:0][63:0]         old_value;
+    logic                     poison;
+  } response_t;
+
+  rvm_l2_amo_op_t                             op;
+  rvm_l2_amo_result_t                         result;
+  logic               [History-1:0]           recent;
+  rvm_line_t          [History-1:0]           recent_line;
+  logic               [History-1:0][SetW-1:0] recent_set;
+  logic               [History-1:0][WayW-1:0] recent_way;
+  logic               [        4:0]           bubbles;
+  logic                                       pair_block;
+  logic               [ CountW-1:0]           outstanding;
+  logic                                       push_ready;
+  response_t                                  response;
+
+  // the result of an atomic takes the data stage of the pass issued five cycles after it
+  assign bubble   = bubbles[0];
+  assign admit_ok = !pair_block && 32'(outstanding) < Slots;
+
+  // a line stays busy from the update stage of its atomic until the result is in the array
+  always_comb begin
+    line_hit  = 1'b0;
+    held_ways = '0;
+    for (int i = 0; i < History; i++) begin
+      if (recent[i] && recent_line[i] == lookup_line) line_hit = 1'b1;
+      if (recent[i] && recent_set[i] == lookup_set) held_ways[recent_way[i]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent      <= '0;
+      recent_line <= '0;
+      recent_set  <= '0;
+      recent_way  <= '0;
+      bubbles     <= '0;
+      pair_block  <= 1'b0;
+      outstanding <= '0;
+    end else begin
+      recent <= {recent[History-2:0], update_valid};
+      recent_line <= {recent_line[History-2:0], lookup_line};
+      recent_set <= {recent_set[History-2:0], lookup_set};
+      recent_way <= {recent_way[History-2:0], update_way};
+      bubbles <= {issue, bubbles[4:1]};
+      pair_block <= issue && issue_pair;
+      outstanding <= outstanding + CountW'(issue) - CountW'(dropped) - CountW'(rsp_valid && rsp_ready);
+    end
+  end
+
+  // unit
+  always_comb begin
+    op            = '0;
+    op.key.set    = 7'(op_set);
+    op.key.way    = 4'(op_way);
+    op.key.sector = op_sector;
+    op.amo        = op_amo;
+    op.wide       = op_wide;
+    op.lane_valid = op_lanes;
+    op.word       = op_word;
+    for (int k = 0; k < 2; k++) begin
+      op.operand[k] = op_operands[128*k+:64];
+      op.compare[k] = op_operands[128*k+64+:64];
+    end
+    op.sector_data = op_sector_data;
+    op.poison      = op_poison;
+    op.src         = op_src;
+    op.id          = op_id;
+    op.warp        = op_warp;
+  end
+
+  rvm_l2_atomic #(
+      .CFG       (CFG),
+      .FWD_WINDOW(Window)
+  ) u_atomic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .op_valid    (op_valid),
+      .op          (op),
+      .result_valid(result_valid),
+      .result      (result),
+      .busy_valid  (busy_valid),
+      .busy_key    (busy_key)
+  );
+
+  assign result_set    = SetW'(result.key.set);
+  assign result_way    = WayW'(result.key.way);
+  assign result_sector = result.key.sector;
+  assign result_data   = result.sector_data;
+
+  // responses
+  rvm_fifo #(
+      .T    (response_t),
+      .DEPTH(Slots)
+  ) u_response (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push_valid(result_valid),
+      .push_ready(push_ready),
+      .push_data({
+        result.src,
+        result.id,
+        result.warp,
+        result.old_value[1] & {64{result.lane_valid[1]}},
+        result.old_value[0] & {64{result.lane_valid[0]}},
+        result.poison
+      }),
+      .pop_valid(rsp_valid),
+      .pop_ready(rsp_ready),
+      .pop_data(response),
+      /* verilator lint_off PINCONNECTEMPTY */  // admission counts the queue with the ops in flight
+      .count()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign rsp_src    = response.src;
+  assign rsp_id     = response.id;
+  assign rsp_warp   = response.warp;
+  assign rsp_old    = response.old_value;
+  assign rsp_poison = response.poison;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> push_ready)
+  else $error("rvm_l2_amo_path: atomic response queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> admit_ok);
+`endif
+
+endmodule

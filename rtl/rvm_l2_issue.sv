@@ -1,0 +1,201 @@
+module rvm_l2_issue
+  import rvm_pkg::*;
+  import rvm_l2_pkg::*;
+#(
+    parameter rvm_cfg_t    CFG        = RVM_CFG_DEFAULT,
+    parameter type         req_flit_t = rvm_req_flit_t,
+    parameter int unsigned LOCK_W     = 3,
+    parameter int unsigned JOBS       = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // request network, the crossbar holds credits for the input queue
+    input  logic      req_valid,
+    input  req_flit_t req,
+    output logic      req_credit,
+
+    // pass sources
+    input logic                                          pipe_ready,
+    input logic                                          lock_valid,
+    input logic      [                       LOCK_W-1:0] lock_index,
+    input logic      [          $clog2(CFG.l2_sets)-1:0] lock_set,
+    input logic                                          install_valid,
+    input logic      [          $clog2(CFG.l2_sets)-1:0] install_set,
+    input logic                                          sweep_valid,
+    input logic      [          $clog2(CFG.l2_sets)-1:0] sweep_set,
+    input logic                                          replay_valid,
+    input req_flit_t                                     replay_flit,
+    input logic      [$clog2(CFG.l2_replay_depth+1)-1:0] replay_count,
+    input logic                                          amo_admit_ok,
+
+    // room in the response job queue and wake-up events for the replay head
+    input logic [$clog2(JOBS+1)-1:0] job_count,
+    input logic [               1:0] jobs_later,
+    input logic                      mshr_released,
+    input logic                      wb_released,
+    input logic                      lock_released,
+    input logic                      install_done,
+
+    // the pass chosen this cycle
+    output logic                           a_lock,
+    output logic                           a_install,
+    output logic                           a_sweep,
+    output logic                           amo_issue,
+    output logic                           amo_issue_pair,
+    output logic                           tag_read,
+    output logic [$clog2(CFG.l2_sets)-1:0] tag_read_set,
+
+    // update stage registers
+    output logic                                   t_valid,
+    output rvm_l2_pass_e                           t_kind,
+    output logic                                   t_replay,
+    output req_flit_t                              t_flit,
+    output logic         [$clog2(CFG.l2_sets)-1:0] t_set,
+    output logic         [             LOCK_W-1:0] t_lock
+);
+
+  localparam int unsigned SetW = $clog2(CFG.l2_sets);
+  localparam int unsigned SliceBits = $clog2(CFG.num_slices);
+  localparam int unsigned WakeTimeout = 63;
+
+  logic                                    in_valid;
+  req_flit_t                               in_flit;
+  logic                                    in_push_ready;
+  logic                                    job_room;
+  logic                                    replay_room;
+  logic                                    replay_inflight;
+  logic                                    replay_wake;
+  logic        [$clog2(WakeTimeout+1)-1:0] wake_timer;
+  logic                                    install_inflight;
+  int unsigned                             jobs_inflight;
+  logic                                    amo_new_ok;
+  logic                                    amo_replay_ok;
+  logic                                    go;
+  logic                                    a_replay;
+  logic                                    a_new;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // the set is a slice of the line address
+  function automatic logic [SetW-1:0] set_of(input rvm_line_t line);
+    return line[SliceBits+:SetW];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // input queue
+  rvm_fifo #(
+      .T    (req_flit_t),
+      .DEPTH(CFG.l2_in_depth)
+  ) u_input (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(req_valid),
+      .push_ready(in_push_ready),
+      .push_data (req),
+      .pop_valid (in_valid),
+      .pop_ready (a_new),
+      .pop_data  (in_flit),
+      /* verilator lint_off PINCONNECTEMPTY */  // the credits already bound the fill level
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_credit <= 1'b0;
+    end else begin
+      req_credit <= a_new;
+    end
+  end
+
+  // arbiter: lock passes, installs, sweeps, replays, new requests
+  always_comb begin
+    jobs_inflight = 32'(t_valid && t_kind == PASS_REQ) + 32'(jobs_later);
+  end
+
+  assign job_room = 32'(job_count) + jobs_inflight + 1 <= JOBS;
+  assign replay_room = 32'(replay_count) + 32'(t_valid && t_kind == PASS_REQ && !t_replay)
+                     < CFG.l2_replay_depth;
+  assign replay_inflight = t_valid && t_kind == PASS_REQ && t_replay;
+
+  assign amo_new_ok = in_flit.kind != RVM_REQ_ATOMIC || amo_admit_ok;
+  assign amo_replay_ok = replay_flit.kind != RVM_REQ_ATOMIC || amo_admit_ok;
+  assign go = init_done && pipe_ready;
+  assign a_lock = go && lock_valid;
+  assign a_install = go && !a_lock && install_valid && !install_inflight;
+  assign a_sweep = go && !a_lock && !a_install && sweep_valid;
+  assign a_replay = go && !a_lock && !a_install && !a_sweep && replay_valid && amo_replay_ok
+                  && !replay_inflight && replay_wake && job_room;
+  assign a_new = go && !a_lock && !a_install && !a_sweep && !a_replay && in_valid && amo_new_ok
+               && job_room && replay_room;
+
+  assign amo_issue = (a_replay && replay_flit.kind == RVM_REQ_ATOMIC)
+                   || (a_new && in_flit.kind == RVM_REQ_ATOMIC);
+  assign amo_issue_pair = (a_replay ? replay_flit.amo_valid : in_flit.amo_valid) == 2'b11;
+
+  always_comb begin
+    tag_read     = a_lock || a_install || a_sweep || a_replay || a_new;
+    tag_read_set = '0;
+    if (a_lock) tag_read_set = lock_set;
+    else if (a_install) tag_read_set = install_set;
+    else if (a_sweep) tag_read_set = sweep_set;
+    else if (a_replay) tag_read_set = set_of(replay_flit.line);
+    else tag_read_set = set_of(in_flit.line);
+  end
+
+  // update stage registers
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_valid          <= 1'b0;
+      t_kind           <= PASS_REQ;
+      t_replay         <= 1'b0;
+      t_set            <= '0;
+      t_lock           <= '0;
+      install_inflight <= 1'b0;
+    end else begin
+      t_valid  <= tag_read;
+      t_replay <= a_replay;
+      t_set    <= tag_read_set;
+      t_lock   <= lock_index;
+      if (a_lock) t_kind <= PASS_LOCK;
+      else if (a_install) t_kind <= PASS_INSTALL;
+      else if (a_sweep) t_kind <= PASS_SWEEP;
+      else t_kind <= PASS_REQ;
+      install_inflight <= a_install;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (a_replay) t_flit <= replay_flit;
+    else if (a_new) t_flit <= in_flit;
+  end
+
+  // replay wake-up on any freed resource
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_wake <= 1'b1;
+      wake_timer  <= '0;
+    end else begin
+      wake_timer <= wake_timer + 1'b1;
+      if (a_replay) begin
+        replay_wake <= 1'b0;
+        wake_timer  <= '0;
+      end
+      if (mshr_released || wb_released || lock_released || install_done || wake_timer == ($clog2(
+              WakeTimeout + 1
+          ))'(WakeTimeout)) begin
+        replay_wake <= 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> in_push_ready)
+  else $error("rvm_l2_issue: flit arrived without a credit");
+  assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !a_new && !tag_read);
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {a_lock, a_install, a_sweep, a_replay, a_new}
+  ));
+`endif
+
+endmodule

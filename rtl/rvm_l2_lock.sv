@@ -1,0 +1,209 @@
+module rvm_l2_lock
+  import rvm_pkg::*;
+  import rvm_l2_pkg::*;
+#(
+    parameter rvm_cfg_t    CFG   = RVM_CFG_DEFAULT,
+    parameter int unsigned LOCKS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // lookups of the pass in the update stage
+    input  rvm_line_t                           lookup_line,
+    input  logic      [$clog2(CFG.l2_sets)-1:0] lookup_set,
+    output logic                                line_hit,
+    output logic      [        CFG.l2_ways-1:0] held_ways,
+    output logic                                free_valid,
+    output logic      [      $clog2(LOCKS)-1:0] free_index,
+
+    // lock pass issue
+    output logic                           pick_valid,
+    output logic [      $clog2(LOCKS)-1:0] pick,
+    output logic [$clog2(CFG.l2_sets)-1:0] pick_set,
+    input  logic                           pick_take,
+
+    // lock pass in the update stage
+    input  logic                                       pass_valid,
+    input  logic             [      $clog2(LOCKS)-1:0] pass_index,
+    input  logic                                       pass_done,
+    input  logic                                       pass_retry,
+    output rvm_line_t                                  pass_line,
+    output logic                                       pass_reading,
+    output logic             [$clog2(CFG.l2_ways)-1:0] pass_way,
+    output logic             [                    1:0] pass_sector,
+    output logic                                       pass_allocate,
+    output logic                                       pass_fix,
+    output logic                                       pass_dirty,
+    output logic                                       pass_poison,
+    output rvm_sector_data_t                           pass_data,
+
+    // new lock from the update stage
+    input logic                                       alloc_valid,
+    input logic                                       alloc_ready,
+    input rvm_line_t                                  alloc_line,
+    input logic             [$clog2(CFG.l2_sets)-1:0] alloc_set,
+    input logic             [$clog2(CFG.l2_ways)-1:0] alloc_way,
+    input logic             [                    1:0] alloc_sector,
+    input logic                                       alloc_dirty,
+    input logic                                       alloc_allocate,
+    input logic                                       alloc_fix,
+    input rvm_sector_data_t                           alloc_data,
+
+    // result stage: merged read-modify-writes, correction reads and new corrections
+    input logic                                       result_rmw,
+    input logic                                       result_fix_read,
+    input logic             [      $clog2(LOCKS)-1:0] result_index,
+    input logic                                       result_single,
+    input logic                                       result_double,
+    input logic                                       result_poison,
+    input rvm_sector_data_t                           result_merged,
+    input rvm_sector_data_t                           result_read,
+    input logic                                       correct_valid,
+    input rvm_line_t                                  correct_line,
+    input logic             [$clog2(CFG.l2_sets)-1:0] correct_set,
+    input logic             [$clog2(CFG.l2_ways)-1:0] correct_way,
+    input logic             [                    1:0] correct_sector,
+    input logic                                       correct_poison,
+    input logic                                       correct_fix,
+
+    output logic released
+);
+
+  localparam int unsigned SetW = $clog2(CFG.l2_sets);
+  localparam int unsigned WayW = $clog2(CFG.l2_ways);
+  localparam int unsigned LockW = $clog2(LOCKS);
+
+  rvm_l2_lock_state_e [LOCKS-1:0]           state;
+  rvm_line_t          [LOCKS-1:0]           line;
+  logic               [LOCKS-1:0][SetW-1:0] set;
+  logic               [LOCKS-1:0][WayW-1:0] way;
+  logic               [LOCKS-1:0][     1:0] sector;
+  rvm_sector_data_t   [LOCKS-1:0]           data;
+  logic               [LOCKS-1:0]           poison;
+  logic               [LOCKS-1:0]           dirty;
+  logic               [LOCKS-1:0]           allocate;
+  logic               [LOCKS-1:0]           fix;
+  logic                                     correct_hit;
+  logic                                     correct_alloc;
+
+  // lookups
+  always_comb begin
+    free_valid = 1'b0;
+    free_index = '0;
+    pick_valid = 1'b0;
+    pick       = '0;
+    line_hit   = 1'b0;
+    held_ways  = '0;
+    for (int i = LOCKS - 1; i >= 0; i--) begin
+      if (state[i] == LOCK_FREE) begin
+        free_valid = 1'b1;
+        free_index = LockW'(i);
+      end
+      if (state[i] == LOCK_ISSUE_READ || state[i] == LOCK_WRITE_READY) begin
+        pick_valid = 1'b1;
+        pick       = LockW'(i);
+      end
+    end
+    for (int i = 0; i < LOCKS; i++) begin
+      if (state[i] != LOCK_FREE && line[i] == lookup_line) line_hit = 1'b1;
+      if (state[i] != LOCK_FREE && set[i] == lookup_set) held_ways[way[i]] = 1'b1;
+    end
+  end
+
+  assign pick_set      = set[pick];
+  assign pass_line     = line[pass_index];
+  assign pass_reading  = state[pass_index] == LOCK_READING;
+  assign pass_way      = way[pass_index];
+  assign pass_sector   = sector[pass_index];
+  assign pass_allocate = allocate[pass_index];
+  assign pass_fix      = fix[pass_index];
+  assign pass_dirty    = dirty[pass_index];
+  assign pass_poison   = poison[pass_index];
+  assign pass_data     = data[pass_index];
+
+  // a correction is not taken while the line already has a lock or the update stage takes the free one
+  always_comb begin
+    correct_hit = 1'b0;
+    for (int i = 0; i < LOCKS; i++) begin
+      if (state[i] != LOCK_FREE && line[i] == correct_line) correct_hit = 1'b1;
+    end
+    correct_alloc = correct_valid && !correct_hit && free_valid && !alloc_valid;
+  end
+
+  // state updates
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state    <= '{default: LOCK_FREE};
+      line     <= '0;
+      set      <= '0;
+      way      <= '0;
+      sector   <= '0;
+      poison   <= '0;
+      dirty    <= '0;
+      allocate <= '0;
+      fix      <= '0;
+    end else begin
+      if (pick_take) begin
+        state[pick] <= state[pick] == LOCK_ISSUE_READ ? LOCK_READING : LOCK_WRITING;
+      end
+      if (pass_valid && pass_done) state[pass_index] <= LOCK_FREE;
+      if (pass_valid && pass_retry) begin
+        state[pass_index] <= state[pass_index] == LOCK_READING ? LOCK_ISSUE_READ : LOCK_WRITE_READY;
+      end
+      if (alloc_valid) begin
+        state[free_index]    <= alloc_ready ? LOCK_WRITE_READY : LOCK_READING;
+        line[free_index]     <= alloc_line;
+        set[free_index]      <= alloc_set;
+        way[free_index]      <= alloc_way;
+        sector[free_index]   <= alloc_sector;
+        poison[free_index]   <= 1'b0;
+        dirty[free_index]    <= alloc_dirty;
+        allocate[free_index] <= alloc_allocate;
+        fix[free_index]      <= alloc_fix;
+      end
+      if (result_rmw) begin
+        state[result_index]  <= LOCK_WRITE_READY;
+        poison[result_index] <= result_poison || result_double;
+      end
+      if (result_fix_read) begin
+        if (result_single || result_double) begin
+          state[result_index]  <= LOCK_WRITE_READY;
+          fix[result_index]    <= result_double;
+          poison[result_index] <= result_poison;
+        end else begin
+          state[result_index] <= LOCK_FREE;
+        end
+      end
+      if (correct_alloc) begin
+        state[free_index]    <= correct_fix ? LOCK_WRITE_READY : LOCK_ISSUE_READ;
+        line[free_index]     <= correct_line;
+        set[free_index]      <= correct_set;
+        way[free_index]      <= correct_way;
+        sector[free_index]   <= correct_sector;
+        poison[free_index]   <= correct_poison;
+        dirty[free_index]    <= 1'b0;
+        allocate[free_index] <= 1'b0;
+        fix[free_index]      <= correct_fix;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) data[free_index] <= alloc_data;
+    if (result_rmw) data[result_index] <= result_merged;
+    if (result_fix_read) data[result_index] <= result_read;
+  end
+
+  assign released = (pass_valid && pass_done)
+                  || (result_fix_read && !(result_single || result_double));
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_valid)
+  else $error("rvm_l2_lock: lock table overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_rmw |-> state[result_index] == LOCK_READING)
+  else $error("rvm_l2_lock: merged write for a lock that is not reading");
+`endif
+
+endmodule
