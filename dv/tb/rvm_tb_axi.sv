@@ -39,6 +39,7 @@ class rvm_tb_axi;
   int unsigned write_err_ppm;
   bit interleave;
   bit snapshot_at_ar;
+  bit write_decerr;
 
   // one-shot faults: sector address to 1 slverr, 2 decerr, 3 poison
   int read_fault[longint unsigned];
@@ -177,7 +178,7 @@ class rvm_tb_axi;
         bq.delete(k);
         b = '0;
         b.id = b_current.id;
-        b.resp = b_current.error ? RVM_AXI_SLVERR : RVM_AXI_OKAY;
+        b.resp = !b_current.error ? RVM_AXI_OKAY : write_decerr ? RVM_AXI_DECERR : RVM_AXI_SLVERR;
         if (!b_current.error) commit(b_current);
         else env.ref_model.note_write_fault(longint'(b_current.addr), now);
         b_valid = 1;
@@ -270,7 +271,8 @@ class rvm_tb_axi;
       wr.addr = aw_in.addr;
       wr.beats = 3'(aw_in.len + 1);
       slice =
-          int'(rvm_slice_of(rvm_line_t'(aw_in.addr >> 7), 1'b0, env.slice_bits, env.set_bits));
+          int'(rvm_slice_of(rvm_line_t'(aw_in.addr >> 7), env.hash_active, env.slice_bits,
+                            env.set_bits));
       if (aw_in.id[7:5] != 0 || aw_in.id[4] != slice[0])
         env.fail($sformatf("axi%0d AWID %h for slice %0d", index, aw_in.id, slice));
       foreach (aws[i])

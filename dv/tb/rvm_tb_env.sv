@@ -21,6 +21,10 @@ class rvm_tb_env;
 
   longint unsigned cycle;
   int unsigned errors;
+
+  // irq as sampled this cycle, and the slice hash the AXI checks use
+  bit irq_in;
+  bit hash_active;
   bit flags[int];
   bit private_words[longint unsigned];
   int write_open[longint unsigned];
@@ -452,6 +456,7 @@ class rvm_tb_env;
   endfunction
 
   function void sample (bit irq);
+    irq_in = irq;
     if (in_reset) begin
       check_reset_outputs();
       if (irq) fail("irq high in reset");
