@@ -1267,7 +1267,11 @@ another warp reads without an error, except where the record is marked
      - corrected, record
    * - double-bit tag ECC error
      - none, the access proceeds as a miss
-     - way invalidated, record, ``UNCONTAINED`` and ``FATAL`` if it was dirty
+     - way invalidated, record, ``UNCONTAINED`` and ``FATAL`` if it was dirty.
+       A store already acknowledged and waiting to be written into that way
+       (a partial store merging into a valid sector, or a full-sector store
+       whose new way still holds the victim) is still performed, and the way
+       then holds only that sector.
    * - first or second AXI write error
      - none
      - write issued again, record

@@ -243,6 +243,7 @@ module rvm_l2_decide
     logic             [1:0] sector;
     entry_t                 fresh;
     logic                   allocate_victim;
+    logic                   rebuild;
 
     next_entry              = entry;
     lru_new                 = lru;
@@ -295,6 +296,7 @@ module rvm_l2_decide
     miss_sectors            = t_flit.sectors & ~hit_sectors;
     fresh                   = '0;
     allocate_victim         = 1'b0;
+    rebuild                 = 1'b0;
     fresh.tag               = tag_of(t_line);
     fresh.sys               = t_flit.sys_shared;
 
@@ -572,9 +574,18 @@ module rvm_l2_decide
             end
           end else begin
             lock_done = 1'b1;
-            if (entry[lock_way].tag == tag_of(
+            // the write of a write lock has been acknowledged and must land even when an
+            // uncorrectable tag error has dropped the entry. the entry is then rebuilt with this
+            // sector alone
+            rebuild = lock_dirty &&
+                (entry[lock_way].tag != tag_of(t_line) || entry[lock_way].valid == '0);
+            if (rebuild) begin
+              next_entry[lock_way]     = '0;
+              next_entry[lock_way].tag = tag_of(t_line);
+            end
+            if (rebuild || (entry[lock_way].tag == tag_of(
                     t_line
-                ) && (lock_allocate || entry[lock_way].valid[lock_sector])) begin
+                ) && (lock_allocate || entry[lock_way].valid[lock_sector]))) begin
               if (lock_fix) begin
                 if (entry[lock_way].dirty[lock_sector]) begin
                   next_entry[lock_way].poison[lock_sector] = 1'b1;

@@ -856,6 +856,74 @@ module rvm_l2_tb;
     check_records();
   endtask
 
+  // a double-bit tag error between the read and the write of an acknowledged read-modify-write
+  rvm_line_t   window_line;
+  bit          window_armed;
+  bit          window_hit;
+  int unsigned window_set;
+  int unsigned window_way;
+  int unsigned window_flips;
+
+  always @(negedge clk) begin
+    if (window_hit) begin
+      flip_tag(line_in_set(window_set, 0), int'(window_way), 20);
+      flip_tag(line_in_set(window_set, 0), int'(window_way), 30);
+      expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(window_set * 16 + window_way), 1'b0);
+      window_hit = 1'b0;
+      window_flips++;
+    end
+    if (window_armed && dut.t_valid && dut.t_kind == rvm_l2_pkg::PASS_REQ && dut.lock_alloc
+        && dut.t_line == window_line) begin
+      window_set   = int'(dut.t_set);
+      window_way   = int'(dut.lock_alloc_way);
+      window_hit   = 1'b1;
+      window_armed = 1'b0;
+    end
+  end
+
+  task automatic rmw_tag_phase();
+    rvm_line_t   line;
+    int unsigned flips;
+
+    // partial write to a valid sector of a clean line
+    line = line_in_set(13, 1);
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    flips        = window_flips;
+    window_line  = line;
+    window_armed = 1'b1;
+    issue_write(line, 2'd1, 32'h00ff_f00f, random_data(), RVM_POL_NORMAL);
+    drain();
+    check_records();
+    if (window_flips != flips + 1) begin
+      $display("error: no tag flip between the read and the write of the partial write");
+      errors++;
+    end
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    drain();
+
+    // full-sector write that allocates the way of a dirty victim
+    for (int t = 1; t <= CFG.l2_ways; t++) begin
+      issue_write(line_in_set(14, t), 2'd2, '1, random_data(), RVM_POL_NORMAL);
+    end
+    drain();
+    line         = line_in_set(14, CFG.l2_ways + 1);
+    flips        = window_flips;
+    window_line  = line;
+    window_armed = 1'b1;
+    issue_write(line, 2'd3, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    if (window_flips != flips + 1) begin
+      $display("error: no tag flip between the victim read and the write of the full-sector write");
+      errors++;
+    end
+    check_records();
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    for (int t = 1; t <= CFG.l2_ways; t++) issue_read(line_in_set(14, t), 4'b0100, RVM_POL_NORMAL);
+    drain();
+  endtask
+
   task automatic send_sysinv(input int unsigned src);
     rvm_req_flit_t flit;
     flit       = '0;
@@ -1170,6 +1238,8 @@ module rvm_l2_tb;
     $display("order phase done: %0d checks, %0d errors", checks, errors);
     ecc_phase();
     $display("ecc phase done: %0d checks, %0d errors", checks, errors);
+    rmw_tag_phase();
+    $display("read-modify-write tag phase done: %0d checks, %0d errors", checks, errors);
     memory_fault_phase();
     $display("memory fault phase done: %0d checks, %0d errors", checks, errors);
     system_phase();
