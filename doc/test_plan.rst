@@ -121,6 +121,57 @@ Tests
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
+   * - ``maint_wb_all``
+     - 301
+     - write back all while stores wait behind a slice kept busy by slow
+       misses: memory against every store accepted before the command, the
+       port hold, busy, done, the done interrupt and a rejected second command
+   * - ``maint_inv_fill``
+     - 302
+     - invalidate all while a fill with waiters from every SM is in flight,
+       then new memory bytes that the next load must fetch
+   * - ``maint_inv_range``
+     - 303
+     - invalidate range over absent, clean, dirty and partly valid lines with
+       traffic running: write-backs and misses inside the range only, and an
+       empty range
+   * - ``maint_wb_error``
+     - 304
+     - write-backs of a sweep answered with DECERR once and three times:
+       records, ``MAINT_STATUS.ERRORS`` and ``FATAL``
+   * - ``hash_change``
+     - 305
+     - three slice hash changes under traffic through write back all and
+       invalidate all, invalidate range with a change pending, every written
+       byte read back and compared in memory
+   * - ``sys_atomics``
+     - 306
+     - atomics of every operation and scope to system-shared lines: old value,
+       memory and AXI write response before the answer, and a counter from
+       every SM after system releases
+   * - ``scrub_single``, ``scrub_double``
+     - 307, 308
+     - patrol scrubber with no traffic and a flip on every L2 data read: a
+       record for every resident sector within one pass, the scrub counters,
+       and for double flips the dropped clean sectors and ``UNCORRECTABLE``
+   * - ``scrub_traffic``
+     - 309
+     - scrubber under random traffic with single and double flips, ECC
+       counters against the records read
+   * - ``event_counters``
+     - 310
+     - counters against the testbench's own counts (cold and repeated L1
+       loads, L2 misses and hits, AXI beats at the ports, one operation), with
+       freeze and clear
+   * - ``irq_sources``
+     - 311
+     - status, enable, irq and write-one-to-clear of ``RECORD``,
+       ``OVERFLOW``, ``FATAL`` and ``MAINT``
+   * - ``reset_mid_sweep``, ``reset_mid_hash``, ``reset_mid_scrub``
+     - 312 to 314
+     - reset during an invalidate all, a hash change and a scrub under
+       traffic, then an access in the first cycle after reset and the
+       register reset values
 
 Features
 --------

@@ -91,6 +91,7 @@ module rvm_tb_top;
 
   rvm_tb_env   env;
   rvm_tb_tests tests;
+  rvm_tb_feature_tests features;
 
   // inputs toward the design
   task automatic apply_inputs();
@@ -167,6 +168,8 @@ module rvm_tb_top;
     env.test_name = name;
     env.reset_request = 10;
     tests = new(env);
+    features = new(env, tests);
+    tests.suites.push_back(features);
     $display("test %s seed %0d, %0d SMs, %0d slices, %0d ports", name, seed, NS, CFG.num_slices,
              NP);
     #1;
