@@ -315,8 +315,9 @@ Response fields
 A transfer carries a beat, a set of fence completions, or both, and
 ``sm_rsp_valid`` is high only when it carries at least one of them. Fence
 completions travel in their own field so that any number of warps complete
-together and never wait behind load data. A fence rejected as malformed is
-answered by a beat, as every other malformed request is.
+together and never wait behind load data. The completion of an accepted fence
+is never a beat. A fence rejected as malformed is answered by a beat, as every
+other malformed request is, and never appears in ``fence_done``.
 
 Handshake and beats
 ~~~~~~~~~~~~~~~~~~~
@@ -329,14 +330,22 @@ in any cycle, and the SM may hold ``sm_rsp_ready`` low for any time. An SM
 that holds its response port back can stall only its own request port. Every
 other SM keeps being served.
 
+``sm_req_ready`` can depend on ``sm_req.op`` in the same cycle, because a
+fence is accepted while line requests of other warps are held up. The SM must
+therefore not derive ``sm_req_valid`` or ``sm_req`` from ``sm_req_ready``.
+While a malformed fence waits in the L1 for its beat, no request is accepted.
+
+Fence completions that become ready while a transfer is stalled wait for the
+next transfer, because the payload of a stalled transfer does not change.
+
 The response rules are:
 
 * The beats of one request answer disjoint sets of lanes, and together they
   answer exactly the request's ``lane_mask``. Every beat except the final one
   answers at least one lane.
 * The final beat of a request, in time, carries ``last``. A request with an
-  empty ``lane_mask`` and every fence gets exactly one beat, with
-  ``lane_mask`` 0.
+  empty ``lane_mask`` and every malformed fence gets exactly one beat, with
+  ``lane_mask`` 0. An accepted fence gets no beat.
 * The beats of one request may arrive in any lane order, and beats of
   different requests may interleave. Responses to different requests, also of
   one warp, may return in any order, except that a device-scope or
@@ -495,8 +504,10 @@ A fence orders the warp's memory accesses as described under `Memory model`_.
 After a fence the warp must issue nothing until the fence's response has
 returned. A fence is open from the cycle its request is accepted through the
 cycle its response is transferred, and a request of the warp accepted in that
-time is malformed on every lane. A fence passes through the L1 in order
-behind the warp's earlier requests.
+time is malformed on every lane. A fence waits in the L1 for the earlier
+requests of its own warp to enter the L1 pipeline, but it passes requests of
+other warps that are still waiting, so its response can overtake theirs. Every
+completion step in the table below follows that wait.
 
 .. list-table::
    :header-rows: 1
@@ -542,9 +553,10 @@ A load or atomic has returned its value when its final beat is presented at the
 SM response port. The response to a device-scope or system-scope release comes
 at most 12 cycles after the later of the last acknowledgment of the warp's
 writes reaching that SM's L1 and the return of the warp's last earlier load or
-atomic, provided ``sm_rsp_ready`` is high. A release waits for earlier loads
-so that a load cannot return a value that another SM wrote after it had
-synchronized with the release.
+atomic, provided ``sm_rsp_ready`` is high. The bound holds however many warps
+of the SM complete in the same cycle and whatever requests of other warps
+wait in the L1. A release waits for earlier loads so that a load cannot return
+a value that another SM wrote after it had synchronized with the release.
 
 Fence status:
 
@@ -586,8 +598,10 @@ policies, and within one request as stated for stores and atomics above.
 
 *Fence instants.* A DEV or SYS fence takes effect at one instant between the
 cycle it is accepted and the cycle its response is transferred. An acq_rel
-fence has a release instant followed by an acquire instant. WG fences of one
-SM take effect in the order the SM port accepted them.
+fence has a release instant followed by an acquire instant. A WG fence takes
+effect once the earlier requests of its warp have entered the L1 pipeline, so
+WG fences of different warps of one SM may take effect in another order than
+the one in which the SM port accepted them.
 
 *Synchronization.* A release fence F of warp P synchronizes with an acquire
 fence G of another warp Q when the smaller of the two fence scopes contains

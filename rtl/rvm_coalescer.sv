@@ -17,8 +17,9 @@ module rvm_coalescer
     input logic      [              2:0] carve_ways,
     input rvm_addr_t                     aperture_base,
     input rvm_addr_t                     aperture_limit,
-    input logic                          hold,
-    input logic      [CFG.num_warps-1:0] fence_open,
+    input  logic                          hold,
+    input  logic      [CFG.num_warps-1:0] fence_open,
+    output logic      [CFG.num_warps-1:0] unsent,
 
     // pending request table
     output logic                           prt_alloc_valid,
@@ -40,13 +41,14 @@ module rvm_coalescer
     output rvm_l1_lreq_t lreq,
 
     // counts and fences toward the scope engine
-    output logic                count_valid,
-    output rvm_warp_t           count_warp,
-    output logic          [5:0] count_writes,
-    output logic                count_read,
-    output logic                fence_valid,
-    input  logic                fence_ready,
-    output rvm_l1_fence_t       fence,
+    output logic             count_valid,
+    output rvm_warp_t        count_warp,
+    output logic       [5:0] count_writes,
+    output logic             count_read,
+    output logic             fence_valid,
+    output rvm_warp_t        fence_warp,
+    output rvm_scope_e       fence_scope,
+    output rvm_sem_e         fence_sem,
 
     // error record of a malformed request
     output logic         err_valid,
@@ -63,10 +65,9 @@ module rvm_coalescer
   localparam int unsigned ShmChunkW = 4;
   localparam int unsigned RecordDepth = 2;
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     ITEM_LINE,
-    ITEM_ERROR,
-    ITEM_FENCE
+    ITEM_ERROR
   } item_e;
 
   // lowest set bit through a log-depth prefix or
@@ -102,13 +103,12 @@ module rvm_coalescer
   rvm_err_e       [    Lanes-1:0] check_err;
   rvm_lane_mask_t                 check_failed;
   rvm_lane_mask_t                 check_good;
-  logic           [    Warps-1:0] fence_inflight;
 
   always_comb begin
     is_fence = (req.op == RVM_OP_FENCE);
     op_reserved = (req.op > RVM_OP_FENCE);
     warp_bad = (32'(req.warp) >= Warps);
-    warp_open = !warp_bad && (fence_open[req.warp] || fence_inflight[req.warp]);
+    warp_open = !warp_bad && fence_open[req.warp];
     if (is_fence) begin
       fields_reserved = (req.scope == RVM_SCOPE_RESERVED) || (req.sem == RVM_SEM_RESERVED);
     end else begin
@@ -137,8 +137,7 @@ module rvm_coalescer
         outside = (addr < aperture_base) || (last_byte > aperture_limit);
       end
       // a malformed request marks inactive lanes too, which gives its beat the request status
-      if (is_fence) check_err[lane] = RVM_ERR_NONE;
-      else if (malformed) check_err[lane] = RVM_ERR_MALFORMED;
+      if (malformed) check_err[lane] = RVM_ERR_MALFORMED;
       else if (!req.lane_mask[lane]) check_err[lane] = RVM_ERR_NONE;
       else if (atomic_bad) check_err[lane] = RVM_ERR_ATOMIC;
       else if (misalign) check_err[lane] = RVM_ERR_MISALIGN;
@@ -150,31 +149,121 @@ module rvm_coalescer
     check_good = req.lane_mask & ~check_failed;
   end
 
-  // first stage: checked request
+  // port. A fence goes to the scope engine in the cycle it is accepted, so it passes line requests
+  // of other warps that are stalled here. The scope engine holds it until its own warp has nothing
+  // left in the coalescer. A malformed fence waits in its own register for the first stage.
+  logic                           a_valid;
+  sm_req_t                        a_req;
+  rvm_lane_mask_t                 a_failed;
+  rvm_lane_mask_t                 a_good;
+  rvm_err_e       [    Lanes-1:0] a_err;
+  logic                           a_malformed;
+  logic                           a_ordered;
+  logic                           bad_valid;
+  rvm_warp_t                      bad_warp;
+  logic           [RVM_TAG_W-1:0] bad_tag;
+  logic                           take_line;
+  logic                           take_bad;
+
+  assign req_ready = !hold && !bad_valid && (is_fence || !a_valid);
+  assign accept = req_valid && req_ready;
+  assign take_line = accept && !is_fence;
+  assign take_bad = accept && is_fence && malformed;
+
+  assign fence_valid = accept && is_fence && !malformed;
+  assign fence_warp = req.warp;
+  assign fence_scope = req.scope;
+  assign fence_sem = req.sem;
+
+  // first stage: checked request, loaded from the skid register, the malformed fence or the port
   logic                           b_valid;
   sm_req_t                        b_req;
   logic           [RVM_PRT_W-1:0] b_prt;
   rvm_lane_mask_t                 b_remaining;
   rvm_lane_mask_t                 b_failed;
   rvm_err_e       [    Lanes-1:0] b_err;
-  logic                           b_fence;
   logic                           b_malformed;
+  logic                           b_ordered;
   logic                           b_error_pending;
   logic                           b_free;
   logic                           b_move;
   logic                           b_done;
-
-  assign req_ready = !hold && b_free && prt_alloc_ready;
-  assign accept = req_valid && req_ready;
-  assign prt_alloc_valid = req_valid && !hold && b_free && !is_fence;
+  logic                           b_load;
+  sm_req_t                        bad_req;
+  sm_req_t                        load_req;
+  rvm_lane_mask_t                 load_failed;
+  rvm_lane_mask_t                 load_good;
+  rvm_err_e       [    Lanes-1:0] load_err;
+  logic                           load_malformed;
+  logic                           load_ordered;
 
   always_comb begin
-    prt_alloc_entry.warp = req.warp;
-    prt_alloc_entry.tag  = req.tag;
-    prt_alloc_entry.op   = req.op;
-    prt_alloc_entry.size = req.size;
+    bad_req = '0;
+    bad_req.warp = bad_warp;
+    bad_req.tag = bad_tag;
+    bad_req.op = RVM_OP_FENCE;
+
+    if (a_valid) begin
+      load_req = a_req;
+      load_failed = a_failed;
+      load_good = a_good;
+      load_err = a_err;
+      load_malformed = a_malformed;
+      load_ordered = a_ordered;
+    end else if (bad_valid) begin
+      load_req = bad_req;
+      load_failed = '0;
+      load_good = '0;
+      load_err = '{default: RVM_ERR_MALFORMED};
+      load_malformed = 1'b1;
+      load_ordered = 1'b0;
+    end else begin
+      load_req = req;
+      load_failed = check_failed;
+      load_good = check_good;
+      load_err = check_err;
+      load_malformed = malformed || (check_failed != '0);
+      load_ordered = !warp_open && !warp_bad;
+    end
+  end
+
+  assign b_load = (a_valid || bad_valid || take_line) && b_free && prt_alloc_ready;
+  assign prt_alloc_valid = b_load;
+
+  always_comb begin
+    prt_alloc_entry.warp = load_req.warp;
+    prt_alloc_entry.tag  = load_req.tag;
+    prt_alloc_entry.op   = load_req.op;
+    prt_alloc_entry.size = load_req.size;
     for (int lane = 0; lane < Lanes; lane++) begin
-      prt_alloc_entry.offset[lane] = req.lane[lane].addr[RVM_LINE_OFFSET_W-1:0];
+      prt_alloc_entry.offset[lane] = load_req.lane[lane].addr[RVM_LINE_OFFSET_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      a_valid <= 1'b0;
+      bad_valid <= 1'b0;
+    end else begin
+      if (a_valid && b_load) a_valid <= 1'b0;
+      else if (take_line && !b_load) a_valid <= 1'b1;
+      if (bad_valid && !a_valid && b_load) bad_valid <= 1'b0;
+      else if (take_bad) bad_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_line && !b_load) begin
+      a_req <= req;
+      a_failed <= check_failed;
+      a_good <= check_good;
+      a_err <= check_err;
+      a_malformed <= malformed || (check_failed != '0);
+      a_ordered <= !warp_open && !warp_bad;
+    end
+    if (take_bad) begin
+      bad_warp <= req.warp;
+      bad_tag  <= req.tag;
     end
   end
 
@@ -245,24 +334,22 @@ module rvm_coalescer
   item_e                                     c_item;
   logic                                      c_last;
   logic           [RVM_PRT_W-1:0]            c_prt;
+  /* verilator lint_off UNUSEDSIGNAL */  // tag and sem are answered from the table, not from here
   sm_req_t                                   c_req;
+  /* verilator lint_on UNUSEDSIGNAL */
   rvm_lane_mask_t                            c_lanes;
   rvm_err_e       [    Lanes-1:0]            c_err;
   logic           [          1:0][LaneW-1:0] c_amo_lane;
   logic           [          1:0]            c_amo_valid;
   logic                                      c_free;
   logic                                      c_move;
+  logic                                      c_ordered;
   item_e                                     b_item;
 
-  always_comb begin
-    if (b_fence) b_item = ITEM_FENCE;
-    else if (b_error_pending) b_item = ITEM_ERROR;
-    else b_item = ITEM_LINE;
-  end
-
-  assign record_push = b_valid && c_free && (b_item != ITEM_LINE) && b_malformed;
+  assign b_item = b_error_pending ? ITEM_ERROR : ITEM_LINE;
+  assign record_push = b_valid && c_free && (b_item == ITEM_ERROR) && b_malformed;
   assign b_move = b_valid && c_free && (record_ready || !record_push);
-  assign b_done = b_move && (b_fence || (b_item == ITEM_ERROR && b_remaining == '0) ||
+  assign b_done = b_move && ((b_item == ITEM_ERROR && b_remaining == '0) ||
                              (b_item == ITEM_LINE && group_last));
   assign b_free = !b_valid || b_done;
 
@@ -271,32 +358,27 @@ module rvm_coalescer
       b_valid <= 1'b0;
       b_remaining <= '0;
       b_error_pending <= 1'b0;
-      fence_inflight <= '0;
     end else begin
-      if (accept) begin
+      if (b_load) begin
         b_valid <= 1'b1;
-        b_remaining <= (is_fence || malformed) ? '0 : check_good;
-        b_error_pending <= !is_fence && (check_failed != '0 || check_good == '0);
+        b_remaining <= load_good;
+        b_error_pending <= (load_failed != '0) || (load_good == '0);
       end else if (b_move) begin
         if (b_done) b_valid <= 1'b0;
         if (b_item == ITEM_ERROR) b_error_pending <= 1'b0;
         else b_remaining <= b_remaining & ~group;
       end
-      if (accept && is_fence && !malformed) fence_inflight[req.warp] <= 1'b1;
-      if (fence_valid && fence_ready && fence.sem != RVM_SEM_RESERVED) begin
-        fence_inflight[fence.warp] <= 1'b0;
-      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (accept) begin
-      b_req <= req;
+    if (b_load) begin
+      b_req <= load_req;
       b_prt <= prt_alloc_index;
-      b_failed <= check_failed;
-      b_err <= check_err;
-      b_fence <= is_fence;
-      b_malformed <= malformed || (check_failed != '0);
+      b_failed <= load_failed;
+      b_err <= load_err;
+      b_malformed <= load_malformed;
+      b_ordered <= load_ordered;
     end
   end
 
@@ -338,7 +420,7 @@ module rvm_coalescer
       c_err <= b_err;
       c_amo_lane <= {second_index, lead_index};
       c_amo_valid <= {second != '0, 1'b1};
-      if (b_fence && b_malformed) c_req.sem <= RVM_SEM_RESERVED;
+      c_ordered <= b_ordered;
     end
   end
 
@@ -463,8 +545,7 @@ module rvm_coalescer
   logic                         d_last;
   rvm_l1_lreq_t                 d_lreq;
   rvm_err_e     [    Lanes-1:0] d_err;
-  logic         [RVM_TAG_W-1:0] d_tag;
-  rvm_sem_e                     d_sem;
+  logic                         d_ordered;
   logic         [          5:0] d_writes;
   logic                         d_read;
   logic                         d_fire;
@@ -488,8 +569,7 @@ module rvm_coalescer
       d_last <= c_last;
       d_lreq <= form;
       d_err <= c_err;
-      d_tag <= c_req.tag;
-      d_sem <= c_req.sem;
+      d_ordered <= c_ordered;
       d_writes <= form_writes;
       d_read <= form_read;
     end
@@ -498,9 +578,7 @@ module rvm_coalescer
   assign lreq_valid = d_valid && (d_item == ITEM_LINE);
   assign lreq = d_lreq;
   assign err_beat_valid = d_valid && (d_item == ITEM_ERROR);
-  assign fence_valid = d_valid && (d_item == ITEM_FENCE);
-  assign d_fire = (lreq_valid && lreq_ready) || (err_beat_valid && err_beat_ready) ||
-      (fence_valid && fence_ready);
+  assign d_fire = (lreq_valid && lreq_ready) || (err_beat_valid && err_beat_ready);
 
   always_comb begin
     err_beat = '0;
@@ -510,13 +588,23 @@ module rvm_coalescer
     for (int lane = 0; lane < Lanes; lane++) begin
       err_beat.lane_err[lane] = d_err[lane];
     end
-    fence.warp  = d_lreq.warp;
-    fence.tag   = d_tag;
-    fence.scope = d_lreq.scope;
-    fence.sem   = d_sem;
   end
 
-  assign idle = !b_valid && !c_valid && !d_valid && !err_valid;
+  assign idle = !a_valid && !bad_valid && !b_valid && !c_valid && !d_valid && !err_valid;
+
+  // warps with a request that is not yet counted, registered, so it falls a cycle after the count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unsent <= '0;
+    end else begin
+      for (int w = 0; w < Warps; w++) begin
+        unsent[w] <= (a_valid && a_ordered && a_req.warp == RVM_WARP_W'(w)) ||
+            (b_valid && b_ordered && b_req.warp == RVM_WARP_W'(w)) ||
+            (c_valid && c_ordered && c_req.warp == RVM_WARP_W'(w)) ||
+            (d_valid && d_ordered && d_lreq.warp == RVM_WARP_W'(w));
+      end
+    end
+  end
 
   assign prt_line_valid = (lreq_valid && lreq_ready) || (err_beat_valid && err_beat_ready);
   assign prt_line_index = d_lreq.prt;
@@ -538,10 +626,6 @@ module rvm_coalescer
       err_beat
   ))
   else $error("rvm_coalescer: error beat changed while stalled");
-  assert property (@(posedge clk) disable iff (!rst_n) fence_valid && !fence_ready |=> fence_valid && $stable(
-      fence
-  ))
-  else $error("rvm_coalescer: fence changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) hold |-> !req_ready)
   else $error("rvm_coalescer: request accepted under hold");
   assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> count_writes <= 6'd4)
@@ -556,9 +640,14 @@ module rvm_coalescer
       lreq.lanes
   ) <= 2)
   else $error("rvm_coalescer: more than two atomic lanes in one line request");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fence_valid && fence.sem != RVM_SEM_RESERVED |-> 32'(fence.warp) < Warps)
+  assert property (@(posedge clk) disable iff (!rst_n) fence_valid |-> 32'(fence_warp) < Warps)
   else $error("rvm_coalescer: fence from a warp out of range");
+  assert property (@(posedge clk) disable iff (!rst_n) a_valid && !b_load |=> a_valid && $stable(
+      a_req
+  ))
+  else $error("rvm_coalescer: skid register changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) take_line |-> !a_valid && !bad_valid)
+  else $error("rvm_coalescer: request accepted with the skid register full");
 `endif
 
 endmodule

@@ -26,7 +26,11 @@ module rvm_l1
     input  logic      [2:0] carve_ways_shadow,
     input  rvm_addr_t       aperture_base_shadow,
     input  rvm_addr_t       aperture_limit_shadow,
-    input  logic            hash_select,
+
+    // maintenance hold and the active slice hash, which changes only while held and drained
+    input  logic maint_hold,
+    output logic drained,
+    input  logic hash_select,
 
     // request network
     output logic      net_req_valid,
@@ -38,11 +42,13 @@ module rvm_l1
     input rsp_flit_t       net_rsp      [2],
 
     // error records
-    output logic         err_valid,
-    input  logic         err_ready,
-    output rvm_err_rec_t err,
+    output logic          err_valid,
+    input  logic          err_ready,
+    output rvm_err_rec_t  err,
+    output rvm_err_drop_t err_dropped,
 
-    output logic idle
+    output rvm_l1_events_t events,
+    output logic           idle
 );
 
   localparam int unsigned IndexW = $clog2(CFG.l1_mshrs);
@@ -58,6 +64,8 @@ module rvm_l1
   rvm_addr_t                                       aperture_base;
   rvm_addr_t                                       aperture_limit;
   logic                                            hold;
+  logic                                            port_hold;
+  logic                                            writes_idle;
   logic              [     CFG.num_warps-1:0]      fence_open;
   logic                                            invalidate;
   logic                                            l1_idle;
@@ -83,8 +91,10 @@ module rvm_l1
   logic              [                   5:0]      count_writes;
   logic                                            count_read;
   logic                                            fence_valid;
-  logic                                            fence_ready;
-  rvm_l1_fence_t                                   fence;
+  rvm_warp_t                                       fence_warp;
+  rvm_scope_e                                      fence_scope;
+  rvm_sem_e                                        fence_sem;
+  logic              [     CFG.num_warps-1:0]      unsent;
   logic                                            coalescer_err_valid;
   logic                                            coalescer_err_ready;
   rvm_err_rec_t                                    coalescer_err;
@@ -93,9 +103,9 @@ module rvm_l1
   logic                                            beat_valid;
   logic                                            beat_ready;
   rvm_l1_beat_t                                    beat;
-  logic                                            fence_rsp_valid;
-  logic                                            fence_rsp_ready;
-  rvm_l1_fence_rsp_t                               fence_rsp;
+  logic              [     CFG.num_warps-1:0]      fence_done;
+  logic              [     CFG.num_warps-1:0]      fence_error;
+  logic              [     CFG.num_warps-1:0]      fence_taken;
   logic                                            read_done_valid;
   rvm_warp_t                                       read_done_warp;
   logic                                            rsp_idle;
@@ -213,8 +223,9 @@ module rvm_l1
       .carve_ways     (carve_ways),
       .aperture_base  (aperture_base),
       .aperture_limit (aperture_limit),
-      .hold           (hold),
+      .hold           (port_hold),
       .fence_open     (fence_open),
+      .unsent         (unsent),
       .prt_alloc_valid(prt_alloc_valid),
       .prt_alloc_ready(prt_alloc_ready),
       .prt_alloc_index(prt_alloc_index),
@@ -233,8 +244,9 @@ module rvm_l1
       .count_writes   (count_writes),
       .count_read     (count_read),
       .fence_valid    (fence_valid),
-      .fence_ready    (fence_ready),
-      .fence          (fence),
+      .fence_warp     (fence_warp),
+      .fence_scope    (fence_scope),
+      .fence_sem      (fence_sem),
       .err_valid      (coalescer_err_valid),
       .err_ready      (coalescer_err_ready),
       .err            (coalescer_err),
@@ -242,6 +254,7 @@ module rvm_l1
   );
 
   assign sm_req_ready = coalescer_req_ready && l2_ready;
+  assign port_hold = hold || maint_hold;
 
   rvm_l1_pipe #(
       .CFG       (CFG),
@@ -461,17 +474,19 @@ module rvm_l1
       .count_writes         (count_writes),
       .count_read           (count_read),
       .fence_valid          (fence_valid),
-      .fence_ready          (fence_ready),
-      .fence                (fence),
+      .fence_warp           (fence_warp),
+      .fence_scope_in       (fence_scope),
+      .fence_sem_in         (fence_sem),
+      .unsent               (unsent),
       .fence_open           (fence_open),
       .ack_valid            (ack_valid),
       .ack_warp             (ack_warp),
       .ack_error            (ack_error),
       .read_done_valid      (read_done_valid),
       .read_done_warp       (read_done_warp),
-      .fence_rsp_valid      (fence_rsp_valid),
-      .fence_rsp_ready      (fence_rsp_ready),
-      .fence_rsp            (fence_rsp),
+      .fence_done           (fence_done),
+      .fence_error          (fence_error),
+      .fence_taken          (fence_taken),
       .invalidate           (invalidate),
       .sysinv_valid         (sysinv_valid),
       .sysinv_ready         (sysinv_ready),
@@ -486,6 +501,7 @@ module rvm_l1
       .aperture_base        (aperture_base),
       .aperture_limit       (aperture_limit),
       .hold                 (hold),
+      .writes_idle          (writes_idle),
       .l1_idle              (l1_idle)
   );
 
@@ -508,9 +524,9 @@ module rvm_l1
       .beat_valid     (beat_valid),
       .beat_ready     (beat_ready),
       .beat           (beat),
-      .fence_rsp_valid(fence_rsp_valid),
-      .fence_rsp_ready(fence_rsp_ready),
-      .fence_rsp      (fence_rsp),
+      .fence_done     (fence_done),
+      .fence_error    (fence_error),
+      .fence_taken    (fence_taken),
       .read_done_valid(read_done_valid),
       .read_done_warp (read_done_warp),
       .rsp_valid      (sm_rsp_valid),
@@ -520,6 +536,14 @@ module rvm_l1
   );
 
   assign l1_idle = coalescer_idle && pipe_idle && mshr_idle && sender_idle && rsp_idle;
+
+  // loads may still wait for their fills when drained
+  assign drained = maint_hold && coalescer_idle && pipe_idle && sender_idle && writes_idle;
+
+  // the pipeline does not yet report its events or its lost parity records, so both stay 0. The
+  // coalescer and the record merge below never lose a record, they hold their source instead.
+  assign events = '0;
+  assign err_dropped = '0;
   assign idle = l1_idle && err_count == '0;
 
   // error records, coalescer and pipeline in turn

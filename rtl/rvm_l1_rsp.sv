@@ -23,9 +23,11 @@ module rvm_l1_rsp
     input  logic              beat_valid,
     output logic              beat_ready,
     input  rvm_l1_beat_t      beat,
-    input  logic              fence_rsp_valid,
-    output logic              fence_rsp_ready,
-    input  rvm_l1_fence_rsp_t fence_rsp,
+
+    // fence completions
+    input  logic [CFG.num_warps-1:0] fence_done,
+    input  logic [CFG.num_warps-1:0] fence_error,
+    output logic [CFG.num_warps-1:0] fence_taken,
 
     // returned loads and atomics
     output logic      read_done_valid,
@@ -261,36 +263,37 @@ module rvm_l1_rsp
 
   assign queued = fill;
 
-  // sm port: a fence completion passes the queue unless a stalled beat is already on the port.
-  // the completion is taken from the scope engine only in the cycle it transfers, so the fence
-  // stays open through that cycle.
-  logic    locked;
-  logic    locked_fence;
-  logic    show_fence;
-  sm_rsp_t fence_beat;
+  // sm port: fence completions ride on the head beat or go alone. While a transfer is stalled
+  // its beat and completion mask are frozen, and completions that arrive meanwhile wait for the
+  // next transfer.
+  logic                     locked;
+  logic                     locked_beat;
+  logic [CFG.num_warps-1:0] locked_done;
+  logic                     show_beat;
+  logic [CFG.num_warps-1:0] offer;
+
+  assign show_beat = locked ? locked_beat : queue_valid;
+  assign offer = locked ? locked_done : fence_done;
+  assign rsp_valid = show_beat || (offer != '0);
+  assign queue_pop = show_beat && rsp_ready;
+  assign fence_taken = rsp_ready ? offer : '0;
 
   always_comb begin
-    fence_beat = '0;
-    fence_beat.beat_valid = 1'b1;
-    fence_beat.warp = fence_rsp.warp;
-    fence_beat.tag = fence_rsp.tag;
-    fence_beat.last = 1'b1;
-    fence_beat.status = fence_rsp.status;
+    rsp = show_beat ? head.rsp : '0;
+    rsp.beat_valid = show_beat;
+    rsp.fence_done = RVM_WARPS'(offer);
+    rsp.fence_error = RVM_WARPS'(offer & fence_error);
   end
-
-  assign show_fence = locked ? locked_fence : fence_rsp_valid;
-  assign rsp_valid = show_fence ? fence_rsp_valid : queue_valid;
-  assign rsp = show_fence ? fence_beat : head.rsp;
-  assign fence_rsp_ready = show_fence && rsp_ready;
-  assign queue_pop = !show_fence && rsp_ready;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       locked <= 1'b0;
-      locked_fence <= 1'b0;
+      locked_beat <= 1'b0;
+      locked_done <= '0;
     end else begin
       locked <= rsp_valid && !rsp_ready;
-      locked_fence <= show_fence;
+      locked_beat <= show_beat;
+      locked_done <= offer;
     end
   end
 
@@ -327,9 +330,8 @@ module rvm_l1_rsp
   assert property (@(posedge clk) disable iff (!rst_n)
       err_beat_valid && !err_beat_ready |=> err_beat_valid)
   else $error("rvm_l1_rsp: error beat withdrawn");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fence_rsp_valid && !fence_rsp_ready |=> fence_rsp_valid)
-  else $error("rvm_l1_rsp: fence completion withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_n) (offer & ~fence_done) == '0)
+  else $error("rvm_l1_rsp: completion offered for a fence that is not done");
 `endif
 
 endmodule

@@ -12,10 +12,12 @@ module rvm_l1_scope
     input  rvm_warp_t                         count_warp,
     input  logic          [              5:0] count_writes,
     input  logic                              count_read,
-    input  logic                              fence_valid,
-    output logic                              fence_ready,
-    input  rvm_l1_fence_t                     fence,
-    output logic          [CFG.num_warps-1:0] fence_open,
+    input  logic                           fence_valid,
+    input  rvm_warp_t                      fence_warp,
+    input  rvm_scope_e                     fence_scope_in,
+    input  rvm_sem_e                       fence_sem_in,
+    input  logic       [CFG.num_warps-1:0] unsent,
+    output logic       [CFG.num_warps-1:0] fence_open,
 
     // write acknowledgments and atomic responses, one per response port
     input logic      [1:0] ack_valid,
@@ -26,10 +28,10 @@ module rvm_l1_scope
     input logic      read_done_valid,
     input rvm_warp_t read_done_warp,
 
-    // fence completions
-    output logic              fence_rsp_valid,
-    input  logic              fence_rsp_ready,
-    output rvm_l1_fence_rsp_t fence_rsp,
+    // fence completions, a mask of warps taken together
+    output logic [CFG.num_warps-1:0] fence_done,
+    output logic [CFG.num_warps-1:0] fence_error,
+    input  logic [CFG.num_warps-1:0] fence_taken,
 
     // flash invalidation and system invalidates
     output logic                   invalidate,
@@ -48,6 +50,7 @@ module rvm_l1_scope
     output rvm_addr_t       aperture_base,
     output rvm_addr_t       aperture_limit,
     output logic            hold,
+    output logic            writes_idle,
     input  logic            l1_idle
 );
 
@@ -59,11 +62,12 @@ module rvm_l1_scope
 
   typedef enum logic [2:0] {
     FENCE_IDLE,
+    FENCE_QUEUED,
     FENCE_RELEASE,
     FENCE_ACQUIRE,
     FENCE_SYSTEM,
-    FENCE_DONE,
-    FENCE_RESPOND
+    FENCE_CLEAR,
+    FENCE_DONE
   } fence_phase_e;
 
   typedef enum logic [1:0] {
@@ -105,38 +109,20 @@ module rvm_l1_scope
   endfunction
 
   // per-warp state
-  logic         [    Warps-1:0][   CountW-1:0] writes;
-  logic         [    Warps-1:0][   CountW-1:0] reads;
-  logic         [    Warps-1:0]                sticky;
-  fence_phase_e [    Warps-1:0]                phase;
-  rvm_scope_e   [    Warps-1:0]                fence_scope;
-  rvm_sem_e     [    Warps-1:0]                fence_sem;
-  logic         [    Warps-1:0][RVM_TAG_W-1:0] fence_tag;
-  rvm_err_e     [    Warps-1:0]                fence_status;
-
-  // fence intake. The coalescer hands over a fence it found malformed with a reserved sem, and such a
-  // fence is answered without touching the warp.
-  logic                                        fence_bad;
-  logic                                        take_fence;
-  logic                                        take_bad;
-  logic                                        bad_valid;
-  logic                                        bad_free;
-  rvm_warp_t                                   bad_warp;
-  logic         [RVM_TAG_W-1:0]                bad_tag;
-
-  assign fence_bad = (fence.sem == RVM_SEM_RESERVED) || (fence.scope == RVM_SCOPE_RESERVED) ||
-      (32'(fence.warp) >= Warps);
-  assign fence_ready = !fence_bad || bad_free;
-  assign take_fence = fence_valid && fence_ready && !fence_bad;
-  assign take_bad = fence_valid && fence_ready && fence_bad;
+  logic         [Warps-1:0][CountW-1:0] writes;
+  logic         [Warps-1:0][CountW-1:0] reads;
+  logic         [Warps-1:0]             sticky;
+  fence_phase_e [Warps-1:0]             phase;
+  rvm_scope_e   [Warps-1:0]             fence_scope;
+  rvm_sem_e     [Warps-1:0]             fence_sem;
+  logic         [Warps-1:0]             write_failed;
 
   // release and acquire conditions
-  logic [Warps-1:0] writes_zero;
-  logic [Warps-1:0] reads_zero;
-  logic [Warps-1:0] release_point;
-  logic [Warps-1:0] device_clear;
-  logic [Warps-1:0] system_wait;
-  logic [Warps-1:0] done;
+  logic         [Warps-1:0]             writes_zero;
+  logic         [Warps-1:0]             reads_zero;
+  logic         [Warps-1:0]             release_point;
+  logic         [Warps-1:0]             device_clear;
+  logic         [Warps-1:0]             system_wait;
 
   always_comb begin
     for (int w = 0; w < Warps; w++) begin
@@ -146,7 +132,8 @@ module rvm_l1_scope
       device_clear[w] = (phase[w] == FENCE_ACQUIRE) && reads_zero[w] &&
           (fence_scope[w] == RVM_SCOPE_DEV);
       system_wait[w] = (phase[w] == FENCE_SYSTEM);
-      done[w] = (phase[w] == FENCE_DONE);
+      fence_done[w] = (phase[w] == FENCE_DONE);
+      fence_error[w] = fence_done[w] && write_failed[w];
     end
   end
 
@@ -197,82 +184,6 @@ module rvm_l1_scope
     end
   end
 
-  // completion arbiter, round robin over the warps
-  logic                      rsp_busy;
-  logic                      rsp_from_warp;
-  logic     [RVM_WARP_W-1:0] rsp_warp;
-  logic                      rsp_load;
-  logic                      pick_valid;
-  logic     [RVM_WARP_W-1:0] pick;
-  logic     [RVM_WARP_W-1:0] pointer;
-
-  logic     [     Warps-1:0] pick_onehot;
-  logic     [ RVM_TAG_W-1:0] pick_tag;
-  rvm_err_e                  pick_status;
-
-  always_comb begin
-    pick_onehot = round_robin(done, pointer);
-    pick = encode(pick_onehot);
-    pick_valid = (done != '0);
-    for (int bit_index = 0; bit_index < RVM_TAG_W; bit_index++) begin
-      logic [Warps-1:0] column;
-      for (int w = 0; w < Warps; w++) column[w] = pick_onehot[w] && fence_tag[w][bit_index];
-      pick_tag[bit_index] = |column;
-    end
-    for (int bit_index = 0; bit_index < $bits(rvm_err_e); bit_index++) begin
-      logic [Warps-1:0] column;
-      for (int w = 0; w < Warps; w++) column[w] = pick_onehot[w] && fence_status[w][bit_index];
-      pick_status[bit_index] = |column;
-    end
-  end
-
-  // malformed fences and warp completions take turns, so that a stream of malformed fences
-  // cannot hold back the completions of other warps
-  logic prefer_warp;
-  logic load_bad;
-
-  assign rsp_load = !rsp_busy || (fence_rsp_valid && fence_rsp_ready);
-  assign load_bad = bad_valid && (!pick_valid || !prefer_warp);
-  assign bad_free = !bad_valid || (rsp_load && load_bad);
-  assign fence_rsp_valid = rsp_busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rsp_busy <= 1'b0;
-      rsp_from_warp <= 1'b0;
-      rsp_warp <= '0;
-      fence_rsp <= '0;
-      bad_valid <= 1'b0;
-      bad_warp <= '0;
-      bad_tag <= '0;
-      pointer <= '0;
-      prefer_warp <= 1'b0;
-    end else begin
-      if (rsp_load) begin
-        rsp_busy <= bad_valid || pick_valid;
-        rsp_from_warp <= !load_bad && pick_valid;
-        if (bad_valid || pick_valid) prefer_warp <= load_bad;
-        if (load_bad) begin
-          fence_rsp.warp <= bad_warp;
-          fence_rsp.tag <= bad_tag;
-          fence_rsp.status <= RVM_ERR_MALFORMED;
-        end else if (pick_valid) begin
-          rsp_warp <= pick;
-          fence_rsp.warp <= pick;
-          fence_rsp.tag <= pick_tag;
-          fence_rsp.status <= pick_status;
-          pointer <= (32'(pick) == Warps - 1) ? '0 : pick + 1'b1;
-        end
-      end
-      if (rsp_load && load_bad) bad_valid <= 1'b0;
-      if (take_bad) begin
-        bad_valid <= 1'b1;
-        bad_warp  <= fence.warp;
-        bad_tag   <= fence.tag;
-      end
-    end
-  end
-
   // per-warp counters and fence phases
   logic [Warps-1:0][CountW-1:0] add_writes;
   logic [Warps-1:0][       1:0] ack_hits;
@@ -305,8 +216,7 @@ module rvm_l1_scope
       phase <= '{default: FENCE_IDLE};
       fence_scope <= '{default: RVM_SCOPE_WG};
       fence_sem <= '{default: RVM_SEM_ACQUIRE};
-      fence_tag <= '0;
-      fence_status <= '{default: RVM_ERR_NONE};
+      write_failed <= '0;
       fence_open <= '0;
       invalidate <= 1'b0;
     end else begin
@@ -315,43 +225,45 @@ module rvm_l1_scope
         writes[w] <= writes[w] + add_writes[w] - CountW'(ack_hits[w]);
         reads[w]  <= reads[w] + CountW'(add_read[w]) - CountW'(sub_read[w]);
 
-        // fence steps
+        // fence steps. A fence enters the scope engine when the port accepts it and waits in
+        // FENCE_QUEUED until its warp's earlier requests have left the coalescer and are counted.
         unique case (phase[w])
+          FENCE_QUEUED: begin
+            if (!unsent[w]) begin
+              if (fence_scope[w] == RVM_SCOPE_WG) phase[w] <= FENCE_DONE;
+              else if (fence_sem[w] == RVM_SEM_ACQUIRE) phase[w] <= FENCE_ACQUIRE;
+              else phase[w] <= FENCE_RELEASE;
+            end
+          end
           FENCE_RELEASE: begin
             if (release_point[w]) begin
-              fence_status[w] <= sticky[w] ? RVM_ERR_WRITE : RVM_ERR_NONE;
+              write_failed[w] <= sticky[w];
               sticky[w] <= 1'b0;
               phase[w] <= (fence_sem[w] == RVM_SEM_ACQ_REL) ? FENCE_ACQUIRE : FENCE_DONE;
             end
           end
           FENCE_ACQUIRE: begin
-            if (device_clear[w]) phase[w] <= FENCE_DONE;
+            if (device_clear[w]) phase[w] <= FENCE_CLEAR;
             else if (reads_zero[w]) phase[w] <= FENCE_SYSTEM;
           end
           FENCE_SYSTEM: begin
-            if (sysinv_finish && sysinv_owner == RVM_WARP_W'(w)) phase[w] <= FENCE_DONE;
+            if (sysinv_finish && sysinv_owner == RVM_WARP_W'(w)) phase[w] <= FENCE_CLEAR;
           end
+          // the clear is in this cycle, the completion goes out from the next one on
+          FENCE_CLEAR: phase[w] <= FENCE_DONE;
           FENCE_DONE: begin
-            if (rsp_load && !load_bad && pick_onehot[w]) begin
-              phase[w] <= FENCE_RESPOND;
-            end
-          end
-          FENCE_RESPOND: begin
-            if (fence_rsp_ready && rsp_from_warp && rsp_warp == RVM_WARP_W'(w)) begin
+            if (fence_taken[w]) begin
               phase[w] <= FENCE_IDLE;
               fence_open[w] <= 1'b0;
             end
           end
           default: begin
-            if (take_fence && fence.warp == RVM_WARP_W'(w)) begin
+            if (fence_valid && fence_warp == RVM_WARP_W'(w)) begin
               fence_open[w] <= 1'b1;
-              fence_scope[w] <= fence.scope;
-              fence_sem[w] <= fence.sem;
-              fence_tag[w] <= fence.tag;
-              fence_status[w] <= RVM_ERR_NONE;
-              if (fence.scope == RVM_SCOPE_WG) phase[w] <= FENCE_DONE;
-              else if (fence.sem == RVM_SEM_ACQUIRE) phase[w] <= FENCE_ACQUIRE;
-              else phase[w] <= FENCE_RELEASE;
+              fence_scope[w] <= fence_scope_in;
+              fence_sem[w] <= fence_sem_in;
+              write_failed[w] <= 1'b0;
+              phase[w] <= FENCE_QUEUED;
             end
           end
         endcase
@@ -365,10 +277,9 @@ module rvm_l1_scope
   // carve-out and aperture apply at drain
   mode_state_e mode_state;
   logic        fences_idle;
-  logic        writes_idle;
 
   always_comb begin
-    fences_idle = !bad_valid && !rsp_busy && (sysinv_state == SYSINV_IDLE);
+    fences_idle = (sysinv_state == SYSINV_IDLE);
     writes_idle = 1'b1;
     for (int w = 0; w < Warps; w++) begin
       if (phase[w] != FENCE_IDLE) fences_idle = 1'b0;
@@ -439,13 +350,12 @@ module rvm_l1_scope
   assert property (@(posedge clk) disable iff (!rst_n) read_overflow == '0)
   else $error("rvm_l1_scope: read counter overflow");
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_fence |-> phase[fence.warp] == FENCE_IDLE && !fence_open[fence.warp])
-  else $error("rvm_l1_scope: second fence of a warp accepted");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fence_rsp_valid && !fence_rsp_ready |=> fence_rsp_valid && $stable(
-      fence_rsp
-  ))
-  else $error("rvm_l1_scope: fence completion changed while stalled");
+      fence_valid |-> 32'(fence_warp) < Warps && phase[fence_warp] == FENCE_IDLE &&
+      !fence_open[fence_warp] && fence_scope_in != RVM_SCOPE_RESERVED &&
+      fence_sem_in != RVM_SEM_RESERVED)
+  else $error("rvm_l1_scope: malformed or second fence of a warp accepted");
+  assert property (@(posedge clk) disable iff (!rst_n) (fence_taken & ~fence_done) == '0)
+  else $error("rvm_l1_scope: completion taken for a fence that is not done");
   assert property (@(posedge clk) disable iff (!rst_n)
       sysinv_valid && !sysinv_ready |=> sysinv_valid && $stable(
       sysinv_slice
@@ -456,8 +366,7 @@ module rvm_l1_scope
   else $error("rvm_l1_scope: system invalidate acknowledgment while none is pending");
   assert property (@(posedge clk) disable iff (!rst_n) sysinv_acks <= AckW'(Slices))
   else $error("rvm_l1_scope: more system invalidate acknowledgments than slices");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fence_rsp_valid && rsp_from_warp |-> phase[rsp_warp] == FENCE_RESPOND && fence_open[rsp_warp])
+  assert property (@(posedge clk) disable iff (!rst_n) (fence_done & ~fence_open) == '0)
   else $error("rvm_l1_scope: completion of a fence that is not open");
   assert property (@(posedge clk) disable iff (!rst_n) mode_apply |-> l1_idle && writes_idle)
   else $error("rvm_l1_scope: mode applied before drain");

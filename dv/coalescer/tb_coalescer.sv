@@ -38,17 +38,19 @@ module tb_coalescer;
   logic [5:0]               count_writes;
   logic                     count_read;
   logic                     fence_valid;
-  logic                     fence_ready;
-  rvm_l1_fence_t            fence;
+  rvm_warp_t                fence_warp;
+  rvm_scope_e               fence_scope;
+  rvm_sem_e                 fence_sem;
+  logic [Warps-1:0]         unsent;
   logic                     err_valid;
   logic                     err_ready;
   rvm_err_rec_t             err;
   logic                     beat_valid;
   logic                     beat_ready;
   rvm_l1_beat_t             beat;
-  logic                     fence_rsp_valid;
-  logic                     fence_rsp_ready;
-  rvm_l1_fence_rsp_t        fence_rsp;
+  logic [Warps-1:0]         fence_done;
+  logic [Warps-1:0]         fence_error;
+  logic [Warps-1:0]         fence_taken;
   logic                     read_done_valid;
   rvm_warp_t                read_done_warp;
   logic                     rsp_valid;
@@ -70,6 +72,7 @@ module tb_coalescer;
   rvm_addr_t                aperture_base_shadow;
   rvm_addr_t                aperture_limit_shadow;
   logic                     l1_idle;
+  logic                     writes_idle;
   logic                     l2_ready;
   logic                     pipe_empty;
 
@@ -89,6 +92,7 @@ module tb_coalescer;
       .aperture_limit (aperture_limit),
       .hold           (hold),
       .fence_open     (fence_open),
+      .unsent         (unsent),
       .prt_alloc_valid(prt_alloc_valid),
       .prt_alloc_ready(prt_alloc_ready),
       .prt_alloc_index(prt_alloc_index),
@@ -107,8 +111,9 @@ module tb_coalescer;
       .count_writes   (count_writes),
       .count_read     (count_read),
       .fence_valid    (fence_valid),
-      .fence_ready    (fence_ready),
-      .fence          (fence),
+      .fence_warp     (fence_warp),
+      .fence_scope    (fence_scope),
+      .fence_sem      (fence_sem),
       .err_valid      (err_valid),
       .err_ready      (err_ready),
       .err            (err),
@@ -133,9 +138,9 @@ module tb_coalescer;
       .beat_valid     (beat_valid),
       .beat_ready     (beat_ready),
       .beat           (beat),
-      .fence_rsp_valid(fence_rsp_valid),
-      .fence_rsp_ready(fence_rsp_ready),
-      .fence_rsp      (fence_rsp),
+      .fence_done     (fence_done),
+      .fence_error    (fence_error),
+      .fence_taken    (fence_taken),
       .read_done_valid(read_done_valid),
       .read_done_warp (read_done_warp),
       .rsp_valid      (rsp_valid),
@@ -155,17 +160,19 @@ module tb_coalescer;
       .count_writes         (count_writes),
       .count_read           (count_read),
       .fence_valid          (fence_valid),
-      .fence_ready          (fence_ready),
-      .fence                (fence),
+      .fence_warp           (fence_warp),
+      .fence_scope_in       (fence_scope),
+      .fence_sem_in         (fence_sem),
+      .unsent               (unsent),
       .fence_open           (fence_open),
       .ack_valid            (ack_valid),
       .ack_warp             (ack_warp),
       .ack_error            (ack_error),
       .read_done_valid      (read_done_valid),
       .read_done_warp       (read_done_warp),
-      .fence_rsp_valid      (fence_rsp_valid),
-      .fence_rsp_ready      (fence_rsp_ready),
-      .fence_rsp            (fence_rsp),
+      .fence_done           (fence_done),
+      .fence_error          (fence_error),
+      .fence_taken          (fence_taken),
       .invalidate           (invalidate),
       .sysinv_valid         (sysinv_valid),
       .sysinv_ready         (sysinv_ready),
@@ -180,6 +187,7 @@ module tb_coalescer;
       .aperture_base        (aperture_base),
       .aperture_limit       (aperture_limit),
       .hold                 (hold),
+      .writes_idle          (writes_idle),
       .l1_idle              (l1_idle)
   );
 
@@ -204,8 +212,7 @@ module tb_coalescer;
   // expected output items of the coalescer, in stream order
   typedef enum int {
     EXP_LINE,
-    EXP_ERROR,
-    EXP_FENCE
+    EXP_ERROR
   } exp_kind_e;
 
   class expected_item;
@@ -222,7 +229,6 @@ module tb_coalescer;
     logic [1:0]       amo_valid;
     int               writes;
     bit               read;
-    bit               fence_bad;
   endclass
 
   class request_record;
@@ -233,6 +239,9 @@ module tb_coalescer;
     bit             fence_bad;
     bit             malformed;
     bit             counted;
+    bit             ordered;
+    bit             must_pass;
+    int             accepted_at;
     rvm_lane_mask_t expect_lanes;
     rvm_err_e       lane_err[Lanes];
     logic [63:0]    lane_data[Lanes];
@@ -291,16 +300,20 @@ module tb_coalescer;
       expected_item item;
       r = rec.req;
       malformed = request_malformed(r, open);
+      // an accepted fence leaves no item, a malformed one becomes an empty error beat
       if (r.op == RVM_OP_FENCE) begin
-        item = new;
-        item.kind = EXP_FENCE;
-        item.request = rec.id;
-        item.last = 1;
-        item.fence_bad = malformed;
-        items.push_back(item);
         rec.fence_bad = malformed;
+        rec.malformed = malformed;
         rec.expect_lanes = '0;
-        if (malformed) records.push_back(make_record(r, 0, RVM_ERR_MALFORMED));
+        if (malformed) begin
+          item = new;
+          item.kind = EXP_ERROR;
+          item.request = rec.id;
+          item.lanes = '0;
+          item.last = 1;
+          items.push_back(item);
+          records.push_back(make_record(r, 0, RVM_ERR_MALFORMED));
+        end
         return;
       end
       failed = '0;
@@ -438,6 +451,19 @@ module tb_coalescer;
   request_record  by_id[int];
   int             by_prt[int];
   int             open_warp[int];
+  int             open_fence[int];
+  request_record  awaiting_entry[$];
+  int             most_together = 0;
+  int             completions_on_beats = 0;
+  int             passes_checked = 0;
+  int             passes_wanted = 0;
+  bit             lines_stalled = 0;
+  bit             acks_held = 0;
+  bit             rsp_held = 0;
+  int             script_wait = 0;
+  int             window_transfers = 0;
+  int             window_done = 0;
+  int             windows_checked = 0;
   int             outstanding_reads[int];
   int             errors = 0;
   int             cycle = 0;
@@ -534,13 +560,29 @@ module tb_coalescer;
     return r;
   endfunction
 
-  // directed fence script: each step is a request and whether it waits until every earlier
-  // request is answered and every write acknowledged, so that the warp's counters are zero
+  // directed fence scripts. A step is a request or a change of the stand-ins, and a quiet step
+  // waits until every earlier request is answered and every write acknowledged.
+  typedef enum int {
+    STEP_REQUEST,
+    STEP_STALL_LINES,
+    STEP_FREE_LINES,
+    STEP_HOLD_ACKS,
+    STEP_FREE_ACKS,
+    STEP_HOLD_RSP,
+    STEP_FREE_RSP,
+    STEP_WAIT
+  } step_kind_e;
+
   typedef struct {
+    step_kind_e  kind;
     rvm_sm_req_t req;
     bit          quiet;
+    bit          must_pass;
+    int          cycles;
   } script_step_t;
   script_step_t script[$];
+  int           script_requests = 0;
+  bit           script_must_pass = 0;
 
   function automatic rvm_sm_req_t script_access(input rvm_op_e op, input int warp, input int line);
     rvm_sm_req_t r;
@@ -568,11 +610,80 @@ module tb_coalescer;
     return r;
   endfunction
 
-  function automatic void script_add(input rvm_sm_req_t r, input bit quiet);
+  function automatic void script_add(input rvm_sm_req_t r, input bit quiet, input bit must_pass = 0);
     script_step_t step;
+    step.kind = STEP_REQUEST;
     step.req = r;
     step.quiet = quiet;
+    step.must_pass = must_pass;
+    step.cycles = 0;
     script.push_back(step);
+    script_requests++;
+  endfunction
+
+  function automatic void script_control(input step_kind_e kind, input bit quiet, input int cycles = 0);
+    script_step_t step;
+    step.kind = kind;
+    step.req = '0;
+    step.quiet = quiet;
+    step.must_pass = 0;
+    step.cycles = cycles;
+    script.push_back(step);
+  endfunction
+
+  // a load whose lanes fall in 32 different lines
+  function automatic rvm_sm_req_t script_spread(input int warp, input int line);
+    rvm_sm_req_t r;
+    r = script_access(RVM_OP_LOAD, warp, line);
+    for (int lane = 0; lane < Lanes; lane++) r.lane[lane].addr = StreamBase + 40'((line + lane) * 128);
+    return r;
+  endfunction
+
+  // fences passing line requests of other warps that the pipeline does not take
+  function automatic void build_pass_script();
+    for (int round = 0; round < 8; round++) begin
+      int w;
+      int x;
+      int y;
+      int v;
+      w = (round * 5 + 1) % Warps;
+      x = (w + 7) % Warps;
+      y = (w + 13) % Warps;
+      v = (w + 20) % Warps;
+      script_add(script_access(RVM_OP_STORE, w, round), 1'b1);
+      script_control(STEP_STALL_LINES, 1'b1);
+      script_add(script_access(RVM_OP_LOAD, x, round + 1), 1'b0);
+      script_add(script_access(RVM_OP_STORE, y, round + 2), 1'b0);
+      script_add(script_access(RVM_OP_LOAD, y, round + 3), 1'b0);
+      script_add(script_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV, w), 1'b0, 1'b1);
+      script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_WG, v), 1'b0, 1'b1);
+      script_add(script_fence(RVM_SEM_ACQ_REL, RVM_SCOPE_DEV, (v + 1) % Warps), 1'b0, 1'b1);
+      script_add(script_fence(RVM_SEM_RELEASE, RVM_SCOPE_WG, (v + 2) % Warps), 1'b0, 1'b1);
+      // these two wait for their own stalled requests
+      script_add(script_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV, x), 1'b0);
+      script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV, y), 1'b0);
+      script_control(STEP_WAIT, 1'b0, 80);
+      script_control(STEP_FREE_LINES, 1'b0);
+    end
+  endfunction
+
+  // every warp completing at once, first into a held response port, then while loads stream
+  function automatic void build_burst_script();
+    script_control(STEP_HOLD_ACKS, 1'b1);
+    for (int w = 0; w < Warps; w++) script_add(script_access(RVM_OP_STORE, w, w), 1'b0);
+    for (int w = 0; w < Warps; w++) script_add(script_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV, w), 1'b0);
+    script_control(STEP_WAIT, 1'b0, 20);
+    script_control(STEP_HOLD_RSP, 1'b0);
+    script_control(STEP_FREE_ACKS, 1'b0);
+    script_control(STEP_WAIT, 1'b0, 200);
+    script_control(STEP_FREE_RSP, 1'b0);
+    for (int round = 0; round < 3; round++) begin
+      script_control(STEP_HOLD_ACKS, 1'b1);
+      for (int w = 0; w < 40; w++) script_add(script_access(RVM_OP_STORE, w, w + round), 1'b0);
+      for (int w = 0; w < 40; w++) script_add(script_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV, w), 1'b0);
+      for (int w = 40; w < Warps; w++) script_add(script_spread(w, 64 * w + round), 1'b0);
+      script_control(STEP_FREE_ACKS, 1'b0);
+    end
   endfunction
 
   function automatic void build_script();
@@ -760,18 +871,6 @@ module tb_coalescer;
     end
   endfunction
 
-  function automatic void check_fence();
-    expected_item item;
-    if (expected.size() == 0 || expected[0].kind != EXP_FENCE) begin
-      fail("unexpected fence");
-      return;
-    end
-    item = expected.pop_front();
-    if (fence.tag != by_id[item.request].req.tag || fence.warp != by_id[item.request].req.warp)
-      fail("fence identity");
-    if ((fence.sem == RVM_SEM_RESERVED) != item.fence_bad) fail("fence malformed flag");
-  endfunction
-
   function automatic void check_rsp();
     request_record rec;
     int id;
@@ -782,14 +881,11 @@ module tb_coalescer;
       return;
     end
     rec = by_id[id];
-    if (rec.is_fence) begin
-      if (rsp.lane_mask != '0 || !rsp.last) fail("fence response shape");
-      check_fence_rules(rec);
-      rec.done = 1;
-      answered++;
-      request_busy.delete(int'({rec.req.warp, rec.req.tag}));
+    if (rec.is_fence && !rec.fence_bad) begin
+      fail($sformatf("beat for the accepted fence of warp %0d", rsp.warp));
       return;
     end
+    if (rec.is_fence && (rsp.lane_mask != '0 || !rsp.last)) fail("malformed fence response shape");
     if ((rsp.lane_mask & rec.seen) != '0) fail("lane answered twice");
     if (rsp.status != (rec.malformed ? RVM_ERR_MALFORMED : RVM_ERR_NONE))
       fail($sformatf("request %0d status %0d", id, rsp.status));
@@ -823,23 +919,69 @@ module tb_coalescer;
     end
   endfunction
 
+  // completions carried by one transfer, against the scope rules
+  function automatic void check_fence_mask();
+    int together;
+    if ((rsp.fence_error & ~rsp.fence_done) != '0) fail("fence error outside the completion mask");
+    if ((rsp.fence_done >> Warps) != '0) fail("completion of a warp out of range");
+    together = 0;
+    for (int w = 0; w < Warps; w++) begin
+      if (!rsp.fence_done[w]) continue;
+      together++;
+      if (!open_fence.exists(w)) begin
+        fail($sformatf("completion for warp %0d without an open fence", w));
+        continue;
+      end
+      check_fence_rules(by_id[open_fence[w]], rsp.fence_error[w]);
+      by_id[open_fence[w]].done = 1;
+      answered++;
+      request_busy.delete(int'({by_id[open_fence[w]].req.warp, by_id[open_fence[w]].req.tag}));
+      open_fence.delete(w);
+      open_warp.delete(w);
+    end
+    if (together > most_together) most_together = together;
+    // a mask frozen by the held port goes first, and every other warp must follow in the next transfer
+    if (window_transfers > 0) begin
+      window_done += together;
+      window_transfers--;
+      if (window_transfers == 0) begin
+        if (window_done != Warps)
+          fail($sformatf("%0d of %0d completions in the two transfers after the port opened", window_done,
+                         Warps));
+        windows_checked++;
+      end
+    end
+    if (rsp.beat_valid && together != 0) completions_on_beats++;
+  endfunction
+
   // fence completion against the scope rules, at the cycle the response is transferred
-  function automatic void check_fence_rules(request_record rec);
+  function automatic void check_fence_rules(request_record rec, bit error);
     int w;
     bit releases;
     bit acquires;
-    rvm_err_e want;
+    bit want;
     int bound;
     w = int'(rec.req.warp);
-    if (rec.fence_bad) begin
-      if (rsp.status != RVM_ERR_MALFORMED) fail("malformed fence status");
-      return;
-    end
     releases = rec.req.scope != RVM_SCOPE_WG && rec.req.sem != RVM_SEM_ACQUIRE;
     acquires = rec.req.scope != RVM_SCOPE_WG && rec.req.sem != RVM_SEM_RELEASE;
-    want = (releases && tb_sticky[w]) ? RVM_ERR_WRITE : RVM_ERR_NONE;
-    if (rsp.status != want) fail($sformatf("fence of warp %0d status %0d expected %0d", w, rsp.status, want));
-    if (want == RVM_ERR_WRITE) write_status_seen++;
+    want = releases && tb_sticky[w];
+    if (error != want) fail($sformatf("fence of warp %0d error %0d expected %0d", w, error, want));
+    if (want) write_status_seen++;
+    // the fence may pass other warps' requests but never an earlier one of its own warp
+    foreach (expected[i]) begin
+      request_record earlier;
+      earlier = by_id[expected[i].request];
+      if (earlier.ordered && int'(earlier.req.warp) == w && earlier.id < rec.id)
+        fail($sformatf("fence of warp %0d completed before request %0d of its warp left the coalescer",
+                       w, earlier.id));
+    end
+    if (rec.must_pass) begin
+      if (!lines_stalled || !lreq_valid) fail($sformatf("fence of warp %0d waited for the stalled line request", w));
+      else if (cycle - rec.accepted_at > 12)
+        fail($sformatf("fence of warp %0d took %0d cycles past a stalled line request", w,
+                       cycle - rec.accepted_at));
+      passes_checked++;
+    end
     if (releases) tb_sticky[w] = 0;
     if (releases || acquires) begin
       // every earlier load and atomic returned, every earlier write acknowledged
@@ -963,8 +1105,10 @@ module tb_coalescer;
     void'($value$plusargs("reset_at=%d", reset_at));
     void'($value$plusargs("directed=%d", directed));
     if (directed != 0) begin
-      build_script();
-      requests_total = script.size();
+      if (directed == 2) build_pass_script();
+      else if (directed == 3) build_burst_script();
+      else build_script();
+      requests_total = script_requests;
     end
     if (stream != 0 || directed != 0) begin
       rsp_always = 1;
@@ -1046,21 +1190,45 @@ module tb_coalescer;
         rec.is_fence = (req.op == RVM_OP_FENCE);
         rec.seen = '0;
         open = open_warp.exists(int'(req.warp));
-        rec.prt = int'(prt_alloc_index);
-        if (!rec.is_fence) begin
-          if (!prt_alloc_valid) fail("no entry allocated");
-          by_prt[rec.prt] = rec.id;
-        end else if (prt_alloc_valid) begin
-          fail("fence allocated an entry");
-        end
+        rec.accepted_at = cycle;
+        rec.must_pass = script_must_pass;
         model.expand(rec, open, expected, expected_records);
-        if (rec.is_fence && !rec.fence_bad) open_warp[int'(req.warp)] = 1;
+        rec.ordered = !open && int'(req.warp) < Warps;
+        // accepted fences go to the scope engine in this cycle, everything else takes a table entry
+        // in port order
+        if (rec.is_fence && !rec.fence_bad) begin
+          if (!fence_valid || fence_warp != req.warp || fence_scope != req.scope || fence_sem != req.sem)
+            fail("accepted fence not handed to the scope engine");
+          open_warp[int'(req.warp)] = 1;
+          open_fence[int'(req.warp)] = rec.id;
+          handoff[req.warp] = cycle;
+          if (req.sem == RVM_SEM_ACQUIRE && req.scope != RVM_SCOPE_WG && reads_open[req.warp] == 0)
+            acquires_at_zero++;
+          fences_seen++;
+          if (rec.must_pass) passes_wanted++;
+        end else begin
+          if (fence_valid) fail("malformed fence or access handed to the scope engine");
+          awaiting_entry.push_back(rec);
+        end
         by_id[rec.id] = rec;
         // a request issued behind an open fence is not earlier than that fence
         rec.counted = (req.op == RVM_OP_LOAD || req.op == RVM_OP_ATOMIC) && int'(req.warp) < Warps && !open;
         if (rec.counted) reads_open[int'(req.warp)]++;
         request_busy[int'({req.warp, req.tag})] = rec.id;
         sent++;
+      end
+      if (fence_valid && !(req_valid && req_ready)) fail("fence handed over without a request");
+      if (prt_alloc_valid && prt_alloc_ready) begin
+        if (awaiting_entry.size() == 0) fail("table entry allocated with no request waiting");
+        else begin
+          request_record waiting;
+          waiting = awaiting_entry.pop_front();
+          waiting.prt = int'(prt_alloc_index);
+          by_prt[waiting.prt] = waiting.id;
+          if (prt_alloc_entry.warp != waiting.req.warp || prt_alloc_entry.tag != waiting.req.tag ||
+              prt_alloc_entry.op != waiting.req.op)
+            fail("table entry of the wrong request");
+        end
       end
       if (req_ready && hold) fail("request ready under hold");
       if (req_ready && !l2_ready) fail("request ready while the slices are not ready");
@@ -1096,13 +1264,6 @@ module tb_coalescer;
         check_err_beat();
         error_beats++;
       end
-      if (fence_valid && fence_ready) begin
-        check_fence();
-        fences_seen++;
-        if (fence.sem != RVM_SEM_RESERVED) handoff[fence.warp] = cycle;
-        if (fence.sem == RVM_SEM_ACQUIRE && fence.scope != RVM_SCOPE_WG && reads_open[fence.warp] == 0)
-          acquires_at_zero++;
-      end
       if (err_valid && err_ready) begin
         if (expected_records.size() == 0) fail("unexpected error record");
         else begin
@@ -1115,9 +1276,6 @@ module tb_coalescer;
 
       // pipeline and scope stand-ins
       if (beat_valid && beat_ready) beat_pending = 0;
-      if (fence_rsp_valid && fence_rsp_ready && fence_rsp.status != RVM_ERR_MALFORMED) begin
-        open_warp.delete(int'(fence_rsp.warp));
-      end
 
       // acknowledgments delivered in this cycle
       for (int port = 0; port < 2; port++) begin
@@ -1151,7 +1309,11 @@ module tb_coalescer;
         outstanding_reads[read_done_warp]--;
         if (outstanding_reads[read_done_warp] < 0) fail("read done without a counted read");
       end
-      if (rsp_valid && rsp_ready) check_rsp();
+      if (rsp_valid && rsp_ready) begin
+        if (!rsp.beat_valid && rsp.fence_done == '0) fail("empty response transfer");
+        if (rsp.beat_valid) check_rsp();
+        check_fence_mask();
+      end
 
       // next acknowledgments, one per port
       begin
@@ -1160,7 +1322,7 @@ module tb_coalescer;
         av = '0;
         taken = 0;
         for (int i = 0; i < acks.size() && taken < 2; i++) begin
-          if (acks[i].due <= cycle && $urandom_range(0, 3) != 0) begin
+          if (!acks_held && acks[i].due <= cycle && $urandom_range(0, 3) != 0) begin
             ack_warp[taken] <= 6'(acks[i].warp);
             ack_error[taken] <= acks[i].error;
             av[taken] = 1'b1;
@@ -1224,9 +1386,9 @@ module tb_coalescer;
 
 
       // random backpressure
-      lreq_ready <= (stream != 0) || ($urandom_range(0, 3) != 0);
+      lreq_ready <= !lines_stalled && ((stream != 0) || ($urandom_range(0, 3) != 0));
       err_ready <= ($urandom_range(0, 2) != 0);
-      rsp_ready <= rsp_always || ($urandom_range(0, 4) != 0);
+      rsp_ready <= !rsp_held && (rsp_always || ($urandom_range(0, 4) != 0));
 
       // next request, held until accepted
       if (!req_valid || req_ready) begin
@@ -1235,18 +1397,38 @@ module tb_coalescer;
           req_valid <= 1'b1;
         end else if (directed != 0) begin
           bit quiet_now;
+          bit issued;
           quiet_now = (sent == answered) && (acks.size() == 0) && (ack_valid == 2'b00) &&
               (pipe.size() == 0) && !beat_pending && !(req_valid && req_ready);
-          if (script.size() > 0 && (!script[0].quiet || quiet_now)) begin
-            rvm_sm_req_t r;
-            r = script[0].req;
-            r.tag = 8'(sent);
-            void'(script.pop_front());
-            req <= r;
-            req_valid <= 1'b1;
-          end else begin
-            req_valid <= 1'b0;
+          issued = 0;
+          if (script_wait > 0) script_wait--;
+          while (!issued && script_wait == 0 && script.size() > 0 && (!script[0].quiet || quiet_now)) begin
+            script_step_t step;
+            step = script.pop_front();
+            unique case (step.kind)
+              STEP_REQUEST: begin
+                rvm_sm_req_t r;
+                r = step.req;
+                r.tag = 8'(sent);
+                req <= r;
+                req_valid <= 1'b1;
+                script_must_pass = step.must_pass;
+                issued = 1;
+              end
+              STEP_STALL_LINES: lines_stalled = 1;
+              STEP_FREE_LINES: lines_stalled = 0;
+              STEP_HOLD_ACKS: acks_held = 1;
+              STEP_FREE_ACKS: acks_held = 0;
+              STEP_HOLD_RSP: rsp_held = 1;
+              STEP_FREE_RSP: begin
+                rsp_held = 0;
+                window_transfers = 2;
+                window_done = 0;
+              end
+              default: script_wait = step.cycles;
+            endcase
           end
+          if (!issued) req_valid <= 1'b0;
         end else if (stream == 0 && sent < requests_total && $urandom_range(0, 3) != 0) begin
           rvm_sm_req_t r;
           int tries;
@@ -1288,10 +1470,22 @@ module tb_coalescer;
         end
         foreach (tb_writes[w]) if (tb_writes[w] != 0) fail($sformatf("warp %0d has %0d writes not acknowledged at the end", w, tb_writes[w]));
         if (reset_at != 0 && resets == 0) fail("the reset in mid traffic did not happen");
-        if (directed != 0) begin
+        $display("tb_coalescer: at most %0d completions in one transfer, %0d transfers with a beat and completions",
+                 most_together, completions_on_beats);
+        if (directed == 1) begin
           $display("tb_coalescer: directed script, %0d acquires handed over with no read outstanding",
                    acquires_at_zero);
           if (acquires_at_zero == 0) fail("no acquire handed over with the read counter at zero");
+        end
+        if (directed == 2) begin
+          $display("tb_coalescer: %0d of %0d fences completed past a stalled line request", passes_checked,
+                   passes_wanted);
+          if (passes_wanted == 0 || passes_checked != passes_wanted) fail("fences that had to pass were not checked");
+        end
+        if (directed == 3) begin
+          if (windows_checked != 1) fail("the completions of every warp were not checked after the held port");
+          if (most_together < Warps / 2) fail($sformatf("at most %0d completions in one transfer", most_together));
+          if (completions_on_beats == 0) fail("no completion rode on a load beat");
         end
         if (errors == 0) $display("PASS tb_coalescer seed %0d", seed);
         else $display("FAIL tb_coalescer seed %0d: %0d errors", seed, errors);
@@ -1315,7 +1509,7 @@ module tb_coalescer;
     end else if (resets > 0) begin
       // nothing is offered or taken while in reset
       if (req_ready || lreq_valid || err_beat_valid || fence_valid || err_valid || rsp_valid ||
-          fence_rsp_valid || sysinv_valid || prt_alloc_valid || count_valid || read_done_valid ||
+          fence_done != '0 || sysinv_valid || prt_alloc_valid || count_valid || read_done_valid ||
           invalidate || mode_applied)
         fail("a handshake signal is active in reset");
       if (reset_hold > 0) reset_hold--;
@@ -1332,6 +1526,8 @@ module tb_coalescer;
     by_id.delete();
     by_prt.delete();
     open_warp.delete();
+    open_fence.delete();
+    awaiting_entry.delete();
     request_busy.delete();
     outstanding_reads.delete();
     pipe.delete();
