@@ -42,16 +42,41 @@ Install
 
 Counting
    The per-warp write counter is incremented when the coalescer emits a write
-   or atomic flit, and fences pass the coalescer in order, so a release also
-   covers writes still waiting for credits in the L1. The per-warp read counter
-   is decremented when the final beat of a load or atomic is presented at the
-   SM port.
+   or atomic line request, so a release also covers writes still waiting for
+   credits in the L1. The per-warp read counter is decremented when the final
+   beat of a load or atomic is presented at the SM port.
+
+Fence intake
+   A well-formed fence goes from the SM port to the scope engine in the cycle
+   it is accepted, past line requests of other warps that wait in the
+   coalescer. The engine keeps it queued while the coalescer's registered
+   ``unsent`` mask shows a request of the same warp that was accepted before
+   the fence and is not yet emitted. The mask falls one cycle after the
+   request is counted, so a fence never passes an uncounted request of its own
+   warp. Requests accepted while the warp's fence is open are malformed and are
+   left out of the mask. A WG fence completes when it leaves the queue.
+
+Coalescer port
+   Line requests pass a one-entry skid register in front of the first stage,
+   so ``sm_req_ready`` depends on the skid register and on ``sm_req.op`` but
+   not on the pipeline's admission. A malformed fence waits in a register of
+   its own, takes its table entry when it enters the first stage, and leaves
+   as an error beat with the request's error record. The port accepts nothing
+   while it waits, to keep the record order.
 
 Fences
    A DEV or SYS release waits for both counters of its warp to reach zero. A
-   DEV or SYS acquire waits for the read counter before it invalidates. A SYS
-   acquire clears the valid bits and moves the epoch only after the last slice
-   acknowledgment.
+   DEV or SYS acquire waits for the read counter before it invalidates, and it
+   completes one cycle after the clear. A SYS acquire clears the valid bits and
+   moves the epoch only after the last slice acknowledgment.
+
+Fence completions
+   Every warp whose fence is done is offered on the next SM response transfer
+   as a bit of ``fence_done``, on the beat at the head of the response queue
+   or alone. A stalled transfer keeps its beat and mask, and completions that
+   arrive meanwhile go with the following transfer. The fence closes when the
+   transfer that carries its bit takes place. From the last acknowledgment the
+   counter update, the release point and the offer take one cycle each.
 
 L2 slice
 --------
@@ -95,7 +120,14 @@ Write retry
 Maintenance and hash change
 ---------------------------
 
-Neither is built. When they are, they follow these rules.
+The L1 side is built: ``maint_hold`` closes the SM port, and ``drained`` is
+high while the hold is up, the coalescer, pipeline and request sender are
+empty and every warp write counter is zero. Loads may still wait for fills.
+The active hash is read by the request sender when a flit leaves, and the
+sender is empty when ``drained`` rises, so a flit of a request accepted before
+the hold is never routed with the new hash. Nothing in the L1 stores a slice
+number for a request in flight, because fills and acknowledgments return by
+identifier. The other parts follow these rules.
 
 Maintenance
    When an operation starts, new SM requests are held until every L1 has sent

@@ -145,7 +145,7 @@ no test hit is marked as missed.
      - ``checker_errors``, ``fence_open``, ``random_faults``
      - ``rvm_cover_mss.cov_err_aperture``, ``cov_err_misalign``,
        ``cov_err_atomic``, ``cov_err_shared``, ``cov_err_malformed``,
-       ``rvm_cover_l1_scope.cov_fence_malformed``
+       ``rvm_cover_coalescer.cov_fence_malformed``
    * - shared memory
      - ``shared_banks``, ``carve_traffic``
      - ``rvm_cover_mss.cov_shared_load``, ``cov_shared_store``
@@ -162,7 +162,9 @@ no test hit is marked as missed.
      - ``rvm_cover_mss.cov_fence``,
        ``rvm_cover_l1_scope.cov_release_waits_writes``,
        ``cov_acquire_waits_load``, ``cov_sys_acquire_active``,
-       ``cov_fence_rsp_wg``, ``cov_fence_rsp_dev``, ``cov_fence_rsp_sys``
+       ``cov_fence_rsp_wg``, ``cov_fence_rsp_dev``, ``cov_fence_rsp_sys``,
+       ``cov_fence_rsp_together``,
+       ``rvm_cover_coalescer.cov_fence_passes_line``
    * - crossbar credit flow
      - ``atomics``, ``mp_dev``, ``random``
      - ``rvm_cover_l1_sender.cov_credit_exhausted``

@@ -14,9 +14,9 @@ module rvm_coalescer
     input  sm_req_t req,
 
     // active modes and port hold from the scope engine
-    input logic      [              2:0] carve_ways,
-    input rvm_addr_t                     aperture_base,
-    input rvm_addr_t                     aperture_limit,
+    input  logic      [              2:0] carve_ways,
+    input  rvm_addr_t                     aperture_base,
+    input  rvm_addr_t                     aperture_limit,
     input  logic                          hold,
     input  logic      [CFG.num_warps-1:0] fence_open,
     output logic      [CFG.num_warps-1:0] unsent,
@@ -242,7 +242,7 @@ module rvm_coalescer
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      a_valid <= 1'b0;
+      a_valid   <= 1'b0;
       bad_valid <= 1'b0;
     end else begin
       if (a_valid && b_load) a_valid <= 1'b0;
@@ -424,42 +424,47 @@ module rvm_coalescer
     end
   end
 
-  // store bytes, the highest lane wins. The winner is found per byte with a log-depth suffix or,
-  // and each byte is its own block to stay under the elaboration unroll limits.
-  logic [        Lanes-1:0][63:0] replicated;
-  logic [    LineBytes-1:0]       store_mask;
-  logic [RVM_LINE_BITS-1:0]       store_data;
-  logic [              2:0]       store_size_bits;
+  // store bytes, the highest lane wins. The winner is found per byte with a log-depth suffix or.
+  // The bytes are one loop rather than a generate block each, which keeps the simulation model small.
+  logic [        Lanes-1:0][         63:0] replicated;
+  logic [        Lanes-1:0][LineBytes-1:0] lane_bytes;
+  logic [    LineBytes-1:0]                store_mask;
+  logic [RVM_LINE_BITS-1:0]                store_data;
+  logic [              2:0]                store_size_bits;
 
   assign store_size_bits = 3'((4'd1 << c_req.size) - 4'd1);
 
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
+      logic [7:0] word_bytes;
       unique case (c_req.size)
         RVM_SIZE_1: replicated[lane] = {8{c_req.lane[lane].data[7:0]}};
         RVM_SIZE_2: replicated[lane] = {4{c_req.lane[lane].data[15:0]}};
         RVM_SIZE_4: replicated[lane] = {2{c_req.lane[lane].data[31:0]}};
         default: replicated[lane] = c_req.lane[lane].data;
       endcase
+      for (int offset = 0; offset < 8; offset++) begin
+        word_bytes[offset] = ((3'(offset) ^ c_req.lane[lane].addr[2:0]) & ~store_size_bits) == 3'd0;
+      end
+      lane_bytes[lane] = '0;
+      for (int word = 0; word < LineBytes / 8; word++) begin
+        if (c_lanes[lane] && c_req.lane[lane].addr[6:3] == 4'(word))
+          lane_bytes[lane][8*word+:8] = word_bytes;
+      end
     end
   end
 
-  for (genvar b = 0; b < LineBytes; b++) begin : g_store_byte
-    rvm_lane_mask_t writers;
-    rvm_lane_mask_t above;
-    rvm_lane_mask_t winner;
-
-    always_comb begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        writers[lane] = c_lanes[lane] && (c_req.lane[lane].addr[6:3] == 4'(b / 8)) &&
-            (((3'(b % 8) ^ c_req.lane[lane].addr[2:0]) & ~store_size_bits) == 3'd0);
-      end
+  always_comb begin
+    for (int b = 0; b < LineBytes; b++) begin
+      rvm_lane_mask_t writers;
+      rvm_lane_mask_t above;
+      for (int lane = 0; lane < Lanes; lane++) writers[lane] = lane_bytes[lane][b];
       above = writers >> 1;
       for (int step = 1; step < Lanes; step = step * 2) above = above | (above >> step);
-      winner = writers & ~above;
       store_data[8*b+:8] = '0;
       for (int lane = 0; lane < Lanes; lane++) begin
-        if (winner[lane]) store_data[8*b+:8] = store_data[8*b+:8] | replicated[lane][8*(b%8)+:8];
+        if (writers[lane] && !above[lane])
+          store_data[8*b+:8] = store_data[8*b+:8] | replicated[lane][8*(b%8)+:8];
       end
       store_mask[b] = |writers;
     end
@@ -540,15 +545,15 @@ module rvm_coalescer
   end
 
   // output stage
-  logic                         d_valid;
-  item_e                        d_item;
-  logic                         d_last;
-  rvm_l1_lreq_t                 d_lreq;
-  rvm_err_e     [    Lanes-1:0] d_err;
-  logic                         d_ordered;
-  logic         [          5:0] d_writes;
-  logic                         d_read;
-  logic                         d_fire;
+  logic                     d_valid;
+  item_e                    d_item;
+  logic                     d_last;
+  rvm_l1_lreq_t             d_lreq;
+  rvm_err_e     [Lanes-1:0] d_err;
+  logic                     d_ordered;
+  logic         [      5:0] d_writes;
+  logic                     d_read;
+  logic                     d_fire;
 
   assign c_free = !c_valid || c_move;
   assign c_move = c_valid && (!d_valid || d_fire);

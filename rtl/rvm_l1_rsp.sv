@@ -17,12 +17,12 @@ module rvm_l1_rsp
     input  logic                           prt_line_last,
 
     // beats
-    input  logic              err_beat_valid,
-    output logic              err_beat_ready,
-    input  rvm_l1_beat_t      err_beat,
-    input  logic              beat_valid,
-    output logic              beat_ready,
-    input  rvm_l1_beat_t      beat,
+    input  logic         err_beat_valid,
+    output logic         err_beat_ready,
+    input  rvm_l1_beat_t err_beat,
+    input  logic         beat_valid,
+    output logic         beat_ready,
+    input  rvm_l1_beat_t beat,
 
     // fence completions
     input  logic [CFG.num_warps-1:0] fence_done,

@@ -8,10 +8,10 @@ module rvm_l1_scope
     input logic l2_ready,
 
     // counts and fences from the coalescer
-    input  logic                              count_valid,
-    input  rvm_warp_t                         count_warp,
-    input  logic          [              5:0] count_writes,
-    input  logic                              count_read,
+    input  logic                           count_valid,
+    input  rvm_warp_t                      count_warp,
+    input  logic       [              5:0] count_writes,
+    input  logic                           count_read,
     input  logic                           fence_valid,
     input  rvm_warp_t                      fence_warp,
     input  rvm_scope_e                     fence_scope_in,

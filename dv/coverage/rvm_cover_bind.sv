@@ -268,50 +268,67 @@ module rvm_cover_l1_scope
     input logic              [CFG.num_warps-1:0]            reads_zero,
     input logic              [CFG.num_warps-1:0]            writes_zero,
     input rvm_scope_e        [CFG.num_warps-1:0]            fence_scope,
-    input logic                                             take_bad,
-    input logic                                             fence_rsp_valid,
-    input logic                                             fence_rsp_ready,
-    input rvm_l1_fence_rsp_t                                fence_rsp,
+    input logic              [CFG.num_warps-1:0]            fence_taken,
+    input logic              [CFG.num_warps-1:0]            fence_error,
     input logic                                             mode_request,
     input logic                                             mode_applied,
     input logic                                             mode_apply,
     input logic                                             l1_idle
 );
 
-  logic      release_waits;
-  logic      acquire_waits;
-  logic      system_active;
-  logic      fence_done;
-  rvm_scope_e done_scope;
+  logic release_waits;
+  logic acquire_waits;
+  logic system_active;
+  logic done_wg;
+  logic done_dev;
+  logic done_sys;
+  logic done_write_error;
 
   always_comb begin
     release_waits = 1'b0;
     acquire_waits = 1'b0;
     system_active = 1'b0;
+    done_wg = 1'b0;
+    done_dev = 1'b0;
+    done_sys = 1'b0;
     for (int w = 0; w < CFG.num_warps; w++) begin
       if (phase[w] == phase_release && !writes_zero[w]) release_waits = 1'b1;
       if (phase[w] == phase_acquire && !reads_zero[w]) acquire_waits = 1'b1;
       if (phase[w] == phase_system) system_active = 1'b1;
+      if (fence_taken[w] && !fence_error[w] && fence_scope[w] == RVM_SCOPE_WG) done_wg = 1'b1;
+      if (fence_taken[w] && !fence_error[w] && fence_scope[w] == RVM_SCOPE_DEV) done_dev = 1'b1;
+      if (fence_taken[w] && !fence_error[w] && fence_scope[w] == RVM_SCOPE_SYS) done_sys = 1'b1;
     end
-    fence_done = fence_rsp_valid && fence_rsp_ready;
-    done_scope = fence_scope[fence_rsp.warp];
+    done_write_error = (fence_taken & fence_error) != '0;
   end
 
   cov_release_waits_writes: cover property (@(posedge clk) disable iff (!rst_n) release_waits);
   cov_acquire_waits_load: cover property (@(posedge clk) disable iff (!rst_n) acquire_waits);
   cov_sys_acquire_active: cover property (@(posedge clk) disable iff (!rst_n) system_active);
-  cov_fence_rsp_wg: cover property (@(posedge clk) disable iff (!rst_n)
-      fence_done && fence_rsp.status == RVM_ERR_NONE && done_scope == RVM_SCOPE_WG);
-  cov_fence_rsp_dev: cover property (@(posedge clk) disable iff (!rst_n)
-      fence_done && fence_rsp.status == RVM_ERR_NONE && done_scope == RVM_SCOPE_DEV);
-  cov_fence_rsp_sys: cover property (@(posedge clk) disable iff (!rst_n)
-      fence_done && fence_rsp.status == RVM_ERR_NONE && done_scope == RVM_SCOPE_SYS);
-  cov_fence_rsp_write_error: cover property (@(posedge clk) disable iff (!rst_n)
-      fence_done && fence_rsp.status == RVM_ERR_WRITE);
-  cov_fence_malformed: cover property (@(posedge clk) disable iff (!rst_n) take_bad);
+  cov_fence_rsp_wg: cover property (@(posedge clk) disable iff (!rst_n) done_wg);
+  cov_fence_rsp_dev: cover property (@(posedge clk) disable iff (!rst_n) done_dev);
+  cov_fence_rsp_sys: cover property (@(posedge clk) disable iff (!rst_n) done_sys);
+  cov_fence_rsp_write_error: cover property (@(posedge clk) disable iff (!rst_n) done_write_error);
+  cov_fence_rsp_together: cover property (@(posedge clk) disable iff (!rst_n)
+      !$onehot0(fence_taken));
   cov_carve_change_under_traffic: cover property (@(posedge clk) disable iff (!rst_n)
       mode_request && !mode_applied && !l1_idle);
   cov_carve_applied: cover property (@(posedge clk) disable iff (!rst_n) mode_apply);
+
+endmodule
+
+module rvm_cover_coalescer (
+    input logic clk,
+    input logic rst_n,
+    input logic take_bad,
+    input logic fence_valid,
+    input logic lreq_valid,
+    input logic lreq_ready
+);
+
+  cov_fence_malformed: cover property (@(posedge clk) disable iff (!rst_n) take_bad);
+  cov_fence_passes_line: cover property (@(posedge clk) disable iff (!rst_n)
+      fence_valid && lreq_valid && !lreq_ready);
 
 endmodule
 
@@ -553,14 +570,21 @@ bind rvm_l1_scope rvm_cover_l1_scope #(
     .reads_zero     (reads_zero),
     .writes_zero    (writes_zero),
     .fence_scope    (fence_scope),
-    .take_bad       (take_bad),
-    .fence_rsp_valid(fence_rsp_valid),
-    .fence_rsp_ready(fence_rsp_ready),
-    .fence_rsp      (fence_rsp),
+    .fence_taken    (fence_taken),
+    .fence_error    (fence_error),
     .mode_request   (mode_request),
     .mode_applied   (mode_applied),
     .mode_apply     (mode_apply),
     .l1_idle        (l1_idle)
+);
+
+bind rvm_coalescer rvm_cover_coalescer u_cover (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .take_bad   (take_bad),
+    .fence_valid(fence_valid),
+    .lreq_valid (lreq_valid),
+    .lreq_ready (lreq_ready)
 );
 
 bind rvm_l1_sender rvm_cover_l1_sender #(
