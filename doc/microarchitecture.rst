@@ -59,7 +59,9 @@ Fence intake
 Coalescer port
    Line requests pass a one-entry skid register in front of the first stage,
    so ``sm_req_ready`` depends on the skid register and on ``sm_req.op`` but
-   not on the pipeline's admission. A malformed fence waits in a register of
+   not on the pipeline's admission. The output register has a spare register
+   behind it, and the stage before moves only into a free spare, so no stage
+   of the coalescer waits on the admission in the same cycle. A malformed fence waits in a register of
    its own, takes its table entry when it enters the first stage, and leaves
    as an error beat with the request's error record. The port accepts nothing
    while it waits, to keep the record order.

@@ -544,54 +544,69 @@ module rvm_coalescer
     end
   end
 
-  // output stage
-  logic                     d_valid;
-  item_e                    d_item;
-  logic                     d_last;
-  rvm_l1_lreq_t             d_lreq;
-  rvm_err_e     [Lanes-1:0] d_err;
-  logic                     d_ordered;
-  logic         [      5:0] d_writes;
-  logic                     d_read;
-  logic                     d_fire;
+  // output stage with a spare register behind it. C moves only into a free spare, so the stages
+  // before it never wait on the pipeline's admission in the same cycle.
+  typedef struct packed {
+    item_e                item;
+    logic                 last;
+    rvm_l1_lreq_t         lreq;
+    rvm_err_e [Lanes-1:0] err;
+    logic                 ordered;
+    logic [5:0]           writes;
+    logic                 read;
+  } output_t;
 
+  output_t formed;
+  output_t d;
+  output_t spare;
+  logic    d_valid;
+  logic    spare_valid;
+  logic    d_load;
+  logic    d_fire;
+
+  always_comb begin
+    formed.item = c_item;
+    formed.last = c_last;
+    formed.lreq = form;
+    formed.err = c_err;
+    formed.ordered = c_ordered;
+    formed.writes = form_writes;
+    formed.read = form_read;
+  end
+
+  assign c_move = c_valid && !spare_valid;
   assign c_free = !c_valid || c_move;
-  assign c_move = c_valid && (!d_valid || d_fire);
+  assign d_load = !d_valid || d_fire;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       d_valid <= 1'b0;
+      spare_valid <= 1'b0;
+    end else if (d_load) begin
+      d_valid <= spare_valid || c_move;
+      spare_valid <= 1'b0;
     end else if (c_move) begin
-      d_valid <= 1'b1;
-    end else if (d_fire) begin
-      d_valid <= 1'b0;
+      spare_valid <= 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (c_move) begin
-      d_item <= c_item;
-      d_last <= c_last;
-      d_lreq <= form;
-      d_err <= c_err;
-      d_ordered <= c_ordered;
-      d_writes <= form_writes;
-      d_read <= form_read;
-    end
+    if (d_load) d <= spare_valid ? spare : formed;
+    if (c_move && !d_load) spare <= formed;
   end
 
-  assign lreq_valid = d_valid && (d_item == ITEM_LINE);
-  assign lreq = d_lreq;
-  assign err_beat_valid = d_valid && (d_item == ITEM_ERROR);
+  assign lreq_valid = d_valid && (d.item == ITEM_LINE);
+  assign lreq = d.lreq;
+  assign err_beat_valid = d_valid && (d.item == ITEM_ERROR);
   assign d_fire = (lreq_valid && lreq_ready) || (err_beat_valid && err_beat_ready);
 
   always_comb begin
     err_beat = '0;
-    err_beat.prt = d_lreq.prt;
+    err_beat.prt = d.lreq.prt;
     err_beat.kind = RVM_BEAT_ERROR;
-    err_beat.lanes = d_lreq.lanes;
+    err_beat.lanes = d.lreq.lanes;
     for (int lane = 0; lane < Lanes; lane++) begin
-      err_beat.lane_err[lane] = d_err[lane];
+      err_beat.lane_err[lane] = d.err[lane];
     end
   end
 
@@ -606,20 +621,21 @@ module rvm_coalescer
         unsent[w] <= (a_valid && a_ordered && a_req.warp == RVM_WARP_W'(w)) ||
             (b_valid && b_ordered && b_req.warp == RVM_WARP_W'(w)) ||
             (c_valid && c_ordered && c_req.warp == RVM_WARP_W'(w)) ||
-            (d_valid && d_ordered && d_lreq.warp == RVM_WARP_W'(w));
+            (d_valid && d.ordered && d.lreq.warp == RVM_WARP_W'(w)) ||
+            (spare_valid && spare.ordered && spare.lreq.warp == RVM_WARP_W'(w));
       end
     end
   end
 
   assign prt_line_valid = (lreq_valid && lreq_ready) || (err_beat_valid && err_beat_ready);
-  assign prt_line_index = d_lreq.prt;
-  assign prt_line_last = d_last;
+  assign prt_line_index = d.lreq.prt;
+  assign prt_line_last = d.last;
 
-  assign count_valid = (lreq_valid && lreq_ready && (d_read || d_writes != '0)) ||
-      (err_beat_valid && err_beat_ready && d_read);
-  assign count_warp = d_lreq.warp;
-  assign count_writes = d_writes;
-  assign count_read = d_read;
+  assign count_valid = (lreq_valid && lreq_ready && (d.read || d.writes != '0)) ||
+      (err_beat_valid && err_beat_ready && d.read);
+  assign count_warp = d.lreq.warp;
+  assign count_writes = d.writes;
+  assign count_read = d.read;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) lreq_valid && !lreq_ready |=> lreq_valid && $stable(
@@ -651,6 +667,8 @@ module rvm_coalescer
       a_req
   ))
   else $error("rvm_coalescer: skid register changed while waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> d_valid)
+  else $error("rvm_coalescer: spare register filled before the output register");
   assert property (@(posedge clk) disable iff (!rst_n) take_line |-> !a_valid && !bad_valid)
   else $error("rvm_coalescer: request accepted with the skid register full");
 `endif

@@ -462,6 +462,8 @@ module tb_coalescer;
   bit             rsp_held = 0;
   int             script_wait = 0;
   int             window_transfers = 0;
+  bit             rsp_was_stalled = 0;
+  rvm_sm_rsp_t    stalled_rsp;
   int             window_done = 0;
   int             windows_checked = 0;
   int             outstanding_reads[int];
@@ -1309,6 +1311,9 @@ module tb_coalescer;
         outstanding_reads[read_done_warp]--;
         if (outstanding_reads[read_done_warp] < 0) fail("read done without a counted read");
       end
+      if (rsp_was_stalled && (!rsp_valid || rsp != stalled_rsp)) fail("response changed while stalled");
+      rsp_was_stalled = rsp_valid && !rsp_ready;
+      stalled_rsp = rsp;
       if (rsp_valid && rsp_ready) begin
         if (!rsp.beat_valid && rsp.fence_done == '0) fail("empty response transfer");
         if (rsp.beat_valid) check_rsp();
@@ -1528,6 +1533,7 @@ module tb_coalescer;
     open_warp.delete();
     open_fence.delete();
     awaiting_entry.delete();
+    rsp_was_stalled = 0;
     request_busy.delete();
     outstanding_reads.delete();
     pipe.delete();
