@@ -118,9 +118,54 @@ Tests
    * - ``fill_race_atomic``
      - 135
      - an atomic meeting a fill of its line in flight for another warp
+   * - ``release_burst``
+     - 140
+     - every warp of one SM releases in one window while load data streams on
+       its port, then a release while another warp's line request cannot leave
+       the L1. The worst release latency is printed and must be at most 12
+   * - ``l1_parity_order``
+     - 141
+     - loads that meet an L1 data parity error, each followed at once by a
+       store of the same warp to the same bytes. The load returns the older
+       value
+   * - ``l1_waiters``
+     - 142
+     - eight loads on each sector of one missing L1 line and a ninth on one
+       sector
+   * - ``l2_waiters``
+     - 143
+     - stores and loads of both SMs meeting one L2 miss while reads are held
+   * - ``port_sector_limit``
+     - 144
+     - full-line misses of both SMs with slow memory, until the port holds its
+       read sector limit
+   * - ``err_storm``, ``err_storm_ecc``
+     - 145, 146
+     - malformed requests on every SM, AXI read errors and poison, and in
+       ``err_storm_ecc`` also single-bit flips on L2 data reads, with the
+       record queue left full. Records read plus ``ERR_OVERFLOW`` must equal
+       the records the testbench caused (ECC records are not counted by the
+       testbench, so ``err_storm_ecc`` checks only bounds)
+   * - ``sys_acquire_stale``
+     - 147
+     - a system acquire while another warp of the SM refills its L1 from a
+       stale system-shared L2 line
+   * - ``wbuf_poison_forward``
+     - 148
+     - a load of a line whose poisoned dirty sector waits in the write-back
+       buffer
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
+   * - ``release_burst``, ``random``, ``random_faults``, ``random_atomics``,
+       ``mp_dev``, ``sb_dev``, ``atomics`` (full)
+     - 203, 211 to 216
+     - the tests above, run again in the full configuration
+   * - ``random_hash1`` (full)
+     - 217
+     - random traffic in the full configuration after a write-back-all that
+       makes slice hash 1 active (plusarg ``+rvm_hash_select=1``, which any
+       test accepts)
 
 Features
 --------

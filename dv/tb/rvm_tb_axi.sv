@@ -53,6 +53,9 @@ class rvm_tb_axi;
   int unsigned read_beats;
   int unsigned write_bursts;
   int unsigned reads_accepted;
+  int outstanding_sectors_max;
+  int unsigned read_error_beats;
+  int unsigned poison_beats;
 
   bit ar_ready;
   bit aw_ready;
@@ -242,6 +245,8 @@ class rvm_tb_axi;
       rd.due = now + latency + rng.below(latency_random + 1);
       for (int k = 0; k < 128; k++) rd.data[8*k+:8] = mem.read(longint'(ar_in.addr) + k);
       outstanding_sectors += int'(rd.beats);
+      if (outstanding_sectors > outstanding_sectors_max)
+        outstanding_sectors_max = outstanding_sectors;
       if (outstanding_sectors > int'(env.rd_sectors))
         env.fail($sformatf("axi%0d %0d read sectors outstanding", index, outstanding_sectors));
       reads.push_back(rd);
@@ -251,6 +256,8 @@ class rvm_tb_axi;
     // read data
     if (r_valid && r_ready_in) begin
       read_beats++;
+      if (r.resp != RVM_AXI_OKAY) read_error_beats++;
+      else if (r.user) poison_beats++;
       env.note_read_beat(index);
       reads[active].sent++;
       if (reads[active].sent == reads[active].beats) begin

@@ -384,7 +384,7 @@ class rvm_tb_env;
              r.syndrome
              ));
       else if (int'(rvm_slice_of(
-              rvm_line_t'(r.addr >> 7), 1'b0, slice_bits, set_bits
+              rvm_line_t'(r.addr >> 7), hash_active, slice_bits, set_bits
           )) != int'(r.index))
         fail($sformatf("ECC record of sector %h from slice %0d", r.addr, r.index));
     end

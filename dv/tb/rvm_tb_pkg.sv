@@ -27,6 +27,7 @@ package rvm_tb_pkg;
   localparam logic [11:0] CSR_IRQ_STATUS = 12'h0A0;
   localparam logic [11:0] CSR_IRQ_ENABLE = 12'h0A4;
   localparam logic [11:0] CSR_MAINT_CMD = 12'h100;
+  localparam logic [11:0] CSR_MAINT_STATUS = 12'h104;
   localparam logic [11:0] CSR_COUNTER = 12'h200;
 
   // program items
@@ -164,6 +165,7 @@ package rvm_tb_pkg;
   `include "dv/tb/rvm_tb_lock_state.sv"
   `include "dv/tb/rvm_tb_prog_lock.sv"
   `include "dv/tb/rvm_tb_suite.sv"
+  `include "dv/tb/rvm_tb_corner_tests.sv"
   `include "dv/tb/rvm_tb_tests.sv"
 
 endpackage

@@ -6,6 +6,7 @@ class rvm_tb_scoreboard;
   int unsigned checked_lanes;
   int unsigned checked_requests;
   int unsigned data_errors_seen;
+  int unsigned fence_done_max;
   longint unsigned last_progress;
 
   function new(rvm_tb_env env, rvm_tb_ref ref_model, int num_sms);
@@ -31,6 +32,43 @@ class rvm_tb_scoreboard;
     inflight[op.sm][key] = op;
   endfunction
 
+  // one response transfer: a beat, fence completions, or both
+  function void transfer(int sm, rvm_sm_rsp_t rsp);
+    longint unsigned now = env.cycle;
+    if (!rsp.beat_valid && rsp.fence_done == '0)
+      env.fail($sformatf("sm%0d response transfer carries neither a beat nor a fence completion", sm));
+    if ((rsp.fence_error & ~rsp.fence_done) != '0)
+      env.fail($sformatf(
+               "sm%0d fence_error %012x outside fence_done %012x", sm, rsp.fence_error, rsp.fence_done
+               ));
+    if ($countones(rsp.fence_done) > fence_done_max) fence_done_max = $countones(rsp.fence_done);
+    if (rsp.beat_valid) beat(sm, rsp);
+    for (int w = 0; w < $bits(rsp.fence_done); w++) begin
+      if (!rsp.fence_done[w]) continue;
+      last_progress = now;
+      fence_completion(sm, w, rsp.fence_error[w] ? RVM_ERR_WRITE : RVM_ERR_NONE, now);
+    end
+  endfunction
+
+  // the accepted fence of warp w, of which at most one is open
+  function void fence_completion(int sm, int w, rvm_err_e status, longint unsigned now);
+    rvm_tb_op op;
+    for (int tag = 0; tag < 256; tag++) begin
+      int key = w * 256 + tag;
+      if (!inflight[sm].exists(key)) continue;
+      if (inflight[sm][key].req.op != RVM_OP_FENCE || inflight[sm][key].malformed) continue;
+      op = inflight[sm][key];
+      break;
+    end
+    if (op == null) begin
+      env.fail($sformatf("sm%0d fence_done for warp %0d, which has no accepted fence open", sm, w));
+      return;
+    end
+    op.beats++;
+    check_status(op, status);
+    finish(op, now);
+  endfunction
+
   function void beat(int sm, rvm_sm_rsp_t rsp);
     int key = int'(rsp.warp) * 256 + int'(rsp.tag);
     rvm_tb_op op;
@@ -43,6 +81,8 @@ class rvm_tb_scoreboard;
     end
     op = inflight[sm][key];
     op.beats++;
+    if (op.req.op == RVM_OP_FENCE && !op.malformed)
+      env.fail($sformatf("%s: accepted fence answered by a beat, not by fence_done", op.describe()));
     if (op.req.op == RVM_OP_LOAD && !op.malformed)
       env.beat_bytes += $countones(rsp.lane_mask) * size_bytes(op.req.size);
     if ((rsp.lane_mask & op.answered) != 0)
@@ -56,7 +96,7 @@ class rvm_tb_scoreboard;
       env.fail($sformatf("%s: empty beat without last", op.describe()));
     if (op.malformed && !rsp.last)
       env.fail($sformatf("%s: malformed request answered in more than one beat", op.describe()));
-    check_status(op, rsp);
+    check_status(op, rvm_err_e'(rsp.status));
     for (int i = 0; i < RVM_LANES; i++) begin
       if (!rsp.lane_mask[i]) begin
         if (rsp.lane_err[i] != RVM_ERR_NONE || rsp.lane_data[i] != 0)
@@ -75,15 +115,15 @@ class rvm_tb_scoreboard;
     if (rsp.last) finish(op, now);
   endfunction
 
-  function void check_status(rvm_tb_op op, rvm_sm_rsp_t rsp);
+  function void check_status(rvm_tb_op op, rvm_err_e status);
     rvm_err_e want = op.expect_status;
-    op.status = rsp.status;
-    if (rsp.status == want) return;
-    if (op.req.op == RVM_OP_FENCE && !op.malformed && rsp.status == RVM_ERR_WRITE &&
+    op.status = status;
+    if (status == want) return;
+    if (op.req.op == RVM_OP_FENCE && !op.malformed && status == RVM_ERR_WRITE &&
         op.req.sem != RVM_SEM_ACQUIRE && op.req.scope != RVM_SCOPE_WG &&
         (op.status_write_ok || ref_model.sticky_possible))
       return;
-    env.fail($sformatf("%s: status %0d, expected %0d", op.describe(), rsp.status, want));
+    env.fail($sformatf("%s: status %0d, expected %0d", op.describe(), status, want));
   endfunction
 
   function void check_lane(rvm_tb_op op, int i, rvm_err_e err, logic [63:0] data,

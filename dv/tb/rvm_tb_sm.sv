@@ -18,6 +18,8 @@ class rvm_tb_sm;
   bit req_ready_in;
   bit rsp_valid_in;
   rvm_sm_rsp_t rsp_in;
+  bit rsp_waiting;
+  rvm_sm_rsp_t rsp_waiting_payload;
   int rr;
 
   function new(rvm_tb_env env, int index, longint unsigned seed);
@@ -33,6 +35,7 @@ class rvm_tb_sm;
     req_valid = 0;
     current   = null;
     rsp_ready = 0;
+    rsp_waiting = 0;
   endfunction
 
   function bit busy();
@@ -87,7 +90,11 @@ class rvm_tb_sm;
   endfunction
 
   function void sample_response(longint unsigned now);
-    if (rsp_valid_in && rsp_ready) env.sb.beat(index, rsp_in);
+    if (rsp_waiting && !(rsp_valid_in && rsp_in == rsp_waiting_payload))
+      env.fail($sformatf("sm%0d response dropped or changed while sm_rsp_ready was low", index));
+    rsp_waiting = rsp_valid_in && !rsp_ready;
+    rsp_waiting_payload = rsp_in;
+    if (rsp_valid_in && rsp_ready) env.sb.transfer(index, rsp_in);
   endfunction
 
   function void release_op(rvm_tb_op op);

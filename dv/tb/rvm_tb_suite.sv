@@ -30,10 +30,14 @@ virtual class rvm_tb_suite;
     longint unsigned a = base + 128 * index;
     for (int k = 0; k < 64; k++) begin
       longint unsigned c = a + 128 * k * 1024;
-      if (int'(rvm_slice_of(rvm_line_t'(c >> 7), 1'b0, env.slice_bits, env.set_bits)) == slice)
+      if (int'(rvm_slice_of(
+              rvm_line_t'(c >> 7), env.hash_active, env.slice_bits, env.set_bits
+          )) == slice)
         return c;
       c = a + 128 * k;
-      if (int'(rvm_slice_of(rvm_line_t'(c >> 7), 1'b0, env.slice_bits, env.set_bits)) == slice)
+      if (int'(rvm_slice_of(
+              rvm_line_t'(c >> 7), env.hash_active, env.slice_bits, env.set_bits
+          )) == slice)
         return c;
     end
     return a;
@@ -49,7 +53,7 @@ virtual class rvm_tb_suite;
         if (slice >= 0) begin
           for (longint unsigned a = 40'h00_0030_0000; p.lines.size() < 16; a += 128)
           if (int'(rvm_slice_of(
-                  rvm_line_t'(a >> 7), 1'b0, env.slice_bits, env.set_bits
+                  rvm_line_t'(a >> 7), env.hash_active, env.slice_bits, env.set_bits
               )) == slice)
             p.lines.push_back(a);
           p.sys_size = 0;
@@ -110,4 +114,22 @@ virtual class rvm_tb_suite;
     if (env.written_sector[i] == sector && env.written_cycle[i] > after) found = i;
     return found;
   endfunction
+
+  // a write-back-all that makes the given slice hash active, before any traffic
+  task select_hash(bit hash);
+    logic [31:0] value;
+    longint unsigned start = env.cycle;
+    env.csr_write(CSR_HASH, 32'(hash));
+    env.csr_write(CSR_MAINT_CMD, 32'h0);
+    do begin
+      env.csr_read(CSR_MAINT_STATUS, value);
+      if (env.cycle - start > 20000) begin
+        env.fail("write-back-all not done after 20000 cycles");
+        return;
+      end
+    end while (!value[1]);
+    env.csr_read(CSR_HASH, value);
+    if (value[8] != hash) env.fail($sformatf("HASH reads %h after the change to %0d", value, hash));
+    env.hash_active = hash;
+  endtask
 endclass

@@ -2,12 +2,17 @@ class rvm_tb_tests extends rvm_tb_suite;
   rvm_tb_suite suites[$];
 
   function new(rvm_tb_env env);
+    rvm_tb_corner_tests corner;
     super.new(env, env.seed * 7 + 3);
+    corner = new(env);
+    suites.push_back(corner);
   endfunction
 
   task run(string name);
     bit found;
+    int hash;
     while (env.in_reset || env.since_reset < 2) env.wait_cycles(1);
+    if ($value$plusargs("rvm_hash_select=%d", hash)) select_hash(1'(hash));
     run_case(name, found);
     foreach (suites[i]) if (!found) suites[i].run_case(name, found);
     if (!found) env.fail({"unknown test ", name});
@@ -41,7 +46,7 @@ class rvm_tb_tests extends rvm_tb_suite;
       "atomics": atomics();
       "reset_mid": reset_mid();
       "release_latency": release_latency();
-      "random", "random_seed2", "random_seed3": random_traffic(0, 60, 0);
+      "random", "random_seed2", "random_seed3", "random_hash1": random_traffic(0, 60, 0);
       "random_long": random_traffic(0, 150, 0);
       "random_atomics": random_traffic(0, 60, 10);
       "random_faults": random_faults();
@@ -1738,7 +1743,7 @@ class rvm_tb_tests extends rvm_tb_suite;
     pct = 100.0 * bytes_per_cycle / 512.0;
     $display("L2-hit throughput: %0.1f B/cycle = %0.1f%% of 512 (target 85%%)", bytes_per_cycle,
              pct);
-    if (pct < 85.0) $display("L2-hit throughput: MISSED, %0.1f%% against 85%%", pct);
+    if (pct < 85.0) env.fail($sformatf("L2-hit throughput missed, %0.1f%% against 85%%", pct));
     env.end_progs();
     env.wait_idle();
   endtask
@@ -1770,7 +1775,7 @@ class rvm_tb_tests extends rvm_tb_suite;
     pct = 100.0 * real'(env.read_beats_total - start_beats) /
         (real'(env.cycle - start_cycle) * real'(env.num_ports));
     $display("streaming reads: %0.1f%% of AXI read bandwidth (target 90%%)", pct);
-    if (pct < 90.0) $display("streaming reads: MISSED, %0.1f%% against 90%%", pct);
+    if (pct < 90.0) env.fail($sformatf("streaming reads missed, %0.1f%% against 90%%", pct));
     env.end_progs();
     env.wait_idle();
   endtask
