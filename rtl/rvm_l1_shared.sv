@@ -63,6 +63,8 @@ module rvm_l1_shared
   rvm_size_e                                           size;
   logic                                                wide;
   rvm_lane_mask_t                                      leader;
+  logic           [Lanes-1:0][                   31:0] lane_word;
+  logic           [Lanes-1:0][                    3:0] lane_bytes;
   logic           [Lanes-1:0][                   63:0] lane_value;
   rvm_err_e       [Lanes-1:0]                          lane_err;
   logic           [Lanes-1:0][                   63:0] buffer_data;
@@ -148,6 +150,26 @@ module rvm_l1_shared
   assign pass_last  = (remaining & ~pass_served) == '0;
   assign pass_rmw   = held_store && (size == RVM_SIZE_1 || size == RVM_SIZE_2);
 
+  // store word and byte enables of each lane
+  always_comb begin
+    for (int lane = 0; lane < Lanes; lane++) begin
+      case (size)
+        RVM_SIZE_8, RVM_SIZE_4: begin
+          lane_word[lane]  = store_data[lane][31:0];
+          lane_bytes[lane] = 4'hf;
+        end
+        RVM_SIZE_2: begin
+          lane_word[lane]  = {2{store_data[lane][15:0]}};
+          lane_bytes[lane] = offset[lane][1] ? 4'hc : 4'h3;
+        end
+        default: begin
+          lane_word[lane]  = {4{store_data[lane][7:0]}};
+          lane_bytes[lane] = 4'h1 << offset[lane][1:0];
+        end
+      endcase
+    end
+  end
+
   // bank plan, the highest lane wins a byte written twice
   always_comb begin
     plan_enable = '0;
@@ -158,31 +180,18 @@ module rvm_l1_shared
       for (int lane = 0; lane < Lanes; lane++) begin
         if (plan_served[lane] && covers(offset[lane][6:2], wide, bank)) begin
           logic [31:0] word;
-          logic [ 3:0] bytes;
+          logic [31:0] keep;
+          word = (wide && bank[0]) ? store_data[lane][63:32] : lane_word[lane];
+          keep = {
+            {8{lane_bytes[lane][3]}},
+            {8{lane_bytes[lane][2]}},
+            {8{lane_bytes[lane][1]}},
+            {8{lane_bytes[lane][0]}}
+          };
           plan_enable[bank] = 1'b1;
           plan_row[bank] = plan_row[bank] | row[lane];
-          case (size)
-            RVM_SIZE_8: begin
-              word  = bank[0] ? store_data[lane][63:32] : store_data[lane][31:0];
-              bytes = 4'hf;
-            end
-            RVM_SIZE_4: begin
-              word  = store_data[lane][31:0];
-              bytes = 4'hf;
-            end
-            RVM_SIZE_2: begin
-              word  = {2{store_data[lane][15:0]}};
-              bytes = offset[lane][1] ? 4'hc : 4'h3;
-            end
-            default: begin
-              word  = {4{store_data[lane][7:0]}};
-              bytes = 4'h1 << offset[lane][1:0];
-            end
-          endcase
-          for (int index = 0; index < 4; index++) begin
-            if (bytes[index]) plan_data[bank][8*index+:8] = word[8*index+:8];
-          end
-          plan_byte_enable[bank] = plan_byte_enable[bank] | bytes;
+          plan_data[bank] = (plan_data[bank] & ~keep) | (word & keep);
+          plan_byte_enable[bank] = plan_byte_enable[bank] | lane_bytes[lane];
         end
       end
     end
