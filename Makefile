@@ -25,12 +25,13 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log syn/elab.ys
 	@echo "elab: passed"
 
-test: test-xbar test-atomic test-coalescer test-l1 test-l2 test-top
+test: test-xbar test-atomic test-coalescer test-l1 test-l2 test-errq test-top
 
 include dv/xbar/xbar.mk
 include dv/atomic/atomic.mk
 include dv/coalescer/coalescer.mk
 include dv/l2/l2.mk
+include dv/csr/csr.mk
 include dv/l1/l1.mk
 include dv/top.mk
 include dv/model/model.mk

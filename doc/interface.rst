@@ -823,8 +823,8 @@ APB4 slave
 ----------
 
 The APB4 slave has no wait states. ``apb_pready`` is low during reset and high
-in every cycle from the second cycle after reset, so a transfer whose setup
-phase is in the first cycle after reset completes in the next cycle. A write
+in every cycle from the first cycle after reset, so a transfer whose access
+phase falls in the first cycle after reset completes in that cycle. A write
 takes effect at the clock edge that completes the transfer. A read returns the
 value the register held before that edge.
 
@@ -1337,7 +1337,11 @@ Event counters
 ~~~~~~~~~~~~~~
 
 Each counter is 48 bits wide, starts at 0 and wraps from 0xFFFF_FFFF_FFFF to
-0. It adds the events of every SM, slice or port that occur in one cycle.
+0. It adds the events of every SM, slice or port that occur in one cycle. An
+error counter counts a record when the source makes it, whether the record
+then reaches the queue or is counted in ``ERR_OVERFLOW``, so counters 6 and 13
+together equal the ``ECC_SINGLE`` and ``TAG_SINGLE`` records made, whatever
+read met the error (request, write-back, atomic or sweep).
 
 .. list-table::
    :header-rows: 1
@@ -1366,10 +1370,10 @@ Each counter is 48 bits wide, starts at 0 and wraps from 0xFFFF_FFFF_FFFF to
      - W transfers on every AXI port
    * - 6
      - ``ECC_CORRECTED``
-     - corrected L2 data or tag errors met by requests
+     - ``ECC_SINGLE`` and ``TAG_SINGLE`` records made outside the scrubber
    * - 7
      - ``ECC_UNCORRECTABLE``
-     - uncorrectable L2 data or tag errors met by requests
+     - ``ECC_DOUBLE`` and ``TAG_DOUBLE`` records made outside the scrubber
    * - 8
      - ``L1_PARITY``
      - L1 parity errors
@@ -1388,10 +1392,10 @@ Each counter is 48 bits wide, starts at 0 and wraps from 0xFFFF_FFFF_FFFF to
      - scrub passes, every slice counted
    * - 13
      - ``SCRUB_CORRECTED``
-     - corrected errors found by the scrubber
+     - ``ECC_SINGLE`` and ``TAG_SINGLE`` records made by the scrubber
    * - 14
      - ``SCRUB_UNCORRECTABLE``
-     - uncorrectable errors found by the scrubber
+     - ``ECC_DOUBLE`` and ``TAG_DOUBLE`` records made by the scrubber
 
 An event reaches its counter after a fixed delay. A read of a counter in cycle
 *c* returns the events of every cycle up to *c* - 3, where the cycle of an

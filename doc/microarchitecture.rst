@@ -95,14 +95,28 @@ Write retry
 Maintenance and hash change
 ---------------------------
 
-Neither is built. When they are, they follow these rules.
+``rvm_maint`` runs one operation at a time through seven states (idle, hold,
+drain, start, settle, sweep, release). The hold and the sweep start are flops.
+The AND of every ``drained`` and the OR of every ``sweep_busy`` are registered
+before use, because they gather from every L1 and slice. The drain state is
+entered one cycle after the hold rises, so the registered AND never reflects a
+cycle without the hold. The settle state skips the cycle in which the
+registered OR still shows the cycle of ``sweep_start``, before any slice is
+busy.
 
 Maintenance
    When an operation starts, new SM requests are held until every L1 has sent
    the requests it accepted and every warp write counter is zero. Only then do
-   the slice sweeps start.
+   the slice sweeps start. The command is latched at the start and held
+   stable until the operation ends.
 
 Hash change
-   Every SM request port is held and the L1s and the crossbar are drained
-   before the sweep. Ports and slice inputs are released only after every slice
-   has finished and the active hash has switched.
+   The active hash switches at the end of the sweep state, one cycle before
+   the hold drops, while no slice is busy. An operation that changes the hash
+   sweeps with invalidation, so a clean line that a late load allocated under
+   the old hash is removed by the next change.
+
+Event counters
+   The counters take three register stages: the raw increments, their
+   per-counter sums, and the 48-bit add. Freeze and clear act on the last
+   stage, which gives the cycle rule of the specification.

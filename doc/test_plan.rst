@@ -173,6 +173,37 @@ Tests
        traffic, then an access in the first cycle after reset and the
        register reset values
 
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Two benches under ``dv/csr`` check the control blocks alone, three seeds each,
+with the RTL assertions enabled. Their expected values come from models in the
+bench, written from this specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - target
+     - stimulus and checks
+   * - ``test-errq``
+     - ``rvm_l2_errq`` with four sources under phases of heavy, toggling and
+       light backpressure. Sources 0 and 1 stop within three cycles of losing
+       room and sources 2 and 3 ignore it. Every record delivered must be the
+       next one of its source, the output may change only after an empty or
+       accepted cycle, ``rec_room`` must match the bench's queue fill, and
+       ``dropped`` must equal the records that met a full queue. The bench
+       also requires that queues filled and records were dropped.
+   * - ``test-csr``
+     - ``rvm_csr`` and ``rvm_maint`` at 16 SMs against L1 and slice models
+       with random drain delays, sweep lengths and write-back errors. It checks
+       access rules and reset values of the new registers, the hold, one sweep
+       start after every L1 drained, the sweep command, ``BUSY``, ``DONE``,
+       ``ERRORS``, the hash switch and ``MAINT`` interrupt for 12 operations,
+       all 15 counters under random events with freeze and clear against the
+       cycle rule of the specification, and ``ERR_OVERFLOW`` and ``OVERFLOW``
+       for source drops.
+
 Features
 --------
 

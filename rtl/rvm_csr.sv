@@ -1,7 +1,12 @@
 module rvm_csr
   import rvm_pkg::*;
 #(
-    parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT
+    parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
+    localparam int unsigned RecordLostW = $clog2(
+        (CFG.num_sms + CFG.num_slices) * ((1 << RVM_ERR_DROP_W) - 1) + 1
+    ),
+    localparam int unsigned MaintErrorW = 16,
+    localparam int unsigned ScrubIntervalW = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,12 +29,30 @@ module rvm_csr
     output logic      [CFG.num_sms-1:0][2:0] carve_ways_shadow,
     output rvm_addr_t                        aperture_base_shadow,
     output rvm_addr_t                        aperture_limit_shadow,
-    output logic                             hash_select,
+
+    // maintenance and slice hash
+    output logic                               maint_start,
+    output rvm_maint_op_e                      maint_op,
+    output rvm_line_t                          maint_range_base,
+    output rvm_line_t                          maint_range_limit,
+    input  logic                               maint_done,
+    input  logic          [   MaintErrorW-1:0] maint_errors,
+    output logic                               hash_request,
+    input  logic                               hash_active,
+    output logic          [ScrubIntervalW-1:0] scrub_interval,
+
+    // event increments
+    input rvm_l1_events_t                     l1_events     [   CFG.num_sms],
+    input rvm_l2_events_t                     l2_events     [CFG.num_slices],
+    input logic           [CFG.num_ports-1:0] axi_read_beat,
+    input logic           [CFG.num_ports-1:0] axi_write_beat,
+    input logic                               xbar_stall,
 
     // error records from the funnel
-    input  logic         err_valid,
-    output logic         err_ready,
-    input  rvm_err_rec_t err,
+    input  logic                           err_valid,
+    output logic                           err_ready,
+    input  rvm_err_rec_t                   err,
+    input  logic         [RecordLostW-1:0] err_lost,
 
     output logic irq
 );
@@ -38,7 +61,13 @@ module rvm_csr
   localparam int unsigned PageW = RVM_ADDR_W - 12;
   localparam int unsigned QueueCountW = $clog2(CFG.err_queue_depth + 1);
   localparam int unsigned OverflowW = 16;
-  localparam int unsigned IrqW = 3;
+  localparam int unsigned IrqW = 5;
+  localparam int unsigned Counters = 15;
+  localparam int unsigned CounterW = 48;
+  localparam int unsigned CounterIndexW = $clog2(Counters);
+  localparam int unsigned EventW = (CFG.num_sms > CFG.num_slices) ? CFG.num_sms : CFG.num_slices;
+  localparam int unsigned RangeLowW = 25;
+  localparam int unsigned RangeHighW = RVM_LINE_W - RangeLowW;
   localparam int unsigned SmIndexW = (CFG.num_sms > 1) ? $clog2(CFG.num_sms) : 1;
 
   // word addresses
@@ -57,6 +86,14 @@ module rvm_csr
   localparam logic [WordW-1:0] AddrErrAddrHi = WordW'('h090 >> 2);
   localparam logic [WordW-1:0] AddrIrqStatus = WordW'('h0A0 >> 2);
   localparam logic [WordW-1:0] AddrIrqEnable = WordW'('h0A4 >> 2);
+  localparam logic [WordW-1:0] AddrMaintCmd = WordW'('h100 >> 2);
+  localparam logic [WordW-1:0] AddrMaintStatus = WordW'('h104 >> 2);
+  localparam logic [WordW-1:0] AddrMaintRangeBase = WordW'('h108 >> 2);
+  localparam logic [WordW-1:0] AddrMaintRangeLimit = WordW'('h10C >> 2);
+  localparam logic [WordW-1:0] AddrScrubInterval = WordW'('h110 >> 2);
+  localparam logic [WordW-1:0] AddrMaintRangeHi = WordW'('h114 >> 2);
+  localparam logic [WordW-1:0] AddrCounterCtrl = WordW'('h1F0 >> 2);
+  localparam logic [WordW-1:0] AddrCounter = WordW'('h200 >> 2);
 
   // fixed values
   localparam logic [31:0] IdValue = 32'h5256_4D53;
@@ -70,6 +107,24 @@ module rvm_csr
   localparam int unsigned IrqRecord = 0;
   localparam int unsigned IrqOverflow = 1;
   localparam int unsigned IrqFatal = 2;
+  localparam int unsigned IrqMaint = 3;
+  localparam int unsigned IrqUncorrectable = 4;
+
+  localparam int unsigned CountL1Hit = 0;
+  localparam int unsigned CountL1Miss = 1;
+  localparam int unsigned CountL2Hit = 2;
+  localparam int unsigned CountL2Miss = 3;
+  localparam int unsigned CountAxiRead = 4;
+  localparam int unsigned CountAxiWrite = 5;
+  localparam int unsigned CountEccCorrected = 6;
+  localparam int unsigned CountEccUncorrectable = 7;
+  localparam int unsigned CountL1Parity = 8;
+  localparam int unsigned CountReplay = 9;
+  localparam int unsigned CountXbarStall = 10;
+  localparam int unsigned CountMaintDone = 11;
+  localparam int unsigned CountScrubPass = 12;
+  localparam int unsigned CountScrubCorrected = 13;
+  localparam int unsigned CountScrubUncorrectable = 14;
 
   typedef enum logic [2:0] {
     ACCESS_RO,
@@ -79,57 +134,71 @@ module rvm_csr
     ACCESS_NONE
   } access_e;
 
-  logic                                active;
-  logic                                transfer;
-  logic                                write;
-  logic                                read;
-  logic         [      WordW-1:0]      word;
-  access_e                             access;
-  logic                                carve_hit;
-  logic         [   SmIndexW-1:0]      carve_index;
-  logic         [           31:0]      read_value;
-  logic                                error;
-  logic                                write_ok;
+  logic                                            transfer;
+  logic                                            write;
+  logic                                            read;
+  logic          [        WordW-1:0]               word;
+  access_e                                         access;
+  logic                                            carve_hit;
+  logic          [     SmIndexW-1:0]               carve_index;
+  logic          [             31:0]               read_value;
+  logic                                            error;
+  logic                                            write_ok;
 
-  logic         [      PageW-1:0]      aperture_base;
-  logic         [      PageW-1:0]      aperture_limit;
-  logic                                hash_shadow;
-  logic         [CFG.num_sms-1:0][2:0] carve;
-  logic         [  OverflowW-1:0]      overflow_count;
-  logic         [       IrqW-1:0]      irq_status;
-  logic         [       IrqW-1:0]      irq_enable;
+  logic          [        PageW-1:0]               aperture_base;
+  logic          [        PageW-1:0]               aperture_limit;
+  logic                                            hash_shadow;
+  logic          [  CFG.num_sms-1:0][         2:0] carve;
+  logic          [    OverflowW-1:0]               overflow_count;
+  logic          [    OverflowW-1:0]               overflow_add;
+  logic          [    OverflowW-1:0]               overflow_base;
+  logic          [      OverflowW:0]               overflow_sum;
+  logic          [         IrqW-1:0]               irq_status;
+  logic          [         IrqW-1:0]               irq_enable;
 
-  logic                                record_arrive;
-  logic                                record_push;
-  logic                                record_drop;
-  logic                                record_fatal;
-  logic                                queue_push_ready;
-  logic                                queue_valid;
-  logic                                queue_pop;
-  rvm_err_rec_t                        queue_head;
-  logic         [QueueCountW-1:0]      queue_count;
-  logic         [       IrqW-1:0]      irq_set;
+  logic                                            record_arrive;
+  logic                                            record_push;
+  logic                                            record_drop;
+  logic                                            record_fatal;
+  logic                                            queue_push_ready;
+  logic                                            queue_valid;
+  logic                                            queue_pop;
+  rvm_err_rec_t                                    queue_head;
+  logic          [  QueueCountW-1:0]               queue_count;
+  logic          [         IrqW-1:0]               irq_set;
+  logic                                            record_uncorrectable;
+  logic                                            slice_uncorrectable;
 
-  logic                                unused_inputs;
+  logic                                            maint_busy;
+  rvm_maint_op_e                                   maint_last_op;
+  logic                                            maint_finished;
+  logic          [    RangeLowW-1:0]               range_base_low;
+  logic          [    RangeLowW-1:0]               range_limit_low;
+  logic          [   RangeHighW-1:0]               range_base_high;
+  logic          [   RangeHighW-1:0]               range_limit_high;
+
+  logic                                            counter_hit;
+  logic          [CounterIndexW-1:0]               counter_index;
+  logic                                            counter_freeze;
+  logic                                            counter_clear;
+  logic          [     Counters-1:0][  EventW-1:0] counter_events;
+  logic          [     Counters-1:0][CounterW-1:0] counter_value;
+  logic          [    CounterW-33:0]               counter_high;
+
+  logic                                            unused_inputs;
 
   assign unused_inputs = ^{pprot, paddr[1:0]};
 
-  // apb decode
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      active <= 1'b0;
-    end else begin
-      active <= 1'b1;
-    end
-  end
-
-  assign pready      = active;
-  assign transfer    = psel && penable && active;
-  assign write       = transfer && pwrite;
-  assign read        = transfer && !pwrite;
-  assign word        = paddr[RVM_APB_ADDR_W-1:2];
-  assign carve_hit   = (word >= AddrCarve) && (word < AddrCarve + WordW'(CFG.num_sms));
-  assign carve_index = SmIndexW'(word - AddrCarve);
+  // apb decode, the synchronized reset releases the port in the first cycle after reset
+  assign pready        = rst_n;
+  assign transfer      = psel && penable && rst_n;
+  assign write         = transfer && pwrite;
+  assign read          = transfer && !pwrite;
+  assign word          = paddr[RVM_APB_ADDR_W-1:2];
+  assign carve_hit     = (word >= AddrCarve) && (word < AddrCarve + WordW'(CFG.num_sms));
+  assign carve_index   = SmIndexW'(word - AddrCarve);
+  assign counter_hit   = (word >= AddrCounter) && (word < AddrCounter + WordW'(2 * Counters));
+  assign counter_index = CounterIndexW'((word - AddrCounter) >> 1);
 
   always_comb begin
     access = ACCESS_NONE;
@@ -137,9 +206,15 @@ module rvm_csr
       AddrId, AddrVersion, AddrConfig, AddrModePending: access = ACCESS_RO;
       AddrErrStatus, AddrErrInfo, AddrErrAddrLo, AddrErrAddrHi: access = ACCESS_RO;
       AddrApertureBase, AddrApertureLimit, AddrHash, AddrIrqEnable: access = ACCESS_RW;
+      AddrMaintCmd, AddrMaintRangeBase, AddrMaintRangeLimit, AddrMaintRangeHi: access = ACCESS_RW;
+      AddrScrubInterval, AddrCounterCtrl: access = ACCESS_RW;
+      AddrMaintStatus: access = ACCESS_RO;
       AddrIrqStatus: access = ACCESS_W1C;
       AddrErrOverflow: access = ACCESS_WC;
-      default: if (carve_hit) access = ACCESS_RW;
+      default: begin
+        if (carve_hit) access = ACCESS_RW;
+        if (counter_hit) access = ACCESS_RO;
+      end
     endcase
   end
 
@@ -150,6 +225,7 @@ module rvm_csr
     end else if (pwrite) begin
       if (access == ACCESS_RO || pstrb != 4'hF) error = 1'b1;
       if (carve_hit && pwdata[2:0] > CarveWaysMax) error = 1'b1;
+      if (word == AddrMaintCmd && (maint_busy || pwdata[1:0] == RVM_MAINT_RESERVED)) error = 1'b1;
     end
   end
 
@@ -164,7 +240,7 @@ module rvm_csr
       AddrConfig: read_value = ConfigValue;
       AddrApertureBase: read_value = 32'(aperture_base);
       AddrApertureLimit: read_value = 32'(aperture_limit);
-      AddrHash: read_value = {23'd0, hash_select, 7'd0, hash_shadow};
+      AddrHash: read_value = {23'd0, hash_active, 7'd0, hash_shadow};
       AddrModePending: read_value = 32'(mode_request);
       AddrErrStatus: read_value = 32'(queue_count);
       AddrErrOverflow: read_value = 32'(overflow_count);
@@ -192,8 +268,19 @@ module rvm_csr
       end
       AddrIrqStatus: read_value = 32'(irq_status);
       AddrIrqEnable: read_value = 32'(irq_enable);
-      default:
-      if (carve_hit) read_value = {23'd0, mode_request[carve_index], 5'd0, carve[carve_index]};
+      AddrMaintCmd: read_value = 32'(maint_last_op);
+      AddrMaintStatus: read_value = {maint_errors, 14'd0, maint_finished, maint_busy};
+      AddrMaintRangeBase: read_value = {range_base_low, 7'd0};
+      AddrMaintRangeLimit: read_value = {range_limit_low, 7'd0};
+      AddrMaintRangeHi: read_value = {16'd0, range_limit_high, range_base_high};
+      AddrScrubInterval: read_value = 32'(scrub_interval);
+      AddrCounterCtrl: read_value = {31'd0, counter_freeze};
+      default: begin
+        if (carve_hit) read_value = {23'd0, mode_request[carve_index], 5'd0, carve[carve_index]};
+        if (counter_hit) begin
+          read_value = word[0] ? 32'(counter_high) : counter_value[counter_index][31:0];
+        end
+      end
     endcase
   end
 
@@ -235,11 +322,99 @@ module rvm_csr
   assign aperture_base_shadow = {aperture_base, 12'h000};
   assign aperture_limit_shadow = {aperture_limit, 12'hFFF};
 
-  // the hash apply sequence is not built, so the reset hash stays active
-  assign hash_select = 1'b0;
+  assign hash_request = hash_shadow;
+
+  // maintenance command and status, busy and done change at the same edge
+  assign maint_start = write_ok && word == AddrMaintCmd;
+  assign maint_op    = rvm_maint_op_e'(pwdata[1:0]);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_last_op    <= RVM_MAINT_WB_ALL;
+      maint_busy       <= 1'b0;
+      maint_finished   <= 1'b0;
+      range_base_low   <= '0;
+      range_limit_low  <= '0;
+      range_base_high  <= '0;
+      range_limit_high <= '0;
+      scrub_interval   <= '0;
+    end else begin
+      if (maint_start) begin
+        maint_last_op  <= maint_op;
+        maint_busy     <= 1'b1;
+        maint_finished <= 1'b0;
+      end else if (maint_done) begin
+        maint_busy     <= 1'b0;
+        maint_finished <= 1'b1;
+      end
+      if (write_ok && word == AddrMaintRangeBase) range_base_low <= pwdata[31:7];
+      if (write_ok && word == AddrMaintRangeLimit) range_limit_low <= pwdata[31:7];
+      if (write_ok && word == AddrMaintRangeHi) begin
+        range_base_high  <= pwdata[7:0];
+        range_limit_high <= pwdata[15:8];
+      end
+      if (write_ok && word == AddrScrubInterval) scrub_interval <= pwdata[ScrubIntervalW-1:0];
+    end
+  end
+
+  assign maint_range_base  = {range_base_high, range_base_low};
+  assign maint_range_limit = {range_limit_high, range_limit_low};
+
+  // event counters
+  always_comb begin
+    counter_events = '0;
+    for (int unsigned sm = 0; sm < CFG.num_sms; sm++) begin
+      counter_events[CountL1Hit][sm]    = l1_events[sm].hit;
+      counter_events[CountL1Miss][sm]   = l1_events[sm].miss;
+      counter_events[CountL1Parity][sm] = l1_events[sm].parity;
+    end
+    for (int unsigned slice = 0; slice < CFG.num_slices; slice++) begin
+      counter_events[CountL2Hit][slice]              = l2_events[slice].hit;
+      counter_events[CountL2Miss][slice]             = l2_events[slice].miss;
+      counter_events[CountEccCorrected][slice]       = l2_events[slice].ecc_corrected;
+      counter_events[CountEccUncorrectable][slice]   = l2_events[slice].ecc_uncorrectable;
+      counter_events[CountReplay][slice]             = l2_events[slice].replay;
+      counter_events[CountScrubPass][slice]          = l2_events[slice].scrub_pass;
+      counter_events[CountScrubCorrected][slice]     = l2_events[slice].scrub_corrected;
+      counter_events[CountScrubUncorrectable][slice] = l2_events[slice].scrub_uncorrectable;
+    end
+    for (int unsigned port = 0; port < CFG.num_ports; port++) begin
+      counter_events[CountAxiRead][port]  = axi_read_beat[port];
+      counter_events[CountAxiWrite][port] = axi_write_beat[port];
+    end
+    counter_events[CountXbarStall][0] = xbar_stall;
+    counter_events[CountMaintDone][0] = maint_done;
+  end
+
+  assign counter_clear = write_ok && word == AddrCounterCtrl && pwdata[1];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_freeze <= 1'b0;
+      counter_high   <= '0;
+    end else begin
+      if (write_ok && word == AddrCounterCtrl) counter_freeze <= pwdata[0];
+      if (read && !error && counter_hit && !word[0]) begin
+        counter_high <= counter_value[counter_index][CounterW-1:32];
+      end
+    end
+  end
+
+  rvm_csr_counters #(
+      .COUNTERS(Counters),
+      .SOURCES (EventW),
+      .WIDTH   (CounterW)
+  ) u_counters (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .events(counter_events),
+      .freeze(counter_freeze),
+      .clear (counter_clear),
+      .value (counter_value)
+  );
 
   // error-record queue
-  assign err_ready = active;
+  assign err_ready = rst_n;
   assign record_arrive = err_valid && err_ready;
   assign record_push = record_arrive && queue_push_ready;
   assign record_drop = record_arrive && !queue_push_ready;
@@ -261,25 +436,40 @@ module rvm_csr
       .count     (queue_count)
   );
 
-  // a drop in the cycle of the clearing write is still counted
+  // drops at the queue and at the sources, a drop in the cycle of the clearing write is still counted
+  assign overflow_add  = OverflowW'(record_drop) + OverflowW'(err_lost);
+  assign overflow_base = (write_ok && word == AddrErrOverflow) ? '0 : overflow_count;
+  assign overflow_sum  = {1'b0, overflow_base} + {1'b0, overflow_add};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_count <= '0;
     end else begin
-      if (write_ok && word == AddrErrOverflow) begin
-        overflow_count <= OverflowW'(record_drop);
-      end else if (record_drop && overflow_count != '1) begin
-        overflow_count <= overflow_count + 1'b1;
-      end
+      overflow_count <= overflow_sum[OverflowW] ? '1 : overflow_sum[OverflowW-1:0];
+    end
+  end
+
+  // uncorrectable errors, from records and from the slice events
+  assign record_uncorrectable = record_arrive
+      && (err.event_type == RVM_EV_ECC_DOUBLE || err.event_type == RVM_EV_TAG_DOUBLE);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slice_uncorrectable <= 1'b0;
+    end else begin
+      slice_uncorrectable <= |counter_events[CountEccUncorrectable]
+          || |counter_events[CountScrubUncorrectable];
     end
   end
 
   // interrupts, a set wins over a clear in the same cycle
   always_comb begin
-    irq_set              = '0;
-    irq_set[IrqRecord]   = record_push;
-    irq_set[IrqOverflow] = record_drop;
-    irq_set[IrqFatal]    = record_fatal;
+    irq_set                   = '0;
+    irq_set[IrqRecord]        = record_push;
+    irq_set[IrqOverflow]      = record_drop || err_lost != '0;
+    irq_set[IrqFatal]         = record_fatal;
+    irq_set[IrqMaint]         = maint_done;
+    irq_set[IrqUncorrectable] = record_uncorrectable || slice_uncorrectable;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -315,7 +505,7 @@ module rvm_csr
   else $error("rvm_csr: apb request changed in access phase");
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
   else $error("rvm_csr: pslverr outside an access phase");
-  assert property (@(posedge clk) disable iff (!rst_n) active |-> pready)
+  assert property (@(posedge clk) disable iff (!rst_n) pready)
   else $error("rvm_csr: wait state inserted");
   assert property (@(posedge clk) disable iff (!rst_n) (mode_applied & ~mode_request) == '0)
   else $error("rvm_csr: mode applied without a request");
@@ -323,8 +513,12 @@ module rvm_csr
   else $error("rvm_csr: pop of an empty queue");
   assert property (@(posedge clk) disable iff (!rst_n) record_drop |-> queue_full)
   else $error("rvm_csr: record dropped with room in the queue");
-  assert property (@(posedge clk) disable iff (!rst_n) record_drop |=> overflow_count != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) record_drop || err_lost != '0 |=> overflow_count != '0)
   else $error("rvm_csr: dropped record not counted");
+  assert property (@(posedge clk) disable iff (!rst_n) maint_start |-> !maint_busy)
+  else $error("rvm_csr: maintenance started while busy");
+  assert property (@(posedge clk) disable iff (!rst_n) maint_done |-> maint_busy)
+  else $error("rvm_csr: maintenance done without an operation");
   assert property (@(posedge clk) disable iff (!rst_n)
     !overflow_clear && overflow_count == '1 |=> overflow_count == '1)
   else $error("rvm_csr: overflow count wrapped");

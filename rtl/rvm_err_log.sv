@@ -1,25 +1,30 @@
 module rvm_err_log
   import rvm_pkg::*;
 #(
-    parameter int unsigned SOURCES = 32
+    parameter  int unsigned SOURCES = 32,
+    localparam int unsigned LostW   = $clog2(SOURCES * ((1 << RVM_ERR_DROP_W) - 1) + 1)
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
-    input  logic         [SOURCES-1:0] in_valid,
-    output logic         [SOURCES-1:0] in_ready,
-    input  rvm_err_rec_t               in_rec   [SOURCES],
-    output logic                       out_valid,
-    input  logic                       out_ready,
-    output rvm_err_rec_t               out_rec
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic          [SOURCES-1:0] in_valid,
+    output logic          [SOURCES-1:0] in_ready,
+    input  rvm_err_rec_t                in_rec    [SOURCES],
+    input  rvm_err_drop_t               in_dropped[SOURCES],
+    output logic                        out_valid,
+    input  logic                        out_ready,
+    output rvm_err_rec_t                out_rec,
+    output logic          [  LostW-1:0] lost
 );
 
   localparam int unsigned IndexW = (SOURCES > 1) ? $clog2(SOURCES) : 1;
 
-  logic [ IndexW-1:0] last_grant;
-  logic [ IndexW-1:0] grant;
-  logic               grant_valid;
-  logic [SOURCES-1:0] after_last;
-  logic               load;
+  logic          [ IndexW-1:0] last_grant;
+  logic          [ IndexW-1:0] grant;
+  logic                        grant_valid;
+  logic          [SOURCES-1:0] after_last;
+  logic                        load;
+  rvm_err_drop_t               dropped     [SOURCES];
+  logic          [  LostW-1:0] lost_sum;
 
   // round-robin pick, first requester after the last grant
   always_comb begin
@@ -59,6 +64,24 @@ module rvm_err_log
 
   always_ff @(posedge clk) begin
     if (load && grant_valid) out_rec <= in_rec[grant];
+  end
+
+  // source drops, summed one cycle after they are registered
+  always_comb begin
+    lost_sum = '0;
+    for (int unsigned i = 0; i < SOURCES; i++) begin
+      lost_sum = lost_sum + LostW'(dropped[i]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < SOURCES; i++) dropped[i] <= '0;
+      lost <= '0;
+    end else begin
+      dropped <= in_dropped;
+      lost    <= lost_sum;
+    end
   end
 
 `ifndef SYNTHESIS

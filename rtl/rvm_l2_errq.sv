@@ -7,9 +7,10 @@ module rvm_l2_errq
     input logic clk,
     input logic rst_n,
 
-    input  logic         [SOURCES-1:0] rec_valid,
-    input  rvm_err_rec_t [SOURCES-1:0] rec,
-    output logic         [SOURCES-1:0] rec_room,
+    input  logic          [SOURCES-1:0] rec_valid,
+    input  rvm_err_rec_t  [SOURCES-1:0] rec,
+    output logic          [SOURCES-1:0] rec_room,
+    output rvm_err_drop_t               dropped,
 
     output logic         err_valid,
     input  logic         err_ready,
@@ -19,14 +20,17 @@ module rvm_l2_errq
   localparam int unsigned CountW = $clog2(DEPTH + 1);
   localparam int unsigned SourceW = $clog2(SOURCES);
   localparam int unsigned Reserve = 3;
+  localparam int unsigned DropSumW = $clog2(SOURCES + 1);
 
-  logic         [SOURCES-1:0]             head_valid;
-  logic         [SOURCES-1:0]             head_take;
-  logic         [SOURCES-1:0]             push_ready;
-  rvm_err_rec_t [SOURCES-1:0]             head;
-  logic         [SOURCES-1:0][CountW-1:0] count;
-  logic         [SourceW-1:0]             last;
-  logic                                   load;
+  logic         [ SOURCES-1:0]             head_valid;
+  logic         [ SOURCES-1:0]             head_take;
+  logic         [ SOURCES-1:0]             push_ready;
+  rvm_err_rec_t [ SOURCES-1:0]             head;
+  logic         [ SOURCES-1:0][CountW-1:0] count;
+  logic         [ SourceW-1:0]             last;
+  logic                                    load;
+  logic         [ SOURCES-1:0]             lost;
+  logic         [DropSumW-1:0]             lost_sum;
 
   // one queue per source, so a burst from one source cannot push out another's records
   for (genvar i = 0; i < SOURCES; i++) begin : gen_source
@@ -36,7 +40,7 @@ module rvm_l2_errq
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(rec_valid[i]),
+        .push_valid(rec_valid[i] && push_ready[i]),
         .push_ready(push_ready[i]),
         .push_data (rec[i]),
         .pop_valid (head_valid[i]),
@@ -48,6 +52,17 @@ module rvm_l2_errq
     // room for the records that passes already in flight may still make
     assign rec_room[i] = 32'(count[i]) + Reserve < DEPTH;
   end
+
+  // records of outstanding reads and writes are not bounded by the reserve, a full queue counts them
+  always_comb begin
+    lost_sum = '0;
+    for (int i = 0; i < SOURCES; i++) begin
+      lost[i]  = rec_valid[i] && !push_ready[i];
+      lost_sum = lost_sum + DropSumW'(lost[i]);
+    end
+  end
+
+  assign dropped = RVM_ERR_DROP_W'(lost_sum);
 
   // round robin into the output register
   assign load = !err_valid || err_ready;
@@ -79,10 +94,8 @@ module rvm_l2_errq
   end
 
 `ifndef SYNTHESIS
-  for (genvar i = 0; i < SOURCES; i++) begin : gen_check
-    assert property (@(posedge clk) disable iff (!rst_n) rec_valid[i] |-> push_ready[i])
-    else $error("rvm_l2_errq: record of source %0d dropped", i);
-  end
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(lost_sum) < (1 << RVM_ERR_DROP_W))
+  else $error("rvm_l2_errq: more records lost in one cycle than the drop count holds");
   assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid && $stable(
       err
   ));

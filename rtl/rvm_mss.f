@@ -4,6 +4,7 @@ rtl/rvm_l2_pkg.sv
 rtl/rvm_age_arb.sv
 rtl/rvm_coalescer.sv
 rtl/rvm_csr.sv
+rtl/rvm_csr_counters.sv
 rtl/rvm_err_log.sv
 rtl/rvm_fifo.sv
 rtl/rvm_l1.sv
@@ -31,6 +32,7 @@ rtl/rvm_l2_slice.sv
 rtl/rvm_l2_sweep.sv
 rtl/rvm_l2_tag.sv
 rtl/rvm_l2_wbuf.sv
+rtl/rvm_maint.sv
 rtl/rvm_mem_port.sv
 rtl/rvm_mss.sv
 rtl/rvm_reset_sync.sv

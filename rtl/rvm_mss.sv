@@ -1,108 +1,134 @@
 module rvm_mss
   import rvm_pkg::*;
 #(
-    parameter rvm_cfg_t CFG       = RVM_CFG_DEFAULT,
-    parameter type      sm_req_t  = rvm_sm_req_t,
-    parameter type      sm_rsp_t  = rvm_sm_rsp_t
+    parameter rvm_cfg_t CFG      = RVM_CFG_DEFAULT,
+    parameter type      sm_req_t = rvm_sm_req_t,
+    parameter type      sm_rsp_t = rvm_sm_rsp_t
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // sm ports
-    input  logic        [CFG.num_sms-1:0]   sm_req_valid,
-    output logic        [CFG.num_sms-1:0]   sm_req_ready,
-    input  sm_req_t                         sm_req       [CFG.num_sms],
-    output logic        [CFG.num_sms-1:0]   sm_rsp_valid,
-    input  logic        [CFG.num_sms-1:0]   sm_rsp_ready,
-    output sm_rsp_t                         sm_rsp       [CFG.num_sms],
+    input  logic    [CFG.num_sms-1:0] sm_req_valid,
+    output logic    [CFG.num_sms-1:0] sm_req_ready,
+    input  sm_req_t                   sm_req      [CFG.num_sms],
+    output logic    [CFG.num_sms-1:0] sm_rsp_valid,
+    input  logic    [CFG.num_sms-1:0] sm_rsp_ready,
+    output sm_rsp_t                   sm_rsp      [CFG.num_sms],
 
     // axi4 memory ports
     output logic        [CFG.num_ports-1:0] axi_aw_valid,
     input  logic        [CFG.num_ports-1:0] axi_aw_ready,
-    output rvm_axi_aw_t                     axi_aw       [CFG.num_ports],
+    output rvm_axi_aw_t                     axi_aw      [CFG.num_ports],
     output logic        [CFG.num_ports-1:0] axi_w_valid,
     input  logic        [CFG.num_ports-1:0] axi_w_ready,
-    output rvm_axi_w_t                      axi_w        [CFG.num_ports],
+    output rvm_axi_w_t                      axi_w       [CFG.num_ports],
     input  logic        [CFG.num_ports-1:0] axi_b_valid,
     output logic        [CFG.num_ports-1:0] axi_b_ready,
-    input  rvm_axi_b_t                      axi_b        [CFG.num_ports],
+    input  rvm_axi_b_t                      axi_b       [CFG.num_ports],
     output logic        [CFG.num_ports-1:0] axi_ar_valid,
     input  logic        [CFG.num_ports-1:0] axi_ar_ready,
-    output rvm_axi_ar_t                     axi_ar       [CFG.num_ports],
+    output rvm_axi_ar_t                     axi_ar      [CFG.num_ports],
     input  logic        [CFG.num_ports-1:0] axi_r_valid,
     output logic        [CFG.num_ports-1:0] axi_r_ready,
-    input  rvm_axi_r_t                      axi_r        [CFG.num_ports],
+    input  rvm_axi_r_t                      axi_r       [CFG.num_ports],
 
     // apb4 control
-    input  logic                           apb_psel,
-    input  logic                           apb_penable,
-    input  logic                           apb_pwrite,
-    input  logic        [RVM_APB_ADDR_W-1:0] apb_paddr,
-    input  logic        [31:0]             apb_pwdata,
-    input  logic        [3:0]              apb_pstrb,
-    input  logic        [2:0]              apb_pprot,
-    output logic                           apb_pready,
-    output logic        [31:0]             apb_prdata,
-    output logic                           apb_pslverr,
+    input  logic                      apb_psel,
+    input  logic                      apb_penable,
+    input  logic                      apb_pwrite,
+    input  logic [RVM_APB_ADDR_W-1:0] apb_paddr,
+    input  logic [              31:0] apb_pwdata,
+    input  logic [               3:0] apb_pstrb,
+    input  logic [               2:0] apb_pprot,
+    output logic                      apb_pready,
+    output logic [              31:0] apb_prdata,
+    output logic                      apb_pslverr,
 
-    output logic                           irq
+    output logic irq
 );
 
   localparam int unsigned NumSms = CFG.num_sms;
   localparam int unsigned NumSlices = CFG.num_slices;
   localparam int unsigned NumPorts = CFG.num_ports;
   localparam int unsigned NumErrSources = NumSms + NumSlices;
+  localparam int unsigned RecordLostW = $clog2(NumErrSources * ((1 << RVM_ERR_DROP_W) - 1) + 1);
+  localparam int unsigned MaintErrorW = 16;
+  localparam int unsigned ScrubIntervalW = 16;
 
-  logic                       rst_n_sync;
+  logic                                       rst_n_sync;
 
   // l1 side
-  logic [NumSms-1:0]          l1_req_valid;
-  rvm_req_flit_t              l1_req             [NumSms];
-  logic [NumSms-1:0]          l1_req_credit;
-  logic [2*NumSms-1:0]        l1_rsp_valid;
-  rvm_rsp_flit_t              l1_rsp             [2*NumSms];
-  /* verilator lint_off UNUSEDSIGNAL */  // for the maintenance drain, which is not built yet
-  logic [NumSms-1:0]          l1_idle;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                       l2_ready;
+  logic             [        NumSms-1:0]      l1_req_valid;
+  rvm_req_flit_t                              l1_req                [       NumSms];
+  logic             [        NumSms-1:0]      l1_req_credit;
+  logic             [      2*NumSms-1:0]      l1_rsp_valid;
+  rvm_rsp_flit_t                              l1_rsp                [     2*NumSms];
+  logic             [        NumSms-1:0]      l1_idle;
+  logic                                       l2_ready;
 
   // slice side
-  logic [NumSlices-1:0]       slice_req_valid;
-  rvm_req_flit_t              slice_req          [NumSlices];
-  logic [NumSlices-1:0]       slice_req_credit;
-  logic [NumSlices-1:0]       slice_rsp_valid;
-  rvm_rsp_flit_t              slice_rsp          [NumSlices];
-  logic [NumSlices-1:0]       slice_rsp_credit;
-  logic [NumSlices-1:0]       slice_init_done;
+  logic             [     NumSlices-1:0]      slice_req_valid;
+  rvm_req_flit_t                              slice_req             [    NumSlices];
+  logic             [     NumSlices-1:0]      slice_req_credit;
+  logic             [     NumSlices-1:0]      slice_rsp_valid;
+  rvm_rsp_flit_t                              slice_rsp             [    NumSlices];
+  logic             [     NumSlices-1:0]      slice_rsp_credit;
+  logic             [     NumSlices-1:0]      slice_init_done;
 
   // slice to memory port
-  logic [NumSlices-1:0]       rd_req_valid;
-  logic [NumSlices-1:0]       rd_req_ready;
-  rvm_mem_rd_req_t            rd_req             [NumSlices];
-  logic [NumSlices-1:0]       rd_rsp_valid;
-  rvm_mem_rd_rsp_t            rd_rsp             [NumSlices];
-  logic [NumSlices-1:0]       wr_req_valid;
-  logic [NumSlices-1:0]       wr_req_ready;
-  rvm_mem_wr_req_t            wr_req             [NumSlices];
-  logic [NumSlices-1:0]       wr_data_valid;
-  logic [NumSlices-1:0]       wr_data_ready;
-  rvm_mem_wr_data_t           wr_data            [NumSlices];
-  logic [NumSlices-1:0]       wr_rsp_valid;
-  rvm_mem_wr_rsp_t            wr_rsp             [NumSlices];
+  logic             [     NumSlices-1:0]      rd_req_valid;
+  logic             [     NumSlices-1:0]      rd_req_ready;
+  rvm_mem_rd_req_t                            rd_req                [    NumSlices];
+  logic             [     NumSlices-1:0]      rd_rsp_valid;
+  rvm_mem_rd_rsp_t                            rd_rsp                [    NumSlices];
+  logic             [     NumSlices-1:0]      wr_req_valid;
+  logic             [     NumSlices-1:0]      wr_req_ready;
+  rvm_mem_wr_req_t                            wr_req                [    NumSlices];
+  logic             [     NumSlices-1:0]      wr_data_valid;
+  logic             [     NumSlices-1:0]      wr_data_ready;
+  rvm_mem_wr_data_t                           wr_data               [    NumSlices];
+  logic             [     NumSlices-1:0]      wr_rsp_valid;
+  rvm_mem_wr_rsp_t                            wr_rsp                [    NumSlices];
 
   // modes and error records
-  logic [NumSms-1:0]          mode_request;
-  logic [NumSms-1:0]          mode_applied;
-  logic [NumSms-1:0][2:0]     carve_ways_shadow;
-  rvm_addr_t                  aperture_base_shadow;
-  rvm_addr_t                  aperture_limit_shadow;
-  logic                       hash_select;
-  logic [NumErrSources-1:0]   err_src_valid;
-  logic [NumErrSources-1:0]   err_src_ready;
-  rvm_err_rec_t               err_src            [NumErrSources];
-  logic                       err_valid;
-  logic                       err_ready;
-  rvm_err_rec_t               err_rec;
+  logic             [        NumSms-1:0]      mode_request;
+  logic             [        NumSms-1:0]      mode_applied;
+  logic             [        NumSms-1:0][2:0] carve_ways_shadow;
+  rvm_addr_t                                  aperture_base_shadow;
+  rvm_addr_t                                  aperture_limit_shadow;
+  logic                                       hash_select;
+  logic                                       hash_request;
+  logic             [ NumErrSources-1:0]      err_src_valid;
+  logic             [ NumErrSources-1:0]      err_src_ready;
+  rvm_err_rec_t                               err_src               [NumErrSources];
+  rvm_err_drop_t                              err_src_dropped       [NumErrSources];
+  logic                                       err_valid;
+  logic                                       err_ready;
+  rvm_err_rec_t                               err_rec;
+  logic             [   RecordLostW-1:0]      err_lost;
+
+  // maintenance
+  logic                                       maint_start;
+  rvm_maint_op_e                              maint_op;
+  rvm_line_t                                  maint_range_base;
+  rvm_line_t                                  maint_range_limit;
+  logic                                       maint_done;
+  logic             [   MaintErrorW-1:0]      maint_errors;
+  logic                                       maint_hold;
+  logic             [        NumSms-1:0]      l1_drained;
+  logic                                       sweep_start;
+  rvm_sweep_cmd_t                             sweep_cmd;
+  logic             [     NumSlices-1:0]      slice_sweep_busy;
+  logic             [     NumSlices-1:0]      slice_sweep_error;
+  logic             [ScrubIntervalW-1:0]      scrub_interval;
+
+  // event increments
+  rvm_l1_events_t                             l1_events             [       NumSms];
+  rvm_l2_events_t                             slice_events          [    NumSlices];
+  logic             [      NumPorts-1:0]      axi_read_beat;
+  logic             [      NumPorts-1:0]      axi_write_beat;
+  logic                                       xbar_stall;
 
   rvm_reset_sync u_reset_sync (
       .clk        (clk),
@@ -162,7 +188,8 @@ module rvm_mss
       .rsp_in        (slice_rsp),
       .rsp_in_credit (slice_rsp_credit),
       .rsp_out_valid (l1_rsp_valid),
-      .rsp_out       (l1_rsp)
+      .rsp_out       (l1_rsp),
+      .stall         (xbar_stall)
   );
 
   // l2 slices
@@ -237,18 +264,66 @@ module rvm_mss
     );
   end
 
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_sweep_error
+    assign slice_sweep_error[slice] = slice_events[slice].maint_error;
+  end
+
+  // unit ports not yet present on rvm_l1 and rvm_l2_slice, an operation waits in its drain
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_unit_ports;
+  /* verilator lint_on UNUSEDSIGNAL */
+  assign unused_unit_ports = ^{maint_hold, sweep_start, sweep_cmd, scrub_interval, l1_idle};
+  assign l1_drained        = '0;
+  assign slice_sweep_busy  = '0;
+  for (genvar sm = 0; sm < NumSms; sm++) begin : g_l1_ties
+    assign l1_events[sm]       = '0;
+    assign err_src_dropped[sm] = '0;
+  end
+  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice_ties
+    assign slice_events[slice]           = '0;
+    assign err_src_dropped[NumSms+slice] = '0;
+  end
+
+  // beats counted at the axi handshakes
+  assign axi_read_beat  = axi_r_valid & axi_r_ready;
+  assign axi_write_beat = axi_w_valid & axi_w_ready;
+
+  // maintenance sequencer and slice hash
+  rvm_maint #(
+      .CFG(CFG)
+  ) u_maint (
+      .clk         (clk),
+      .rst_n       (rst_n_sync),
+      .start       (maint_start),
+      .op          (maint_op),
+      .range_base  (maint_range_base),
+      .range_limit (maint_range_limit),
+      .hash_request(hash_request),
+      .done        (maint_done),
+      .errors      (maint_errors),
+      .maint_hold  (maint_hold),
+      .l1_drained  (l1_drained),
+      .hash_select (hash_select),
+      .sweep_start (sweep_start),
+      .sweep_cmd   (sweep_cmd),
+      .sweep_busy  (slice_sweep_busy),
+      .sweep_error (slice_sweep_error)
+  );
+
   // control, status and error records
   rvm_err_log #(
       .SOURCES(NumErrSources)
   ) u_err_log (
-      .clk      (clk),
-      .rst_n    (rst_n_sync),
-      .in_valid (err_src_valid),
-      .in_ready (err_src_ready),
-      .in_rec   (err_src),
-      .out_valid(err_valid),
-      .out_ready(err_ready),
-      .out_rec  (err_rec)
+      .clk       (clk),
+      .rst_n     (rst_n_sync),
+      .in_valid  (err_src_valid),
+      .in_ready  (err_src_ready),
+      .in_rec    (err_src),
+      .in_dropped(err_src_dropped),
+      .out_valid (err_valid),
+      .out_ready (err_ready),
+      .out_rec   (err_rec),
+      .lost      (err_lost)
   );
 
   rvm_csr #(
@@ -271,10 +346,24 @@ module rvm_mss
       .carve_ways_shadow    (carve_ways_shadow),
       .aperture_base_shadow (aperture_base_shadow),
       .aperture_limit_shadow(aperture_limit_shadow),
-      .hash_select          (hash_select),
+      .maint_start          (maint_start),
+      .maint_op             (maint_op),
+      .maint_range_base     (maint_range_base),
+      .maint_range_limit    (maint_range_limit),
+      .maint_done           (maint_done),
+      .maint_errors         (maint_errors),
+      .hash_request         (hash_request),
+      .hash_active          (hash_select),
+      .scrub_interval       (scrub_interval),
+      .l1_events            (l1_events),
+      .l2_events            (slice_events),
+      .axi_read_beat        (axi_read_beat),
+      .axi_write_beat       (axi_write_beat),
+      .xbar_stall           (xbar_stall),
       .err_valid            (err_valid),
       .err_ready            (err_ready),
       .err                  (err_rec),
+      .err_lost             (err_lost),
       .irq                  (irq)
   );
 

@@ -1,0 +1,48 @@
+CSR_BUILD := $(BUILD)/csr
+CSR_SEEDS := 1 2 3
+
+ERRQ_SRCS := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_l2_errq.sv dv/csr/rvm_l2_errq_tb.sv
+
+.PHONY: build-errq test-errq
+
+build-errq:
+	@mkdir -p $(CSR_BUILD)/errq
+	verilator --binary --timing --assert -Wno-fatal \
+	  --x-initial unique --x-assign unique --build-jobs 2 \
+	  -Mdir $(CSR_BUILD)/errq --top-module rvm_l2_errq_tb -o rvm_l2_errq_tb $(ERRQ_SRCS) \
+	  > $(CSR_BUILD)/errq/build.log 2>&1 || { tail -40 $(CSR_BUILD)/errq/build.log; exit 1; }
+
+# error-record backpressure: every record is delivered in source order or counted as dropped
+test-errq: build-errq
+	@passed=0; failed=0; \
+	for seed in $(CSR_SEEDS); do \
+	  timeout 300 $(CSR_BUILD)/errq/rvm_l2_errq_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    > $(CSR_BUILD)/errq/sim_$$seed.log 2>&1; \
+	  if grep -q '^errq: 1 passed, 0 failed$$' $(CSR_BUILD)/errq/sim_$$seed.log; then passed=$$((passed+1)); \
+	  else failed=$$((failed+1)); tail -20 $(CSR_BUILD)/errq/sim_$$seed.log; fi; \
+	done; \
+	echo "test-errq: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+
+CSR_SRCS := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_csr_counters.sv rtl/rvm_csr.sv rtl/rvm_maint.sv dv/csr/rvm_csr_tb.sv
+
+.PHONY: build-csr test-csr
+
+build-csr:
+	@mkdir -p $(CSR_BUILD)/csr
+	verilator --binary --timing --assert -Wno-fatal \
+	  --x-initial unique --x-assign unique --build-jobs 2 \
+	  -Mdir $(CSR_BUILD)/csr --top-module rvm_csr_tb -o rvm_csr_tb $(CSR_SRCS) \
+	  > $(CSR_BUILD)/csr/build.log 2>&1 || { tail -40 $(CSR_BUILD)/csr/build.log; exit 1; }
+
+# registers, maintenance sequence against l1 and slice models, event counters and source drops
+test-csr: build-csr
+	@passed=0; failed=0; \
+	for seed in $(CSR_SEEDS); do \
+	  timeout 300 $(CSR_BUILD)/csr/rvm_csr_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	    > $(CSR_BUILD)/csr/sim_$$seed.log 2>&1; \
+	  if grep -q '^csr: 1 passed, 0 failed$$' $(CSR_BUILD)/csr/sim_$$seed.log; then passed=$$((passed+1)); \
+	  else failed=$$((failed+1)); tail -20 $(CSR_BUILD)/csr/sim_$$seed.log; fi; \
+	done; \
+	echo "test-csr: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
