@@ -29,6 +29,7 @@ test: test-xbar test-atomic test-coalescer test-l1 test-l2 test-top
 
 include dv/xbar/xbar.mk
 include dv/atomic/atomic.mk
+include dv/sram/sram.mk
 include dv/coalescer/coalescer.mk
 include dv/l2/l2.mk
 include dv/l1/l1.mk
@@ -36,6 +37,7 @@ include dv/top.mk
 include dv/model/model.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include syn/synth.mk
 
 mutants:
 	python3 dv/mutants/run.py

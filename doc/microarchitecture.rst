@@ -106,3 +106,147 @@ Hash change
    Every SM request port is held and the L1s and the crossbar are drained
    before the sweep. Ports and slice inputs are released only after every slice
    has finished and the active hash has switched.
+
+RAMs
+----
+
+Every array sits behind ``rvm_sram_1p`` (one port, no write mask) or
+``rvm_sram_1r1w`` (one read and one write port, a read meeting a write to its
+address returns the old word). Read data appears the cycle after the read and
+is held until the next read. In synthesis an array of up to 4,096 bits stays in
+flip-flops and a larger one is tiled from ASAP7 macros: ``fakeram7_*`` for one
+port and ``fakeregfile_*`` for 1R1W. The wrapper picks, per array, the macro
+type (or one type for the whole multiples of its width and a second for the
+rest) with the smallest footprint including the 2 µm placement halo, and
+selects the row of a deeper array from the high address bits. The macros are
+used without their write mask. Simulation uses the behavioural arrays of the
+wrappers, and ``make test-sram`` runs every array size below with its macro
+tiling and behavioural macro models against a reference array.
+
+Neither wrapper has byte enables. The L1 data array keeps one 32-bit word with
+two parity bits per bank row, so a partial-word store is a read-modify-write in
+the R stage. The L2 data array has one macro column per sector and way bank and
+writes whole ECC-coded sectors, so a partial sector is merged before the write
+(a sector read-modify-write) and a line is written sector by sector by enabling
+only the columns concerned. The MSHR and write-back line buffers merge a sector
+store by a read-modify-write in ``rvm_l2_line_buffer`` and write a forwarded or
+fetched line whole.
+
+.. list-table:: RAMs of the full configuration (16 SMs, 16 slices)
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Depth x width
+     - Ports
+     - Implementation
+     - Per unit
+     - Total macros
+   * - L1
+     - data bank (``rvm_l1_banks``)
+     - 1024 x 34
+     - 1RW
+     - 4 ``fakeram7_256x34``
+     - 32 banks
+     - 2,048
+   * - L1
+     - tags (``rvm_l1_tags``)
+     - 256 x 104
+     - 1R1W
+     - 4 ``fakeregfile_128x64``
+     - 1
+     - 64
+   * - L1
+     - MSHR waiters
+     - 256 x 42
+     - 1R1W
+     - 2 ``fakeregfile_128x64``
+     - 1
+     - 32
+   * - L1
+     - MSHR fill sectors
+     - 16 x 256
+     - 1R1W
+     - flip-flops
+     - 8
+     - 0
+   * - L1
+     - response table (``rvm_l1_rsp``)
+     - 64 x 243
+     - 1R1W
+     - 4 ``fakeregfile_64x64``
+     - 1
+     - 64
+   * - crossbar
+     - request VOQ buffer
+     - 16 x 367
+     - 1R1W
+     - 8 ``fakeregfile_32x46``
+     - 16 inputs
+     - 128
+   * - crossbar
+     - response VOQ buffer
+     - 16 x 281
+     - 1R1W
+     - 7 ``fakeregfile_32x46``
+     - 16 inputs
+     - 112
+   * - L2 slice
+     - data bank (``rvm_l2_data``)
+     - 256 x 288
+     - 1RW
+     - ``fakeram7_256x256`` and ``fakeram7_256x32``
+     - 32 banks
+     - 1,024
+   * - L2 slice
+     - tags (``rvm_l2_tag``)
+     - 128 x 736
+     - 1R1W
+     - 12 ``fakeregfile_128x64``
+     - 1
+     - 192
+   * - L2 slice
+     - replay queue
+     - 16 x 367
+     - 1R1W
+     - 8 ``fakeregfile_32x46``
+     - 1
+     - 128
+   * - L2 slice
+     - MSHR merge buffer sectors
+     - 32 x 256
+     - 1R1W
+     - 6 ``fakeregfile_32x46``
+     - 4
+     - 384
+   * - L2 slice
+     - MSHR fill sectors
+     - 32 x 256
+     - 1R1W
+     - 6 ``fakeregfile_32x46``
+     - 4
+     - 384
+   * - L2 slice
+     - MSHR waiters
+     - 512 x 14
+     - 1R1W
+     - 4 ``fakeregfile_128x64``
+     - 1
+     - 64
+   * - L2 slice
+     - write-back buffer sectors
+     - 16 x 256
+     - 1R1W
+     - flip-flops
+     - 4
+     - 0
+   * - L2 slice
+     - response data sectors
+     - 8 x 256
+     - 1R1W
+     - flip-flops
+     - 4
+     - 0
+
+The full configuration holds 4,624 macros: 3,072 one-port and 1,552 register
+files.

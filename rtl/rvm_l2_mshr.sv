@@ -192,110 +192,34 @@ module rvm_l2_mshr
     end
   end
 
-  // merge buffer, read-modify-write of one sector
-  logic                               merge_read_valid;
-  logic             [     IndexW-1:0] merge_read_index;
-  logic             [            1:0] merge_read_sector;
-  rvm_sector_be_t                     merge_read_mask;
-  rvm_sector_data_t                   merge_read_data;
-  logic                               merge_write_valid;
-  logic             [     IndexW-1:0] merge_write_index;
-  logic             [            1:0] merge_write_sector;
-  rvm_sector_be_t                     merge_write_mask;
-  rvm_sector_data_t                   merge_write_new;
-  rvm_sector_data_t                   merge_write_data;
-  logic             [RVM_SECTORS-1:0] merge_last_valid;
-  logic             [     IndexW-1:0] merge_last_index;
-  rvm_sector_data_t [RVM_SECTORS-1:0] merge_last_data;
-  logic             [RVM_SECTORS-1:0] bank_write;
-  logic             [     IndexW-1:0] bank_write_index;
-  rvm_sector_data_t [RVM_SECTORS-1:0] bank_write_data;
+  // merge buffer, read-modify-write of one sector, and the fill buffer
+  logic                               merge_reading;
   rvm_sector_data_t [RVM_SECTORS-1:0] merge_ram_read;
   rvm_sector_data_t [RVM_SECTORS-1:0] fill_ram_read;
-  rvm_sector_data_t                   merge_old;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_read_valid  <= 1'b0;
-      merge_write_valid <= 1'b0;
-      merge_last_valid  <= '0;
-    end else begin
-      merge_read_valid  <= cmd_valid && cmd_write_valid;
-      merge_write_valid <= merge_read_valid;
-      merge_last_valid  <= bank_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (cmd_valid && cmd_write_valid) begin
-      merge_read_index  <= cmd_index;
-      merge_read_sector <= cmd_write_sector;
-      merge_read_mask   <= cmd_write_mask;
-      merge_read_data   <= cmd_write_data;
-    end
-    if (merge_read_valid) begin
-      merge_write_index  <= merge_read_index;
-      merge_write_sector <= merge_read_sector;
-      merge_write_mask   <= merge_read_mask;
-      merge_write_new    <= merge_read_data;
-    end
-    if (bank_write != '0) begin
-      merge_last_index <= bank_write_index;
-      merge_last_data  <= bank_write_data;
-    end
-  end
-
-  // the ram returns old data for a read in the cycle of a write, so the last write is forwarded
-  always_comb begin
-    if (merge_last_valid[merge_write_sector] && merge_last_index == merge_write_index) begin
-      merge_old = merge_last_data[merge_write_sector];
-    end else begin
-      merge_old = merge_ram_read[merge_write_sector];
-    end
-    for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
-      merge_write_data[8*b+:8] = merge_write_mask[b] ? merge_write_new[8*b+:8] : merge_old[8*b+:8];
-    end
-  end
+  assign stage_read = rsp_state == RSP_STAGE && !merge_reading;
 
   // bytes forwarded from the write-back buffer fill every sector of a new entry
-  always_comb begin
-    bank_write       = '0;
-    bank_write_index = merge_write_index;
-    bank_write_data  = forward_data;
-    if (forward_valid) begin
-      bank_write       = '1;
-      bank_write_index = forward_index;
-    end else if (merge_write_valid) begin
-      bank_write[merge_write_sector]      = 1'b1;
-      bank_write_data[merge_write_sector] = merge_write_data;
-    end
-  end
+  rvm_l2_line_buffer #(
+      .ENTRIES(Mshrs)
+  ) u_merge (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .merge_valid  (cmd_valid && cmd_write_valid),
+      .merge_index  (cmd_index),
+      .merge_sector (cmd_write_sector),
+      .merge_mask   (cmd_write_mask),
+      .merge_data   (cmd_write_data),
+      .merge_reading(merge_reading),
+      .line_valid   (forward_valid),
+      .line_index   (forward_index),
+      .line_data    (forward_data),
+      .read_valid   (stage_read),
+      .read_index   (rsp_index),
+      .read_data    (merge_ram_read)
+  );
 
-  // line buffers, one ram per sector for the merged writes and one for the fill
-  assign stage_read = rsp_state == RSP_STAGE && !merge_read_valid;
-
-  for (genvar s = 0; s < RVM_SECTORS; s++) begin : gen_buffer
-    logic merge_bank_read;
-    logic merge_bank_write;
-    logic fill_bank_write;
-
-    assign merge_bank_read  = (merge_read_valid && merge_read_sector == 2'(s)) || stage_read;
-    assign merge_bank_write = bank_write[s];
-    assign fill_bank_write  = rd_rsp_valid && rd_rsp.sector == 2'(s);
-
-    rvm_sram_1r1w #(
-        .DEPTH(Mshrs),
-        .WIDTH(RVM_SECTOR_BITS)
-    ) u_merge (
-        .clk         (clk),
-        .read_enable (merge_bank_read),
-        .read_addr   (merge_read_valid ? merge_read_index : rsp_index),
-        .read_data   (merge_ram_read[s]),
-        .write_enable(merge_bank_write),
-        .write_addr  (bank_write_index),
-        .write_data  (bank_write_data[s])
-    );
-
+  for (genvar s = 0; s < RVM_SECTORS; s++) begin : gen_fill
     rvm_sram_1r1w #(
         .DEPTH(Mshrs),
         .WIDTH(RVM_SECTOR_BITS)
@@ -304,7 +228,7 @@ module rvm_l2_mshr
         .read_enable (stage_read),
         .read_addr   (rsp_index),
         .read_data   (fill_ram_read[s]),
-        .write_enable(fill_bank_write),
+        .write_enable(rd_rsp_valid && rd_rsp.sector == 2'(s)),
         .write_addr  (rd_rsp.mshr),
         .write_data  (rd_rsp.data)
     );
@@ -624,8 +548,6 @@ module rvm_l2_mshr
       rd_rsp_valid |-> valid[rd_rsp.mshr] && requested[rd_rsp.mshr][rd_rsp.sector]
                        && !arrived[rd_rsp.mshr][rd_rsp.sector])
   else $error("rvm_l2_mshr: fill beat for a sector that was not requested");
-  assert property (@(posedge clk) disable iff (!rst_n) forward_valid |-> !merge_write_valid)
-  else $error("rvm_l2_mshr: forwarded line and merge write in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_alloc |-> !valid[cmd_index])
   else $error("rvm_l2_mshr: entry allocated twice");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> valid[cmd_index])

@@ -129,118 +129,34 @@ module rvm_l2_wbuf
   end
 
   // data, one ram per sector with a read-modify-write path for single-sector merges
-  logic                               merge_read_valid;
-  logic             [     IndexW-1:0] merge_read_index;
-  logic             [            1:0] merge_read_sector;
-  rvm_sector_be_t                     merge_read_mask;
-  rvm_sector_data_t                   merge_read_data;
-  logic                               merge_write_valid;
-  logic             [     IndexW-1:0] merge_write_index;
-  logic             [            1:0] merge_write_sector;
-  rvm_sector_be_t                     merge_write_mask;
-  rvm_sector_data_t                   merge_write_new;
-  rvm_sector_data_t                   merge_write_data;
-  rvm_sector_data_t                   merge_old;
-  logic             [RVM_SECTORS-1:0] bank_write;
-  logic             [     IndexW-1:0] bank_write_index;
-  rvm_sector_data_t [RVM_SECTORS-1:0] bank_write_data;
-  logic             [RVM_SECTORS-1:0] last_valid;
-  logic             [     IndexW-1:0] last_index;
-  rvm_sector_data_t [RVM_SECTORS-1:0] last_data;
+  logic                               merge_reading;
   rvm_sector_data_t [RVM_SECTORS-1:0] bank_read;
   logic                               burst_read;
   send_state_e                        send_state;
   logic             [     IndexW-1:0] send_index;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      merge_read_valid  <= 1'b0;
-      merge_write_valid <= 1'b0;
-      last_valid        <= '0;
-    end else begin
-      merge_read_valid  <= cmd_valid && cmd_write_valid;
-      merge_write_valid <= merge_read_valid;
-      last_valid        <= bank_write;
-    end
-  end
+  assign burst_read = send_state == SEND_LOAD && !merge_reading && !forward_read;
 
-  always_ff @(posedge clk) begin
-    if (cmd_valid && cmd_write_valid) begin
-      merge_read_index  <= cmd_index;
-      merge_read_sector <= cmd_write_sector;
-      merge_read_mask   <= cmd_write_mask;
-      merge_read_data   <= cmd_write_data;
-    end
-    if (merge_read_valid) begin
-      merge_write_index  <= merge_read_index;
-      merge_write_sector <= merge_read_sector;
-      merge_write_mask   <= merge_read_mask;
-      merge_write_new    <= merge_read_data;
-    end
-    if (bank_write != '0) begin
-      last_index <= bank_write_index;
-      last_data  <= bank_write_data;
-    end
-  end
+  rvm_l2_line_buffer #(
+      .ENTRIES(Entries)
+  ) u_data (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .merge_valid  (cmd_valid && cmd_write_valid),
+      .merge_index  (cmd_index),
+      .merge_sector (cmd_write_sector),
+      .merge_mask   (cmd_write_mask),
+      .merge_data   (cmd_write_data),
+      .merge_reading(merge_reading),
+      .line_valid   (line_valid),
+      .line_index   (line_index),
+      .line_data    (line_data),
+      .read_valid   (forward_read || burst_read),
+      .read_index   (forward_read ? forward_index : send_index),
+      .read_data    (bank_read)
+  );
 
-  // the ram returns old data for a read in the cycle of a write, so the last write is forwarded
-  always_comb begin
-    if (last_valid[merge_write_sector] && last_index == merge_write_index) begin
-      merge_old = last_data[merge_write_sector];
-    end else begin
-      merge_old = bank_read[merge_write_sector];
-    end
-    for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
-      merge_write_data[8*b+:8] = merge_write_mask[b] ? merge_write_new[8*b+:8] : merge_old[8*b+:8];
-    end
-  end
-
-  always_comb begin
-    bank_write       = '0;
-    bank_write_index = line_index;
-    bank_write_data  = line_data;
-    if (line_valid) begin
-      bank_write = '1;
-    end else if (merge_write_valid) begin
-      bank_write[merge_write_sector]      = 1'b1;
-      bank_write_index                    = merge_write_index;
-      bank_write_data[merge_write_sector] = merge_write_data;
-    end
-  end
-
-  assign burst_read = send_state == SEND_LOAD && !merge_read_valid && !forward_read;
-
-  for (genvar s = 0; s < RVM_SECTORS; s++) begin : gen_bank
-    rvm_sram_1r1w #(
-        .DEPTH(Entries),
-        .WIDTH(RVM_SECTOR_BITS)
-    ) u_bank (
-        .clk(clk),
-        .read_enable ((merge_read_valid && merge_read_sector == 2'(s)) || forward_read || burst_read),
-        .read_addr   (merge_read_valid ? merge_read_index : (forward_read ? forward_index : send_index)),
-        .read_data(bank_read[s]),
-        .write_enable(bank_write[s]),
-        .write_addr(bank_write_index),
-        .write_data(bank_write_data[s])
-    );
-  end
-
-  // forwarded entry, with the write of the cycle of its read applied
-  logic [IndexW-1:0] forward_pending_index;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      forward_pending_index <= '0;
-    end else if (forward_read) begin
-      forward_pending_index <= forward_index;
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < RVM_SECTORS; s++) begin
-      forward_data[s] = (last_valid[s] && last_index == forward_pending_index) ? last_data[s] : bank_read[s];
-    end
-  end
+  assign forward_data = bank_read;
 
   // burst sender
   logic                                  send_pick_valid;
@@ -466,7 +382,7 @@ module rvm_l2_wbuf
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) forward_read |-> !merge_read_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) forward_read |-> !merge_reading)
   else $error("rvm_l2_wbuf: forward read and merge read in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> state[wr_rsp.entry] == WB_WAIT)
   else $error("rvm_l2_wbuf: write response for an entry without a write");

@@ -24,6 +24,7 @@ rtl/rvm_l2_ecc.sv
 rtl/rvm_l2_errq.sv
 rtl/rvm_l2_issue.sv
 rtl/rvm_l2_lock.sv
+rtl/rvm_l2_line_buffer.sv
 rtl/rvm_l2_mshr.sv
 rtl/rvm_l2_replay.sv
 rtl/rvm_l2_rsp.sv
@@ -37,7 +38,15 @@ rtl/rvm_reset_sync.sv
 rtl/rvm_secded_dec.sv
 rtl/rvm_secded_enc.sv
 rtl/rvm_sram_1p.sv
+rtl/rvm_sram_1p_array.sv
 rtl/rvm_sram_1r1w.sv
+rtl/rvm_sram_1r1w_array.sv
+rtl/asap7/fakeram7_256x256.sv
+rtl/asap7/fakeram7_256x34.sv
+rtl/asap7/fakeram7_256x32.sv
+rtl/asap7/fakeregfile_128x64.sv
+rtl/asap7/fakeregfile_64x64.sv
+rtl/asap7/fakeregfile_32x46.sv
 rtl/rvm_xbar.sv
 rtl/rvm_xbar_alloc.sv
 rtl/rvm_xbar_net.sv

@@ -1,0 +1,34 @@
+SYNTH_BUILD  := $(BUILD)/synth
+SYNTH_UNITS  ?= rvm_l1 rvm_l2_slice rvm_xbar rvm_mem_port rvm_csr rvm_err_log
+SYNTH_PERIOD := 2778
+ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_CELLS  := asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
+                asap7sc7p5t_OA_RVT_SS_nldm_211120 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120
+ASAP7_DFF    := asap7sc7p5t_SEQ_RVT_SS_nldm_220123
+ASAP7_MACROS := fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 fakeregfile_128x64 \
+                fakeregfile_64x64 fakeregfile_32x46
+
+SYNTH_CELL_LIBS  := $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib) $(ASAP7_LIB)/$(ASAP7_DFF).lib
+SYNTH_MACRO_LIBS := $(foreach lib,$(ASAP7_MACROS),$(ASAP7_LIB)/$(lib).lib)
+
+.PHONY: synth
+
+# abc reads the liberty files itself and takes no compressed ones
+$(SYNTH_BUILD)/lib/%.lib: $(ASAP7_LIB)/%.lib.gz
+	@mkdir -p $(@D)
+	gunzip -c $< > $@
+
+# units one after another to keep memory low, then one summary that fails on a missing figure
+synth: $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
+	@set -e; for unit in $(SYNTH_UNITS); do \
+	  mkdir -p $(SYNTH_BUILD)/$$unit; \
+	  echo "synth: $$unit"; \
+	  SYNTH_UNIT=$$unit SYNTH_OUT=$(SYNTH_BUILD)/$$unit SYNTH_PERIOD=$(SYNTH_PERIOD) \
+	  SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_DFF_LIB=$(ASAP7_LIB)/$(ASAP7_DFF).lib \
+	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	    yosys -q -l $(SYNTH_BUILD)/$$unit/yosys.log -c syn/synth.tcl > /dev/null; \
+	  SYNTH_UNIT=$$unit SYNTH_OUT=$(SYNTH_BUILD)/$$unit SYNTH_PERIOD=$(SYNTH_PERIOD) \
+	  SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	    sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_BUILD)/$$unit/sta.log 2>&1; \
+	done
+	python3 syn/report.py $(SYNTH_BUILD) $(SYNTH_UNITS)
