@@ -168,6 +168,9 @@ module rvm_l2_wbuf
   logic             [               1:0] burst_last;
   logic             [               1:0] beat;
   rvm_sector_mask_t                      line_sectors;
+  logic                                  poison_pending;
+  rvm_line_t                             poison_line;
+  logic             [               1:0] poison_sector;
 
   always_comb begin
     send_pick_valid = 1'b0;
@@ -204,7 +207,7 @@ module rvm_l2_wbuf
         end
         SEND_REQ: begin
           beat <= burst_first;
-          if (wr_req_ready) send_state <= SEND_DATA;
+          if (wr_req_valid && wr_req_ready) send_state <= SEND_DATA;
         end
         SEND_DATA: begin
           if (wr_data_ready) begin
@@ -233,7 +236,7 @@ module rvm_l2_wbuf
     end
   end
 
-  assign wr_req_valid   = send_state == SEND_REQ;
+  assign wr_req_valid   = send_state == SEND_REQ && !poison_pending;
   assign wr_req.entry   = send_index;
   assign wr_req.line    = line[send_index];
   assign wr_req.first   = burst_first;
@@ -356,12 +359,31 @@ module rvm_l2_wbuf
     return first;
   endfunction
 
+  // a poisoned burst leaves its record in the first cycle without a response error, and the
+  // next burst waits for it so that no record is overwritten
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      poison_pending <= 1'b0;
+    end else if (wr_req_valid && wr_req_ready && burst_poison != '0) begin
+      poison_pending <= 1'b1;
+    end else if (!response_error) begin
+      poison_pending <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_req_valid && wr_req_ready) begin
+      poison_line   <= line[send_index];
+      poison_sector <= burst_first;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       err_valid <= 1'b0;
       err       <= '0;
     end else begin
-      err_valid <= response_error || (wr_req_valid && wr_req_ready && burst_poison != '0);
+      err_valid <= response_error || poison_pending;
       err       <= '0;
       err.unit  <= RVM_UNIT_SLICE;
       err.index <= slice_id;
@@ -376,7 +398,7 @@ module rvm_l2_wbuf
         end
       end else begin
         err.event_type <= RVM_EV_POISON_WRITE;
-        err.addr       <= {line[send_index], burst_first, 5'b0};
+        err.addr       <= {poison_line, poison_sector, 5'b0};
       end
     end
   end
