@@ -46,7 +46,7 @@ module rvm_l1
 );
 
   localparam int unsigned IndexW = $clog2(CFG.l1_mshrs);
-  localparam int unsigned WaiterW = $clog2(CFG.l1_waiters);
+  localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters);
   localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
   localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
   localparam int unsigned SendDepth = 4;
@@ -243,6 +243,12 @@ module rvm_l1
 
   assign sm_req_ready = coalescer_req_ready && l2_ready;
 
+  // waiver: the pipe's events and dropped-record count are not yet routed out of the L1
+  // verilator lint_off UNUSEDSIGNAL
+  rvm_l1_events_t pipe_events;
+  rvm_err_drop_t  pipe_err_dropped;
+  // verilator lint_on UNUSEDSIGNAL
+
   rvm_l1_pipe #(
       .CFG       (CFG),
       .SEND_DEPTH(SendDepth)
@@ -320,6 +326,8 @@ module rvm_l1
       .err_valid          (pipe_err_valid),
       .err_ready          (pipe_err_ready),
       .err                (pipe_err),
+      .events             (pipe_events),
+      .err_dropped        (pipe_err_dropped),
       .idle               (pipe_idle)
   );
 

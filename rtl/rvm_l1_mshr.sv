@@ -4,8 +4,8 @@ module rvm_l1_mshr
     parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
     localparam int unsigned Mshrs = CFG.l1_mshrs,
     localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
-    localparam int unsigned WaiterW = $clog2(CFG.l1_waiters),
-    localparam int unsigned CountW = $clog2(CFG.l1_waiters + 1),
+    localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters),
+    localparam int unsigned CountW = $clog2(RVM_SECTORS * CFG.l1_waiters + 1),
     localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1)
 ) (
     input logic clk,
@@ -73,6 +73,8 @@ module rvm_l1_mshr
 );
 
   localparam int unsigned Waiters = CFG.l1_waiters;
+  localparam int unsigned ListDepth = RVM_SECTORS * Waiters;
+  localparam int unsigned SectorCountW = $clog2(Waiters + 1);
   localparam int unsigned HalfDepth = Mshrs / 2;
   localparam int unsigned HalfW = $clog2(HalfDepth);
   localparam int unsigned WaiterEntryW = RVM_PRT_W + RVM_LANES + RVM_SECTORS;
@@ -93,6 +95,9 @@ module rvm_l1_mshr
   rvm_sector_mask_t [  Mshrs-1:0]                                       arrived;
   rvm_sector_mask_t [  Mshrs-1:0]                                       failed;
   logic             [  Mshrs-1:0][     CountW-1:0]                      waiters;
+  logic             [  Mshrs-1:0][RVM_SECTORS-1:0][   SectorCountW-1:0] sector_waiters;
+  rvm_sector_mask_t [  Mshrs-1:0]                                       sector_full;
+  rvm_sector_mask_t                                                     open_sector_full;
 
   logic             [  Mshrs-1:0]                                       complete;
   logic             [  Mshrs-1:0]                                       match;
@@ -124,6 +129,9 @@ module rvm_l1_mshr
     assign match[entry] = valid[entry] && line[entry] == lookup_line;
     assign open_match[entry] = match[entry] && !closed[entry] && !done[entry] && !complete[entry];
     assign pending[entry] = done[entry] && !taken[entry];
+    for (genvar sector = 0; sector < RVM_SECTORS; sector++) begin : g_sector
+      assign sector_full[entry][sector] = sector_waiters[entry][sector] == SectorCountW'(Waiters);
+    end
   end
 
   assign upper = {Mshrs{1'b1}} << rotate;
@@ -167,7 +175,15 @@ module rvm_l1_mshr
     end
   end
 
-  assign open_full = waiters[open_index] == CountW'(Waiters);
+  // a request is refused by the open entry when any of its sectors already has its last waiter
+  always_comb begin
+    open_sector_full = '0;
+    for (int entry = 0; entry < Mshrs; entry++) begin
+      if (open_match[entry]) open_sector_full = sector_full[entry];
+    end
+  end
+
+  assign open_full = (open_sector_full & waiter_sectors) != '0;
   assign open_sectors = requested[open_index];
   assign alloc_index = free_index;
 
@@ -179,16 +195,17 @@ module rvm_l1_mshr
   // entry state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid     <= '0;
-      closed    <= '0;
-      done      <= '0;
-      taken     <= '0;
-      stream    <= '0;
-      line      <= '0;
-      requested <= '0;
-      arrived   <= '0;
-      failed    <= '0;
-      waiters   <= '0;
+      valid          <= '0;
+      closed         <= '0;
+      done           <= '0;
+      taken          <= '0;
+      stream         <= '0;
+      line           <= '0;
+      requested      <= '0;
+      arrived        <= '0;
+      failed         <= '0;
+      waiters        <= '0;
+      sector_waiters <= '0;
     end else begin
       done <= done | complete;
 
@@ -206,6 +223,10 @@ module rvm_l1_mshr
       if (merge) begin
         requested[open_index] <= requested[open_index] | merge_sectors;
         waiters[open_index]   <= waiters[open_index] + 1'b1;
+        for (int sector = 0; sector < RVM_SECTORS; sector++) begin
+          sector_waiters[open_index][sector] <= sector_waiters[open_index][sector]
+              + SectorCountW'(waiter_sectors[sector]);
+        end
       end
 
       if (release_valid) valid[release_index] <= 1'b0;
@@ -221,6 +242,9 @@ module rvm_l1_mshr
         arrived[alloc_index]   <= '0;
         failed[alloc_index]    <= '0;
         waiters[alloc_index]   <= CountW'(1);
+        for (int sector = 0; sector < RVM_SECTORS; sector++) begin
+          sector_waiters[alloc_index][sector] <= SectorCountW'(waiter_sectors[sector]);
+        end
       end
 
       if (replay_valid && replay_ready && replay_first) taken[replay_index] <= 1'b1;
@@ -269,7 +293,7 @@ module rvm_l1_mshr
   assign waiter_in = '{prt: waiter_prt, lanes: waiter_lanes, sectors: waiter_sectors};
 
   rvm_sram_1r1w #(
-      .DEPTH(Mshrs * Waiters),
+      .DEPTH(Mshrs * ListDepth),
       .WIDTH(WaiterEntryW)
   ) u_waiters (
       .clk         (clk),
@@ -325,6 +349,11 @@ module rvm_l1_mshr
   else $error("rvm_l1_mshr: entry allocated twice");
   assert property (@(posedge clk) disable iff (!rst_n) merge |-> open_valid && !open_full)
   else $error("rvm_l1_mshr: merge without an open entry with room");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   merge |-> waiters[open_index] < CountW'(ListDepth))
+  else $error("rvm_l1_mshr: waiter list overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) alloc || merge |-> waiter_sectors != '0)
+  else $error("rvm_l1_mshr: waiter without a sector");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(open_match))
   else $error("rvm_l1_mshr: two open entries for one line");
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> valid[release_index])

@@ -1,10 +1,11 @@
 module rvm_l1_pipe
   import rvm_pkg::*;
+  import rvm_l1_pipe_pkg::*;
 #(
     parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
     parameter int unsigned SEND_DEPTH = 4,
     localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
-    localparam int unsigned WaiterW = $clog2(CFG.l1_waiters),
+    localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters),
     localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1),
     localparam int unsigned SendFreeW = $clog2(SEND_DEPTH + 1)
 ) (
@@ -96,29 +97,22 @@ module rvm_l1_pipe
     input  logic         err_ready,
     output rvm_err_rec_t err,
 
-    output logic idle
+    output rvm_l1_events_t events,
+    output rvm_err_drop_t  err_dropped,
+    output logic           idle
 );
 
   localparam int unsigned Ways = CFG.l1_ways;
-  localparam int unsigned WayW = $clog2(CFG.l1_ways);
   localparam int unsigned SetW = $clog2(CFG.l1_sets);
   localparam int unsigned TagW = RVM_LINE_W - SetW;
   localparam int unsigned RowW = $clog2(CFG.l1_ways * CFG.l1_sets);
   localparam int unsigned Banks = CFG.l1_banks;
-  localparam int unsigned WordsPerSector = Banks / RVM_SECTORS;
+  localparam int unsigned WayW = $clog2(CFG.l1_ways);
   localparam int unsigned BeatDepth = 6;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
 
-  typedef enum logic [2:0] {
-    PASS_LOAD,
-    PASS_STORE,
-    PASS_ATOMIC,
-    PASS_FILL,
-    PASS_SHARED
-  } pass_e;
-
   typedef struct packed {
-    pass_e                kind;
+    rvm_l1_pass_e         kind;
     logic                 retry;
     logic                 rmw;
     logic [RVM_PRT_W-1:0] prt;
@@ -156,6 +150,8 @@ module rvm_l1_pipe
   logic                                                   admit_lreq;
   logic                                                   lreq_global;
   logic                                                   room;
+  logic                                                   slot_free;
+  logic                                                   unchecked_load;
   logic                                                   mshr_room;
   logic                                                   send_room;
   logic             [         FreeW-1:0]                  loads_ahead;
@@ -224,19 +220,9 @@ module rvm_l1_pipe
   logic             [          Ways-1:0][RVM_SECTORS-1:0] way_valid;
   logic             [          Ways-1:0][RVM_SECTORS-1:0] new_valid;
   logic             [          WayW-1:0]                  victim;
-  logic             [          Ways-1:0]                  usable;
-  logic             [          Ways-1:0]                  present;
-  logic             [          Ways-1:0]                  bad;
-  logic             [          Ways-1:0]                  match;
-  logic                                                   matched;
-  logic             [          WayW-1:0]                  match_way;
-  rvm_sector_mask_t                                       match_valid;
   logic                                                   tags_used;
-  logic                                                   h_tags;
   logic                                                   valid_write;
   logic                                                   retry_room;
-  logic             [               1:0]                  tag_err_count;
-  logic             [               1:0]                  data_err_count;
   logic             [         Banks-1:0]                  shared_enable;
   logic             [         Banks-1:0][       RowW-1:0] shared_row;
   logic             [         Banks-1:0][           31:0] shared_write_data;
@@ -250,56 +236,24 @@ module rvm_l1_pipe
   // decisions in H
   logic                                                   cacheable;
   logic                                                   hit;
-  logic                                                   install;
-  logic             [          WayW-1:0]                  install_way;
-  rvm_sector_mask_t                                       resident;
-  rvm_sector_mask_t                                       extend;
   rvm_sector_mask_t                                       fill_failed;
   pass_t                                                  h_out;
   logic             [ RVM_LINE_BITS-1:0]                  h_out_data;
   plan_t                                                  h_plan;
 
   // banks
-  logic             [         Banks-1:0]                  bank_enable;
-  logic             [         Banks-1:0]                  bank_write;
-  logic             [         Banks-1:0][       RowW-1:0] bank_row;
-  logic             [         Banks-1:0][           31:0] bank_write_data;
-  logic             [         Banks-1:0][            1:0] bank_poison;
   logic             [         Banks-1:0][           31:0] bank_read_data;
   logic             [         Banks-1:0][            1:0] bank_read_error;
-  logic                                                   merge_write;
-  logic             [               2:0]                  carve_seen;
   logic                                                   sweeping;
-  logic             [          RowW-1:0]                  sweep_row;
-  logic             [         Banks-1:0][           31:0] merge_data;
-  logic             [         Banks-1:0][            1:0] merge_poison;
+  logic             [          Ways-1:0]                  tag_bad;
+  logic                                                   parity_event;
+  logic                                                   records_idle;
 
-  // r stage results
-  logic                                                   r_beat;
-  rvm_l1_beat_t                                           r_beat_data;
-  logic                                                   r_parity;
-  logic                                                   beat_push;
-  logic                                                   beat_push_ready;
-
-  // error records
-  logic                                                   tag_err_push;
-  rvm_err_rec_t                                           tag_err;
-  logic                                                   data_err_push;
-  rvm_err_rec_t                                           data_err;
-  logic                                                   tag_err_valid;
-  logic                                                   tag_err_ready;
-  rvm_err_rec_t                                           tag_err_head;
-  logic                                                   data_err_valid;
-  logic                                                   data_err_ready;
-  rvm_err_rec_t                                           data_err_head;
-  logic                                                   tag_err_room;
-  logic                                                   data_err_room;
-
-  function automatic logic takes_mshr(input logic valid, input pass_e kind);
+  function automatic logic takes_mshr(input logic valid, input rvm_l1_pass_e kind);
     return valid && kind == PASS_LOAD;
   endfunction
 
-  function automatic logic takes_flit(input logic valid, input pass_e kind);
+  function automatic logic takes_flit(input logic valid, input rvm_l1_pass_e kind);
     return valid && (kind == PASS_LOAD || kind == PASS_STORE || kind == PASS_ATOMIC);
   endfunction
 
@@ -375,26 +329,37 @@ module rvm_l1_pipe
   assign send_room = send_free > pushes_ahead;
 
   // a read-modify-write pass writes its banks from R, so the slot behind it stays empty
-  assign room = beats_ahead < BeatCountW'(BeatDepth) && !(t_valid && t_pass.rmw) && !sweeping;
+  assign slot_free = !(t_valid && t_pass.rmw) && !sweeping;
+  assign room = beats_ahead < BeatCountW'(BeatDepth) && slot_free;
 
   assign lreq_global = lreq.space == RVM_SPACE_GLOBAL;
 
+  // a load hit is checked for parity only in R, and its refetch must reach the L2 ahead of any
+  // later write to the line, so a store or atomic waits while such a load is in T to R
+  assign unchecked_load = (t_valid && t_pass.kind == PASS_LOAD && !t_pass.retry
+                           && t_pass.line == lreq.line)
+      || (h_valid && h_pass.kind == PASS_LOAD && !h_pass.retry && h_pass.line == lreq.line)
+      || (d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.line == lreq.line)
+      || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.line == lreq.line);
+
+  // a retry moves a counted pass back into T, so it needs no beat room, and a retry that waits
+  // for a free MSHR lets the replays through, because only they free one
   always_comb begin
     admit_retry  = 1'b0;
     admit_replay = 1'b0;
     admit_shared = 1'b0;
     admit_lreq   = 1'b0;
-    if (room) begin
-      if (retry_valid) begin
-        admit_retry = mshr_room && send_room;
-      end else if (replay_valid) begin
+    if (slot_free && retry_valid && mshr_room && send_room) begin
+      admit_retry = 1'b1;
+    end else if (room) begin
+      if (replay_valid) begin
         admit_replay = 1'b1;
       end else if (shared_pass_valid) begin
         admit_shared = 1'b1;
       end else if (lreq_valid && lreq_global) begin
         case (lreq_pass.kind)
-          PASS_LOAD: admit_lreq = mshr_room && send_room;
-          default:   admit_lreq = send_room;
+          PASS_LOAD: admit_lreq = mshr_room && send_room && !retry_valid;
+          default:   admit_lreq = send_room && !retry_valid && !unchecked_load;
         endcase
       end
     end
@@ -500,237 +465,130 @@ module rvm_l1_pipe
       .touch_last      (touch_last)
   );
 
-  // h: compare
-  assign h_tags = h_pass.kind != PASS_SHARED;
-  assign valid_write = h_valid && h_tags && new_valid != way_valid;
+  // h: compare, decide and plan the bank access
+  rvm_l1_decide #(
+      .CFG   (CFG),
+      .pass_t(pass_t),
+      .plan_t(plan_t)
+  ) u_decide (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .carve_ways         (carve_ways),
+      .h_valid            (h_valid),
+      .h_pass             (h_pass),
+      .h_data             (h_data),
+      .h_mask             (h_mask),
+      .shared_plan        (shared_plan),
+      .way_tag            (way_tag),
+      .way_tag_error      (way_tag_error),
+      .way_valid          (way_valid),
+      .victim             (victim),
+      .tag_write          (tag_write),
+      .tag_write_way      (tag_write_way),
+      .valid_write        (valid_write),
+      .new_valid          (new_valid),
+      .touch              (touch),
+      .touch_way          (touch_way),
+      .touch_last         (touch_last),
+      .cacheable          (cacheable),
+      .hit                (hit),
+      .tag_bad            (tag_bad),
+      .fill_failed        (fill_failed),
+      .h_out              (h_out),
+      .h_out_data         (h_out_data),
+      .h_plan             (h_plan),
+      .mshr_lookup_line   (mshr_lookup_line),
+      .mshr_open_valid    (mshr_open_valid),
+      .mshr_open_index    (mshr_open_index),
+      .mshr_open_full     (mshr_open_full),
+      .mshr_open_sectors  (mshr_open_sectors),
+      .mshr_free_index    (mshr_free_index),
+      .mshr_alloc         (mshr_alloc),
+      .mshr_alloc_sectors (mshr_alloc_sectors),
+      .mshr_alloc_closed  (mshr_alloc_closed),
+      .mshr_alloc_stream  (mshr_alloc_stream),
+      .mshr_merge         (mshr_merge),
+      .mshr_merge_sectors (mshr_merge_sectors),
+      .mshr_waiter_prt    (mshr_waiter_prt),
+      .mshr_waiter_lanes  (mshr_waiter_lanes),
+      .mshr_waiter_sectors(mshr_waiter_sectors),
+      .mshr_close_line    (mshr_close_line),
+      .mshr_close_open    (mshr_close_open),
+      .mshr_release       (mshr_release),
+      .mshr_release_index (mshr_release_index),
+      .mshr_query_index   (mshr_query_index),
+      .mshr_query_closed  (mshr_query_closed),
+      .mshr_query_stream  (mshr_query_stream),
+      .mshr_query_sectors (mshr_query_sectors),
+      .mshr_query_failed  (mshr_query_failed),
+      .mshr_read_line     (mshr_read_line),
+      .mshr_read_prt      (mshr_read_prt),
+      .mshr_read_lanes    (mshr_read_lanes),
+      .mshr_read_sectors  (mshr_read_sectors),
+      .send_valid         (send_valid),
+      .send_kind          (send_kind),
+      .send_id            (send_id),
+      .send_sectors       (send_sectors),
+      .send_line          (send_line),
+      .send_warp          (send_warp),
+      .send_scope         (send_scope),
+      .send_policy        (send_policy),
+      .send_sys_shared    (send_sys_shared),
+      .send_amo           (send_amo),
+      .send_wide          (send_wide),
+      .send_amo_valid     (send_amo_valid),
+      .send_amo_word      (send_amo_word),
+      .send_amo_lane      (send_amo_lane),
+      .send_prt           (send_prt),
+      .send_lanes         (send_lanes),
+      .send_byte_mask     (send_byte_mask),
+      .send_data          (send_data)
+  );
+
   assign h_set = h_pass.line[SetW-1:0];
   assign h_tag = h_pass.line[RVM_LINE_W-1:SetW];
 
-  for (genvar way = 0; way < Ways; way++) begin : g_way
-    assign usable[way] = 3'(way) < carve_ways;
-    assign present[way] = usable[way] && way_valid[way] != '0;
-    assign bad[way] = present[way] && way_tag_error[way];
-    assign match[way] = present[way] && !way_tag_error[way] && way_tag[way] == h_tag;
-  end
-
-  always_comb begin
-    match_way = '0;
-    for (int way = Ways - 1; way >= 0; way--) begin
-      if (match[way]) match_way = WayW'(way);
-    end
-  end
-
-  assign matched = match != '0;
-  assign match_valid = matched ? way_valid[match_way] : '0;
-  assign cacheable = carve_ways != '0 && h_pass.scope == RVM_SCOPE_WG
-      && h_pass.policy != RVM_POL_UNCACHED;
-  assign hit = h_valid && h_pass.kind == PASS_LOAD && cacheable && !h_pass.retry && matched
-      && (match_valid & h_pass.sectors) == h_pass.sectors;
-  assign resident = match_valid & h_pass.sectors;
-  assign extend = h_pass.sectors & ~mshr_open_sectors;
-
-  // h: fill install
-  assign install = h_valid && h_pass.kind == PASS_FILL && h_pass.first && !mshr_query_closed
-      && mshr_query_failed == '0;
-  assign install_way = matched ? match_way : victim;
-  assign fill_failed = h_pass.kind == PASS_FILL ? mshr_read_sectors & mshr_query_failed : '0;
-  assign mshr_query_index = h_pass.mshr;
-
-  always_comb begin
-    new_valid = way_valid;
-    for (int way = 0; way < Ways; way++) begin
-      if (bad[way]) new_valid[way] = '0;
-    end
-    case (h_pass.kind)
-      PASS_LOAD: if (h_pass.retry && matched) new_valid[match_way] = '0;
-      PASS_ATOMIC: if (matched) new_valid[match_way] = match_valid & ~h_pass.sectors;
-      PASS_FILL: if (install) new_valid[install_way] = match_valid | mshr_query_sectors;
-      default: ;
-    endcase
-  end
-
-  assign tag_write = install && !matched;
-  assign tag_write_way = install_way;
-  assign touch = install || (hit && h_pass.policy == RVM_POL_NORMAL);
-  assign touch_way = install ? install_way : match_way;
-  assign touch_last = install && mshr_query_stream;
-
-  // h: miss handling
-  always_comb begin
-    mshr_alloc = 1'b0;
-    mshr_alloc_closed = !cacheable;
-    mshr_alloc_stream = h_pass.policy == RVM_POL_STREAM;
-    mshr_alloc_sectors = h_pass.sectors;
-    mshr_merge = 1'b0;
-    mshr_merge_sectors = extend;
-    mshr_close_line = 1'b0;
-    mshr_close_open = 1'b0;
-    mshr_release = 1'b0;
-    send_valid = 1'b0;
-    send_kind = RVM_REQ_READ;
-    send_id = RVM_FLIT_ID_W'(mshr_free_index);
-    send_sectors = h_pass.sectors;
-    if (h_valid) begin
-      case (h_pass.kind)
-        PASS_LOAD: begin
-          if (!hit) begin
-            if (cacheable && mshr_open_valid && !mshr_open_full) begin
-              mshr_merge = 1'b1;
-              send_valid = extend != '0;
-              send_id = RVM_FLIT_ID_W'(mshr_open_index);
-              send_sectors = extend;
-            end else begin
-              mshr_close_open = cacheable && mshr_open_valid;
-              mshr_alloc = 1'b1;
-              send_valid = 1'b1;
-            end
-          end
-        end
-        PASS_STORE: begin
-          mshr_close_line = 1'b1;
-          send_valid = 1'b1;
-          send_kind = RVM_REQ_WRITE;
-        end
-        PASS_ATOMIC: begin
-          mshr_close_line = 1'b1;
-          send_valid = 1'b1;
-          send_kind = RVM_REQ_ATOMIC;
-        end
-        PASS_FILL: mshr_release = h_pass.last;
-        default:   ;
-      endcase
-    end
-  end
-
-  assign mshr_lookup_line = h_pass.line;
-  assign mshr_release_index = h_pass.mshr;
-  assign mshr_waiter_prt = h_pass.prt;
-  assign mshr_waiter_lanes = h_pass.lanes;
-  assign mshr_waiter_sectors = h_pass.sectors;
-
-  assign send_line = h_pass.line;
-  assign send_warp = h_pass.warp;
-  assign send_scope = h_pass.scope;
-  assign send_policy = h_pass.policy;
-  assign send_sys_shared = h_pass.sys_shared;
-  assign send_amo = h_pass.amo;
-  assign send_wide = h_pass.size == RVM_SIZE_8;
-  assign send_amo_valid = h_pass.amo_valid;
-  assign send_amo_word = h_pass.amo_word;
-  assign send_amo_lane = h_pass.amo_lane;
-  assign send_prt = h_pass.prt;
-  assign send_lanes = h_pass.lanes;
-  assign send_byte_mask = h_mask;
-  assign send_data = h_data;
-
-  // h: bank plan for D
-  always_comb begin
-    h_out = h_pass;
-    h_out_data = h_data;
-    if (h_pass.kind == PASS_FILL) begin
-      h_out.prt = mshr_read_prt;
-      h_out.lanes = mshr_read_lanes;
-      h_out.sectors = mshr_read_sectors;
-      h_out_data = mshr_read_line;
-    end
-  end
-
-  always_comb begin
-    h_plan = '0;
-    for (int bank = 0; bank < Banks; bank++) begin
-      h_plan.row[bank] = {(hit || h_pass.kind == PASS_STORE) ? match_way : install_way, h_set};
-      h_plan.data[bank] = h_out_data[32*bank+:32];
-      h_plan.byte_enable[bank] = 4'hf;
-    end
-    if (h_valid) begin
-      case (h_pass.kind)
-        PASS_LOAD: h_plan.enable = hit ? '1 : '0;
-        PASS_STORE: begin
-          for (int bank = 0; bank < Banks; bank++) begin
-            h_plan.byte_enable[bank] = h_mask[4*bank+:4];
-            h_plan.enable[bank] = resident[bank/WordsPerSector] && h_mask[4*bank+:4] != '0;
-            h_plan.write[bank] = h_plan.enable[bank] && !h_pass.rmw;
-          end
-        end
-        PASS_FILL: begin
-          for (int bank = 0; bank < Banks; bank++) begin
-            h_plan.enable[bank] = install && mshr_query_sectors[bank/WordsPerSector];
-            h_plan.write[bank]  = h_plan.enable[bank];
-          end
-        end
-        PASS_SHARED: h_plan = shared_plan;
-        default: ;
-      endcase
-    end
-  end
-
-  // shared rows are zeroed after a carve-out change, because a partial store merging into a word
-  // with random parity would poison the bytes it wrote
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      carve_seen <= 3'(Ways);
-      sweeping   <= 1'b0;
-      sweep_row  <= '0;
-    end else if (carve_ways != carve_seen) begin
-      carve_seen <= carve_ways;
-      sweeping   <= carve_ways < 3'(Ways);
-      sweep_row  <= RowW'(carve_ways) << SetW;
-    end else if (sweeping) begin
-      sweep_row <= sweep_row + 1'b1;
-      if (sweep_row == RowW'(Ways * CFG.l1_sets - 1)) sweeping <= 1'b0;
-    end
-  end
-
-  // d: bank access, and the merge write of a read-modify-write pass from R
-  assign merge_write = r_valid && r_pass.rmw;
-
-  always_comb begin
-    for (int bank = 0; bank < Banks; bank++) begin
-      for (int half = 0; half < 2; half++) begin
-        logic [1:0] bytes;
-        bytes = r_plan.byte_enable[bank][2*half+:2];
-        merge_poison[bank][half] = bank_read_error[bank][half] && bytes != 2'b11;
-      end
-      for (int index = 0; index < 4; index++) begin
-        merge_data[bank][8*index+:8] = r_plan.byte_enable[bank][index]
-            ? r_plan.data[bank][8*index+:8] : bank_read_data[bank][8*index+:8];
-      end
-    end
-  end
-
-  always_comb begin
-    if (merge_write) begin
-      bank_enable = r_plan.enable;
-      bank_write = r_plan.enable;
-      bank_row = r_plan.row;
-      bank_write_data = merge_data;
-      bank_poison = merge_poison;
-    end else if (sweeping) begin
-      bank_enable = '1;
-      bank_write = '1;
-      bank_row = {Banks{sweep_row}};
-      bank_write_data = '0;
-      bank_poison = '0;
-    end else begin
-      bank_enable = d_valid ? d_plan.enable : '0;
-      bank_write = d_plan.write;
-      bank_row = d_plan.row;
-      bank_write_data = d_plan.data;
-      bank_poison = '0;
-    end
-  end
-
-  rvm_l1_banks #(
-      .CFG(CFG)
-  ) u_banks (
-      .clk         (clk),
-      .enable      (bank_enable),
-      .write       (bank_write),
-      .row         (bank_row),
-      .write_data  (bank_write_data),
-      .write_poison(bank_poison),
-      .read_data   (bank_read_data),
-      .read_error  (bank_read_error)
+  // d and r: banks, beats and parity records
+  rvm_l1_access #(
+      .CFG       (CFG),
+      .pass_t    (pass_t),
+      .plan_t    (plan_t),
+      .BEAT_DEPTH(BeatDepth)
+  ) u_access (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sm_id          (sm_id),
+      .carve_ways     (carve_ways),
+      .pipe_busy      (t_valid || h_valid || d_valid || r_valid),
+      .h_pass         (h_pass),
+      .tag_bad        (tag_bad),
+      .d_valid        (d_valid),
+      .d_plan         (d_plan),
+      .r_valid        (r_valid),
+      .r_pass         (r_pass),
+      .r_data         (r_data),
+      .r_hit          (r_hit),
+      .r_failed       (r_failed),
+      .r_plan         (r_plan),
+      .shared_prt     (shared_prt),
+      .shared_lanes   (shared_lanes),
+      .shared_err     (shared_err),
+      .shared_data    (shared_data),
+      .shared_parity  (shared_parity),
+      .bank_read_data (bank_read_data),
+      .bank_read_error(bank_read_error),
+      .sweeping       (sweeping),
+      .retry_push     (retry_push),
+      .beat_valid     (beat_valid),
+      .beat_ready     (beat_ready),
+      .beat           (beat),
+      .beat_count     (beat_count),
+      .err_valid      (err_valid),
+      .err_ready      (err_ready),
+      .err            (err),
+      .parity_event   (parity_event),
+      .err_dropped    (err_dropped),
+      .records_idle   (records_idle)
   );
 
   // shared memory passes
@@ -782,63 +640,7 @@ module rvm_l1_pipe
     shared_plan.byte_enable = shared_byte_enable;
   end
 
-  // r: parity check, beat out, retry of a hit that read a bad word
-  always_comb begin
-    r_parity = 1'b0;
-    for (int bank = 0; bank < Banks; bank++) begin
-      if (r_pass.sectors[bank/WordsPerSector] && bank_read_error[bank] != '0) r_parity = 1'b1;
-    end
-  end
-
-  always_comb begin
-    r_beat = 1'b0;
-    r_beat_data = '0;
-    r_beat_data.prt = r_pass.prt;
-    r_beat_data.lanes = r_pass.lanes;
-    r_beat_data.kind = RVM_BEAT_LINE;
-    if (r_valid) begin
-      case (r_pass.kind)
-        PASS_LOAD: begin
-          r_beat = r_hit && !r_parity;
-          r_beat_data.data[RVM_LINE_BITS-1:0] = bank_read_data;
-        end
-        PASS_FILL: begin
-          r_beat = 1'b1;
-          r_beat_data.data[RVM_LINE_BITS-1:0] = r_data;
-          r_beat_data.sector_err = r_failed;
-        end
-        PASS_SHARED: begin
-          r_beat = r_pass.last;
-          r_beat_data.kind = RVM_BEAT_SHARED;
-          r_beat_data.prt = shared_prt;
-          r_beat_data.lanes = shared_lanes;
-          r_beat_data.lane_err = shared_err;
-          r_beat_data.data = shared_data;
-        end
-        default: ;
-      endcase
-    end
-  end
-
-  assign beat_push = r_beat;
-
-  rvm_fifo #(
-      .T    (rvm_l1_beat_t),
-      .DEPTH(BeatDepth)
-  ) u_beats (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(beat_push),
-      .push_ready(beat_push_ready),
-      .push_data (r_beat_data),
-      .pop_valid (beat_valid),
-      .pop_ready (beat_ready),
-      .pop_data  (beat),
-      .count     (beat_count)
-  );
-
-  assign retry_push = r_valid && r_pass.kind == PASS_LOAD && r_hit && r_parity;
-
+  // retry of a hit that read a bad word
   always_comb begin
     retry_pass = r_pass;
     retry_pass.retry = 1'b1;
@@ -859,98 +661,21 @@ module rvm_l1_pipe
       .count     (retry_count)
   );
 
-  // error records
-  assign tag_err_push = h_valid && h_tags && bad != '0;
-
-  always_comb begin
-    tag_err = '0;
-    tag_err.event_type = RVM_EV_L1_PARITY;
-    tag_err.unit = RVM_UNIT_L1;
-    tag_err.index = sm_id;
-    tag_err.warp_valid = h_pass.kind != PASS_FILL;
-    tag_err.warp = h_pass.warp;
-    tag_err.addr = {h_pass.line, 7'd0};
-    tag_err.syndrome = 8'(bad);
-  end
-
-  assign data_err_push = retry_push
-      || (r_valid && r_pass.kind == PASS_SHARED && r_pass.last && shared_parity);
-
-  always_comb begin
-    data_err = '0;
-    data_err.unit = RVM_UNIT_L1;
-    data_err.index = sm_id;
-    data_err.warp_valid = 1'b1;
-    data_err.warp = r_pass.warp;
-    if (r_pass.kind == PASS_SHARED) begin
-      data_err.event_type = RVM_EV_SHM_PARITY;
-      data_err.addr = '0;
-      data_err.syndrome = 8'(r_plan.row[0]);
-    end else begin
-      data_err.event_type = RVM_EV_L1_PARITY;
-      data_err.addr = {r_pass.line, 7'd0};
-      data_err.syndrome = 8'(r_plan.row[0] >> SetW) | 8'h80;
-    end
-  end
-
-  // a parity record that finds its queue full is dropped and not counted
-  rvm_fifo #(
-      .T    (rvm_err_rec_t),
-      .DEPTH(2)
-  ) u_tag_err (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(tag_err_push && tag_err_room),
-      .push_ready(tag_err_room),
-      .push_data (tag_err),
-      .pop_valid (tag_err_valid),
-      .pop_ready (tag_err_ready),
-      .pop_data  (tag_err_head),
-      .count     (tag_err_count)
-  );
-
-  rvm_fifo #(
-      .T    (rvm_err_rec_t),
-      .DEPTH(2)
-  ) u_data_err (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(data_err_push && data_err_room),
-      .push_ready(data_err_room),
-      .push_data (data_err),
-      .pop_valid (data_err_valid),
-      .pop_ready (data_err_ready),
-      .pop_data  (data_err_head),
-      .count     (data_err_count)
-  );
-
-  assign err_valid = tag_err_valid || data_err_valid;
-  assign err = data_err_valid ? data_err_head : tag_err_head;
-  assign data_err_ready = err_ready && data_err_valid;
-  assign tag_err_ready = err_ready && !data_err_valid;
+  // events
+  assign events.hit = hit;
+  assign events.miss = h_valid && h_pass.kind == PASS_LOAD && cacheable && !h_pass.retry && !hit;
+  assign events.parity = parity_event;
 
   assign idle = !t_valid && !h_valid && !d_valid && !r_valid && beat_count == '0
-      && retry_count == '0 && !shared_busy && tag_err_count == '0 && data_err_count == '0
-      && !sweeping;
+      && retry_count == '0 && !shared_busy && records_idle && !sweeping;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) beat_push |-> beat_push_ready)
-  else $error("rvm_l1_pipe: beat queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) retry_push |-> retry_room)
   else $error("rvm_l1_pipe: retry queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc |-> mshr_free_valid)
   else $error("rvm_l1_pipe: miss without a free entry");
   assert property (@(posedge clk) disable iff (!rst_n) send_valid |-> send_free != '0)
   else $error("rvm_l1_pipe: flit queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) merge_write |-> r_plan.write == '0)
-  else $error("rvm_l1_pipe: read-modify-write pass wrote in D");
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   carve_ways != carve_seen |-> !t_valid && !h_valid && !d_valid && !r_valid)
-  else $error("rvm_l1_pipe: carve-out changed under traffic");
-  assert property (@(posedge clk) disable iff (!rst_n) merge_write |-> !d_valid)
-  else $error("rvm_l1_pipe: bank access under a merge write");
-  assert property (@(posedge clk) disable iff (!rst_n) h_valid && h_tags |-> $onehot0(match))
-  else $error("rvm_l1_pipe: line resident in two ways");
   assert property (@(posedge clk) disable iff (!rst_n) lreq_valid && !lreq_ready |=> lreq_valid)
   else $error("rvm_l1_pipe: line request withdrawn");
 `endif

@@ -1,4 +1,5 @@
 rtl/rvm_pkg.sv
+rtl/rvm_l1_pipe_pkg.sv
 rtl/rvm_l2_atomic_fp_pkg.sv
 rtl/rvm_l2_pkg.sv
 rtl/rvm_age_arb.sv
@@ -7,7 +8,9 @@ rtl/rvm_csr.sv
 rtl/rvm_err_log.sv
 rtl/rvm_fifo.sv
 rtl/rvm_l1.sv
+rtl/rvm_l1_access.sv
 rtl/rvm_l1_banks.sv
+rtl/rvm_l1_decide.sv
 rtl/rvm_l1_mshr.sv
 rtl/rvm_l1_pipe.sv
 rtl/rvm_l1_rsp.sv

@@ -3,7 +3,7 @@ module tb_l1_core;
 
   localparam rvm_cfg_t CFG = RVM_CFG_DEFAULT;
   localparam int unsigned IndexW = $clog2(CFG.l1_mshrs);
-  localparam int unsigned WaiterW = $clog2(CFG.l1_waiters);
+  localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters);
   localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
   localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
   localparam int unsigned SendDepth = 4;
@@ -183,6 +183,7 @@ module tb_l1_core;
   int shm_bad_word = -1;
   int l1_parity_records, shm_parity_records;
   int backpressure = 0;
+  int last_prt;
 
   function automatic byte unsigned shm_byte(int offset);
     if (!shm.exists(offset)) return 8'h00;
@@ -344,6 +345,7 @@ module tb_l1_core;
     o.req = r;
     o.issued = cycle;
     table_[p] = o;
+    last_prt = p;
     busy_prt[p] = 1;
     @(negedge clk);
     lreq = r;
@@ -490,14 +492,23 @@ module tb_l1_core;
       merges += int'(u_pipe.mshr_merge);
       allocs += int'(u_pipe.mshr_alloc);
       closes += int'(u_pipe.mshr_close_line && u_mshr.match != 0);
-      rmw_writes += int'(u_pipe.merge_write);
+      rmw_writes += int'(u_pipe.u_access.merge_write);
       shared_passes += int'(u_pipe.admit_shared);
       retries += int'(u_pipe.retry_push);
-      installs += int'(u_pipe.install);
+      installs += int'(u_pipe.u_decide.install);
     end
   end
   int hit_cycles;
-  int hit_lines;
+  int hits_before, misses_before;
+  int hit_events, miss_events, parity_events, dropped_records;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hit_events += int'(events.hit);
+      miss_events += int'(events.miss);
+      parity_events += int'(events.parity);
+      dropped_records += int'(err_dropped);
+    end
+  end
 
   initial begin
     lreq = '0;
@@ -630,6 +641,8 @@ module tb_l1_core;
     end
     wait_idle();
     hit_cycles = cycle;
+    hits_before = hit_events;
+    misses_before = miss_events;
     for (int i = 0; i < 512; i++) begin
       automatic rvm_l1_lreq_t r = base_req();
       automatic outstanding_t o;
@@ -646,11 +659,16 @@ module tb_l1_core;
     wait_idle();
     hit_cycles = cycle - hit_cycles;
     $display("hit stream: 512 lines in %0d cycles", hit_cycles);
+    if (hit_events - hits_before != 512 || miss_events != misses_before) begin
+      $display("ERROR hit stream counted %0d hit and %0d miss events, expected 512 and 0",
+               hit_events - hits_before, miss_events - misses_before);
+      errors++;
+    end
 
     $display("test 10: parity errors");
     for (int i = 0; i < 300; i++) do_load(pick_line(6));
     wait_idle();
-    for (int row = 0; row < 1024; row++) u_pipe.u_banks.g_bank[3].u_ram.memory[row][0] ^= 1'b1;
+    for (int row = 0; row < 1024; row++) u_pipe.u_access.u_banks.g_bank[3].u_ram.memory[row][0] ^= 1'b1;
     for (int i = 0; i < 600; i++) do_load(pick_line(6));
     wait_idle();
     if (retries == 0 || l1_parity_records == 0) begin
@@ -676,7 +694,7 @@ module tb_l1_core;
     for (int i = 0; i < 20; i++) do_shared(1, RVM_SIZE_4, 64);
     do_shared(1, RVM_SIZE_4, 0);
     wait_idle();
-    for (int row = 512; row < 1024; row++) u_pipe.u_banks.g_bank[3].u_ram.memory[row][17] ^= 1'b1;
+    for (int row = 512; row < 1024; row++) u_pipe.u_access.u_banks.g_bank[3].u_ram.memory[row][17] ^= 1'b1;
     shm_bad_bank = 3;
     for (int i = 0; i < 40; i++) do_shared(0, rvm_size_e'($urandom_range(0, 3)), 64);
     wait_idle();
@@ -783,6 +801,100 @@ module tb_l1_core;
       end
     end
 
+    $display("test 13: a load refetched after a parity error stays ahead of a same-line store");
+    for (int gap = 0; gap < 4; gap++) begin
+      automatic logic [32:0] line = 33'h2340 + 33'(gap);
+      automatic int retries_before;
+      automatic logic [127:0] mask = '0;
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      wait_idle();
+      flip_line_word(line);
+      retries_before = retries;
+      mask[20+:8] = 8'hff;
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      repeat (gap) @(posedge clk);
+      do_store_mask(line, mask, table_[last_prt].req.warp);
+      wait_idle();
+      if (retries != retries_before + 1) begin
+        $display("ERROR test 13 gap %0d: %0d parity retries, expected 1", gap, retries - retries_before);
+        errors++;
+      end
+    end
+
+    $display("test 14: a parity retry waits for an MSHR that only a replay can free");
+    begin
+      automatic logic [32:0] line = 33'h2400;
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      wait_idle();
+      slow_delay = 400;
+      for (int i = 0; i < CFG.l1_mshrs - 1; i++) begin
+        do_load(33'h3000 + 33'(i), RVM_POL_NORMAL, RVM_SCOPE_DEV, 4'h1);
+      end
+      flip_line_word(line);
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      do_load(33'h3100, RVM_POL_NORMAL, RVM_SCOPE_DEV, 4'h1);
+      repeat (20) @(posedge clk);
+      if (mshr_free_count != 0 || !u_pipe.retry_valid) begin
+        $display("ERROR test 14 did not reach a full MSHR file with a retry waiting (free %0d retry %0d)",
+                 mshr_free_count, u_pipe.retry_valid);
+        errors++;
+      end
+      wait_idle();
+      slow_delay = 0;
+    end
+
+    $display("test 15: eight waiters on every sector of one miss, then a ninth on one sector");
+    begin
+      automatic logic [32:0] line = 33'h2500;
+      automatic int merges_before = merges;
+      automatic int allocs_before = allocs;
+      automatic int reads_before;
+      slow_delay = 400;
+      if (!reads_of_line.exists(line)) reads_of_line[line] = 0;
+      reads_before = reads_of_line[line];
+      for (int sector = 0; sector < 4; sector++) begin
+        for (int i = 0; i < CFG.l1_waiters; i++) begin
+          do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'(1 << sector));
+        end
+      end
+      repeat (5) @(posedge clk);
+      if (allocs - allocs_before != 1 || merges - merges_before != 4 * CFG.l1_waiters - 1) begin
+        $display("ERROR test 15: %0d allocations and %0d merges for 32 waiters, expected 1 and 31",
+                 allocs - allocs_before, merges - merges_before);
+        errors++;
+      end
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h4);
+      repeat (5) @(posedge clk);
+      if (allocs - allocs_before != 2 || merges - merges_before != 4 * CFG.l1_waiters - 1) begin
+        $display("ERROR test 15: the ninth waiter of a sector merged");
+        errors++;
+      end
+      if (reads_of_line[line] - reads_before != 5) begin
+        $display("ERROR test 15: %0d reads of the line, expected 5", reads_of_line[line] - reads_before);
+        errors++;
+      end
+      wait_idle();
+      slow_delay = 0;
+
+      // the full entry was closed, so only the ninth waiter's sector is installed
+      reads_before = reads_of_line[line];
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h4);
+      wait_idle();
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
+      wait_idle();
+      if (reads_of_line[line] - reads_before != 1) begin
+        $display("ERROR test 15: %0d reads after the fills, expected 1", reads_of_line[line] - reads_before);
+        errors++;
+      end
+    end
+
+    if (parity_events != l1_parity_records + shm_parity_records + dropped_records) begin
+      $display("ERROR %0d parity events for %0d records and %0d dropped", parity_events,
+               l1_parity_records + shm_parity_records, dropped_records);
+      errors++;
+    end
+    $display("parity events %0d, dropped records %0d", parity_events, dropped_records);
+
     $display("events: hits %0d merges %0d allocations %0d closes %0d merge writes %0d shared passes %0d retries %0d installs %0d",
              hits, merges, allocs, closes, rmw_writes, shared_passes, retries, installs);
     $display("done: %0d requests, %0d beats, %0d checked, %0d reads, %0d writes, %0d errors",
@@ -825,6 +937,28 @@ module tb_l1_core;
       end
     end
   end
+
+  // flip one parity bit of word 5 in every way of the line's set, so the next hit on it fails
+  task automatic flip_line_word(logic [32:0] line);
+    for (int way = 0; way < CFG.l1_ways; way++) begin
+      u_pipe.u_access.u_banks.g_bank[5].u_ram.memory[way*CFG.l1_sets+int'(line[7:0])][32] ^= 1'b1;
+    end
+  endtask
+
+  task automatic do_store_mask(logic [32:0] line, logic [127:0] mask, rvm_warp_t warp);
+    rvm_l1_lreq_t r;
+    outstanding_t o;
+    r = base_req();
+    r.op = RVM_OP_STORE;
+    r.warp = warp;
+    r.line = line;
+    r.lanes = 32'h1;
+    r.byte_mask = mask;
+    for (int b = 0; b < 128; b++) r.data[8*b+:8] = 8'($urandom);
+    for (int s = 0; s < 4; s++) r.sectors[s] = |r.byte_mask[32*s+:32];
+    o.kind = EXP_STORE;
+    send_lreq(r, o);
+  endtask
 
   task automatic do_shared_one(logic store, rvm_size_e size, int lane, int offset, logic [63:0] data);
     rvm_l1_lreq_t r;

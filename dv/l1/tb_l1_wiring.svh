@@ -1,4 +1,6 @@
   // pipeline and miss handling
+  rvm_l1_events_t           events;
+  rvm_err_drop_t            err_dropped;
   rvm_line_t                mshr_lookup_line;
   logic                     mshr_open_valid;
   logic [IndexW-1:0]        mshr_open_index;
@@ -156,6 +158,8 @@
       .err_valid          (err_valid),
       .err_ready          (err_ready),
       .err                (err),
+      .events             (events),
+      .err_dropped        (err_dropped),
       .idle               (pipe_idle)
   );
 

@@ -1,0 +1,325 @@
+module rvm_l1_access
+  import rvm_pkg::*;
+  import rvm_l1_pipe_pkg::*;
+#(
+    parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
+    parameter type pass_t = logic,
+    parameter type plan_t = logic,
+    parameter int unsigned BEAT_DEPTH = 6,
+    localparam int unsigned Ways = CFG.l1_ways,
+    localparam int unsigned Banks = CFG.l1_banks,
+    localparam int unsigned BeatCountW = $clog2(BEAT_DEPTH + 1)
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [RVM_SM_W-1:0] sm_id,
+    input logic [         2:0] carve_ways,
+    input logic                pipe_busy,
+
+    // waiver: the pass and plan structs come whole and only some of their fields are read here
+    // verilator lint_off UNUSEDSIGNAL
+
+    // tag parity found in H
+    input pass_t            h_pass,
+    input logic  [Ways-1:0] tag_bad,
+
+    // passes in D and R
+    input logic                                 d_valid,
+    input plan_t                                d_plan,
+    input logic                                 r_valid,
+    input pass_t                                r_pass,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic             [RVM_LINE_BITS-1:0] r_data,
+    input logic                                 r_hit,
+    input rvm_sector_mask_t                     r_failed,
+    input plan_t                                r_plan,
+
+    // shared-memory result of the pass in R
+    input logic           [RVM_PRT_W-1:0]       shared_prt,
+    input rvm_lane_mask_t                       shared_lanes,
+    input rvm_err_e       [RVM_LANES-1:0]       shared_err,
+    input logic           [RVM_LANES-1:0][63:0] shared_data,
+    input logic                                 shared_parity,
+
+    output logic [Banks-1:0][31:0] bank_read_data,
+    output logic [Banks-1:0][ 1:0] bank_read_error,
+    output logic                   sweeping,
+    output logic                   retry_push,
+
+    // beats toward the response assembly
+    output logic                          beat_valid,
+    input  logic                          beat_ready,
+    output rvm_l1_beat_t                  beat,
+    output logic         [BeatCountW-1:0] beat_count,
+
+    // parity records
+    output logic          err_valid,
+    input  logic          err_ready,
+    output rvm_err_rec_t  err,
+    output logic          parity_event,
+    output rvm_err_drop_t err_dropped,
+    output logic          records_idle
+);
+
+  localparam int unsigned SetW = $clog2(CFG.l1_sets);
+  localparam int unsigned RowW = $clog2(CFG.l1_ways * CFG.l1_sets);
+  localparam int unsigned WordsPerSector = Banks / RVM_SECTORS;
+
+  logic                               merge_write;
+  logic         [      2:0]           carve_seen;
+  logic         [ RowW-1:0]           sweep_row;
+  logic         [Banks-1:0][    31:0] merge_data;
+  logic         [Banks-1:0][     1:0] merge_poison;
+  logic         [Banks-1:0]           bank_enable;
+  logic         [Banks-1:0]           bank_write;
+  logic         [Banks-1:0][RowW-1:0] bank_row;
+  logic         [Banks-1:0][    31:0] bank_write_data;
+  logic         [Banks-1:0][     1:0] bank_poison;
+
+  logic                               r_parity;
+  logic                               r_beat;
+  rvm_l1_beat_t                       r_beat_data;
+  logic                               beat_push_ready;
+
+  logic                               tag_err_push;
+  rvm_err_rec_t                       tag_err;
+  logic                               data_err_push;
+  rvm_err_rec_t                       data_err;
+  logic                               tag_err_valid;
+  logic                               tag_err_ready;
+  rvm_err_rec_t                       tag_err_head;
+  logic                               data_err_valid;
+  logic                               data_err_ready;
+  rvm_err_rec_t                       data_err_head;
+  logic                               tag_err_room;
+  logic                               data_err_room;
+  logic         [      1:0]           tag_err_count;
+  logic         [      1:0]           data_err_count;
+  logic         [      2:0]           parity_total;
+  logic         [      1:0]           parity_backlog;
+
+  // shared rows are zeroed after a carve-out change, because a partial store merging into a word
+  // with random parity would poison the bytes it wrote
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      carve_seen <= 3'(Ways);
+      sweeping   <= 1'b0;
+      sweep_row  <= '0;
+    end else if (carve_ways != carve_seen) begin
+      carve_seen <= carve_ways;
+      sweeping   <= carve_ways < 3'(Ways);
+      sweep_row  <= RowW'(carve_ways) << SetW;
+    end else if (sweeping) begin
+      sweep_row <= sweep_row + 1'b1;
+      if (sweep_row == RowW'(Ways * CFG.l1_sets - 1)) sweeping <= 1'b0;
+    end
+  end
+
+  // d: bank access, and the merge write of a read-modify-write pass from R
+  assign merge_write = r_valid && r_pass.rmw;
+
+  always_comb begin
+    for (int bank = 0; bank < Banks; bank++) begin
+      for (int half = 0; half < 2; half++) begin
+        logic [1:0] bytes;
+        bytes = r_plan.byte_enable[bank][2*half+:2];
+        merge_poison[bank][half] = bank_read_error[bank][half] && bytes != 2'b11;
+      end
+      for (int index = 0; index < 4; index++) begin
+        merge_data[bank][8*index+:8] = r_plan.byte_enable[bank][index]
+            ? r_plan.data[bank][8*index+:8] : bank_read_data[bank][8*index+:8];
+      end
+    end
+  end
+
+  always_comb begin
+    if (merge_write) begin
+      bank_enable = r_plan.enable;
+      bank_write = r_plan.enable;
+      bank_row = r_plan.row;
+      bank_write_data = merge_data;
+      bank_poison = merge_poison;
+    end else if (sweeping) begin
+      bank_enable = '1;
+      bank_write = '1;
+      bank_row = {Banks{sweep_row}};
+      bank_write_data = '0;
+      bank_poison = '0;
+    end else begin
+      bank_enable = d_valid ? d_plan.enable : '0;
+      bank_write = d_plan.write;
+      bank_row = d_plan.row;
+      bank_write_data = d_plan.data;
+      bank_poison = '0;
+    end
+  end
+
+  rvm_l1_banks #(
+      .CFG(CFG)
+  ) u_banks (
+      .clk         (clk),
+      .enable      (bank_enable),
+      .write       (bank_write),
+      .row         (bank_row),
+      .write_data  (bank_write_data),
+      .write_poison(bank_poison),
+      .read_data   (bank_read_data),
+      .read_error  (bank_read_error)
+  );
+
+  // r: parity check and beat out
+  always_comb begin
+    r_parity = 1'b0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      if (r_pass.sectors[bank/WordsPerSector] && bank_read_error[bank] != '0) r_parity = 1'b1;
+    end
+  end
+
+  always_comb begin
+    r_beat = 1'b0;
+    r_beat_data = '0;
+    r_beat_data.prt = r_pass.prt;
+    r_beat_data.lanes = r_pass.lanes;
+    r_beat_data.kind = RVM_BEAT_LINE;
+    if (r_valid) begin
+      case (r_pass.kind)
+        PASS_LOAD: begin
+          r_beat = r_hit && !r_parity;
+          r_beat_data.data[RVM_LINE_BITS-1:0] = bank_read_data;
+        end
+        PASS_FILL: begin
+          r_beat = 1'b1;
+          r_beat_data.data[RVM_LINE_BITS-1:0] = r_data;
+          r_beat_data.sector_err = r_failed;
+        end
+        PASS_SHARED: begin
+          r_beat = r_pass.last;
+          r_beat_data.kind = RVM_BEAT_SHARED;
+          r_beat_data.prt = shared_prt;
+          r_beat_data.lanes = shared_lanes;
+          r_beat_data.lane_err = shared_err;
+          r_beat_data.data = shared_data;
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  rvm_fifo #(
+      .T    (rvm_l1_beat_t),
+      .DEPTH(BEAT_DEPTH)
+  ) u_beats (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(r_beat),
+      .push_ready(beat_push_ready),
+      .push_data (r_beat_data),
+      .pop_valid (beat_valid),
+      .pop_ready (beat_ready),
+      .pop_data  (beat),
+      .count     (beat_count)
+  );
+
+  assign retry_push   = r_valid && r_pass.kind == PASS_LOAD && r_hit && r_parity;
+
+  // error records
+  assign tag_err_push = tag_bad != '0;
+
+  always_comb begin
+    tag_err = '0;
+    tag_err.event_type = RVM_EV_L1_PARITY;
+    tag_err.unit = RVM_UNIT_L1;
+    tag_err.index = sm_id;
+    tag_err.warp_valid = h_pass.kind != PASS_FILL;
+    tag_err.warp = h_pass.warp;
+    tag_err.addr = {h_pass.line, 7'd0};
+    tag_err.syndrome = 8'(tag_bad);
+  end
+
+  assign data_err_push = retry_push
+      || (r_valid && r_pass.kind == PASS_SHARED && r_pass.last && shared_parity);
+
+  always_comb begin
+    data_err = '0;
+    data_err.unit = RVM_UNIT_L1;
+    data_err.index = sm_id;
+    data_err.warp_valid = 1'b1;
+    data_err.warp = r_pass.warp;
+    if (r_pass.kind == PASS_SHARED) begin
+      data_err.event_type = RVM_EV_SHM_PARITY;
+      data_err.addr = '0;
+      data_err.syndrome = 8'(r_plan.row[0]);
+    end else begin
+      data_err.event_type = RVM_EV_L1_PARITY;
+      data_err.addr = {r_pass.line, 7'd0};
+      data_err.syndrome = 8'(r_plan.row[0] >> SetW) | 8'h80;
+    end
+  end
+
+  // a parity record that finds its queue full is dropped and reported in err_dropped
+  rvm_fifo #(
+      .T    (rvm_err_rec_t),
+      .DEPTH(2)
+  ) u_tag_err (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(tag_err_push && tag_err_room),
+      .push_ready(tag_err_room),
+      .push_data (tag_err),
+      .pop_valid (tag_err_valid),
+      .pop_ready (tag_err_ready),
+      .pop_data  (tag_err_head),
+      .count     (tag_err_count)
+  );
+
+  rvm_fifo #(
+      .T    (rvm_err_rec_t),
+      .DEPTH(2)
+  ) u_data_err (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(data_err_push && data_err_room),
+      .push_ready(data_err_room),
+      .push_data (data_err),
+      .pop_valid (data_err_valid),
+      .pop_ready (data_err_ready),
+      .pop_data  (data_err_head),
+      .count     (data_err_count)
+  );
+
+  // events, a second parity error of one cycle is reported in the next free cycle
+  assign parity_total = 3'(tag_err_push) + 3'(data_err_push) + 3'(parity_backlog);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parity_backlog <= '0;
+    end else if (parity_total != '0) begin
+      parity_backlog <= 2'(parity_total - 1'b1);
+    end
+  end
+
+  assign parity_event = parity_total != '0;
+  assign err_dropped = RVM_ERR_DROP_W'(tag_err_push && !tag_err_room)
+      + RVM_ERR_DROP_W'(data_err_push && !data_err_room);
+
+  assign err_valid = tag_err_valid || data_err_valid;
+  assign err = data_err_valid ? data_err_head : tag_err_head;
+  assign data_err_ready = err_ready && data_err_valid;
+  assign tag_err_ready = err_ready && !data_err_valid;
+
+  assign records_idle = tag_err_count == '0 && data_err_count == '0 && parity_backlog == '0;
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) r_beat |-> beat_push_ready)
+  else $error("rvm_l1_access: beat queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) merge_write |-> r_plan.write == '0)
+  else $error("rvm_l1_access: read-modify-write pass wrote in D");
+  assert property (@(posedge clk) disable iff (!rst_n) carve_ways != carve_seen |-> !pipe_busy)
+  else $error("rvm_l1_access: carve-out changed under traffic");
+  assert property (@(posedge clk) disable iff (!rst_n) merge_write |-> !d_valid)
+  else $error("rvm_l1_access: bank access under a merge write");
+  assert property (@(posedge clk) disable iff (!rst_n) parity_total <= 3'd4)
+  else $error("rvm_l1_access: parity event count overflow");
+`endif
+
+endmodule

@@ -1,0 +1,283 @@
+module rvm_l1_decide
+  import rvm_pkg::*;
+  import rvm_l1_pipe_pkg::*;
+#(
+    parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
+    parameter type pass_t = logic,
+    parameter type plan_t = logic,
+    localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
+    localparam int unsigned Ways = CFG.l1_ways,
+    localparam int unsigned WayW = $clog2(CFG.l1_ways),
+    localparam int unsigned SetW = $clog2(CFG.l1_sets),
+    localparam int unsigned TagW = RVM_LINE_W - SetW
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic [2:0] carve_ways,
+
+    // pass in H
+    input logic                       h_valid,
+    input pass_t                      h_pass,
+    input logic  [ RVM_LINE_BITS-1:0] h_data,
+    input logic  [RVM_LINE_BYTES-1:0] h_mask,
+    input plan_t                      shared_plan,
+
+    // state of the set
+    input logic [Ways-1:0][       TagW-1:0] way_tag,
+    input logic [Ways-1:0]                  way_tag_error,
+    input logic [Ways-1:0][RVM_SECTORS-1:0] way_valid,
+    input logic [WayW-1:0]                  victim,
+
+    // tag, valid and replacement changes
+    output logic                             tag_write,
+    output logic [WayW-1:0]                  tag_write_way,
+    output logic                             valid_write,
+    output logic [Ways-1:0][RVM_SECTORS-1:0] new_valid,
+    output logic                             touch,
+    output logic [WayW-1:0]                  touch_way,
+    output logic                             touch_last,
+
+    // outcome toward D
+    output logic                                 cacheable,
+    output logic                                 hit,
+    output logic             [         Ways-1:0] tag_bad,
+    output rvm_sector_mask_t                     fill_failed,
+    output pass_t                                h_out,
+    output logic             [RVM_LINE_BITS-1:0] h_out_data,
+    output plan_t                                h_plan,
+
+    // miss handling
+    output rvm_line_t                            mshr_lookup_line,
+    input  logic                                 mshr_open_valid,
+    input  logic             [       IndexW-1:0] mshr_open_index,
+    input  logic                                 mshr_open_full,
+    input  rvm_sector_mask_t                     mshr_open_sectors,
+    input  logic             [       IndexW-1:0] mshr_free_index,
+    output logic                                 mshr_alloc,
+    output rvm_sector_mask_t                     mshr_alloc_sectors,
+    output logic                                 mshr_alloc_closed,
+    output logic                                 mshr_alloc_stream,
+    output logic                                 mshr_merge,
+    output rvm_sector_mask_t                     mshr_merge_sectors,
+    output logic             [    RVM_PRT_W-1:0] mshr_waiter_prt,
+    output rvm_lane_mask_t                       mshr_waiter_lanes,
+    output rvm_sector_mask_t                     mshr_waiter_sectors,
+    output logic                                 mshr_close_line,
+    output logic                                 mshr_close_open,
+    output logic                                 mshr_release,
+    output logic             [       IndexW-1:0] mshr_release_index,
+    output logic             [       IndexW-1:0] mshr_query_index,
+    input  logic                                 mshr_query_closed,
+    input  logic                                 mshr_query_stream,
+    input  rvm_sector_mask_t                     mshr_query_sectors,
+    input  rvm_sector_mask_t                     mshr_query_failed,
+    input  logic             [RVM_LINE_BITS-1:0] mshr_read_line,
+    input  logic             [    RVM_PRT_W-1:0] mshr_read_prt,
+    input  rvm_lane_mask_t                       mshr_read_lanes,
+    input  rvm_sector_mask_t                     mshr_read_sectors,
+
+    // request flit
+    output logic                                       send_valid,
+    output rvm_req_kind_e                              send_kind,
+    output logic             [ RVM_FLIT_ID_W-1:0]      send_id,
+    output rvm_sector_mask_t                           send_sectors,
+    output rvm_line_t                                  send_line,
+    output rvm_warp_t                                  send_warp,
+    output rvm_scope_e                                 send_scope,
+    output rvm_policy_e                                send_policy,
+    output logic                                       send_sys_shared,
+    output rvm_amo_e                                   send_amo,
+    output logic                                       send_wide,
+    output logic             [               1:0]      send_amo_valid,
+    output logic             [               1:0][2:0] send_amo_word,
+    output logic             [               1:0][4:0] send_amo_lane,
+    output logic             [     RVM_PRT_W-1:0]      send_prt,
+    output rvm_lane_mask_t                             send_lanes,
+    output logic             [RVM_LINE_BYTES-1:0]      send_byte_mask,
+    output logic             [ RVM_LINE_BITS-1:0]      send_data
+);
+
+  localparam int unsigned Banks = CFG.l1_banks;
+  localparam int unsigned WordsPerSector = Banks / RVM_SECTORS;
+
+  logic                        h_tags;
+  logic             [SetW-1:0] h_set;
+  logic             [TagW-1:0] h_tag;
+  logic             [Ways-1:0] usable;
+  logic             [Ways-1:0] present;
+  logic             [Ways-1:0] bad;
+  logic             [Ways-1:0] match;
+  logic                        matched;
+  logic             [WayW-1:0] match_way;
+  rvm_sector_mask_t            match_valid;
+  rvm_sector_mask_t            resident;
+  rvm_sector_mask_t            extend;
+  logic                        install;
+  logic             [WayW-1:0] install_way;
+
+  // compare
+  assign h_tags = h_pass.kind != PASS_SHARED;
+  assign valid_write = h_valid && h_tags && new_valid != way_valid;
+  assign h_set = h_pass.line[SetW-1:0];
+  assign h_tag = h_pass.line[RVM_LINE_W-1:SetW];
+
+  for (genvar way = 0; way < Ways; way++) begin : g_way
+    assign usable[way] = 3'(way) < carve_ways;
+    assign present[way] = usable[way] && way_valid[way] != '0;
+    assign bad[way] = present[way] && way_tag_error[way];
+    assign match[way] = present[way] && !way_tag_error[way] && way_tag[way] == h_tag;
+  end
+
+  always_comb begin
+    match_way = '0;
+    for (int way = Ways - 1; way >= 0; way--) begin
+      if (match[way]) match_way = WayW'(way);
+    end
+  end
+
+  assign tag_bad = h_valid && h_tags ? bad : '0;
+  assign matched = match != '0;
+  assign match_valid = matched ? way_valid[match_way] : '0;
+  assign cacheable = carve_ways != '0 && h_pass.scope == RVM_SCOPE_WG
+      && h_pass.policy != RVM_POL_UNCACHED;
+  assign hit = h_valid && h_pass.kind == PASS_LOAD && cacheable && !h_pass.retry && matched
+      && (match_valid & h_pass.sectors) == h_pass.sectors;
+  assign resident = match_valid & h_pass.sectors;
+  assign extend = h_pass.sectors & ~mshr_open_sectors;
+
+  // fill install
+  assign install = h_valid && h_pass.kind == PASS_FILL && h_pass.first && !mshr_query_closed
+      && mshr_query_failed == '0;
+  assign install_way = matched ? match_way : victim;
+  assign fill_failed = h_pass.kind == PASS_FILL ? mshr_read_sectors & mshr_query_failed : '0;
+  assign mshr_query_index = h_pass.mshr;
+
+  always_comb begin
+    new_valid = way_valid;
+    for (int way = 0; way < Ways; way++) begin
+      if (bad[way]) new_valid[way] = '0;
+    end
+    case (h_pass.kind)
+      PASS_LOAD: if (h_pass.retry && matched) new_valid[match_way] = '0;
+      PASS_ATOMIC: if (matched) new_valid[match_way] = match_valid & ~h_pass.sectors;
+      PASS_FILL: if (install) new_valid[install_way] = match_valid | mshr_query_sectors;
+      default: ;
+    endcase
+  end
+
+  assign tag_write = install && !matched;
+  assign tag_write_way = install_way;
+  assign touch = install || (hit && h_pass.policy == RVM_POL_NORMAL);
+  assign touch_way = install ? install_way : match_way;
+  assign touch_last = install && mshr_query_stream;
+
+  // miss handling
+  always_comb begin
+    mshr_alloc = 1'b0;
+    mshr_alloc_closed = !cacheable;
+    mshr_alloc_stream = h_pass.policy == RVM_POL_STREAM;
+    mshr_alloc_sectors = h_pass.sectors;
+    mshr_merge = 1'b0;
+    mshr_merge_sectors = extend;
+    mshr_close_line = 1'b0;
+    mshr_close_open = 1'b0;
+    mshr_release = 1'b0;
+    send_valid = 1'b0;
+    send_kind = RVM_REQ_READ;
+    send_id = RVM_FLIT_ID_W'(mshr_free_index);
+    send_sectors = h_pass.sectors;
+    if (h_valid) begin
+      case (h_pass.kind)
+        PASS_LOAD: begin
+          if (!hit) begin
+            if (cacheable && mshr_open_valid && !mshr_open_full) begin
+              mshr_merge = 1'b1;
+              send_valid = extend != '0;
+              send_id = RVM_FLIT_ID_W'(mshr_open_index);
+              send_sectors = extend;
+            end else begin
+              mshr_close_open = cacheable && mshr_open_valid;
+              mshr_alloc = 1'b1;
+              send_valid = 1'b1;
+            end
+          end
+        end
+        PASS_STORE, PASS_ATOMIC: begin
+          mshr_close_line = 1'b1;
+          send_valid = 1'b1;
+          send_kind = h_pass.kind == PASS_STORE ? RVM_REQ_WRITE : RVM_REQ_ATOMIC;
+        end
+        PASS_FILL: mshr_release = h_pass.last;
+        default:   ;
+      endcase
+    end
+  end
+
+  assign mshr_lookup_line = h_pass.line;
+  assign mshr_release_index = h_pass.mshr;
+  assign mshr_waiter_prt = h_pass.prt;
+  assign mshr_waiter_lanes = h_pass.lanes;
+  assign mshr_waiter_sectors = h_pass.sectors;
+
+  assign send_line = h_pass.line;
+  assign send_warp = h_pass.warp;
+  assign send_scope = h_pass.scope;
+  assign send_policy = h_pass.policy;
+  assign send_sys_shared = h_pass.sys_shared;
+  assign send_amo = h_pass.amo;
+  assign send_wide = h_pass.size == RVM_SIZE_8;
+  assign send_amo_valid = h_pass.amo_valid;
+  assign send_amo_word = h_pass.amo_word;
+  assign send_amo_lane = h_pass.amo_lane;
+  assign send_prt = h_pass.prt;
+  assign send_lanes = h_pass.lanes;
+  assign send_byte_mask = h_mask;
+  assign send_data = h_data;
+
+  // bank plan for D
+  always_comb begin
+    h_out = h_pass;
+    h_out_data = h_data;
+    if (h_pass.kind == PASS_FILL) begin
+      h_out.prt = mshr_read_prt;
+      h_out.lanes = mshr_read_lanes;
+      h_out.sectors = mshr_read_sectors;
+      h_out_data = mshr_read_line;
+    end
+  end
+
+  always_comb begin
+    h_plan = '0;
+    for (int bank = 0; bank < Banks; bank++) begin
+      h_plan.row[bank] = {(hit || h_pass.kind == PASS_STORE) ? match_way : install_way, h_set};
+      h_plan.data[bank] = h_out_data[32*bank+:32];
+      h_plan.byte_enable[bank] = 4'hf;
+    end
+    if (h_valid) begin
+      case (h_pass.kind)
+        PASS_LOAD: h_plan.enable = hit ? '1 : '0;
+        PASS_STORE: begin
+          for (int bank = 0; bank < Banks; bank++) begin
+            h_plan.byte_enable[bank] = h_mask[4*bank+:4];
+            h_plan.enable[bank] = resident[bank/WordsPerSector] && h_mask[4*bank+:4] != '0;
+            h_plan.write[bank] = h_plan.enable[bank] && !h_pass.rmw;
+          end
+        end
+        PASS_FILL: begin
+          for (int bank = 0; bank < Banks; bank++) begin
+            h_plan.enable[bank] = install && mshr_query_sectors[bank/WordsPerSector];
+            h_plan.write[bank]  = h_plan.enable[bank];
+          end
+        end
+        PASS_SHARED: h_plan = shared_plan;
+        default: ;
+      endcase
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) h_valid && h_tags |-> $onehot0(match))
+  else $error("rvm_l1_decide: line resident in two ways");
+`endif
+
+endmodule
