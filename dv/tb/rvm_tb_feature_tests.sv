@@ -802,17 +802,16 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     if (resident.num() == 0) env.fail("no sector resident before the scrub");
     read_counters(earlier);
 
-    // one pass of every slice, the queue drained throughout
+    // one pass of every slice, the queue drained between counter reads on the same APB port
     env.seen_records.delete();
     env.overflow_count = 0;
-    env.start_collector();
     env.csr_write(CSR_SCRUB_INTERVAL, interval);
     env.csr_read(CSR_SCRUB_INTERVAL, v);
     if (v != interval)
       env.fail($sformatf("SCRUB_INTERVAL reads %0d after writing %0d", v, interval));
     start = env.cycle;
     do begin
-      env.wait_cycles(500);
+      drain_into_seen(200);
       read_counter(COUNT_SCRUB_PASS, passes);
       if (env.cycle - start > 400000) begin
         env.fail("no full scrub pass of every slice within 400000 cycles");
@@ -826,7 +825,10 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
              interval
              ));
     env.csr_write(CSR_SCRUB_INTERVAL, 0);
-    env.stop_collector();
+    env.wait_cycles(200);
+    drain_into_seen(0);
+    env.csr_read(CSR_ERR_OVERFLOW, v);
+    env.overflow_count = v[15:0];
     read_counters(later);
     foreach (env.seen_records[i]) begin
       rvm_err_rec_t r = env.seen_records[i];
@@ -897,10 +899,22 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     end
   endtask
 
+  // read records until the queue is empty, then wait
+  task drain_into_seen(int cycles);
+    rvm_err_rec_t rec;
+    bit valid;
+    do begin
+      env.read_record(rec, valid);
+      if (valid) env.seen_records.push_back(rec);
+    end while (valid);
+    env.wait_cycles(cycles);
+  endtask
+
   // scrubber under random traffic with flips
   task scrub_traffic();
     counter_values_t earlier, later;
     longint unsigned corrected, uncorrectable;
+    longint unsigned single_records, double_records;
     require_flips(288);
     env.defer_data = 1;
     if (env.flip_double_ppm != 0) env.ref_model.sticky_possible = 1;
@@ -920,21 +934,23 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
         later[COUNT_SCRUB_CORRECTED] - earlier[COUNT_SCRUB_CORRECTED];
     uncorrectable = later[COUNT_ECC_UNCORRECTABLE] - earlier[COUNT_ECC_UNCORRECTABLE] +
         later[COUNT_SCRUB_UNCORRECTABLE] - earlier[COUNT_SCRUB_UNCORRECTABLE];
-    if (env.overflow_count == 0 && corrected != longint'(env.count_records(RVM_EV_ECC_SINGLE)))
+
+    // one count per record made, and a record made is read or dropped with a count
+    single_records = env.count_records(RVM_EV_ECC_SINGLE) + env.count_records(RVM_EV_TAG_SINGLE);
+    double_records = env.count_records(RVM_EV_ECC_DOUBLE) + env.count_records(RVM_EV_TAG_DOUBLE);
+    if (corrected < single_records || corrected > single_records + env.overflow_count)
       env.fail($sformatf(
-               "%0d corrected errors counted, %0d ECC_SINGLE records read",
+               "%0d corrected errors counted, %0d records read and %0d dropped",
                corrected,
-               env.count_records(
-                   RVM_EV_ECC_SINGLE
-               )
+               single_records,
+               env.overflow_count
                ));
-    if (env.overflow_count == 0 && uncorrectable != longint'(env.count_records(RVM_EV_ECC_DOUBLE)))
+    if (uncorrectable < double_records || uncorrectable > double_records + env.overflow_count)
       env.fail($sformatf(
-               "%0d uncorrectable errors counted, %0d ECC_DOUBLE records read",
+               "%0d uncorrectable errors counted, %0d records read and %0d dropped",
                uncorrectable,
-               env.count_records(
-                   RVM_EV_ECC_DOUBLE
-               )
+               double_records,
+               env.overflow_count
                ));
     if (corrected == 0) env.fail("no corrected error counted with single flips injected");
   endtask
