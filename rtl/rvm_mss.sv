@@ -160,6 +160,8 @@ module rvm_mss
         .carve_ways_shadow    (carve_ways_shadow[sm]),
         .aperture_base_shadow (aperture_base_shadow),
         .aperture_limit_shadow(aperture_limit_shadow),
+        .maint_hold           (maint_hold),
+        .drained              (l1_drained[sm]),
         .hash_select          (hash_select),
         .net_req_valid        (l1_req_valid[sm]),
         .net_req              (l1_req[sm]),
@@ -169,6 +171,8 @@ module rvm_mss
         .err_valid            (err_src_valid[sm]),
         .err_ready            (err_src_ready[sm]),
         .err                  (err_src[sm]),
+        .err_dropped          (err_src_dropped[sm]),
+        .events               (l1_events[sm]),
         .idle                 (l1_idle[sm])
     );
   end
@@ -268,17 +272,12 @@ module rvm_mss
     assign slice_sweep_error[slice] = slice_events[slice].maint_error;
   end
 
-  // unit ports not yet present on rvm_l1 and rvm_l2_slice, an operation waits in its drain
+  // rvm_l2_slice has no sweep, scrub or event ports yet, so an operation holds the l1s and never completes
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_unit_ports;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_unit_ports = ^{maint_hold, sweep_start, sweep_cmd, scrub_interval, l1_idle};
-  assign l1_drained        = '0;
-  assign slice_sweep_busy  = '0;
-  for (genvar sm = 0; sm < NumSms; sm++) begin : g_l1_ties
-    assign l1_events[sm]       = '0;
-    assign err_src_dropped[sm] = '0;
-  end
+  assign unused_unit_ports = ^{sweep_start, sweep_cmd, scrub_interval, l1_idle};
+  assign slice_sweep_busy  = {NumSlices{maint_hold}};
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice_ties
     assign slice_events[slice]           = '0;
     assign err_src_dropped[NumSms+slice] = '0;
