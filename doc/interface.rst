@@ -1796,6 +1796,9 @@ L2 atomic unit
    is stated in the README.
 
 Patrol scrubber
-   ECC errors are found only by requests.
+   ECC errors are found only by requests. ``SCRUB_INTERVAL`` can be written
+   and read back but has no effect.
 
-The scrubber's interval register exists and is passed to every slice.
+Maintenance sweeps
+   The slices do not yet sweep. A maintenance operation holds every L1 and
+   never completes, so it must not be started in the current build.

@@ -448,8 +448,20 @@ module rvm_csr_tb;
     error_percent = 0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
+    check(!pready && !pslverr && !irq, "apb outputs or irq high in reset");
+
+    // a read whose access phase is the first cycle after reset completes in that cycle
     @(negedge clk);
-    rst_n = 1'b1;
+    psel  = 1'b1;
+    paddr = 12'h000;
+    @(negedge clk);
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    @(posedge clk);
+    check(pready && !pslverr && prdata == 32'h5256_4D53, "ID read in the first cycle after reset");
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
 
     // reset values and access rules of the new registers
     read_reg(RegMaintCmd, value);
