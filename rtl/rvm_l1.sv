@@ -256,11 +256,8 @@ module rvm_l1
   assign sm_req_ready = coalescer_req_ready && l2_ready;
   assign port_hold = hold || maint_hold;
 
-  // waiver: the pipe's events and dropped-record count are not yet routed out of the L1
-  // verilator lint_off UNUSEDSIGNAL
   rvm_l1_events_t pipe_events;
   rvm_err_drop_t  pipe_err_dropped;
-  // verilator lint_on UNUSEDSIGNAL
 
   rvm_l1_pipe #(
       .CFG       (CFG),
