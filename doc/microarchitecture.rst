@@ -131,9 +131,11 @@ cycle without the hold. The settle state skips the cycle in which the
 registered OR still shows the cycle of ``sweep_start``, before any slice is
 busy.
 
-The L1 side is built: ``maint_hold`` closes the SM port, and ``drained`` is
-high while the hold is up, the coalescer, pipeline and request sender are
-empty and every warp write counter is zero. Loads may still wait for fills.
+The L1 side is built: ``maint_hold`` closes the SM port, and ``drained``
+rises once the hold is up, the coalescer, pipeline and request sender are
+empty and every warp write counter is zero. It then stays high until the hold
+falls, because nothing new is sent under the hold, even while fills of loads
+still outstanding pass through the pipeline.
 The active hash is read by the request sender when a flit leaves, and the
 sender is empty when ``drained`` rises, so a flit of a request accepted before
 the hold is never routed with the new hash. Nothing in the L1 stores a slice

@@ -542,8 +542,18 @@ module rvm_l1
 
   assign l1_idle = coalescer_idle && pipe_idle && mshr_idle && sender_idle && rsp_idle;
 
-  // loads may still wait for their fills when drained
-  assign drained = maint_hold && coalescer_idle && pipe_idle && sender_idle && writes_idle;
+  // drained stays up for the rest of the hold, because nothing new is sent once the hold has
+  // emptied the L1. Fills of loads still outstanding pass through the pipeline meanwhile.
+  logic drain_point;
+  logic drained_seen;
+
+  assign drain_point = coalescer_idle && pipe_idle && sender_idle && writes_idle;
+  assign drained = maint_hold && (drained_seen || drain_point);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drained_seen <= 1'b0;
+    else drained_seen <= drained;
+  end
 
   // only the pipeline's parity buffers lose records, the coalescer and the merge below hold back
   assign events = pipe_events;
@@ -589,6 +599,8 @@ module rvm_l1
   end
   assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid)
   else $error("rvm_l1: error record withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_n) drained |-> sender_idle && coalescer_idle)
+  else $error("rvm_l1: request accepted or sent while drained");
 `endif
 
 endmodule
