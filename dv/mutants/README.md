@@ -13,3 +13,9 @@ binary (a build error is not a kill) and runs the test. A failing test kills the
 wall-clock time-out does not. Rows run in CI once they are listed in `joined.txt`, which happens in
 the landing where the unit's own tests first pass. A survivor fails the target unless it is listed
 in `waived.txt` with its reason (at most two).
+
+Rows that left the table:
+
+| row | reason |
+|---|---|
+| M27 | its line is gone: the scope engine's completion arbiter, which it mutated, was replaced by the fence completion mask |
