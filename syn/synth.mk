@@ -1,5 +1,5 @@
 SYNTH_BUILD  := $(BUILD)/synth
-SYNTH_UNITS  ?= rvm_l1 rvm_l2_slice rvm_xbar rvm_mem_port rvm_csr rvm_err_log
+SYNTH_UNITS  ?= rvm_err_log rvm_csr rvm_mem_port rvm_xbar rvm_l2_atomic rvm_l2_slice rvm_l1
 SYNTH_PERIOD := 2778
 ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_CELLS  := asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \

@@ -39,7 +39,11 @@ dfflibmap {*}$dont_use -liberty $dff_lib
 # the stock script stops after mapping, this one also buffers high fanout and resizes gates
 set script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;strash;&get,-n;&dch,-f;&nf,-D,$period;&put;"
 append script "buffer,-p;upsize,-D,$period;dnsize,-D,$period"
-abc -script $script -D $period {*}$dont_use {*}$liberty
+set constraints [open $out/abc.constr w]
+puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constraints "set_load 3.898"
+close $constraints
+abc -script $script -D $period -constr $out/abc.constr {*}$dont_use {*}$liberty
 opt_clean -purge
 
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
@@ -50,5 +54,7 @@ opt_clean -purge
 check -assert
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_*
 
+# flops take the names of the nets they drive, so that paths read in register names
+yosys rename -wire t:*DFF*
 tee -q -o $out/stat.json stat -json -top $unit {*}$stat_liberty
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
