@@ -46,9 +46,9 @@ def unit_row(build, unit):
     path_path = directory / "worst_path.rpt"
     path_text = read(path_path)
     arrival = float(match(r"^\s*(-?[0-9.]+)\s+data arrival time$", path_text, path_path))
-    # flops are named after the net they drive, followed by their cell type
-    start = match(r"^Startpoint: (\S+)", path_text, path_path).split("\\")[0]
-    end = match(r"^Endpoint: (\S+)", path_text, path_path).split("\\")[0]
+    # flops are named after the net they drive, followed by their generic cell type
+    start = match(r"^Startpoint: (\S+)", path_text, path_path).split("$_")[0]
+    end = match(r"^Endpoint: (\S+)", path_text, path_path).split("$_")[0]
     return [unit, str(cells), f"{float(design['area']):.0f}", str(macros), f"{slack:.0f}",
             f"{arrival:.0f}", start, end]
 

@@ -35,6 +35,8 @@ hierarchy -check -top $unit
 synth -top $unit -noabc
 opt -purge
 
+# flops take the names of the nets they drive, so that paths read in register names
+yosys rename -wire {t:$_*DFF*}
 dfflibmap {*}$dont_use -liberty $dff_lib
 # the stock script stops after mapping, this one also buffers high fanout and resizes gates
 set script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;strash;&get,-n;&dch,-f;&nf,-D,$period;&put;"
@@ -54,7 +56,5 @@ opt_clean -purge
 check -assert
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_*
 
-# flops take the names of the nets they drive, so that paths read in register names
-yosys rename -wire t:*DFF*
 tee -q -o $out/stat.json stat -json -top $unit {*}$stat_liberty
 write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
