@@ -132,6 +132,7 @@ module rvm_l2_line_buffer
     );
   end
 
+`ifndef SYNTHESIS
   // a merge write is never dropped for a line write
   assert property (@(posedge clk) disable iff (!rst_n) !(line_valid && merge_write_valid))
   else $error("rvm_l2_line_buffer: line write in the cycle of a merge write");
@@ -139,5 +140,6 @@ module rvm_l2_line_buffer
       {merge_valid, line_valid, read_valid}
   ))
   else $error("rvm_l2_line_buffer: unknown request");
+`endif
 
 endmodule
