@@ -1,6 +1,7 @@
 SYNTH_BUILD  := $(BUILD)/synth
 SYNTH_UNITS  ?= rvm_err_log rvm_csr rvm_mem_port rvm_xbar rvm_l2_atomic rvm_l2_slice rvm_l1
 SYNTH_PERIOD := 2778
+SYNTH_SCRIPT ?= syn/synth.tcl
 ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
 ASAP7_CELLS  := asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm_220122 \
                 asap7sc7p5t_OA_RVT_SS_nldm_211120 asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120
@@ -26,7 +27,7 @@ synth: $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
 	  SYNTH_UNIT=$$unit SYNTH_OUT=$(SYNTH_BUILD)/$$unit SYNTH_PERIOD=$(SYNTH_PERIOD) \
 	  SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_DFF_LIB=$(ASAP7_LIB)/$(ASAP7_DFF).lib \
 	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-	    yosys -q -l $(SYNTH_BUILD)/$$unit/yosys.log -c syn/synth.tcl > /dev/null; \
+	    yosys -q -l $(SYNTH_BUILD)/$$unit/yosys.log -c $(SYNTH_SCRIPT) > /dev/null; \
 	  SYNTH_UNIT=$$unit SYNTH_OUT=$(SYNTH_BUILD)/$$unit SYNTH_PERIOD=$(SYNTH_PERIOD) \
 	  SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	    sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_BUILD)/$$unit/sta.log 2>&1; \

@@ -7,6 +7,9 @@ set dff_lib $::env(SYNTH_DFF_LIB)
 set macro_libs [split $::env(SYNTH_MACRO_LIBS)]
 set period $::env(SYNTH_PERIOD)
 
+# abc sees no clock-to-output, setup, port delay or wire, so it aims at about 72% of the period
+set target [expr {round($period * 0.72)}]
+
 set dont_use {}
 foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
   lappend dont_use -dont_use $pattern
@@ -32,20 +35,21 @@ foreach lib $libs {
 }
 hierarchy -check -top $unit
 
-synth -top $unit -noabc
+# han-carlson carries take fewer levels than the default brent-kung map, which the fp32 loop needs
+synth -top $unit -noabc -extra-map +/choices/han-carlson.v
 opt -purge
 
 # flops take the names of the nets they drive, so that paths read in register names
 yosys rename -wire {t:$_*DFF*}
 dfflibmap {*}$dont_use -liberty $dff_lib
 # the stock script stops after mapping, this one also buffers high fanout and resizes gates
-set script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;strash;&get,-n;&dch,-f;&nf,-D,$period;&put;"
-append script "buffer,-p;upsize,-D,$period;dnsize,-D,$period"
+set script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;strash;&get,-n;&dch,-f;&nf,-D,$target;&put;"
+append script "buffer,-p;upsize,-D,$target;dnsize,-D,$target"
 set constraints [open $out/abc.constr w]
 puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
 puts $constraints "set_load 3.898"
 close $constraints
-abc -script $script -D $period -constr $out/abc.constr {*}$dont_use {*}$liberty
+abc -script $script -D $target -constr $out/abc.constr {*}$dont_use {*}$liberty
 opt_clean -purge
 
 hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
