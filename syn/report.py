@@ -58,10 +58,17 @@ def main():
         fail("usage: report.py BUILD UNIT...")
     build = Path(sys.argv[1])
     header = ["unit", "cells", "area um2", "macros", "slack ps", "arrival ps", "start", "end"]
-    rows = [header] + [unit_row(build, unit) for unit in sys.argv[2:]]
+    units = sys.argv[2:]
+    rows = [header] + [unit_row(build, unit) for unit in units]
     widths = [max(len(row[i]) for row in rows) for i in range(len(header))]
     for row in rows:
         print("  ".join(value.ljust(width) for value, width in zip(row, widths)).rstrip())
+    if "rvm_l2_atomic" in units:
+        loop_path = build / "rvm_l2_atomic" / "fp32_loop.rpt"
+        loop_text = read(loop_path)
+        arrival = float(match(r"^\s*(-?[0-9.]+)\s+data arrival time$", loop_text, loop_path))
+        setup = float(match(r"^\s*(-?[0-9.]+)\s+[0-9.]+\s+library setup time$", loop_text, loop_path))
+        print(f"fp32 loop of rvm_l2_atomic: {arrival + abs(setup):.0f} ps including setup")
 
 
 if __name__ == "__main__":

@@ -24,3 +24,9 @@ report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1 > $
 report_worst_slack -max -digits 1 > $out/worst_slack.rpt
 report_tns -digits 1 > $out/tns.rpt
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1 > $out/endpoints.rpt
+
+# the fp32 forwarding loop, from the adder base register back to itself
+if {$unit eq "rvm_l2_atomic"} {
+  set loop [get_cells {u_fadd.a*}]
+  report_checks -from $loop -to $loop -digits 1 > $out/fp32_loop.rpt
+}
