@@ -169,6 +169,16 @@ bounded and checked every cycle from reset up to the stated depth.
      - bmc3, depth 14
      - passed
      - 25 s
+   * - ``rvm_maint``
+     - 2 SMs, 2 slices
+     - the sweep starts once per operation, two cycles after every L1 was
+       drained under the hold, with the command of the operation; no slice
+       sweeps outside the hold; the hash changes only under the hold while no
+       slice sweeps; done comes after the sweep, with the hold down and the
+       hash of the operation
+     - pdr, unbounded
+     - passed
+     - 2 s
 
 The whole ``make formal`` run took 3 minutes 35 seconds while the machine
 carried other jobs (load average about 28 on 8 cores). An earlier run at a
@@ -228,6 +238,12 @@ The wrappers model the neighbours of each unit as follows.
        accepts W only for a burst whose AW it has taken, returns R beats in
        any order across IDs but in order within one, and B only after the
        last W beat of the burst.
+   * - ``rvm_maint``
+     - One operation runs at a time and never with the reserved operation.
+       An L1 reports drained only under the hold and, once drained, stays so
+       until the hold drops. A slice is busy from the cycle after
+       ``sweep_start`` for one or more cycles and reports write-back errors
+       only while busy.
 
 Simulation of the concurrent forms
 ----------------------------------

@@ -15,6 +15,7 @@ FORMAL_PROOFS ?= \
 	rvm_mem_port:write_data \
 	rvm_xbar_net:rsp_2x4_d2_credit \
 	rvm_fifo:depth4 \
+	rvm_maint:sequence \
 	rvm_fifo:depth3 \
 	rvm_age_arb:n4 \
 	rvm_age_arb:n3
@@ -23,9 +24,10 @@ FORMAL_PROOFS ?= \
 FORMAL_LONG_PROOFS := rvm_xbar_net:req_2x2_d2_order_unbounded
 
 FORMAL_SVA_RTL := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_age_arb.sv rtl/rvm_sram_1r1w.sv \
-	rtl/rvm_xbar_voq.sv rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_mem_port.sv
+	rtl/rvm_xbar_voq.sv rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_mem_port.sv rtl/rvm_maint.sv
 FORMAL_SVA_TB := dv/formal/rvm_fifo_formal.sv dv/formal/rvm_age_arb_formal.sv \
-	dv/formal/rvm_xbar_net_formal.sv dv/formal/rvm_mem_port_formal.sv dv/formal/rvm_formal_tb.sv
+	dv/formal/rvm_xbar_net_formal.sv dv/formal/rvm_mem_port_formal.sv dv/formal/rvm_maint_formal.sv \
+	dv/formal/rvm_formal_tb.sv
 FORMAL_SVA_SEEDS ?= 1 2 3
 
 # waivers: SYNCASYNCNET because assertions sample rst_n in disable iff, UNUSEDPARAM for package

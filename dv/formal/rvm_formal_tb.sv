@@ -157,6 +157,29 @@ module rvm_formal_tb;
       .b_resp       (mp_b_resp)
   );
 
+  // maintenance sequencer, two l1s and two slices
+  logic                     mt_start;
+  rvm_pkg::rvm_maint_op_e   mt_op;
+  rvm_pkg::rvm_line_t       mt_base;
+  rvm_pkg::rvm_line_t       mt_limit;
+  logic                     mt_hash;
+  logic [1:0]               mt_drained;
+  logic [1:0]               mt_busy;
+  logic [1:0]               mt_error;
+
+  rvm_maint_formal u_maint (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start_free  (mt_start),
+      .op          (mt_op),
+      .range_base  (mt_base),
+      .range_limit (mt_limit),
+      .hash_request(mt_hash),
+      .drained_free(mt_drained),
+      .busy_free   (mt_busy),
+      .error_free  (mt_error)
+  );
+
   // stimulus, drawn after each rising edge
   int unsigned load;
   logic        f4_hold;
@@ -210,6 +233,15 @@ module rvm_formal_tb;
     mp_b_send     = chance(70);
     mp_b_slot     = 2'($urandom);
     mp_b_resp     = 2'b00;
+
+    mt_start      = chance(5);
+    mt_op         = rvm_pkg::rvm_maint_op_e'($urandom % 4);
+    mt_base       = 33'($urandom);
+    mt_limit      = 33'($urandom);
+    mt_hash       = chance(50);
+    mt_drained    = {chance(30), chance(30)};
+    mt_busy       = {chance(80), chance(80)};
+    mt_error      = {chance(10), chance(10)};
   endtask
 
   // watched indices are taken while reset is low
@@ -229,6 +261,7 @@ module rvm_formal_tb;
   int unsigned req_tracked;
   int unsigned port_tracked;
   int unsigned arb_skips;
+  int unsigned maint_done;
 
   task automatic tally();
     if (!rst_n) return;
@@ -238,6 +271,7 @@ module rvm_formal_tb;
     if (u_mem_port.tracked && u_mem_port.tagged_rsp && u_mem_port.seen == u_mem_port.tracked_beats)
       port_tracked++;
     if (u_arb4.skipped != '0 && u_arb4.watched_granted) arb_skips++;
+    if (u_maint.done) maint_done++;
   endtask
 
   initial begin
@@ -249,6 +283,7 @@ module rvm_formal_tb;
     req_tracked  = 0;
     port_tracked = 0;
     arb_skips    = 0;
+    maint_done   = 0;
     load  = 50;
     rst_n = 1'b0;
     f4_hold = 1'b0;
@@ -271,9 +306,10 @@ module rvm_formal_tb;
       end
       draw();
     end
-    $display("formal-sva: %0d cycles, tagged items completed: fifo %0d, response network %0d, request network %0d, memory port %0d, arbiter waits %0d",
-             Cycles, fifo_tracked, rsp_tracked, req_tracked, port_tracked, arb_skips);
-    if (fifo_tracked == 0 || rsp_tracked == 0 || req_tracked == 0 || port_tracked == 0 || arb_skips == 0) begin
+    $display("formal-sva: %0d cycles, tagged items completed: fifo %0d, response network %0d, request network %0d, memory port %0d, arbiter waits %0d, maintenance operations %0d",
+             Cycles, fifo_tracked, rsp_tracked, req_tracked, port_tracked, arb_skips, maint_done);
+    if (fifo_tracked == 0 || rsp_tracked == 0 || req_tracked == 0 || port_tracked == 0 || arb_skips == 0
+        || maint_done == 0) begin
       $fatal(1, "formal-sva: a tagged check never completed");
     end
     $display("formal-sva: passed");
