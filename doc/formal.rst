@@ -178,7 +178,7 @@ bounded and checked every cycle from reset up to the stated depth.
        hash of the operation
      - pdr, unbounded
      - passed
-     - 2 s
+     - 7 s (run alone)
 
 The whole ``make formal`` run took 3 minutes 35 seconds while the machine
 carried other jobs (load average about 28 on 8 cores). An earlier run at a
