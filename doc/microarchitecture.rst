@@ -13,12 +13,18 @@ Misses
    the L1 epoch. Only an open MSHR takes new waiters and only an open MSHR
    installs its line. A closed MSHR still answers its own waiters from the
    fill buffer. A line can therefore have one open and several closed MSHRs.
+   An MSHR takes up to eight waiters per sector, so its waiter list, kept in
+   RAM and replayed in arrival order, holds up to 32. A load that would be the
+   ninth waiter of any of its sectors closes the open MSHR and allocates a new
+   one, because H cannot stall.
 
 Stores and atomics
    A store or atomic marks every MSHR of its line no-install, because their
    fills were read before the write reached the L2. A store updates the
    resident sectors under its byte mask and an atomic invalidates the sector it
-   touches.
+   touches. A store that covers part of a 32-bit word reads the word in D,
+   merges it in R and writes it in the next cycle, so the two slots behind it
+   are left empty.
 
 Bypassing loads
    A DEV-scope, SYS-scope or uncached load takes an MSHR that is closed from
@@ -34,11 +40,22 @@ Forwarding
    Every tag, valid and MSHR change is made in H. A younger request reads it
    through the one H-to-T forwarding path. Installs, store updates, atomic
    invalidations and the valid clear of an acquire all take this path, and the
-   acquire is sequenced through T and H as an invalidate operation.
+   acquire is sequenced through T and H as an invalidate operation. The MSHR
+   line compare is made in T, and an MSHR that the pass in H allocates is
+   compared with that pass's line instead of its old one.
 
 Install
    Fill sectors collect in the fill buffer. When every requested sector has
    arrived, one pass installs them and frees the MSHR.
+
+Parity refetch
+   A load hit learns of a data parity error only in R. It is then queued for a
+   retry, which misses in H, invalidates the line and reads it from the L2.
+   Stores and atomics are not admitted while a load hit of their line is
+   between T and R, and no new line request is admitted while a retry waits,
+   so the refetch reaches the L2 ahead of every later write to the line. A
+   retry that waits for a free MSHR lets completed MSHRs replay, because only
+   a replay frees one.
 
 Counting
    The per-warp write counter is incremented when the coalescer emits a write

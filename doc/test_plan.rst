@@ -260,6 +260,16 @@ Corner cases
    * - more error records than the 16-entry queue holds
      - ``carve_traffic``, ``random_faults``
      - ``rvm_cover_csr.cov_err_queue_overflow``
+   * - a load hit that meets a data parity error, followed within zero to
+       three cycles by a store to the same word
+     - ``test-l1`` test 13, ``l1_parity``
+     - none
+   * - a parity retry while every L1 MSHR is busy
+     - ``test-l1`` test 14
+     - ``rvm_cover_l1_mshr.cov_l1_mshr_full``
+   * - eight waiters on each sector of one L1 miss, then a ninth on one sector
+     - ``test-l1`` test 15
+     - ``rvm_cover_l1_mshr.cov_l1_waiters_full``
 
 Coverage measurement
 --------------------

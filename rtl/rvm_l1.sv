@@ -104,6 +104,7 @@ module rvm_l1
   logic                                            pipe_beat_valid;
   logic                                            pipe_beat_ready;
   rvm_l1_beat_t                                    pipe_beat;
+  rvm_line_t                                       mshr_early_line;
   rvm_line_t                                       mshr_lookup_line;
   logic                                            mshr_open_valid;
   logic              [            IndexW-1:0]      mshr_open_index;
@@ -264,6 +265,7 @@ module rvm_l1
       .beat_valid         (pipe_beat_valid),
       .beat_ready         (pipe_beat_ready),
       .beat               (pipe_beat),
+      .mshr_early_line    (mshr_early_line),
       .mshr_lookup_line   (mshr_lookup_line),
       .mshr_open_valid    (mshr_open_valid),
       .mshr_open_index    (mshr_open_index),
@@ -337,6 +339,7 @@ module rvm_l1
       .clk           (clk),
       .rst_n         (rst_n),
       .invalidate    (invalidate),
+      .early_line    (mshr_early_line),
       .lookup_line   (mshr_lookup_line),
       .open_valid    (mshr_open_valid),
       .open_index    (mshr_open_index),

@@ -3,8 +3,8 @@ module rvm_l1_access
   import rvm_l1_pipe_pkg::*;
 #(
     parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
-    parameter type pass_t = logic,
-    parameter type plan_t = logic,
+    parameter type pass_t = rvm_l1_pass_t,
+    parameter type plan_t = rvm_l1_plan_t,
     parameter int unsigned BEAT_DEPTH = 6,
     localparam int unsigned Ways = CFG.l1_ways,
     localparam int unsigned Banks = CFG.l1_banks,
@@ -44,6 +44,7 @@ module rvm_l1_access
     output logic [Banks-1:0][31:0] bank_read_data,
     output logic [Banks-1:0][ 1:0] bank_read_error,
     output logic                   sweeping,
+    output logic                   merge_pending,
     output logic                   retry_push,
 
     // beats toward the response assembly
@@ -65,7 +66,12 @@ module rvm_l1_access
   localparam int unsigned RowW = $clog2(CFG.l1_ways * CFG.l1_sets);
   localparam int unsigned WordsPerSector = Banks / RVM_SECTORS;
 
+  logic                               merge_valid;
   logic                               merge_write;
+  logic         [Banks-1:0]           write_enable;
+  logic         [Banks-1:0][RowW-1:0] write_row;
+  logic         [Banks-1:0][    31:0] write_data;
+  logic         [Banks-1:0][     1:0] write_poison;
   logic         [      2:0]           carve_seen;
   logic         [ RowW-1:0]           sweep_row;
   logic         [Banks-1:0][    31:0] merge_data;
@@ -115,8 +121,8 @@ module rvm_l1_access
     end
   end
 
-  // d: bank access, and the merge write of a read-modify-write pass from R
-  assign merge_write = r_valid && r_pass.rmw;
+  // r: merge of a read-modify-write pass under its byte mask
+  assign merge_valid = r_valid && r_pass.rmw;
 
   always_comb begin
     for (int bank = 0; bank < Banks; bank++) begin
@@ -132,13 +138,33 @@ module rvm_l1_access
     end
   end
 
+  // the merged words are written one cycle after R, so the read, merge and write of a bank word
+  // are not one path; admission keeps the two slots behind the pass empty for this write
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_write <= 1'b0;
+    end else begin
+      merge_write <= merge_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_valid) begin
+      write_enable <= r_plan.enable;
+      write_row    <= r_plan.row;
+      write_data   <= merge_data;
+      write_poison <= merge_poison;
+    end
+  end
+
+  // d: bank access, or the merge write of W
   always_comb begin
     if (merge_write) begin
-      bank_enable = r_plan.enable;
-      bank_write = r_plan.enable;
-      bank_row = r_plan.row;
-      bank_write_data = merge_data;
-      bank_poison = merge_poison;
+      bank_enable = write_enable;
+      bank_write = write_enable;
+      bank_row = write_row;
+      bank_write_data = write_data;
+      bank_poison = write_poison;
     end else if (sweeping) begin
       bank_enable = '1;
       bank_write = '1;
@@ -307,12 +333,14 @@ module rvm_l1_access
   assign data_err_ready = err_ready && data_err_valid;
   assign tag_err_ready = err_ready && !data_err_valid;
 
+  assign merge_pending = merge_write;
+
   assign records_idle = tag_err_count == '0 && data_err_count == '0 && parity_backlog == '0;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) r_beat |-> beat_push_ready)
   else $error("rvm_l1_access: beat queue overflow");
-  assert property (@(posedge clk) disable iff (!rst_n) merge_write |-> r_plan.write == '0)
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> r_plan.write == '0)
   else $error("rvm_l1_access: read-modify-write pass wrote in D");
   assert property (@(posedge clk) disable iff (!rst_n) carve_ways != carve_seen |-> !pipe_busy)
   else $error("rvm_l1_access: carve-out changed under traffic");

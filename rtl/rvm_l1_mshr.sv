@@ -12,7 +12,8 @@ module rvm_l1_mshr
     input logic rst_n,
     input logic invalidate,
 
-    // lookup by line in H
+    // line compare in T, lookup by line in H
+    input  rvm_line_t                     early_line,
     input  rvm_line_t                     lookup_line,
     output logic                          open_valid,
     output logic             [IndexW-1:0] open_index,
@@ -100,6 +101,7 @@ module rvm_l1_mshr
   rvm_sector_mask_t                                                     open_sector_full;
 
   logic             [  Mshrs-1:0]                                       complete;
+  logic             [  Mshrs-1:0]                                       line_hit;
   logic             [  Mshrs-1:0]                                       match;
   logic             [  Mshrs-1:0]                                       open_match;
   logic             [  Mshrs-1:0]                                       pending;
@@ -126,7 +128,7 @@ module rvm_l1_mshr
   for (genvar entry = 0; entry < Mshrs; entry++) begin : g_entry
     assign complete[entry] = valid[entry] && !done[entry]
         && (requested[entry] & ~arrived[entry]) == '0;
-    assign match[entry] = valid[entry] && line[entry] == lookup_line;
+    assign match[entry] = valid[entry] && line_hit[entry];
     assign open_match[entry] = match[entry] && !closed[entry] && !done[entry] && !complete[entry];
     assign pending[entry] = done[entry] && !taken[entry];
     for (genvar sector = 0; sector < RVM_SECTORS; sector++) begin : g_sector
@@ -135,6 +137,19 @@ module rvm_l1_mshr
   end
 
   assign upper = {Mshrs{1'b1}} << rotate;
+
+  // The line compare of the pass in T is registered for its lookup in H. An entry that the pass in
+  // H allocates now takes that pass's line, so it is compared with that line instead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_hit <= '0;
+    end else begin
+      for (int entry = 0; entry < Mshrs; entry++) begin
+        if (alloc && alloc_index == IndexW'(entry)) line_hit[entry] <= lookup_line == early_line;
+        else line_hit[entry] <= line[entry] == early_line;
+      end
+    end
+  end
 
   // the free count is a cycle old, so the pipeline also counts the load that may have just allocated
   always_ff @(posedge clk or negedge rst_n) begin

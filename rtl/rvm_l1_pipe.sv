@@ -25,7 +25,8 @@ module rvm_l1_pipe
     input  logic         beat_ready,
     output rvm_l1_beat_t beat,
 
-    // miss handling, lookup and changes in H
+    // miss handling, line compare in T, lookup and changes in H
+    output rvm_line_t                        mshr_early_line,
     output rvm_line_t                        mshr_lookup_line,
     input  logic                             mshr_open_valid,
     input  logic             [   IndexW-1:0] mshr_open_index,
@@ -245,6 +246,7 @@ module rvm_l1_pipe
   logic             [         Banks-1:0][           31:0] bank_read_data;
   logic             [         Banks-1:0][            1:0] bank_read_error;
   logic                                                   sweeping;
+  logic                                                   merge_pending;
   logic             [          Ways-1:0]                  tag_bad;
   logic                                                   parity_event;
   logic                                                   records_idle;
@@ -328,8 +330,9 @@ module rvm_l1_pipe
   assign mshr_room = mshr_free_count > loads_ahead;
   assign send_room = send_free > pushes_ahead;
 
-  // a read-modify-write pass writes its banks from R, so the slot behind it stays empty
-  assign slot_free = !(t_valid && t_pass.rmw) && !sweeping;
+  // a read-modify-write pass writes its banks in the cycle after R, so the two slots behind it
+  // stay empty
+  assign slot_free = !(t_valid && t_pass.rmw) && !(h_valid && h_pass.rmw) && !sweeping;
   assign room = beats_ahead < BeatCountW'(BeatDepth) && slot_free;
 
   assign lreq_global = lreq.space == RVM_SPACE_GLOBAL;
@@ -435,11 +438,12 @@ module rvm_l1_pipe
     end
   end
 
-  // t: tag, waiter and fill buffer reads
+  // t: tag, waiter and fill buffer reads, MSHR line compare
   assign tags_used = t_valid && t_pass.kind != PASS_SHARED;
   assign mshr_read_valid = t_valid && t_pass.kind == PASS_FILL;
   assign mshr_read_index = t_pass.mshr;
   assign mshr_read_waiter = t_pass.waiter;
+  assign mshr_early_line = t_pass.line;
 
   rvm_l1_tags #(
       .CFG(CFG)
@@ -559,7 +563,7 @@ module rvm_l1_pipe
       .rst_n          (rst_n),
       .sm_id          (sm_id),
       .carve_ways     (carve_ways),
-      .pipe_busy      (t_valid || h_valid || d_valid || r_valid),
+      .pipe_busy      (t_valid || h_valid || d_valid || r_valid || merge_pending),
       .h_pass         (h_pass),
       .tag_bad        (tag_bad),
       .d_valid        (d_valid),
@@ -578,6 +582,7 @@ module rvm_l1_pipe
       .bank_read_data (bank_read_data),
       .bank_read_error(bank_read_error),
       .sweeping       (sweeping),
+      .merge_pending  (merge_pending),
       .retry_push     (retry_push),
       .beat_valid     (beat_valid),
       .beat_ready     (beat_ready),
@@ -666,7 +671,7 @@ module rvm_l1_pipe
   assign events.miss = h_valid && h_pass.kind == PASS_LOAD && cacheable && !h_pass.retry && !hit;
   assign events.parity = parity_event;
 
-  assign idle = !t_valid && !h_valid && !d_valid && !r_valid && beat_count == '0
+  assign idle = !t_valid && !h_valid && !d_valid && !r_valid && !merge_pending && beat_count == '0
       && retry_count == '0 && !shared_busy && records_idle && !sweeping;
 
 `ifndef SYNTHESIS

@@ -1,6 +1,7 @@
   // pipeline and miss handling
   rvm_l1_events_t           events;
   rvm_err_drop_t            err_dropped;
+  rvm_line_t                mshr_early_line;
   rvm_line_t                mshr_lookup_line;
   logic                     mshr_open_valid;
   logic [IndexW-1:0]        mshr_open_index;
@@ -96,6 +97,7 @@
       .beat_valid         (pipe_beat_valid),
       .beat_ready         (pipe_beat_ready),
       .beat               (pipe_beat),
+      .mshr_early_line    (mshr_early_line),
       .mshr_lookup_line   (mshr_lookup_line),
       .mshr_open_valid    (mshr_open_valid),
       .mshr_open_index    (mshr_open_index),
@@ -169,6 +171,7 @@
       .clk           (clk),
       .rst_n         (rst_n),
       .invalidate    (invalidate),
+      .early_line    (mshr_early_line),
       .lookup_line   (mshr_lookup_line),
       .open_valid    (mshr_open_valid),
       .open_index    (mshr_open_index),
