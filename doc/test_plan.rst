@@ -118,9 +118,136 @@ Tests
    * - ``fill_race_atomic``
      - 135
      - an atomic meeting a fill of its line in flight for another warp
+   * - ``release_burst``
+     - 140
+     - every warp of one SM releases in one window while load data streams on
+       its port, then a release while another warp's line request cannot leave
+       the L1. The worst release latency is printed and must be at most 12
+   * - ``l1_parity_order``
+     - 141
+     - loads that meet an L1 data parity error, each followed at once by a
+       store of the same warp to the same bytes. The load returns the older
+       value
+   * - ``l1_waiters``
+     - 142
+     - eight loads on each sector of one missing L1 line and a ninth on one
+       sector
+   * - ``l2_waiters``
+     - 143
+     - stores and loads of both SMs meeting one L2 miss while reads are held
+   * - ``port_sector_limit``
+     - 144
+     - full-line misses of both SMs with slow memory, until the port holds its
+       read sector limit
+   * - ``err_storm``, ``err_storm_ecc``
+     - 145, 146
+     - malformed requests on every SM, AXI read errors and poison, and in
+       ``err_storm_ecc`` also single-bit flips on L2 data reads, with the
+       record queue left full. Records read plus ``ERR_OVERFLOW`` must equal
+       the records the testbench caused (ECC records are not counted by the
+       testbench, so ``err_storm_ecc`` checks only bounds)
+   * - ``sys_acquire_stale``
+     - 147
+     - a system acquire while another warp of the SM refills its L1 from a
+       stale system-shared L2 line
+   * - ``wbuf_poison_forward``
+     - 148
+     - a load of a line whose poisoned dirty sector waits in the write-back
+       buffer
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
+   * - ``release_burst``, ``random``, ``random_faults``, ``random_atomics``,
+       ``mp_dev``, ``sb_dev``, ``atomics`` (full)
+     - 203, 211 to 216
+     - the tests above, run again in the full configuration
+   * - ``random_hash1`` (full)
+     - 217
+     - random traffic in the full configuration after a write-back-all that
+       makes slice hash 1 active (plusarg ``+rvm_hash_select=1``, which any
+       test accepts)
+   * - ``maint_wb_all``
+     - 301
+     - write back all while stores wait behind a slice kept busy by slow
+       misses: memory against every store accepted before the command, the
+       port hold, busy, done, the done interrupt and a rejected second command
+   * - ``maint_inv_fill``
+     - 302
+     - invalidate all while a fill with waiters from every SM is in flight,
+       then new memory bytes that the next load must fetch
+   * - ``maint_inv_range``
+     - 303
+     - invalidate range over absent, clean, dirty and partly valid lines with
+       traffic running: write-backs and misses inside the range only, and an
+       empty range
+   * - ``maint_wb_error``
+     - 304
+     - write-backs of a sweep answered with DECERR once and three times:
+       records, ``MAINT_STATUS.ERRORS`` and ``FATAL``
+   * - ``hash_change``
+     - 305
+     - three slice hash changes under traffic through write back all and
+       invalidate all, invalidate range with a change pending, every written
+       byte read back and compared in memory
+   * - ``sys_atomics``
+     - 306
+     - atomics of every operation and scope to system-shared lines: old value,
+       memory and AXI write response before the answer, and a counter from
+       every SM after system releases
+   * - ``scrub_single``, ``scrub_double``
+     - 307, 308
+     - patrol scrubber with no traffic and a flip on every L2 data read: a
+       record for every resident sector within one pass, the scrub counters,
+       and for double flips the dropped clean sectors and ``UNCORRECTABLE``
+   * - ``scrub_traffic``
+     - 309
+     - scrubber under random traffic with single and double flips, ECC
+       counters against the records read
+   * - ``event_counters``
+     - 310
+     - counters against the testbench's own counts (cold and repeated L1
+       loads, L2 misses and hits, AXI beats at the ports, one operation), with
+       freeze and clear
+   * - ``irq_sources``
+     - 311
+     - status, enable, irq and write-one-to-clear of ``RECORD``,
+       ``OVERFLOW``, ``FATAL`` and ``MAINT``
+   * - ``reset_mid_sweep``, ``reset_mid_hash``, ``reset_mid_scrub``
+     - 312 to 314
+     - reset during an invalidate all, a hash change and a scrub under
+       traffic, then an access in the first cycle after reset and the
+       register reset values
+
+Unit testbenches
+~~~~~~~~~~~~~~~~
+
+Two benches under ``dv/csr`` check the control blocks alone, three seeds each,
+with the RTL assertions enabled. Their expected values come from models in the
+bench, written from this specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - target
+     - stimulus and checks
+   * - ``test-errq``
+     - ``rvm_l2_errq`` with four sources under phases of heavy, toggling and
+       light backpressure. Sources 0 and 1 stop within three cycles of losing
+       room and sources 2 and 3 ignore it. Every record delivered must be the
+       next one of its source, the output may change only after an empty or
+       accepted cycle, ``rec_room`` must match the bench's queue fill, and
+       ``dropped`` must equal the records that met a full queue. The bench
+       also requires that queues filled and records were dropped.
+   * - ``test-csr``
+     - ``rvm_csr`` and ``rvm_maint`` at 16 SMs against L1 and slice models
+       with random drain delays, sweep lengths and write-back errors. It checks
+       access rules and reset values of the new registers, the hold, one sweep
+       start after every L1 drained, the sweep command, ``BUSY``, ``DONE``,
+       ``ERRORS``, the hash switch and ``MAINT`` interrupt for 12 operations,
+       all 15 counters under random events with freeze and clear against the
+       cycle rule of the specification, and ``ERR_OVERFLOW`` and ``OVERFLOW``
+       for source drops.
 
 Features
 --------
@@ -145,7 +272,7 @@ no test hit is marked as missed.
      - ``checker_errors``, ``fence_open``, ``random_faults``
      - ``rvm_cover_mss.cov_err_aperture``, ``cov_err_misalign``,
        ``cov_err_atomic``, ``cov_err_shared``, ``cov_err_malformed``,
-       ``rvm_cover_l1_scope.cov_fence_malformed``
+       ``rvm_cover_coalescer.cov_fence_malformed``
    * - shared memory
      - ``shared_banks``, ``carve_traffic``
      - ``rvm_cover_mss.cov_shared_load``, ``cov_shared_store``
@@ -162,7 +289,9 @@ no test hit is marked as missed.
      - ``rvm_cover_mss.cov_fence``,
        ``rvm_cover_l1_scope.cov_release_waits_writes``,
        ``cov_acquire_waits_load``, ``cov_sys_acquire_active``,
-       ``cov_fence_rsp_wg``, ``cov_fence_rsp_dev``, ``cov_fence_rsp_sys``
+       ``cov_fence_rsp_wg``, ``cov_fence_rsp_dev``, ``cov_fence_rsp_sys``,
+       ``cov_fence_rsp_together``,
+       ``rvm_cover_coalescer.cov_fence_passes_line``
    * - crossbar credit flow
      - ``atomics``, ``mp_dev``, ``random``
      - ``rvm_cover_l1_sender.cov_credit_exhausted``
