@@ -312,6 +312,8 @@ module tb_l1_core;
 
   task automatic send_lreq(rvm_l1_lreq_t r, outstanding_t o);
     automatic int p;
+    // wait in simulated time for a free prt, so that lost beats end at the cycle watchdog
+    while (busy_prt == '1) @(posedge clk);
     do begin
       p = $urandom_range(0, 63);
     end while (busy_prt[p]);
