@@ -138,8 +138,8 @@ module rvm_l1_mshr
 
   assign upper = {Mshrs{1'b1}} << rotate;
 
-  // The line compare of the pass in T is registered for its lookup in H. An entry that the pass in
-  // H allocates now takes that pass's line, so it is compared with that line instead.
+  // the line compare of the pass in T is registered for its lookup in H, and an entry that the pass
+  // in H allocates now is compared with that pass's line instead of its old one
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_hit <= '0;

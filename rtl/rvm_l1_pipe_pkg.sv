@@ -10,9 +10,8 @@ package rvm_l1_pipe_pkg;
     PASS_SHARED
   } rvm_l1_pass_e;
 
-  // The pipe builds its pass and bank plan structs from its own CFG and hands them to the stage
-  // units as type parameters. These copies for the default configuration are only the parameter
-  // defaults, so that a stage unit also elaborates on its own.
+  // the pipe hands its own pass and bank plan structs to the stage units, and these copies for the
+  // default configuration are only the parameter defaults that let a unit elaborate alone
   localparam int unsigned RVM_L1_INDEX_W = $clog2(RVM_CFG_DEFAULT.l1_mshrs);
   localparam int unsigned RVM_L1_WAITER_W = $clog2(RVM_SECTORS * RVM_CFG_DEFAULT.l1_waiters);
   localparam int unsigned RVM_L1_BANKS = RVM_CFG_DEFAULT.l1_banks;
