@@ -122,7 +122,8 @@ virtual class rvm_tb_suite;
     env.csr_write(CSR_HASH, 32'(hash));
     env.csr_write(CSR_MAINT_CMD, 32'h0);
     do begin
-      env.csr_read(CSR_MAINT_STATUS, value);
+      // MAINT_STATUS follows MAINT_CMD
+      env.csr_read(CSR_MAINT_CMD + 12'h4, value);
       if (env.cycle - start > 20000) begin
         env.fail("write-back-all not done after 20000 cycles");
         return;
