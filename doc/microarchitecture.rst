@@ -42,16 +42,43 @@ Install
 
 Counting
    The per-warp write counter is incremented when the coalescer emits a write
-   or atomic flit, and fences pass the coalescer in order, so a release also
-   covers writes still waiting for credits in the L1. The per-warp read counter
-   is decremented when the final beat of a load or atomic is presented at the
-   SM port.
+   or atomic line request, so a release also covers writes still waiting for
+   credits in the L1. The per-warp read counter is decremented when the final
+   beat of a load or atomic is presented at the SM port.
+
+Fence intake
+   A well-formed fence goes from the SM port to the scope engine in the cycle
+   it is accepted, past line requests of other warps that wait in the
+   coalescer. The engine keeps it queued while the coalescer's registered
+   ``unsent`` mask shows a request of the same warp that was accepted before
+   the fence and is not yet emitted. The mask falls one cycle after the
+   request is counted, so a fence never passes an uncounted request of its own
+   warp. Requests accepted while the warp's fence is open are malformed and are
+   left out of the mask. A WG fence completes when it leaves the queue.
+
+Coalescer port
+   Line requests pass a one-entry skid register in front of the first stage,
+   so ``sm_req_ready`` depends on the skid register and on ``sm_req.op`` but
+   not on the pipeline's admission. The output register has a spare register
+   behind it, and the stage before moves only into a free spare, so no stage
+   of the coalescer waits on the admission in the same cycle. A malformed fence waits in a register of
+   its own, takes its table entry when it enters the first stage, and leaves
+   as an error beat with the request's error record. The port accepts nothing
+   while it waits, to keep the record order.
 
 Fences
    A DEV or SYS release waits for both counters of its warp to reach zero. A
-   DEV or SYS acquire waits for the read counter before it invalidates. A SYS
-   acquire clears the valid bits and moves the epoch only after the last slice
-   acknowledgment.
+   DEV or SYS acquire waits for the read counter before it invalidates, and it
+   completes one cycle after the clear. A SYS acquire clears the valid bits and
+   moves the epoch only after the last slice acknowledgment.
+
+Fence completions
+   Every warp whose fence is done is offered on the next SM response transfer
+   as a bit of ``fence_done``, on the beat at the head of the response queue
+   or alone. A stalled transfer keeps its beat and mask, and completions that
+   arrive meanwhile go with the following transfer. The fence closes when the
+   transfer that carries its bit takes place. From the last acknowledgment the
+   counter update, the release point and the offer take one cycle each.
 
 L2 slice
 --------
@@ -95,14 +122,181 @@ Write retry
 Maintenance and hash change
 ---------------------------
 
-Neither is built. When they are, they follow these rules.
+``rvm_maint`` runs one operation at a time through seven states (idle, hold,
+drain, start, settle, sweep, release). The hold and the sweep start are flops.
+The AND of every ``drained`` and the OR of every ``sweep_busy`` are registered
+before use, because they gather from every L1 and slice. The drain state is
+entered one cycle after the hold rises, so the registered AND never reflects a
+cycle without the hold. The settle state skips the cycle in which the
+registered OR still shows the cycle of ``sweep_start``, before any slice is
+busy.
+
+The L1 side is built: ``maint_hold`` closes the SM port, and ``drained`` is
+high while the hold is up, the coalescer, pipeline and request sender are
+empty and every warp write counter is zero. Loads may still wait for fills.
+The active hash is read by the request sender when a flit leaves, and the
+sender is empty when ``drained`` rises, so a flit of a request accepted before
+the hold is never routed with the new hash. Nothing in the L1 stores a slice
+number for a request in flight, because fills and acknowledgments return by
+identifier. The other parts follow these rules.
 
 Maintenance
    When an operation starts, new SM requests are held until every L1 has sent
    the requests it accepted and every warp write counter is zero. Only then do
-   the slice sweeps start.
+   the slice sweeps start. The command is latched at the start and held
+   stable until the operation ends.
 
 Hash change
-   Every SM request port is held and the L1s and the crossbar are drained
-   before the sweep. Ports and slice inputs are released only after every slice
-   has finished and the active hash has switched.
+   The active hash switches at the end of the sweep state, one cycle before
+   the hold drops, while no slice is busy. An operation that changes the hash
+   sweeps with invalidation, so a clean line that a late load allocated under
+   the old hash is removed by the next change.
+
+Event counters
+   The counters take three register stages: the raw increments, their
+   per-counter sums, and the 48-bit add. Freeze and clear act on the last
+   stage, which gives the cycle rule of the specification.
+
+RAMs
+----
+
+Every array sits behind ``rvm_sram_1p`` (one port, no write mask) or
+``rvm_sram_1r1w`` (one read and one write port, a read meeting a write to its
+address returns the old word). Read data appears the cycle after the read and
+is held until the next read. In synthesis an array of up to 4,096 bits stays in
+flip-flops and a larger one is tiled from ASAP7 macros: ``fakeram7_*`` for one
+port and ``fakeregfile_*`` for 1R1W. The wrapper picks, per array, the macro
+type (or one type for the whole multiples of its width and a second for the
+rest) with the smallest footprint including the 2 µm placement halo, and
+selects the row of a deeper array from the high address bits. The macros are
+used without their write mask. Simulation uses the behavioural arrays of the
+wrappers, and ``make test-sram`` runs every array size below with its macro
+tiling and behavioural macro models against a reference array.
+
+Neither wrapper has byte enables. The L1 data array keeps one 32-bit word with
+two parity bits per bank row, so a partial-word store is a read-modify-write in
+the R stage. The L2 data array has one macro column per sector and way bank and
+writes whole ECC-coded sectors, so a partial sector is merged before the write
+(a sector read-modify-write) and a line is written sector by sector by enabling
+only the columns concerned. The MSHR and write-back line buffers merge a sector
+store by a read-modify-write in ``rvm_l2_line_buffer`` and write a forwarded or
+fetched line whole.
+
+.. list-table:: RAMs of the full configuration (16 SMs, 16 slices)
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Depth x width
+     - Ports
+     - Implementation
+     - Per unit
+     - Total macros
+   * - L1
+     - data bank (``rvm_l1_banks``)
+     - 1024 x 34
+     - 1RW
+     - 4 ``fakeram7_256x34``
+     - 32 banks
+     - 2,048
+   * - L1
+     - tags (``rvm_l1_tags``)
+     - 256 x 104
+     - 1R1W
+     - 4 ``fakeregfile_128x64``
+     - 1
+     - 64
+   * - L1
+     - MSHR waiters
+     - 256 x 42
+     - 1R1W
+     - 2 ``fakeregfile_128x64``
+     - 1
+     - 32
+   * - L1
+     - MSHR fill sectors
+     - 16 x 256
+     - 1R1W
+     - flip-flops
+     - 8
+     - 0
+   * - L1
+     - response table (``rvm_l1_rsp``)
+     - 64 x 243
+     - 1R1W
+     - 4 ``fakeregfile_64x64``
+     - 1
+     - 64
+   * - crossbar
+     - request VOQ buffer
+     - 16 x 367
+     - 1R1W
+     - 8 ``fakeregfile_32x46``
+     - 16 inputs
+     - 128
+   * - crossbar
+     - response VOQ buffer
+     - 16 x 281
+     - 1R1W
+     - 7 ``fakeregfile_32x46``
+     - 16 inputs
+     - 112
+   * - L2 slice
+     - data bank (``rvm_l2_data``)
+     - 256 x 288
+     - 1RW
+     - ``fakeram7_256x256`` and ``fakeram7_256x32``
+     - 32 banks
+     - 1,024
+   * - L2 slice
+     - tags (``rvm_l2_tag``)
+     - 128 x 736
+     - 1R1W
+     - 12 ``fakeregfile_128x64``
+     - 1
+     - 192
+   * - L2 slice
+     - replay queue
+     - 16 x 367
+     - 1R1W
+     - 8 ``fakeregfile_32x46``
+     - 1
+     - 128
+   * - L2 slice
+     - MSHR merge buffer sectors
+     - 32 x 256
+     - 1R1W
+     - 6 ``fakeregfile_32x46``
+     - 4
+     - 384
+   * - L2 slice
+     - MSHR fill sectors
+     - 32 x 256
+     - 1R1W
+     - 6 ``fakeregfile_32x46``
+     - 4
+     - 384
+   * - L2 slice
+     - MSHR waiters
+     - 512 x 14
+     - 1R1W
+     - 4 ``fakeregfile_128x64``
+     - 1
+     - 64
+   * - L2 slice
+     - write-back buffer sectors
+     - 16 x 256
+     - 1R1W
+     - flip-flops
+     - 4
+     - 0
+   * - L2 slice
+     - response data sectors
+     - 8 x 256
+     - 1R1W
+     - flip-flops
+     - 4
+     - 0
+
+The full configuration holds 4,624 macros: 3,072 one-port and 1,552 register
+files.

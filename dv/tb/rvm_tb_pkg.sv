@@ -27,6 +27,7 @@ package rvm_tb_pkg;
   localparam logic [11:0] CSR_IRQ_STATUS = 12'h0A0;
   localparam logic [11:0] CSR_IRQ_ENABLE = 12'h0A4;
   localparam logic [11:0] CSR_MAINT_CMD = 12'h100;
+  localparam logic [11:0] CSR_MAINT_STATUS = 12'h104;
   localparam logic [11:0] CSR_COUNTER = 12'h200;
 
   // program items
