@@ -5,6 +5,14 @@ RTL_F     := rtl/rvm_mss.f
 SMALL_TOP := syn/rvm_mss_small.sv
 BUILD     := build
 
+# Verilator builds compile through ccache when it is installed, because the mutant copies, the
+# coverage model and rebuilds share most of their generated C++
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # waiver: assertions sample rst_n in `disable iff` while the flops use it as an asynchronous reset
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
 
@@ -12,7 +20,15 @@ VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
 
 all: check
 
-check: lint test elab coverage formal mutants
+# Lint, elaboration and the proofs are mostly single-threaded, so they run beside the tests.
+# Coverage and the mutants each build many models and run after them. -k lets every target
+# report before the first failure ends the check.
+check:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -O -j 4 lint elab formal test || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	exit $$status
 
 lint:
 	$(VERILATOR_LINT) -f $(RTL_F) --top-module rvm_mss
@@ -40,8 +56,9 @@ include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 include syn/synth.mk
 
+# each mutant build runs its own parallel compile, so half as many mutants as cores
 mutants:
-	python3 dv/mutants/run.py
+	MUTANT_JOBS=$${MUTANT_JOBS:-$$(( ($$(nproc) + 1) / 2 ))} python3 dv/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)

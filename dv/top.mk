@@ -1,13 +1,15 @@
 # top-level testbench: small and full configurations under Verilator
 
 TOP_TB_SRC := dv/tb/rvm_tb_pkg.sv dv/tb/rvm_tb_top.sv
+# class files reach the build through `include in the package
+TOP_TB_DEPS := $(wildcard dv/tb/*.sv)
 TOP_RTL_F ?= rtl/rvm_mss.f
 TOP_RTL_SRC ?= $(shell cat $(TOP_RTL_F))
 TOP_TEST_LIST := dv/tests/cases/top_tests.txt
 TOP_KNOWN_FAILURES := dv/tests/known_failures.txt
 TOP_TEST_TIMEOUT ?= 900
 TOP_BUILD ?= build
-TOP_JOBS ?= 4
+TOP_JOBS ?= $(shell nproc)
 TOP_VERILATOR ?= verilator
 TOP_DEFINES ?=
 
@@ -16,32 +18,42 @@ TOP_DEFINES ?=
 #   -Wno-lint -Wno-style: the testbench classes are not held to RTL lint rules
 #   -Wno-UNOPTFLAT: unpacked arrays of structs at the top look like loops to the scheduler
 #   -Wno-TIMESCALEMOD: RTL files carry no timescale, --timescale supplies it
-# -fno-inline keeps one copy of each module's code, without it the full configuration does not build in time
+# -fno-inline keeps one copy of each module's code
 # random initial state: --x-initial unique here and +verilator+rand+reset+2 at run time
-TOP_VFLAGS := --binary --timing --assert -O3 --x-initial unique --x-assign unique -j 4 \
+TOP_VFLAGS := --binary --timing --assert -O3 --x-initial unique --x-assign unique -j $(TOP_JOBS) \
   --top-module rvm_tb_top --timescale 1ns/100ps -fno-inline \
   -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-TIMESCALEMOD $(TOP_DEFINES)
 
-# the full configuration is about ten times the C++ of the small one, so it is compiled with less optimization
+# the full configuration is several times the C++ of the small one, so it is compiled with less optimization
 TOP_SMALL_CFLAGS ?= -O2
 TOP_FULL_CFLAGS ?= -O1
 
 TOP_SMALL_BIN := $(TOP_BUILD)/tb_small/Vrvm_tb_top
 TOP_FULL_BIN := $(TOP_BUILD)/tb_full/Vrvm_tb_top
 
-$(TOP_SMALL_BIN): $(TOP_RTL_SRC) $(TOP_TB_SRC)
+$(TOP_SMALL_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS)
 	@mkdir -p $(TOP_BUILD)/tb_small
 	@echo "building $@"
 	@$(TOP_VERILATOR) $(TOP_VFLAGS) -CFLAGS $(TOP_SMALL_CFLAGS) --Mdir $(TOP_BUILD)/tb_small -o Vrvm_tb_top \
 	  $(TOP_RTL_SRC) $(TOP_TB_SRC) > $(TOP_BUILD)/tb_small/build.log 2>&1 \
 	  || (tail -n 40 $(TOP_BUILD)/tb_small/build.log; exit 1)
 
-$(TOP_FULL_BIN): $(TOP_RTL_SRC) $(TOP_TB_SRC)
-	@mkdir -p $(TOP_BUILD)/tb_full
+# The 16-SM model gets one copy of generated code per instance. Loops are left rolled, which
+# cuts the C++ to about a third, and the cold code is compiled without optimization.
+# Hierarchical verilation does not help here: Verilator 5.052 compiles a block with parameters
+# again into the top model, and every unit instantiated per sm or slice has parameters.
+TOP_FULL_DIR := $(TOP_BUILD)/tb_full
+TOP_FULL_VFLAGS := $(TOP_VFLAGS) --unroll-count 4 +define+RVM_TB_FULL \
+  -MAKEFLAGS OPT_FAST=$(TOP_FULL_CFLAGS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(TOP_FULL_CFLAGS)
+
+$(TOP_FULL_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS)
+	@mkdir -p $(TOP_FULL_DIR)
 	@echo "building $@"
-	@$(TOP_VERILATOR) $(TOP_VFLAGS) -CFLAGS $(TOP_FULL_CFLAGS) +define+RVM_TB_FULL --Mdir $(TOP_BUILD)/tb_full \
-	  -o Vrvm_tb_top $(TOP_RTL_SRC) $(TOP_TB_SRC) > $(TOP_BUILD)/tb_full/build.log 2>&1 \
-	  || (tail -n 40 $(TOP_BUILD)/tb_full/build.log; exit 1)
+	@start=$$(date +%s); \
+	$(TOP_VERILATOR) $(TOP_FULL_VFLAGS) --Mdir $(TOP_FULL_DIR) -o Vrvm_tb_top \
+	  $(TOP_RTL_SRC) $(TOP_TB_SRC) > $(TOP_FULL_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(TOP_FULL_DIR)/build.log; exit 1; }; \
+	echo "build-full: $$(( $$(date +%s) - start )) s"
 
 .PHONY: test-top perf-top build-small build-full run-top
 
@@ -49,9 +61,9 @@ build-small: $(TOP_SMALL_BIN)
 
 build-full: $(TOP_FULL_BIN)
 
-# one test of the list: make run-top TEST=name
+# one test of the list: make run-top TEST=name [CFG=small|full]
 run-top:
-	@line=$$(grep -E "^$(TEST)[[:space:]]" $(TOP_TEST_LIST) | head -n 1); \
+	@line=$$(grep -E "^$(TEST)[[:space:]]+$(or $(CFG),[a-z]+)[[:space:]]" $(TOP_TEST_LIST) | head -n 1); \
 	if [ -z "$(TEST)" ] || [ -z "$$line" ]; then echo "run-top: no test '$(TEST)' in $(TOP_TEST_LIST)"; exit 2; fi; \
 	set -- $$line; name=$$1; cfg=$$2; seed=$$3; shift 3; \
 	$(MAKE) --no-print-directory build-$$cfg || exit 3; \
@@ -59,43 +71,49 @@ run-top:
 	timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
 	  +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; rc=$$?; \
 	grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log; \
-	if [ $$rc = 0 ] && grep -q "^test-top: $$name PASS" $$log; then echo "PASS $$name"; \
-	else tail -n 20 $$log; echo "FAIL $$name (exit $$rc), log $$log"; exit 1; fi
+	if [ $$rc = 0 ] && grep -q "^test-top: $$name PASS" $$log; then echo "PASS $$name ($$cfg)"; \
+	else tail -n 20 $$log; echo "FAIL $$name ($$cfg, exit $$rc), log $$log"; exit 1; fi
 
-# each list line: name, configuration (small or full), seed, extra plusargs
-# the 16-SM model takes longer to build than a test run may last, so test-top builds only the
-# two-SM model and reports every full-configuration test as not run; perf-top builds and runs them
-test-top: TOP_CONFIGS ?= small
-perf-top: TOP_CONFIGS ?= full
+# Each list line holds a name, a configuration (small or full), a seed and extra plusargs, and a
+# name may appear once per configuration. Both models are built, one after the other to bound
+# the memory, and every line runs, full-size lines first because they take longest. A line of a
+# configuration left out of TOP_CONFIGS is reported as not run and does not count as passed.
+TOP_CONFIGS ?= small full
 
-test-top perf-top:
-	@$(MAKE) --no-print-directory $(addprefix build-,$(TOP_CONFIGS))
+test-top:
+	@for cfg in $(TOP_CONFIGS); do $(MAKE) --no-print-directory build-$$cfg || exit 1; done
 	@mkdir -p $(TOP_BUILD)/tb_small/logs $(TOP_BUILD)/tb_full/logs
-	@grep -v '^\s*#' $(TOP_TEST_LIST) | grep -v '^\s*$$' | \
+	@grep -v '^\s*#' $(TOP_TEST_LIST) | grep -v '^\s*$$' | sort -s -k2,2 | \
 	  xargs -P $(TOP_JOBS) -L 1 sh -c 'name=$$0; cfg=$$1; seed=$$2; shift 2; \
 	    log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; rm -f $$log.rc; \
-	    case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) echo "not run: the $$cfg model is built by perf-top" > $$log; exit 0;; esac; \
+	    case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) echo "not run: the $$cfg model is not selected" > $$log; exit 0;; esac; \
 	    timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
 	      +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; \
 	    echo $$? > $$log.rc'
-	@pass=0; fail=0; status=0; \
+	@pass=0; fail=0; skip=0; status=0; \
 	while read name cfg seed rest; do \
 	  case "$$name" in ''|'#'*) continue;; esac; \
-	  case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) [ "$(TOP_CONFIGS)" = full ] && continue;; esac; \
+	  case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) skip=$$((skip+1)); echo "NOT RUN $$name ($$cfg)"; continue;; esac; \
 	  log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; \
 	  rc=$$(cat $$log.rc 2>/dev/null || echo missing); \
-	  grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log 2>/dev/null | sed "s/^/  $$name: /"; \
+	  grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log 2>/dev/null | sed "s/^/  $$name ($$cfg): /"; \
 	  if [ "$$rc" = 0 ] && grep -q "^test-top: $$name PASS" $$log; then \
 	    pass=$$((pass+1)); echo "PASS $$name ($$cfg, seed $$seed)"; \
 	  else \
 	    fail=$$((fail+1)); \
-	    if grep -qE "^$$name( |$$)" $(TOP_KNOWN_FAILURES) 2>/dev/null; then \
-	      reason=$$(grep -E "^$$name( |$$)" $(TOP_KNOWN_FAILURES) | head -n 1 | cut -d' ' -f2-); \
-	      echo "KNOWN FAIL $$name ($$cfg, seed $$seed, exit $$rc): $$reason"; \
+	    known=$$(grep -E "^$$name( |$$)" $(TOP_KNOWN_FAILURES) 2>/dev/null | head -n 1 | cut -d' ' -f2-); \
+	    if [ -n "$$known" ]; then \
+	      echo "KNOWN FAIL $$name ($$cfg, seed $$seed, exit $$rc): $$known"; \
 	    else \
 	      echo "FAIL $$name ($$cfg, seed $$seed, exit $$rc), log $$log"; status=1; \
 	    fi; \
 	  fi; \
 	done < $(TOP_TEST_LIST); \
-	echo "test-top: $$pass passed, $$fail failed"; \
+	echo "test-top: $$pass passed, $$fail failed, $$skip not run"; \
 	exit $$status
+
+# the throughput measurements alone, on the full model
+perf-top:
+	@$(MAKE) --no-print-directory run-top TEST=perf_l2_hit CFG=full; a=$$?; \
+	$(MAKE) --no-print-directory run-top TEST=perf_stream CFG=full; b=$$?; \
+	test $$a = 0 && test $$b = 0

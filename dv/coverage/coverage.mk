@@ -9,8 +9,7 @@ COV_BIN := $(COV_BUILD)/tb_small/Vrvm_tb_top
 COV_TARGET := 90
 COV_TEST_TIMEOUT ?= 600
 
-# at most four simulations at once, the machine is shared
-COV_JOBS ?= 4
+COV_JOBS ?= $(shell nproc)
 
 # -O1 because the instrumented build, not the simulations, dominates the run time
 COV_CFLAGS ?= -O1
@@ -18,7 +17,7 @@ COV_CFLAGS ?= -O1
 COV_VFLAGS := $(TOP_VFLAGS) --coverage-line --coverage-user
 
 # the sources are copied first, so that exclusions and annotation read the text that was built
-$(COV_BIN): $(TOP_RTL_SRC) $(TOP_TB_SRC) $(COV_BIND) $(COV_VLT)
+$(COV_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS) $(COV_BIND) $(COV_VLT)
 	@rm -rf $(COV_BUILD)/src $(COV_BUILD)/tb_small
 	@mkdir -p $(COV_BUILD)/src $(COV_BUILD)/tb_small
 	@cp --parents $^ $(COV_BUILD)/src/
