@@ -30,10 +30,23 @@ check:
 	$(MAKE) --no-print-directory mutants || status=1; \
 	exit $$status
 
-lint:
+# the four lint runs are independent, so under make -j the full-size Verilator run sets the time
+LINT_RUNS := verilator-full verilator-small slang-full slang-small
+
+.PHONY: $(addprefix lint-,$(LINT_RUNS))
+
+lint: $(addprefix lint-,$(LINT_RUNS))
+
+lint-verilator-full:
 	$(VERILATOR_LINT) -f $(RTL_F) --top-module rvm_mss
+
+lint-verilator-small:
 	$(VERILATOR_LINT) -f $(RTL_F) $(SMALL_TOP) --top-module rvm_mss_small
+
+lint-slang-full:
 	slang --quiet -f $(RTL_F) --top rvm_mss
+
+lint-slang-small:
 	slang --quiet -f $(RTL_F) $(SMALL_TOP) --top rvm_mss_small
 
 elab:
