@@ -1,5 +1,4 @@
 // maintenance, scrubber and counter registers
-localparam logic [11:0] CSR_MAINT_STATUS = 12'h104;
 localparam logic [11:0] CSR_MAINT_RANGE_BASE = 12'h108;
 localparam logic [11:0] CSR_MAINT_RANGE_LIMIT = 12'h10C;
 localparam logic [11:0] CSR_SCRUB_INTERVAL = 12'h110;
