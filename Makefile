@@ -54,7 +54,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log syn/elab.ys
 	@echo "elab: passed"
 
-test: test-xbar test-atomic test-sram test-coalescer test-l1 test-l2 test-errq test-top
+test: test-xbar test-atomic test-sram test-coalescer test-l1 test-l2 test-errq test-csr test-top
 
 include dv/xbar/xbar.mk
 include dv/atomic/atomic.mk
