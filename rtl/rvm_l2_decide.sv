@@ -43,6 +43,7 @@ module rvm_l2_decide
     input  logic                                  wb_free,
     input  logic             [   RVM_L2_WB_W-1:0] wb_free_index,
     input  logic             [RVM_LINE_BYTES-1:0] wb_match_mask,
+    input  rvm_sector_mask_t                      wb_match_poison,
     input  logic                                  wb_victim_match,
     output rvm_line_t                             victim_line,
 
@@ -96,6 +97,8 @@ module rvm_l2_decide
     output rvm_sector_mask_t                           mshr_cmd_waiter_sectors,
     output logic                                       mshr_cmd_write,
     output logic                                       mshr_cmd_forward,
+    output logic             [     RVM_LINE_BYTES-1:0] mshr_cmd_forward_mask,
+    output rvm_sector_mask_t                           mshr_cmd_forward_poison,
     output logic                                       wb_cmd,
     output logic                                       wb_cmd_alloc,
     output logic             [        RVM_L2_WB_W-1:0] wb_cmd_index,
@@ -244,6 +247,7 @@ module rvm_l2_decide
     entry_t                 fresh;
     logic                   allocate_victim;
     logic                   rebuild;
+    rvm_sector_mask_t       fill_sectors;
 
     next_entry              = entry;
     lru_new                 = lru;
@@ -264,6 +268,8 @@ module rvm_l2_decide
     mshr_cmd_waiter_sectors = '0;
     mshr_cmd_write          = 1'b0;
     mshr_cmd_forward        = 1'b0;
+    mshr_cmd_forward_mask   = '0;
+    mshr_cmd_forward_poison = '0;
     wb_cmd                  = 1'b0;
     wb_cmd_alloc            = 1'b0;
     wb_cmd_index            = wb_match_index;
@@ -297,6 +303,7 @@ module rvm_l2_decide
     fresh                   = '0;
     allocate_victim         = 1'b0;
     rebuild                 = 1'b0;
+    fill_sectors            = '1;
     fresh.tag               = tag_of(t_line);
     fresh.sys               = t_flit.sys_shared;
 
@@ -351,9 +358,18 @@ module rvm_l2_decide
                   if (!mshr_match) begin
                     mshr_cmd_alloc = 1'b1;
                     mshr_cmd_index = mshr_free_index;
-                    // buffered bytes of the line are copied in, and a fully buffered sector is not read
+                    // buffered bytes of the line are copied in, and a fully buffered sector is not
+                    // read. a fill into a present line takes none for the sectors valid there,
+                    // because those are newer and the install would overwrite them
                     if (wb_match) begin
-                      mshr_cmd_forward    = 1'b1;
+                      fill_sectors = hit && allocating && !force_memory ? ~hit_valid : '1;
+                      mshr_cmd_forward = 1'b1;
+                      mshr_cmd_forward_poison = wb_match_poison & fill_sectors;
+                      for (int s = 0; s < RVM_SECTORS; s++) begin
+                        mshr_cmd_forward_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] =
+                            wb_match_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES]
+                            & {RVM_SECTOR_BYTES{fill_sectors[s]}};
+                      end
                       mshr_cmd_need       = miss_sectors & ~buffered_full;
                       t_next_valid        = 1'b1;
                       t_next.forward      = 1'b1;

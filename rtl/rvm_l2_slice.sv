@@ -242,6 +242,8 @@ module rvm_l2_slice
   rvm_sector_mask_t                            wb_match_poison;
   rvm_sector_data_t [   RVM_SECTORS-1:0]       wb_forward_data;
   logic                                        mshr_cmd_forward;
+  logic             [RVM_LINE_BYTES-1:0]       mshr_cmd_forward_mask;
+  rvm_sector_mask_t                            mshr_cmd_forward_poison;
   logic                                        wb_free;
   logic             [   RVM_L2_WB_W-1:0]       wb_free_index;
   logic                                        wb_cmd;
@@ -449,6 +451,7 @@ module rvm_l2_slice
       .wb_free                (wb_free),
       .wb_free_index          (wb_free_index),
       .wb_match_mask          (wb_match_mask),
+      .wb_match_poison        (wb_match_poison),
       .wb_victim_match        (wb_victim_match),
       .victim_line            (victim_line),
       .lock_free_valid        (lock_free_valid),
@@ -490,6 +493,8 @@ module rvm_l2_slice
       .mshr_cmd_waiter_sectors(mshr_cmd_waiter_sectors),
       .mshr_cmd_write         (mshr_cmd_write),
       .mshr_cmd_forward       (mshr_cmd_forward),
+      .mshr_cmd_forward_mask  (mshr_cmd_forward_mask),
+      .mshr_cmd_forward_poison(mshr_cmd_forward_poison),
       .wb_cmd                 (wb_cmd),
       .wb_cmd_alloc           (wb_cmd_alloc),
       .wb_cmd_index           (wb_cmd_index),
@@ -806,8 +811,8 @@ module rvm_l2_slice
       .cmd_write_mask      (t_flit.byte_mask),
       .cmd_write_data      (t_flit.data),
       .cmd_forward         (mshr_cmd_forward),
-      .cmd_forward_mask    (wb_match_mask),
-      .cmd_forward_poison  (wb_match_poison),
+      .cmd_forward_mask    (mshr_cmd_forward_mask),
+      .cmd_forward_poison  (mshr_cmd_forward_poison),
       .forward_valid       (r_valid && r_stage.forward),
       .forward_index       (r_stage.forward_mshr),
       .forward_data        (wb_forward_data),

@@ -924,6 +924,122 @@ module rvm_l2_tb;
     drain();
   endtask
 
+  // replacement: reference tree pseudo-lru of one set, write-backs seen on the AXI write channel
+  int          writeback_set = -1;
+  rvm_line_t   writebacks   [$];
+
+  always @(posedge clk) begin
+    if (rst_n && wr_req_valid && wr_req_ready
+        && int'(wr_req.line[SliceBits+:$clog2(Sets)]) == writeback_set) begin
+      writebacks.push_back(wr_req.line);
+    end
+  end
+
+  localparam int unsigned WayBits = $clog2(CFG.l2_ways);
+
+  function automatic int model_victim(input logic [CFG.l2_ways-2:0] tree);
+    int unsigned node;
+    node = 0;
+    for (int level = 0; level < WayBits; level++) node = 2 * node + 1 + 32'(tree[node]);
+    return int'(node) - (CFG.l2_ways - 1);
+  endfunction
+
+  // an access turns every node on its path away from the way, a streaming fill turns it toward
+  function automatic logic [CFG.l2_ways-2:0] model_touch(input logic [CFG.l2_ways-2:0] tree,
+                                                         input int way, input bit toward);
+    int unsigned node;
+    bit          upper;
+    node = 0;
+    for (int level = 0; level < WayBits; level++) begin
+      upper      = ((way >> (WayBits - 1 - level)) & 1) == 1;
+      tree[node] = toward ? upper : !upper;
+      node       = 2 * node + 1 + 32'(upper);
+    end
+    return tree;
+  endfunction
+
+  task automatic expect_writebacks(input rvm_line_t expected[$], input string what);
+    repeat (300) @(posedge clk);
+    if (writebacks != expected) begin
+      $display("error: %s: %0d write-backs, first %h, expected %0d, first %h", what,
+               writebacks.size(), writebacks.size() != 0 ? writebacks[0] : '0, expected.size(),
+               expected.size() != 0 ? expected[0] : '0);
+      errors++;
+    end else begin
+      checks++;
+    end
+    writebacks.delete();
+  endtask
+
+  task automatic victim_phase();
+    localparam int unsigned Set = 15;
+    rvm_line_t                 resident  [CFG.l2_ways];
+    logic      [CFG.l2_ways-2:0] tree;
+    rvm_line_t                 expected  [$];
+    rvm_line_t                 streamed;
+    rvm_line_t                 next_line;
+    int                        victim;
+    int                        fallback;
+
+    writeback_set = Set;
+    writebacks.delete();
+    tree = '0;
+
+    // dirty lines take the empty ways from the lowest up
+    for (int w = 0; w < CFG.l2_ways; w++) begin
+      resident[w] = line_in_set(Set, w + 1);
+      issue_write(resident[w], 2'd0, '1, random_data(), RVM_POL_NORMAL);
+      drain();
+      tree = model_touch(tree, w, 1'b0);
+    end
+    for (int n = 0; n < 12; n++) begin
+      int w;
+      w = $urandom_range(0, CFG.l2_ways - 1);
+      issue_read(resident[w], 4'b0001, RVM_POL_NORMAL);
+      drain();
+      tree = model_touch(tree, w, 1'b0);
+    end
+    expect_writebacks(expected, "fill of an empty set");
+
+    // victim order: each new line replaces the way the tree points to
+    for (int n = 0; n < 10; n++) begin
+      victim    = model_victim(tree);
+      next_line = line_in_set(Set, CFG.l2_ways + 1 + n);
+      issue_write(next_line, 2'd0, '1, random_data(), RVM_POL_NORMAL);
+      drain();
+      expected = '{resident[victim]};
+      expect_writebacks(expected, "victim order");
+      resident[victim] = next_line;
+      tree = model_touch(tree, victim, 1'b0);
+      if ($urandom_range(0, 1) == 1) begin
+        int w;
+        w = $urandom_range(0, CFG.l2_ways - 1);
+        issue_read(resident[w], 4'b0001, RVM_POL_NORMAL);
+        drain();
+        tree = model_touch(tree, w, 1'b0);
+      end
+    end
+
+    // victim search: a streaming miss leaves its reserved way as the tree's choice, so the
+    // next miss takes the lowest way not held
+    read_latency = 400;
+    victim       = model_victim(tree);
+    streamed     = line_in_set(Set, 60);
+    issue_read(streamed, 4'hf, RVM_POL_STREAM);
+    tree     = model_touch(tree, victim, 1'b1);
+    fallback = victim == 0 ? 1 : 0;
+    repeat (20) @(posedge clk);
+    next_line = line_in_set(Set, 61);
+    issue_read(next_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    read_latency = 40;
+    expected = '{resident[victim], resident[fallback]};
+    expect_writebacks(expected, "victim search with the tree's way held");
+    resident[victim]   = streamed;
+    resident[fallback] = next_line;
+    writeback_set      = -1;
+  endtask
+
   task automatic send_sysinv(input int unsigned src);
     rvm_req_flit_t flit;
     flit       = '0;
@@ -1240,6 +1356,8 @@ module rvm_l2_tb;
     $display("ecc phase done: %0d checks, %0d errors", checks, errors);
     rmw_tag_phase();
     $display("read-modify-write tag phase done: %0d checks, %0d errors", checks, errors);
+    victim_phase();
+    $display("victim phase done: %0d checks, %0d errors", checks, errors);
     memory_fault_phase();
     $display("memory fault phase done: %0d checks, %0d errors", checks, errors);
     system_phase();
