@@ -1,0 +1,64 @@
+yosys -import
+
+set unit $::env(SYNTH_UNIT)
+set out $::env(SYNTH_OUT)
+set libs [split $::env(SYNTH_CELL_LIBS)]
+set dff_lib $::env(SYNTH_DFF_LIB)
+set macro_libs [split $::env(SYNTH_MACRO_LIBS)]
+set period $::env(SYNTH_PERIOD)
+
+# abc sees no clock-to-output, setup, port delay or wire, so it aims at about 72% of the period
+set target [expr {round($period * 0.72)}]
+
+set dont_use {}
+foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
+  lappend dont_use -dont_use $pattern
+}
+set liberty {}
+foreach lib $libs {
+  lappend liberty -liberty $lib
+}
+set stat_liberty $liberty
+foreach lib $macro_libs {
+  lappend stat_liberty -liberty $lib
+}
+
+# the shared-memory bank planner unrolls past slang's default loop limit
+read_slang -DSYNTHESIS --unroll-limit 100000 -f rtl/rvm_mss.f --top $unit
+
+# the macros become black boxes and every library cell gets its port directions
+foreach lib $macro_libs {
+  read_liberty -lib -overwrite $lib
+}
+foreach lib $libs {
+  read_liberty -lib $lib
+}
+hierarchy -check -top $unit
+
+# han-carlson carries take fewer levels than the default brent-kung map, which the fp32 loop needs
+synth -top $unit -noabc -extra-map +/choices/han-carlson.v
+opt -purge
+
+# flops take the names of the nets they drive, so that paths read in register names
+yosys rename -wire {t:$_*DFF*}
+dfflibmap {*}$dont_use -liberty $dff_lib
+# the stock script stops after mapping, this one also buffers high fanout and resizes gates
+set script "+strash;&get,-n;&fraig,-x;&put;scorr;dc2;strash;&get,-n;&dch,-f;&nf,-D,$target;&put;"
+append script "buffer,-p;upsize,-D,$target;dnsize,-D,$target"
+set constraints [open $out/abc.constr w]
+puts $constraints "set_driving_cell BUFx2_ASAP7_75t_R"
+puts $constraints "set_load 3.898"
+close $constraints
+abc -script $script -D $target -constr $out/abc.constr {*}$dont_use {*}$liberty
+opt_clean -purge
+
+hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
+setundef -zero
+splitnets -ports
+opt_clean -purge
+
+check -assert
+select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$_DLATCH_*
+
+tee -q -o $out/stat.json stat -json -top $unit {*}$stat_liberty
+write_verilog -noattr -noexpr -nohex -nodec $out/netlist.v
