@@ -154,8 +154,9 @@ module rvm_l2_atomic
   assign a_other_dword = a_match_prev ? a_prev_dword : a_older_dword;
 
   // the fp32 operand comes from the loop only when the op in execute writes that very word
-  logic [1:0] x_writes_half;
-  logic [1:0] a_fp_from_loop;
+  logic      [1:0] x_writes_half;
+  logic      [1:0] a_fp_from_loop;
+  rvm_fp32_t       a_fadd_base;
 
   assign x_writes_half[0] = x_exec && (x_wide || !x_half);
   assign x_writes_half[1] = x_exec && (x_wide || x_half);
@@ -163,24 +164,23 @@ module rvm_l2_atomic
   assign a_fp_from_loop[1] = a_match_prev && (a_dword == x_dword) && a_word[0] && x_writes_half[1];
 
   // execute stage registers
-  logic                   x_lane;
-  logic                   x_first;
-  logic                   x_last;
-  logic                   x_two;
-  logic                   x_match_prev;
-  logic                   x_same_dword;
-  rvm_amo_e               x_amo;
-  dword_t                 x_operand;
-  dword_t                 x_compare;
-  rvm_fp32_t              x_operand_unpacked;
-  rvm_sector_data_t       x_base_sector;
-  logic                   x_base_poison;
-  dword_t                 x_other_dword;
-  rvm_fp32_t              x_other_unpacked   [2];
-  logic             [1:0] x_fp_from_loop;
-  rvm_fp32_t              x_fp_other;
-  logic                   x_is_fadd;
-  meta_t                  x_meta;
+  logic             x_lane;
+  logic             x_first;
+  logic             x_last;
+  logic             x_two;
+  logic             x_match_prev;
+  logic             x_same_dword;
+  rvm_amo_e         x_amo;
+  dword_t           x_operand;
+  dword_t           x_compare;
+  rvm_fp32_t        x_operand_unpacked;
+  rvm_sector_data_t x_base_sector;
+  logic             x_base_poison;
+  dword_t           x_other_dword;
+  rvm_fp32_t        x_other_unpacked   [2];
+  rvm_fp32_t        x_fadd_base;
+  logic             x_is_fadd;
+  meta_t            x_meta;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) x_valid <= 1'b0;
@@ -209,8 +209,7 @@ module rvm_l2_atomic
       x_other_dword <= a_other_dword;
       x_other_unpacked[0] <= rvm_fp32_unpack(a_other_dword[31:0]);
       x_other_unpacked[1] <= rvm_fp32_unpack(a_other_dword[63:32]);
-      x_fp_from_loop <= a_fp_from_loop;
-      x_fp_other <= rvm_fp32_unpack(a_word[0] ? a_other_dword[63:32] : a_other_dword[31:0]);
+      x_fadd_base <= a_fadd_base;
       x_is_fadd <= a_op.amo == RVM_AMO_FADD;
       x_meta.lane_valid <= a_op.lane_valid;
       x_meta.poison <= a_op.poison;
@@ -256,18 +255,8 @@ module rvm_l2_atomic
   assign less_signed      = $signed(signed_value) < $signed(signed_operand);
   assign less_unsigned    = value < unsigned_operand;
 
-  rvm_fp32_t fadd_base;
-
-  always_comb begin
-    unique case (x_fp_from_loop)
-      2'b01:   fadd_base = r_unpacked[0];
-      2'b10:   fadd_base = r_unpacked[1];
-      default: fadd_base = x_fp_other;
-    endcase
-  end
-
   rvm_l2_atomic_fadd u_fadd (
-      .a           (fadd_base),
+      .a           (x_fadd_base),
       .b           (x_operand_unpacked),
       .sum         (fadd_sum),
       .sum_unpacked(fadd_unpacked)
@@ -314,6 +303,17 @@ module rvm_l2_atomic
   end
 
   assign old_value = x_exec ? value : '0;
+
+  // the next fadd takes its base straight from this cycle's result, so the loop has no select
+  // at the adder input and its select signals come from registers
+  always_comb begin
+    unique case (a_fp_from_loop)
+      2'b01: a_fadd_base = new_unpacked[0];
+      2'b10: a_fadd_base = new_unpacked[1];
+      default:
+      a_fadd_base = rvm_fp32_unpack(a_word[0] ? a_other_dword[63:32] : a_other_dword[31:0]);
+    endcase
+  end
 
   // result register
   rvm_sector_data_t new_sector;
