@@ -24,7 +24,8 @@ test-errq: build-errq
 	echo "test-errq: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
 
-CSR_SRCS := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_csr_counters.sv rtl/rvm_csr.sv rtl/rvm_maint.sv dv/csr/rvm_csr_tb.sv
+CSR_SRCS := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_csr_counters.sv rtl/rvm_csr.sv rtl/rvm_err_log.sv \
+  rtl/rvm_maint.sv dv/csr/rvm_csr_tb.sv
 
 .PHONY: build-csr test-csr
 

@@ -65,6 +65,11 @@ module rvm_csr_tb;
   logic           [         LostW-1:0] err_lost;
   logic                                irq;
   logic                                maint_hold;
+  rvm_err_drop_t                       source_dropped    [Sources];
+  logic           [       Sources-1:0] source_ready;
+  rvm_err_rec_t                        source_rec        [Sources];
+  logic                                funnel_valid;
+  rvm_err_rec_t                        funnel_rec;
   logic           [           Sms-1:0] l1_drained;
   logic                                sweep_start;
   rvm_sweep_cmd_t                      sweep_cmd;
@@ -110,6 +115,22 @@ module rvm_csr_tb;
       .err                  (err),
       .err_lost             (err_lost),
       .irq                  (irq)
+  );
+
+  // funnel with drops only, its records are not used here
+  rvm_err_log #(
+      .SOURCES(Sources)
+  ) u_err_log (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  ('0),
+      .in_ready  (source_ready),
+      .in_rec    (source_rec),
+      .in_dropped(source_dropped),
+      .out_valid (funnel_valid),
+      .out_ready (1'b1),
+      .out_rec   (funnel_rec),
+      .lost      (err_lost)
   );
 
   rvm_maint #(
@@ -341,7 +362,10 @@ module rvm_csr_tb;
       axi_write_beat[p] = ($urandom % 100) < event_percent;
     end
     xbar_stall = ($urandom % 100) < event_percent;
-    err_lost   = (($urandom % 100) < lost_percent) ? LostW'(1 + $urandom % 3) : '0;
+    for (int i = 0; i < Sources; i++) begin
+      source_rec[i]     = '0;
+      source_dropped[i] = (($urandom % 100) < lost_percent) ? RVM_ERR_DROP_W'(1 + $urandom % 3) : '0;
+    end
   end
 
   always @(posedge clk) begin
@@ -382,7 +406,7 @@ module rvm_csr_tb;
         end
       end
 
-      lost_total += err_lost;
+      for (int i = 0; i < Sources; i++) lost_total += source_dropped[i];
       cycle++;
       if (cycle > Watchdog) begin
         $display("csr: watchdog expired");
@@ -529,11 +553,10 @@ module rvm_csr_tb;
     write_reg(RegErrOverflow, 0, 1'b0);
     @(negedge clk);
     lost_total   = 0;
-    lost_percent = 20;
+    lost_percent = 5;
     repeat (300) @(negedge clk);
     lost_percent = 0;
-    @(negedge clk);
-    @(negedge clk);
+    repeat (4) @(negedge clk);
     read_reg(RegErrOverflow, value);
     check(value == lost_total, $sformatf("ERR_OVERFLOW %0d, %0d records lost at the sources", value, lost_total));
     read_reg(RegIrqStatus, value);
