@@ -54,7 +54,8 @@ module rvm_l2_amo_path
     output logic      [RVM_FLIT_ID_W-1:0]       rsp_id,
     output rvm_warp_t                           rsp_warp,
     output logic      [              1:0][63:0] rsp_old,
-    output logic                                rsp_poison
+    output logic                                rsp_poison,
+    output logic                                idle
 );
 
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
@@ -89,6 +90,7 @@ module rvm_l2_amo_path
 
   // the result of an atomic takes the data stage of the pass issued five cycles after it
   assign bubble   = bubbles[0];
+  assign idle     = outstanding == '0 && !rsp_valid;
   assign admit_ok = !pair_block && 32'(outstanding) < Slots;
 
   // a line stays busy from the update stage of its atomic until the result is in the array

@@ -74,6 +74,10 @@ module rvm_l2_decide
     input logic sys_present,
     input logic mshr_sys_pending,
 
+    // maintenance pass
+    input logic           [$clog2(CFG.l2_ways)-1:0] maint_way,
+    input rvm_sweep_cmd_t                           sweep_cmd,
+
     // tag and replacement updates
     output entry_t [CFG.l2_ways-1:0] next_entry,
     output logic   [CFG.l2_ways-2:0] lru_new,
@@ -122,7 +126,9 @@ module rvm_l2_decide
     output logic                                       sysinv_start,
     output logic                                       sysinv_queue,
     output logic                                       sysinv_now,
-    output logic                                       sweep_finish
+    output logic                                       sweep_finish,
+    output logic                                       maint_retry,
+    output logic                                       lookup_hit
 );
 
   localparam int unsigned Ways = CFG.l2_ways;
@@ -230,10 +236,13 @@ module rvm_l2_decide
         end
       end
     end
+    // a maintenance pass names its way
+    if (t_kind == PASS_MAINT) victim = maint_way;
     victim_dirty = entry[victim].dirty & entry[victim].valid;
     victim_line  = line_of(entry[victim].tag, t_set);
-    evict_ok     = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));
   end
+
+  assign evict_ok = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));
 
   // decisions
   always_comb begin
@@ -246,6 +255,7 @@ module rvm_l2_decide
     logic             [1:0] sector;
     entry_t                 fresh;
     logic                   allocate_victim;
+    logic                   write_back;
     logic                   rebuild;
     rvm_sector_mask_t       fill_sectors;
 
@@ -301,7 +311,10 @@ module rvm_l2_decide
     hit_sectors             = force_memory ? '0 : t_flit.sectors & (hit ? hit_valid : '0);
     miss_sectors            = t_flit.sectors & ~hit_sectors;
     fresh                   = '0;
+    lookup_hit              = t_flit.kind == RVM_REQ_READ ? miss_sectors == '0 : present;
     allocate_victim         = 1'b0;
+    write_back              = 1'b0;
+    maint_retry             = 1'b0;
     rebuild                 = 1'b0;
     fill_sectors            = '1;
     fresh.tag               = tag_of(t_line);
@@ -659,6 +672,20 @@ module rvm_l2_decide
           end
         end
 
+        PASS_MAINT: begin
+          // maintenance: write back the way if it is dirty and in scope, then invalidate it if asked
+          if (entry[victim].valid != '0 && (!sweep_cmd.ranged
+              || (victim_line >= sweep_cmd.base && victim_line <= sweep_cmd.limit))) begin
+            if (victim_dirty != '0 && (!wb_free || wb_victim_match)) begin
+              maint_retry = 1'b1;
+            end else begin
+              write_back               = 1'b1;
+              next_entry[victim].dirty = '0;
+              if (sweep_cmd.invalidate) next_entry[victim] = '0;
+            end
+          end
+        end
+
         default: begin
           // sweep: system-shared lines are clean and simply dropped
           for (int w = 0; w < Ways; w++) begin
@@ -675,24 +702,24 @@ module rvm_l2_decide
       lru_new = plru_update(lru, victim,
                             t_flit.kind != RVM_REQ_ATOMIC && t_flit.policy == RVM_POL_STREAM);
       lru_write = 1'b1;
-      if (victim_dirty != '0) begin
-        t_next_valid      = 1'b1;
-        t_next.op         = DOP_EVICT;
-        t_next.access     = 1'b1;
-        t_next.way        = victim;
-        t_next.sectors    = '1;
-        t_next.line       = victim_line;
-        t_next.poison     = entry[victim].poison;
-        t_next.wb_line    = 1'b1;
-        t_next.wb_index   = wb_free_index;
-        t_next.wb_sectors = victim_dirty;
-        wb_cmd            = 1'b1;
-        wb_cmd_alloc      = 1'b1;
-        wb_cmd_index      = wb_free_index;
-        wb_cmd_line       = victim_line;
-        for (int s = 0; s < RVM_SECTORS; s++) begin
-          wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
-        end
+    end
+    if ((allocate_victim || write_back) && victim_dirty != '0) begin
+      t_next_valid      = 1'b1;
+      t_next.op         = DOP_EVICT;
+      t_next.access     = 1'b1;
+      t_next.way        = victim;
+      t_next.sectors    = '1;
+      t_next.line       = victim_line;
+      t_next.poison     = entry[victim].poison;
+      t_next.wb_line    = 1'b1;
+      t_next.wb_index   = wb_free_index;
+      t_next.wb_sectors = victim_dirty;
+      wb_cmd            = 1'b1;
+      wb_cmd_alloc      = 1'b1;
+      wb_cmd_index      = wb_free_index;
+      wb_cmd_line       = victim_line;
+      for (int s = 0; s < RVM_SECTORS; s++) begin
+        wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
       end
     end
 

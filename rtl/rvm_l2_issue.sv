@@ -25,6 +25,9 @@ module rvm_l2_issue
     input logic      [          $clog2(CFG.l2_sets)-1:0] install_set,
     input logic                                          sweep_valid,
     input logic      [          $clog2(CFG.l2_sets)-1:0] sweep_set,
+    input logic                                          maint_valid,
+    input logic      [          $clog2(CFG.l2_sets)-1:0] maint_set,
+    input logic                                          hold_new,
     input logic                                          replay_valid,
     input req_flit_t                                     replay_flit,
     input logic      [$clog2(CFG.l2_replay_depth+1)-1:0] replay_count,
@@ -42,6 +45,7 @@ module rvm_l2_issue
     output logic                           a_lock,
     output logic                           a_install,
     output logic                           a_sweep,
+    output logic                           a_maint,
     output logic                           amo_issue,
     output logic                           amo_issue_pair,
     output logic                           tag_read,
@@ -124,21 +128,23 @@ module rvm_l2_issue
   assign a_lock = go && lock_valid;
   assign a_install = go && !a_lock && install_valid && !install_inflight;
   assign a_sweep = go && !a_lock && !a_install && sweep_valid;
-  assign a_replay = go && !a_lock && !a_install && !a_sweep && replay_valid && amo_replay_ok
-                  && !replay_inflight && replay_wake && job_room;
-  assign a_new = go && !a_lock && !a_install && !a_sweep && !a_replay && in_valid && amo_new_ok
-               && job_room && replay_room;
+  assign a_maint = go && !a_lock && !a_install && !a_sweep && maint_valid;
+  assign a_replay = go && !a_lock && !a_install && !a_sweep && !a_maint && replay_valid
+                  && amo_replay_ok && !replay_inflight && replay_wake && job_room;
+  assign a_new = go && !a_lock && !a_install && !a_sweep && !a_maint && !a_replay && in_valid
+               && amo_new_ok && job_room && replay_room && !hold_new;
 
   assign amo_issue = (a_replay && replay_flit.kind == RVM_REQ_ATOMIC)
                    || (a_new && in_flit.kind == RVM_REQ_ATOMIC);
   assign amo_issue_pair = (a_replay ? replay_flit.amo_valid : in_flit.amo_valid) == 2'b11;
 
   always_comb begin
-    tag_read     = a_lock || a_install || a_sweep || a_replay || a_new;
+    tag_read     = a_lock || a_install || a_sweep || a_maint || a_replay || a_new;
     tag_read_set = '0;
     if (a_lock) tag_read_set = lock_set;
     else if (a_install) tag_read_set = install_set;
     else if (a_sweep) tag_read_set = sweep_set;
+    else if (a_maint) tag_read_set = maint_set;
     else if (a_replay) tag_read_set = set_of(replay_flit.line);
     else tag_read_set = set_of(in_flit.line);
   end
@@ -160,6 +166,7 @@ module rvm_l2_issue
       if (a_lock) t_kind <= PASS_LOCK;
       else if (a_install) t_kind <= PASS_INSTALL;
       else if (a_sweep) t_kind <= PASS_SWEEP;
+      else if (a_maint) t_kind <= PASS_MAINT;
       else t_kind <= PASS_REQ;
       install_inflight <= a_install;
     end
@@ -194,7 +201,7 @@ module rvm_l2_issue
   else $error("rvm_l2_issue: flit arrived without a credit");
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !a_new && !tag_read);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {a_lock, a_install, a_sweep, a_replay, a_new}
+      {a_lock, a_install, a_sweep, a_maint, a_replay, a_new}
   ));
 `endif
 

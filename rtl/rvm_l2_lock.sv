@@ -66,7 +66,8 @@ module rvm_l2_lock
     input logic                                       correct_poison,
     input logic                                       correct_fix,
 
-    output logic released
+    output logic released,
+    output logic idle
 );
 
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
@@ -193,6 +194,8 @@ module rvm_l2_lock
     if (result_rmw) data[result_index] <= result_merged;
     if (result_fix_read) data[result_index] <= result_read;
   end
+
+  assign idle = state == '{default: LOCK_FREE};
 
   assign released = (pass_valid && pass_done)
                   || (result_fix_read && !(result_single || result_double));

@@ -1,11 +1,12 @@
 package rvm_l2_pkg;
 
   // passes through the tag pipeline
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     PASS_REQ,
     PASS_LOCK,
     PASS_INSTALL,
-    PASS_SWEEP
+    PASS_SWEEP,
+    PASS_MAINT
   } rvm_l2_pass_e;
 
   // data array use of a pass

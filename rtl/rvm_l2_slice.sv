@@ -37,9 +37,19 @@ module rvm_l2_slice
     input  rvm_mem_wr_rsp_t  wr_rsp,
 
     // error records
-    output logic         err_valid,
-    input  logic         err_ready,
-    output rvm_err_rec_t err
+    output logic          err_valid,
+    input  logic          err_ready,
+    output rvm_err_rec_t  err,
+    output rvm_err_drop_t err_dropped,
+
+    // maintenance, scrubbing and events
+    input  logic                  sweep_start,
+    input  rvm_sweep_cmd_t        sweep_cmd,
+    output logic                  sweep_busy,
+    /* verilator lint_off UNUSEDSIGNAL */  // the patrol scrubber is not built yet
+    input  logic           [15:0] scrub_interval,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output rvm_l2_events_t        events
 );
 
   localparam int unsigned Ways = CFG.l2_ways;
@@ -300,6 +310,7 @@ module rvm_l2_slice
   logic                                        lock_pass_poison;
   rvm_sector_data_t                            lock_pass_data;
   logic                                        lock_released;
+  logic                                        lock_idle;
 
   // atomics
   logic                                        amo_admit_ok;
@@ -321,13 +332,37 @@ module rvm_l2_slice
   rvm_warp_t                                   amo_rsp_warp;
   logic             [               1:0][63:0] amo_rsp_old;
   logic                                        amo_rsp_poison;
+  logic                                        amo_idle;
+
+  // maintenance sweep
+  localparam int unsigned MshrCountW = $clog2(CFG.l2_mshrs + 1);
+  localparam int unsigned WbEntries = 1 << RVM_L2_WB_W;
+  logic                       maint_valid;
+  logic [      SetW-1:0]      maint_set;
+  logic [      WayW-1:0]      maint_pass_way;
+  logic                       maint_retry;
+  logic                       a_maint;
+  logic                       drained;
+  logic                       writes_done;
+  logic [MshrCountW-1:0]      mshr_count;
+  logic [ WbEntries-1:0]      wb_busy;
+  logic [ WbEntries-1:0][1:0] wb_errors;
+  logic                       lookup_hit;
+
+  // events
+  logic [           1:0]      corrected_count;
+  logic [           1:0]      uncorrectable_count;
+  logic [           1:0]      maint_error_count;
+  logic                       maint_poisoned;
+  logic                       maint_lost;
+  logic                       tag_rec_double;
 
   // system invalidation sweep
-  logic                                        sweep_issue_valid;
-  logic             [          SetW-1:0]       sweep_issue_set;
-  logic                                        sweep_active;
-  logic                                        sys_present;
-  logic                                        set_sys;
+  logic                       sweep_issue_valid;
+  logic [      SetW-1:0]      sweep_issue_set;
+  logic                       sweep_active;
+  logic                       sys_present;
+  logic                       set_sys;
 
   rvm_l2_issue #(
       .CFG       (CFG),
@@ -349,6 +384,9 @@ module rvm_l2_slice
       .install_set   (install_set),
       .sweep_valid   (sweep_issue_valid),
       .sweep_set     (sweep_issue_set),
+      .maint_valid   (maint_valid),
+      .maint_set     (maint_set),
+      .hold_new      (sweep_busy),
       .replay_valid  (replay_head_valid),
       .replay_flit   (replay_head),
       .replay_count  (replay_count),
@@ -362,6 +400,7 @@ module rvm_l2_slice
       .a_lock        (a_lock),
       .a_install     (a_install),
       .a_sweep       (a_sweep),
+      .a_maint       (a_maint),
       .amo_issue     (amo_issue),
       .amo_issue_pair(amo_issue_pair),
       .tag_read      (tag_read),
@@ -473,6 +512,10 @@ module rvm_l2_slice
       .install_poison         (install_poison),
       .install_data           (install_data),
       .sweep_active           (sweep_active),
+      .maint_way              (maint_pass_way),
+      .sweep_cmd              (sweep_cmd),
+      .maint_retry            (maint_retry),
+      .lookup_hit             (lookup_hit),
       .sys_present            (sys_present),
       .mshr_sys_pending       (mshr_sys_pending),
       .next_entry             (next_entry),
@@ -557,8 +600,43 @@ module rvm_l2_slice
       .set_sys       (set_sys),
       .sys_present   (sys_present),
       .sysinv_pending(sysinv_pending),
-      .sysinv_sent   (sysinv_sent)
+      .sysinv_sent   (sysinv_sent),
+      .sweep_start   (sweep_start),
+      .sweep_busy    (sweep_busy),
+      .drained       (drained),
+      .writes_done   (writes_done),
+      .maint_valid   (maint_valid),
+      .maint_set     (maint_set),
+      .maint_issue   (a_maint),
+      .maint_pass    (t_valid && t_kind == PASS_MAINT),
+      .maint_retry   (maint_retry),
+      .maint_pass_way(maint_pass_way)
   );
+
+  // the sweep starts once every request taken before it has left the slice, and it ends when every
+  // write-back has its final response. an entry is given up after its third error response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_count <= '0;
+      wb_busy    <= '0;
+      wb_errors  <= '0;
+    end else begin
+      mshr_count <= mshr_count + MshrCountW'(t_valid && mshr_cmd && mshr_cmd_alloc)
+                  - MshrCountW'(mshr_released);
+      if (wr_rsp_valid) begin
+        if (!wr_rsp.error || wb_errors[wr_rsp.entry] == 2'd2) wb_busy[wr_rsp.entry] <= 1'b0;
+        wb_errors[wr_rsp.entry] <= wb_errors[wr_rsp.entry] + 1'b1;
+      end
+      if (t_valid && wb_cmd && wb_cmd_alloc) begin
+        wb_busy[wb_cmd_index]   <= 1'b1;
+        wb_errors[wb_cmd_index] <= '0;
+      end
+    end
+  end
+
+  assign drained = replay_count == '0 && mshr_count == '0 && lock_idle && amo_idle && !install_valid
+                 && !sweep_active && !t_valid && !d_valid && !r_valid;
+  assign writes_done = wb_busy == '0 && !t_valid && !d_valid && !r_valid;
 
 
 
@@ -685,7 +763,8 @@ module rvm_l2_slice
       .correct_sector(error_sector),
       .correct_poison(r_stage.poison[error_sector]),
       .correct_fix(array_double[error_sector]),
-      .released(lock_released)
+      .released(lock_released),
+      .idle(lock_idle)
   );
 
   // atomics
@@ -735,7 +814,8 @@ module rvm_l2_slice
       .rsp_id        (amo_rsp_id),
       .rsp_warp      (amo_rsp_warp),
       .rsp_old       (amo_rsp_old),
-      .rsp_poison    (amo_rsp_poison)
+      .rsp_poison    (amo_rsp_poison),
+      .idle          (amo_idle)
   );
 
 
@@ -995,8 +1075,42 @@ module rvm_l2_slice
       .rec_room (record_room),
       .err_valid(err_valid),
       .err_ready(err_ready),
-      .err      (err)
+      .err      (err),
+      .dropped  (err_dropped)
   );
+
+  // events, one increment per cycle each. two records of a kind in one cycle are counted over two
+  // cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_count     <= '0;
+      uncorrectable_count <= '0;
+      maint_error_count   <= '0;
+    end else begin
+      corrected_count <= corrected_count + 2'(tag_rec_valid && !tag_rec_double)
+                       + 2'(data_rec_valid && !read_double) - 2'(corrected_count != '0);
+      uncorrectable_count <= uncorrectable_count + 2'(tag_rec_valid && tag_rec_double)
+                           + 2'(data_rec_valid && read_double) - 2'(uncorrectable_count != '0);
+      maint_error_count <= maint_error_count + 2'(sweep_busy && maint_poisoned)
+                         + 2'(sweep_busy && maint_lost) - 2'(maint_error_count != '0);
+    end
+  end
+
+  assign maint_poisoned = r_valid && r_stage.op == DOP_EVICT && wb_line_poison != '0;
+  assign maint_lost     = wb_err_valid && wb_err.event_type == RVM_EV_LOST_WRITE;
+  assign tag_rec_double = tag_rec.event_type == RVM_EV_TAG_DOUBLE;
+
+  always_comb begin
+    events = '0;
+    events.hit               = t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
+                             && !do_replay && lookup_hit;
+    events.miss              = t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
+                             && !do_replay && !lookup_hit;
+    events.ecc_corrected = corrected_count != '0;
+    events.ecc_uncorrectable = uncorrectable_count != '0;
+    events.replay = replay_push;
+    events.maint_error = maint_error_count != '0;
+  end
 
 
 `ifndef SYNTHESIS

@@ -29,16 +29,39 @@ module rvm_l2_sweep
 
     // acknowledgments owed to each SM
     output logic [CFG.num_sms-1:0] sysinv_pending,
-    input  logic [CFG.num_sms-1:0] sysinv_sent
+    input  logic [CFG.num_sms-1:0] sysinv_sent,
+
+    // maintenance sweep, one set and way per pass
+    input  logic                           sweep_start,
+    output logic                           sweep_busy,
+    input  logic                           drained,
+    input  logic                           writes_done,
+    output logic                           maint_valid,
+    output logic [$clog2(CFG.l2_sets)-1:0] maint_set,
+    input  logic                           maint_issue,
+    input  logic                           maint_pass,
+    input  logic                           maint_retry,
+    output logic [$clog2(CFG.l2_ways)-1:0] maint_pass_way
 );
 
   localparam int unsigned Sets = CFG.l2_sets;
   localparam int unsigned SetW = $clog2(Sets);
 
-  logic                   issue_done;
-  logic [CFG.num_sms-1:0] current;
-  logic [CFG.num_sms-1:0] next;
-  logic [       Sets-1:0] set_has_sys;
+  typedef enum logic [1:0] {
+    MAINT_IDLE,
+    MAINT_DRAIN,
+    MAINT_WALK,
+    MAINT_FLUSH
+  } maint_state_e;
+
+  maint_state_e                           maint_state;
+  logic                                   walk_done;
+  logic         [$clog2(CFG.l2_ways)-1:0] maint_way;
+
+  logic                                   issue_done;
+  logic         [        CFG.num_sms-1:0] current;
+  logic         [        CFG.num_sms-1:0] next;
+  logic         [               Sets-1:0] set_has_sys;
 
   assign issue_valid = active && !issue_done;
   assign sys_present = set_has_sys != '0;
@@ -84,7 +107,55 @@ module rvm_l2_sweep
     end
   end
 
+  // maintenance walk: a pass that finds the write-back buffer full rewinds the walk to its way,
+  // and the passes issued after it are repeated, which changes nothing
+  assign sweep_busy  = maint_state != MAINT_IDLE;
+  assign maint_valid = maint_state == MAINT_WALK && !walk_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_state    <= MAINT_IDLE;
+      maint_set      <= '0;
+      maint_way      <= '0;
+      maint_pass_way <= '0;
+      walk_done      <= 1'b0;
+    end else begin
+      maint_pass_way <= maint_way;
+      unique case (maint_state)
+        MAINT_IDLE: begin
+          if (sweep_start) maint_state <= MAINT_DRAIN;
+        end
+        MAINT_DRAIN: begin
+          if (drained) begin
+            maint_state <= MAINT_WALK;
+            maint_set   <= '0;
+            maint_way   <= '0;
+            walk_done   <= 1'b0;
+          end
+        end
+        MAINT_WALK: begin
+          if (maint_issue) begin
+            {maint_set, maint_way} <= {maint_set, maint_way} + 1'b1;
+            if ({maint_set, maint_way} == '1) walk_done <= 1'b1;
+          end
+          if (maint_pass && maint_retry) begin
+            maint_set <= t_set;
+            maint_way <= maint_pass_way;
+            walk_done <= 1'b0;
+          end
+          if (walk_done && !maint_pass) maint_state <= MAINT_FLUSH;
+        end
+        default: begin
+          if (writes_done) maint_state <= MAINT_IDLE;
+        end
+      endcase
+    end
+  end
+
 `ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) maint_issue |-> maint_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> maint_state == MAINT_IDLE)
+  else $error("rvm_l2_sweep: maintenance sweep started while one runs");
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> issue_valid);
 `endif
 

@@ -32,6 +32,11 @@ module rvm_l2_tb;
   logic             err_valid;
   logic             err_ready;
   rvm_err_rec_t     err;
+  rvm_err_drop_t    err_dropped;
+  logic             sweep_start;
+  rvm_sweep_cmd_t   sweep_cmd;
+  logic             sweep_busy;
+  rvm_l2_events_t   events;
 
   rvm_l2_slice #(
       .CFG(CFG)
@@ -61,7 +66,13 @@ module rvm_l2_tb;
       .wr_rsp       (wr_rsp),
       .err_valid    (err_valid),
       .err_ready    (err_ready),
-      .err          (err)
+      .err          (err),
+      .err_dropped  (err_dropped),
+      .sweep_start  (sweep_start),
+      .sweep_cmd    (sweep_cmd),
+      .sweep_busy   (sweep_busy),
+      .scrub_interval(16'd0),
+      .events       (events)
   );
 
   initial clk = 1'b0;
@@ -1040,6 +1051,118 @@ module rvm_l2_tb;
     writeback_set      = -1;
   endtask
 
+  // maintenance sweeps: the slice takes no flit while busy, so no credit comes back a cycle later
+  bit          sweep_was_busy;
+  int unsigned maint_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && sweep_was_busy && sweep_busy && req_credit) begin
+      $display("error: a flit was taken during a maintenance sweep");
+      errors++;
+    end
+    if (rst_n && events.maint_error) maint_errors++;
+    sweep_was_busy <= rst_n && sweep_busy;
+  end
+
+  function automatic bit in_scope(input rvm_line_t line, input bit ranged, input rvm_line_t base,
+                                  input rvm_line_t limit);
+    return !ranged || (line >= base && line <= limit);
+  endfunction
+
+  task automatic run_sweep(input bit invalidate, input bit ranged, input rvm_line_t base,
+                           input rvm_line_t limit);
+    rvm_line_t   lines     [$];
+    bit          resident  [rvm_line_t];
+    int unsigned start;
+    foreach (reference.image[line]) begin
+      lines.push_back(line);
+      resident[line] = way_of(line) >= 0;
+    end
+    @(negedge clk);
+    sweep_cmd.invalidate = invalidate;
+    sweep_cmd.ranged     = ranged;
+    sweep_cmd.base       = base;
+    sweep_cmd.limit      = limit;
+    sweep_start          = 1'b1;
+    @(negedge clk);
+    sweep_start = 1'b0;
+    if (!sweep_busy) begin
+      $display("error: sweep_busy low in the cycle after sweep_start");
+      errors++;
+    end
+    start = cycle;
+    while (sweep_busy && cycle - start < 50000) @(negedge clk);
+    if (sweep_busy) begin
+      $display("error: maintenance sweep did not finish");
+      errors++;
+    end
+    // every write-back has its response, so memory holds every line in scope
+    foreach (lines[i]) begin
+      rvm_line_t line;
+      line = lines[i];
+      if (in_scope(line, ranged, base, limit)) begin
+        checks++;
+        if (memory_line(line) != reference.get(line)) begin
+          $display("error: line %h in scope differs in memory after the sweep", line);
+          errors++;
+        end
+        if (invalidate && way_of(line) >= 0) begin
+          $display("error: line %h still valid after an invalidating sweep", line);
+          errors++;
+        end
+      end
+      if (resident[line] && way_of(line) < 0 && !(invalidate && in_scope(line, ranged, base, limit)))
+      begin
+        $display("error: line %h lost by a sweep that did not cover it", line);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic sweep_phase();
+    rvm_line_t line;
+    rvm_line_t base;
+    rvm_line_t limit;
+
+    // write back everything, lines stay valid
+    random_phase(800, 4, 20);
+    run_sweep(1'b0, 1'b0, '0, '0);
+    random_phase(400, 4, 20);
+    drain();
+
+    // invalidate a range that holds resident and absent lines
+    base  = line_in_set(0, 5);
+    limit = line_in_set(2, 12);
+    run_sweep(1'b1, 1'b1, base, limit);
+    check_all_lines();
+
+    // invalidate all while a fill is outstanding and new requests wait at the input
+    random_phase(400, 4, 20);
+    read_latency = 300;
+    line = line_in_set(9, 70);
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    repeat (20) @(posedge clk);
+    fork
+      run_sweep(1'b1, 1'b0, '0, '0);
+      begin
+        repeat (5) @(posedge clk);
+        issue_read(line_in_set(9, 71), 4'hf, RVM_POL_NORMAL);
+        issue_write(line_in_set(9, 72), 2'd1, '1, random_data(), RVM_POL_NORMAL);
+      end
+    join
+    read_latency = 40;
+    drain();
+    if (way_of(line) >= 0) begin
+      $display("error: line %h filled during an invalidating sweep is still valid", line);
+      errors++;
+    end
+    check_all_lines();
+    if (maint_errors != 0) begin
+      $display("error: %0d maintenance errors counted without a fault", maint_errors);
+      errors++;
+    end
+  endtask
+
   task automatic send_sysinv(input int unsigned src);
     rvm_req_flit_t flit;
     flit       = '0;
@@ -1329,6 +1452,8 @@ module rvm_l2_tb;
     read_latency     = 40;
     write_latency    = 20;
     write_error_rate = 0;
+    sweep_start      = 1'b0;
+    sweep_cmd        = '0;
     rst_n            = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1381,6 +1506,8 @@ module rvm_l2_tb;
     reset_phase();
     $display("reset phase done: %0d checks, %0d errors", checks, errors);
     check_all_lines();
+    sweep_phase();
+    $display("sweep phase done: %0d checks, %0d errors", checks, errors);
 
     $display(
         "l2 slice test: %0d checks, %0d errors, %0d cycles, %0d memory reads, %0d memory writes",
