@@ -1259,6 +1259,13 @@ A write-back that fails three times is handled as any other lost write (a
 sets WUSER and makes a ``POISON_WRITE`` record as usual. Each such write-back
 of the operation also adds 1 to ``MAINT_STATUS.ERRORS``.
 
+Each slice walks its sets and ways in order, one way per cycle when the
+write-back buffer has room, so an operation takes at least ``l2_sets *
+l2_ways`` cycles (2,048 at the default sizes) after the L1s have drained, plus
+the write-backs. A line in scope that is valid and dirty is written back whole
+(every dirty sector in one burst). A poisoned sector is written back with WUSER
+set and stays poisoned in a line that stays valid.
+
 A write of ``MAINT_CMD`` while ``BUSY`` is set, or with ``OP`` 3, is answered
 with ``apb_pslverr`` and has no effect. The range registers and ``HASH.SELECT``
 are sampled when an operation starts and may be written while it runs. A range
@@ -1799,6 +1806,3 @@ Patrol scrubber
    ECC errors are found only by requests. ``SCRUB_INTERVAL`` can be written
    and read back but has no effect.
 
-Maintenance sweeps
-   The slices do not yet sweep. A maintenance operation holds every L1 and
-   never completes, so it must not be started in the current build.

@@ -126,7 +126,7 @@ module rvm_l2_slice
   logic                                           a_sweep;
   logic                                           amo_issue;
   logic                                           amo_issue_pair;
-  logic             [            3:0]             record_room;
+  logic             [RVM_SECTORS+3:0]             record_room;
 
 
   // units
@@ -350,8 +350,8 @@ module rvm_l2_slice
   logic                       lookup_hit;
 
   // events
-  logic [           1:0]      corrected_count;
-  logic [           1:0]      uncorrectable_count;
+  logic [           2:0]      corrected_count;
+  logic [           2:0]      uncorrectable_count;
   logic [           1:0]      maint_error_count;
   logic                       maint_poisoned;
   logic                       maint_lost;
@@ -376,7 +376,7 @@ module rvm_l2_slice
       .req_valid     (req_valid),
       .req           (req),
       .req_credit    (req_credit),
-      .pipe_ready    (record_room[0] && record_room[1] && !amo_bubble),
+      .pipe_ready    (record_room[RVM_SECTORS:0] == '1 && !amo_bubble),
       .lock_valid    (lock_pick_valid),
       .lock_index    (lock_pick),
       .lock_set      (lock_pick_set),
@@ -897,7 +897,7 @@ module rvm_l2_slice
       .forward_index       (r_stage.forward_mshr),
       .forward_data        (wb_forward_data),
       .close_sys           (mshr_close_sys),
-      .issue_hold          (!record_room[2]),
+      .issue_hold          (!record_room[RVM_SECTORS+1]),
       .rd_req_valid        (rd_req_valid),
       .rd_req_ready        (rd_req_ready),
       .rd_req              (rd_req),
@@ -962,7 +962,7 @@ module rvm_l2_slice
       .forward_read    (d_valid && d_stage.forward),
       .forward_index   (d_stage.forward_wb),
       .forward_data    (wb_forward_data),
-      .issue_hold      (!record_room[3]),
+      .issue_hold      (!record_room[RVM_SECTORS+2]),
       .line_valid      (wb_line_valid),
       .line_index      (wb_line_index),
       .line_data       (wb_line_data),
@@ -1028,10 +1028,11 @@ module rvm_l2_slice
   );
 
   // error records
-  rvm_err_rec_t tag_rec;
-  logic         tag_rec_valid;
-  rvm_err_rec_t data_rec;
-  logic         data_rec_valid;
+  rvm_err_rec_t                   tag_rec;
+  logic                           tag_rec_valid;
+  rvm_err_rec_t [RVM_SECTORS-1:0] data_rec;
+  logic         [RVM_SECTORS-1:0] data_rec_valid;
+  logic         [RVM_SECTORS-1:0] data_rec_double;
 
   always_comb begin
     logic       [WayW-1:0] way;
@@ -1052,26 +1053,32 @@ module rvm_l2_slice
     raw = tag_entry_t'(tag_entry_raw[way]);
     tag_rec.uncontained = tag_double[way] && raw.dirty != '0;
 
-    // the correction read repeats an error that its first read has logged
-    data_rec_valid = r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_RMW
-                                 || r_stage.op == DOP_ATOMIC || r_stage.op == DOP_EVICT)
-                   && (read_single || fresh_double);
-    data_rec = '0;
-    data_rec.event_type = read_double ? RVM_EV_ECC_DOUBLE : RVM_EV_ECC_SINGLE;
-    data_rec.unit = RVM_UNIT_SLICE;
-    data_rec.index = slice_id;
-    data_rec.addr = {r_stage.line, error_sector, 5'b0};
-    data_rec.syndrome = array_syndrome[error_sector];
+    // one record per failing sector. the correction read repeats an error that its first read has
+    // logged, and a poisoned sector is not logged again
+    for (int sector = 0; sector < RVM_SECTORS; sector++) begin
+      data_rec_valid[sector] = r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_RMW
+                                           || r_stage.op == DOP_ATOMIC || r_stage.op == DOP_EVICT)
+          && checked[sector]
+          && (array_single[sector] || (array_double[sector] && !r_stage.poison[sector]));
+      data_rec_double[sector] = array_double[sector];
+      data_rec[sector] = '0;
+      data_rec[sector].event_type = array_double[sector] ? RVM_EV_ECC_DOUBLE : RVM_EV_ECC_SINGLE;
+      data_rec[sector].unit = RVM_UNIT_SLICE;
+      data_rec[sector].index = slice_id;
+      data_rec[sector].addr = {r_stage.line, 2'(sector), 5'b0};
+      data_rec[sector].syndrome = array_syndrome[sector];
+    end
   end
 
+  // the record queue arbitrates a power-of-two number of sources, so one unused source pads it
   rvm_l2_errq #(
-      .SOURCES(4),
+      .SOURCES(4 + RVM_SECTORS),
       .DEPTH  (8)
   ) u_errors (
       .clk      (clk),
       .rst_n    (rst_n),
-      .rec_valid({wb_err_valid, mshr_err_valid, data_rec_valid, tag_rec_valid}),
-      .rec      ({wb_err, mshr_err, data_rec, tag_rec}),
+      .rec_valid({1'b0, wb_err_valid, mshr_err_valid, data_rec_valid, tag_rec_valid}),
+      .rec      ({rvm_err_rec_t'('0), wb_err, mshr_err, data_rec, tag_rec}),
       .rec_room (record_room),
       .err_valid(err_valid),
       .err_ready(err_ready),
@@ -1087,10 +1094,13 @@ module rvm_l2_slice
       uncorrectable_count <= '0;
       maint_error_count   <= '0;
     end else begin
-      corrected_count <= corrected_count + 2'(tag_rec_valid && !tag_rec_double)
-                       + 2'(data_rec_valid && !read_double) - 2'(corrected_count != '0);
-      uncorrectable_count <= uncorrectable_count + 2'(tag_rec_valid && tag_rec_double)
-                           + 2'(data_rec_valid && read_double) - 2'(uncorrectable_count != '0);
+      corrected_count <= corrected_count + 3'(tag_rec_valid && !tag_rec_double) + 3'($countones(
+          data_rec_valid & ~data_rec_double
+      )) - 3'(corrected_count != '0);
+      uncorrectable_count <= uncorrectable_count + 3'(tag_rec_valid && tag_rec_double)
+                           + 3'($countones(
+          data_rec_valid & data_rec_double
+      )) - 3'(uncorrectable_count != '0);
       maint_error_count <= maint_error_count + 2'(sweep_busy && maint_poisoned)
                          + 2'(sweep_busy && maint_lost) - 2'(maint_error_count != '0);
     end

@@ -832,6 +832,27 @@ module rvm_l2_tb;
     drain();
     check_records();
 
+    // uncorrectable errors in two sectors of one read make one record each
+    clean_line = line_in_set(10, 2);
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    flip_data(clean_line, 1, 3);
+    flip_data(clean_line, 1, 9);
+    flip_data(clean_line, 3, 70);
+    flip_data(clean_line, 3, 75);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(clean_line, 1), 1'b0);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(clean_line, 3), 1'b0);
+    issue_read(clean_line, 4'b1010, RVM_POL_NORMAL, 4'b1010);
+    drain();
+    check_records();
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL, 4'b1000);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(clean_line, 3), 1'b0);
+    drain();
+    check_records();
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    check_records();
+
     issue_write(dirty_line, 2'd0, '1, random_data(), RVM_POL_NORMAL);
     drain();
     flip_data(dirty_line, 0, 5);
