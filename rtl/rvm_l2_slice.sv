@@ -37,9 +37,19 @@ module rvm_l2_slice
     input  rvm_mem_wr_rsp_t  wr_rsp,
 
     // error records
-    output logic         err_valid,
-    input  logic         err_ready,
-    output rvm_err_rec_t err
+    output logic          err_valid,
+    input  logic          err_ready,
+    output rvm_err_rec_t  err,
+    output rvm_err_drop_t err_dropped,
+
+    // maintenance, scrubbing and events
+    input  logic                  sweep_start,
+    input  rvm_sweep_cmd_t        sweep_cmd,
+    output logic                  sweep_busy,
+    /* verilator lint_off UNUSEDSIGNAL */  // the patrol scrubber is not built yet
+    input  logic           [15:0] scrub_interval,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output rvm_l2_events_t        events
 );
 
   localparam int unsigned Ways = CFG.l2_ways;
@@ -116,7 +126,7 @@ module rvm_l2_slice
   logic                                           a_sweep;
   logic                                           amo_issue;
   logic                                           amo_issue_pair;
-  logic             [            3:0]             record_room;
+  logic             [RVM_SECTORS+3:0]             record_room;
 
 
   // units
@@ -300,6 +310,7 @@ module rvm_l2_slice
   logic                                        lock_pass_poison;
   rvm_sector_data_t                            lock_pass_data;
   logic                                        lock_released;
+  logic                                        lock_idle;
 
   // atomics
   logic                                        amo_admit_ok;
@@ -321,13 +332,37 @@ module rvm_l2_slice
   rvm_warp_t                                   amo_rsp_warp;
   logic             [               1:0][63:0] amo_rsp_old;
   logic                                        amo_rsp_poison;
+  logic                                        amo_idle;
+
+  // maintenance sweep
+  localparam int unsigned MshrCountW = $clog2(CFG.l2_mshrs + 1);
+  localparam int unsigned WbEntries = 1 << RVM_L2_WB_W;
+  logic                       maint_valid;
+  logic [      SetW-1:0]      maint_set;
+  logic [      WayW-1:0]      maint_pass_way;
+  logic                       maint_retry;
+  logic                       a_maint;
+  logic                       drained;
+  logic                       writes_done;
+  logic [MshrCountW-1:0]      mshr_count;
+  logic [ WbEntries-1:0]      wb_busy;
+  logic [ WbEntries-1:0][1:0] wb_errors;
+  logic                       lookup_hit;
+
+  // events
+  logic [           2:0]      corrected_count;
+  logic [           2:0]      uncorrectable_count;
+  logic [           1:0]      maint_error_count;
+  logic                       maint_poisoned;
+  logic                       maint_lost;
+  logic                       tag_rec_double;
 
   // system invalidation sweep
-  logic                                        sweep_issue_valid;
-  logic             [          SetW-1:0]       sweep_issue_set;
-  logic                                        sweep_active;
-  logic                                        sys_present;
-  logic                                        set_sys;
+  logic                       sweep_issue_valid;
+  logic [      SetW-1:0]      sweep_issue_set;
+  logic                       sweep_active;
+  logic                       sys_present;
+  logic                       set_sys;
 
   rvm_l2_issue #(
       .CFG       (CFG),
@@ -341,7 +376,7 @@ module rvm_l2_slice
       .req_valid     (req_valid),
       .req           (req),
       .req_credit    (req_credit),
-      .pipe_ready    (record_room[0] && record_room[1] && !amo_bubble),
+      .pipe_ready    (record_room[RVM_SECTORS:0] == '1 && !amo_bubble),
       .lock_valid    (lock_pick_valid),
       .lock_index    (lock_pick),
       .lock_set      (lock_pick_set),
@@ -349,6 +384,9 @@ module rvm_l2_slice
       .install_set   (install_set),
       .sweep_valid   (sweep_issue_valid),
       .sweep_set     (sweep_issue_set),
+      .maint_valid   (maint_valid),
+      .maint_set     (maint_set),
+      .hold_new      (sweep_busy),
       .replay_valid  (replay_head_valid),
       .replay_flit   (replay_head),
       .replay_count  (replay_count),
@@ -362,6 +400,7 @@ module rvm_l2_slice
       .a_lock        (a_lock),
       .a_install     (a_install),
       .a_sweep       (a_sweep),
+      .a_maint       (a_maint),
       .amo_issue     (amo_issue),
       .amo_issue_pair(amo_issue_pair),
       .tag_read      (tag_read),
@@ -473,6 +512,10 @@ module rvm_l2_slice
       .install_poison         (install_poison),
       .install_data           (install_data),
       .sweep_active           (sweep_active),
+      .maint_way              (maint_pass_way),
+      .sweep_cmd              (sweep_cmd),
+      .maint_retry            (maint_retry),
+      .lookup_hit             (lookup_hit),
       .sys_present            (sys_present),
       .mshr_sys_pending       (mshr_sys_pending),
       .next_entry             (next_entry),
@@ -557,8 +600,43 @@ module rvm_l2_slice
       .set_sys       (set_sys),
       .sys_present   (sys_present),
       .sysinv_pending(sysinv_pending),
-      .sysinv_sent   (sysinv_sent)
+      .sysinv_sent   (sysinv_sent),
+      .sweep_start   (sweep_start),
+      .sweep_busy    (sweep_busy),
+      .drained       (drained),
+      .writes_done   (writes_done),
+      .maint_valid   (maint_valid),
+      .maint_set     (maint_set),
+      .maint_issue   (a_maint),
+      .maint_pass    (t_valid && t_kind == PASS_MAINT),
+      .maint_retry   (maint_retry),
+      .maint_pass_way(maint_pass_way)
   );
+
+  // the sweep starts once every request taken before it has left the slice, and it ends when every
+  // write-back has its final response. an entry is given up after its third error response
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mshr_count <= '0;
+      wb_busy    <= '0;
+      wb_errors  <= '0;
+    end else begin
+      mshr_count <= mshr_count + MshrCountW'(t_valid && mshr_cmd && mshr_cmd_alloc)
+                  - MshrCountW'(mshr_released);
+      if (wr_rsp_valid) begin
+        if (!wr_rsp.error || wb_errors[wr_rsp.entry] == 2'd2) wb_busy[wr_rsp.entry] <= 1'b0;
+        wb_errors[wr_rsp.entry] <= wb_errors[wr_rsp.entry] + 1'b1;
+      end
+      if (t_valid && wb_cmd && wb_cmd_alloc) begin
+        wb_busy[wb_cmd_index]   <= 1'b1;
+        wb_errors[wb_cmd_index] <= '0;
+      end
+    end
+  end
+
+  assign drained = replay_count == '0 && mshr_count == '0 && lock_idle && amo_idle && !install_valid
+                 && !sweep_active && !t_valid && !d_valid && !r_valid;
+  assign writes_done = wb_busy == '0 && !t_valid && !d_valid && !r_valid;
 
 
 
@@ -685,7 +763,8 @@ module rvm_l2_slice
       .correct_sector(error_sector),
       .correct_poison(r_stage.poison[error_sector]),
       .correct_fix(array_double[error_sector]),
-      .released(lock_released)
+      .released(lock_released),
+      .idle(lock_idle)
   );
 
   // atomics
@@ -735,7 +814,8 @@ module rvm_l2_slice
       .rsp_id        (amo_rsp_id),
       .rsp_warp      (amo_rsp_warp),
       .rsp_old       (amo_rsp_old),
-      .rsp_poison    (amo_rsp_poison)
+      .rsp_poison    (amo_rsp_poison),
+      .idle          (amo_idle)
   );
 
 
@@ -817,7 +897,7 @@ module rvm_l2_slice
       .forward_index       (r_stage.forward_mshr),
       .forward_data        (wb_forward_data),
       .close_sys           (mshr_close_sys),
-      .issue_hold          (!record_room[2]),
+      .issue_hold          (!record_room[RVM_SECTORS+1]),
       .rd_req_valid        (rd_req_valid),
       .rd_req_ready        (rd_req_ready),
       .rd_req              (rd_req),
@@ -882,7 +962,7 @@ module rvm_l2_slice
       .forward_read    (d_valid && d_stage.forward),
       .forward_index   (d_stage.forward_wb),
       .forward_data    (wb_forward_data),
-      .issue_hold      (!record_room[3]),
+      .issue_hold      (!record_room[RVM_SECTORS+2]),
       .line_valid      (wb_line_valid),
       .line_index      (wb_line_index),
       .line_data       (wb_line_data),
@@ -948,10 +1028,11 @@ module rvm_l2_slice
   );
 
   // error records
-  rvm_err_rec_t tag_rec;
-  logic         tag_rec_valid;
-  rvm_err_rec_t data_rec;
-  logic         data_rec_valid;
+  rvm_err_rec_t                   tag_rec;
+  logic                           tag_rec_valid;
+  rvm_err_rec_t [RVM_SECTORS-1:0] data_rec;
+  logic         [RVM_SECTORS-1:0] data_rec_valid;
+  logic         [RVM_SECTORS-1:0] data_rec_double;
 
   always_comb begin
     logic       [WayW-1:0] way;
@@ -972,31 +1053,74 @@ module rvm_l2_slice
     raw = tag_entry_t'(tag_entry_raw[way]);
     tag_rec.uncontained = tag_double[way] && raw.dirty != '0;
 
-    // the correction read repeats an error that its first read has logged
-    data_rec_valid = r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_RMW
-                                 || r_stage.op == DOP_ATOMIC || r_stage.op == DOP_EVICT)
-                   && (read_single || fresh_double);
-    data_rec = '0;
-    data_rec.event_type = read_double ? RVM_EV_ECC_DOUBLE : RVM_EV_ECC_SINGLE;
-    data_rec.unit = RVM_UNIT_SLICE;
-    data_rec.index = slice_id;
-    data_rec.addr = {r_stage.line, error_sector, 5'b0};
-    data_rec.syndrome = array_syndrome[error_sector];
+    // one record per failing sector. the correction read repeats an error that its first read has
+    // logged, and a poisoned sector is not logged again
+    for (int sector = 0; sector < RVM_SECTORS; sector++) begin
+      data_rec_valid[sector] = r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_RMW
+                                           || r_stage.op == DOP_ATOMIC || r_stage.op == DOP_EVICT)
+          && checked[sector]
+          && (array_single[sector] || (array_double[sector] && !r_stage.poison[sector]));
+      data_rec_double[sector] = array_double[sector];
+      data_rec[sector] = '0;
+      data_rec[sector].event_type = array_double[sector] ? RVM_EV_ECC_DOUBLE : RVM_EV_ECC_SINGLE;
+      data_rec[sector].unit = RVM_UNIT_SLICE;
+      data_rec[sector].index = slice_id;
+      data_rec[sector].addr = {r_stage.line, 2'(sector), 5'b0};
+      data_rec[sector].syndrome = array_syndrome[sector];
+    end
   end
 
+  // the record queue arbitrates a power-of-two number of sources, so one unused source pads it
   rvm_l2_errq #(
-      .SOURCES(4),
+      .SOURCES(4 + RVM_SECTORS),
       .DEPTH  (8)
   ) u_errors (
       .clk      (clk),
       .rst_n    (rst_n),
-      .rec_valid({wb_err_valid, mshr_err_valid, data_rec_valid, tag_rec_valid}),
-      .rec      ({wb_err, mshr_err, data_rec, tag_rec}),
+      .rec_valid({1'b0, wb_err_valid, mshr_err_valid, data_rec_valid, tag_rec_valid}),
+      .rec      ({rvm_err_rec_t'('0), wb_err, mshr_err, data_rec, tag_rec}),
       .rec_room (record_room),
       .err_valid(err_valid),
       .err_ready(err_ready),
-      .err      (err)
+      .err      (err),
+      .dropped  (err_dropped)
   );
+
+  // events, one increment per cycle each. two records of a kind in one cycle are counted over two
+  // cycles
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrected_count     <= '0;
+      uncorrectable_count <= '0;
+      maint_error_count   <= '0;
+    end else begin
+      corrected_count <= corrected_count + 3'(tag_rec_valid && !tag_rec_double) + 3'($countones(
+          data_rec_valid & ~data_rec_double
+      )) - 3'(corrected_count != '0);
+      uncorrectable_count <= uncorrectable_count + 3'(tag_rec_valid && tag_rec_double)
+                           + 3'($countones(
+          data_rec_valid & data_rec_double
+      )) - 3'(uncorrectable_count != '0);
+      maint_error_count <= maint_error_count + 2'(sweep_busy && maint_poisoned)
+                         + 2'(sweep_busy && maint_lost) - 2'(maint_error_count != '0);
+    end
+  end
+
+  assign maint_poisoned = r_valid && r_stage.op == DOP_EVICT && wb_line_poison != '0;
+  assign maint_lost     = wb_err_valid && wb_err.event_type == RVM_EV_LOST_WRITE;
+  assign tag_rec_double = tag_rec.event_type == RVM_EV_TAG_DOUBLE;
+
+  always_comb begin
+    events = '0;
+    events.hit               = t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
+                             && !do_replay && lookup_hit;
+    events.miss              = t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
+                             && !do_replay && !lookup_hit;
+    events.ecc_corrected = corrected_count != '0;
+    events.ecc_uncorrectable = uncorrectable_count != '0;
+    events.replay = replay_push;
+    events.maint_error = maint_error_count != '0;
+  end
 
 
 `ifndef SYNTHESIS
