@@ -177,8 +177,7 @@ Neither wrapper has byte enables. The L1 data array keeps one 32-bit word with
 two parity bits per bank row, so a partial-word store is a read-modify-write in
 the R stage. The L2 data array has one macro column per sector and way bank and
 writes whole ECC-coded sectors, so a partial sector is merged before the write
-(a sector read-modify-write) and a line is written sector by sector by enabling
-only the columns concerned. The MSHR and write-back line buffers merge a sector
+(a sector read-modify-write). An access enables only the sectors it carries. The MSHR and write-back line buffers merge a sector
 store by a read-modify-write in ``rvm_l2_line_buffer`` and write a forwarded or
 fetched line whole.
 
@@ -300,3 +299,79 @@ fetched line whole.
 
 The full configuration holds 4,624 macros: 3,072 one-port and 1,552 register
 files.
+
+Synthesis
+---------
+
+``make synth`` maps every unit that ``rvm_mss`` instantiates, once each at the
+parameters of the full configuration and with its hierarchy kept, and times it
+on its own. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined,
+replaces the macro models by the macros of the ASAP7 platform and maps to the
+RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
+without wires, so the figures are taken before placement. The atomic unit is
+also reported alone, although it is part of the slice, so that its FP32
+forwarding loop can be read. The reset synchronizer holds only the reset chain
+and is not reported.
+
+.. list-table:: Timing constraints of ``make synth``
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - clock ``clk``
+     - 2,778 ps (360 MHz)
+   * - input delay, every input except ``clk`` and ``rst_n``
+     - 694.5 ps (a quarter period)
+   * - output delay, every output
+     - 694.5 ps
+   * - output load
+     - 2 fF
+   * - ``rst_n``
+     - false path, because the reset tree is built in placement
+
+The table gives the results of ``make synth``. The path delay is the arrival
+time at the end point, so a path that starts at an input includes its 694.5 ps
+input delay.
+
+.. list-table:: Results of ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Macros
+     - Worst slack (ps)
+     - Path delay (ps)
+     - Worst path
+   * - ``rvm_err_log``
+     - 2,787
+     - 359
+     - 0
+     - 463
+     - 1,620
+     - ``in_valid[28]`` to ``in_ready[8]``
+   * - ``rvm_csr``
+     - 11,456
+     - 1,739
+     - 0
+     - 803
+     - 1,280
+     - ``paddr[7]`` to ``maint_start``
+   * - ``rvm_mem_port``
+     - 11,122
+     - 1,671
+     - 0
+     - 1,392
+     - 1,352
+     - ``rd_id_busy[62]`` to ``read_table[117]``
+   * - ``rvm_l2_atomic``
+     - 19,393
+     - 2,796
+     - 0
+     - 246
+     - 2,510
+     - ``x_operand_unpacked`` to ``x_fadd_base`` (``u_fadd.b`` to ``u_fadd.a``)
+
+The FP32 forwarding loop of the atomic unit, from the adder base register
+``x_fadd_base`` back to itself, takes 2,530 ps including setup. It meets the
+clock before placement but exceeds its budget of 2.5 ns by 30 ps.
