@@ -1351,11 +1351,16 @@ Event counters
 ~~~~~~~~~~~~~~
 
 Each counter is 48 bits wide, starts at 0 and wraps from 0xFFFF_FFFF_FFFF to
-0. It adds the events of every SM, slice or port that occur in one cycle. An
-error counter counts a record when the source makes it, whether the record
-then reaches the queue or is counted in ``ERR_OVERFLOW``, so counters 6 and 13
-together equal the ``ECC_SINGLE`` and ``TAG_SINGLE`` records made, whatever
-read met the error (request, write-back, atomic or sweep).
+0. It adds the events of every SM, slice or port that occur in one cycle.
+
+Counters 0 and 1 count a line request once, at its first lookup, and only
+while the L1 has at least one cache way. Stores, atomics, DEV- and SYS-scope
+loads, uncached loads, shared-memory requests, fills and the lookup of a
+parity refetch are not counted. An error counter counts a record when the
+source makes it, whether the record then reaches the queue or is counted in
+``ERR_OVERFLOW``. Counters 6 and 13 together therefore equal the
+``ECC_SINGLE`` and ``TAG_SINGLE`` records made, whatever read met the error
+(request, write-back, atomic or sweep).
 
 .. list-table::
    :header-rows: 1
@@ -1366,10 +1371,11 @@ read met the error (request, write-back, atomic or sweep).
      - counts
    * - 0
      - ``L1_HIT``
-     - line requests that hit in an L1 cache
+     - line requests of WG-scope loads of normal or streaming policy that hit
+       in an L1 cache
    * - 1
      - ``L1_MISS``
-     - line requests looked up in an L1 cache that missed
+     - line requests of such loads that missed
    * - 2
      - ``L2_HIT``
      - requests that hit in an L2 slice
@@ -1390,7 +1396,7 @@ read met the error (request, write-back, atomic or sweep).
      - ``ECC_DOUBLE`` and ``TAG_DOUBLE`` records made outside the scrubber
    * - 8
      - ``L1_PARITY``
-     - L1 parity errors
+     - ``L1_PARITY`` and ``SHM_PARITY`` records made
    * - 9
      - ``L2_REPLAY``
      - requests that entered an L2 replay queue
