@@ -240,8 +240,8 @@ The wrappers model the neighbours of each unit as follows.
        last W beat of the burst.
    * - ``rvm_maint``
      - One operation runs at a time and never with the reserved operation.
-       An L1 reports drained only under the hold and, once drained, stays so
-       until the hold drops. A slice is busy from the cycle after
+       An L1 reports drained only under the hold, and drained may fall
+       again. A slice is busy from the cycle after
        ``sweep_start`` for one or more cycles and reports write-back errors
        only while busy.
 

@@ -144,7 +144,10 @@ Maintenance
    When an operation starts, new SM requests are held until every L1 has sent
    the requests it accepted and every warp write counter is zero. Only then do
    the slice sweeps start. The command is latched at the start and held
-   stable until the operation ends.
+   stable until the operation ends. An L1 may leave the drained state again
+   after the barrier, when a fill or a parity refetch passes its pipeline.
+   Such traffic comes from loads accepted before the hold, so the one cycle in
+   which every L1 was drained is the ordering point.
 
 Hash change
    The active hash switches at the end of the sweep state, one cycle before

@@ -136,7 +136,10 @@ module rvm_maint
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> maint_hold)
   else $error("rvm_maint: sweep started without the hold");
-  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> &l1_drained)
+  // drained may fall again after the barrier, when a fill or a parity refetch passes the pipeline
+  assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> $past(
+      &l1_drained && maint_hold, 2
+  ))
   else $error("rvm_maint: sweep started before every l1 drained");
   assert property (@(posedge clk) disable iff (!rst_n) |sweep_busy |-> maint_hold)
   else $error("rvm_maint: slice sweeping outside an operation");

@@ -54,7 +54,6 @@ module rvm_maint_formal
   logic                 drained_before;
   logic                 drained_earlier;
   logic           [1:0] busy_before;
-  logic           [1:0] drained_held;
   logic                 hash_before;
   logic                 hash_expected;
   rvm_sweep_cmd_t       cmd_expected;
@@ -67,7 +66,6 @@ module rvm_maint_formal
       drained_before  <= 1'b0;
       drained_earlier <= 1'b0;
       busy_before     <= '0;
-      drained_held    <= '0;
       hash_before     <= 1'b0;
       hash_expected   <= 1'b0;
       cmd_expected    <= '0;
@@ -76,7 +74,6 @@ module rvm_maint_formal
       drained_before  <= &l1_drained && maint_hold;
       drained_earlier <= drained_before;
       busy_before     <= sweep_busy;
-      drained_held    <= l1_drained;
       hash_before     <= hash_select;
       if (start) begin
         active                  <= 1'b1;
@@ -104,11 +101,10 @@ module rvm_maint_formal
   end
 `endif
 
-  // legal environment: one operation at a time, an l1 drained only under the hold and until it
-  // drops, a slice
+  // legal environment: one operation at a time, an l1 drained only under the hold, a slice
   // busy from the cycle after sweep_start for one or more cycles, errors only while busy
   assign start       = start_free && !active && op != RVM_MAINT_RESERVED;
-  assign l1_drained  = (drained_free | drained_held) & {2{maint_hold}};
+  assign l1_drained  = drained_free & {2{maint_hold}};
   assign sweep_busy  = {2{started_before}} | (busy_before & busy_free);
   assign sweep_error = error_free & sweep_busy;
 
