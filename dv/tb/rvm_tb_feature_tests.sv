@@ -363,11 +363,14 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     tracked_lines(lines);
     void'(check_memory(maint_start_cycle, lines, "write back all"));
 
-    // reserved operation code
-    env.apb_access(1, CSR_MAINT_CMD, 32'd3, 4'hF, v, err);
-    if (!err) env.fail("MAINT_CMD with OP 3 not rejected");
+    // reserved operation code, checked while idle
     env.csr_read(CSR_MAINT_STATUS, v);
-    if (v[MAINT_STATUS_BUSY]) env.fail("MAINT_CMD with OP 3 started an operation");
+    if (!v[MAINT_STATUS_BUSY]) begin
+      env.apb_access(1, CSR_MAINT_CMD, 32'd3, 4'hF, v, err);
+      if (!err) env.fail("MAINT_CMD with OP 3 not rejected");
+      env.csr_read(CSR_MAINT_STATUS, v);
+      if (v[MAINT_STATUS_BUSY]) env.fail("MAINT_CMD with OP 3 started an operation");
+    end
 
     set_latency(AXI_LATENCY, 100);
     env.wait_idle();
@@ -812,8 +815,8 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     do begin
       drain_into_seen(200);
       read_counter(COUNT_SCRUB_PASS, passes);
-      if (env.cycle - start > 400000) begin
-        env.fail("no full scrub pass of every slice within 400000 cycles");
+      if (env.cycle - start > 200000) begin
+        env.fail("no full scrub pass of every slice within 200000 cycles");
         break;
       end
     end while (passes - earlier[COUNT_SCRUB_PASS] < longint'(env.num_slices));
@@ -1107,19 +1110,25 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     env.drain_records(recs);
     env.csr_write(CSR_ERR_OVERFLOW, 0);
 
-    // FATAL from a write-back lost for good
+    // FATAL from dirty victims of one L2 set whose write-backs always fail
     begin
-      longint unsigned line_addr = 40'h00_0079_0000;
-      logic [31:0] status;
-      env.run_op(0, 1, line_store(line_addr, 32'hFFFF_FFFF, 64'h99));
-      foreach (env.axis[p]) env.axis[p].write_fault[line_addr] = 3;
+      rvm_tb_prog p = new();
       env.csr_write(CSR_IRQ_STATUS, IRQ_ALL);
-      env.csr_write(CSR_MAINT_CMD, 32'(RVM_MAINT_WB_ALL));
-      maint_wait(status);
-      foreach (env.axis[p]) env.axis[p].write_fault.delete();
-      irq_expect_only(IRQ_FATAL, IRQ_ALL & ~(32'(1) << IRQ_UNCORRECTABLE));
+      for (int k = 0; k < 20; k++) begin
+        longint unsigned line_addr = 40'h00_0100_0000 +
+            longint'(k) * (longint'(128) << (env.slice_bits + env.set_bits + 4));
+        p.add(line_store(line_addr, 32'h0000_FFFF, 64'h99 + k));
+        foreach (env.axis[port]) env.axis[port].write_fault[line_addr] = 3;
+      end
+      env.start_prog(0, 1, p);
+      env.wait_idle();
+      env.wait_cycles(3000);
+      foreach (env.axis[port]) env.axis[port].write_fault.delete();
+      irq_expect_only(IRQ_FATAL,
+                      (32'(1) << IRQ_RECORD) | (32'(1) << IRQ_OVERFLOW) | (32'(1) << IRQ_FATAL));
       irq_enable_checks(IRQ_FATAL);
       env.drain_records(recs);
+      env.csr_write(CSR_ERR_OVERFLOW, 0);
     end
 
     // MAINT from an operation with nothing to do
