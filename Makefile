@@ -5,6 +5,14 @@ RTL_F     := rtl/rvm_mss.f
 SMALL_TOP := syn/rvm_mss_small.sv
 BUILD     := build
 
+# Verilator builds compile through ccache when it is installed, because the mutant copies, the
+# coverage model and rebuilds share most of their generated C++
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
+endif
+
 # waiver: assertions sample rst_n in `disable iff` while the flops use it as an asynchronous reset
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
 
@@ -12,12 +20,33 @@ VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
 
 all: check
 
-check: lint test elab coverage formal mutants
+# Lint, elaboration and the proofs are mostly single-threaded, so they run beside the tests.
+# Coverage and the mutants each build many models and run after them. -k lets every target
+# report before the first failure ends the check.
+check:
+	@status=0; \
+	$(MAKE) --no-print-directory -k -O -j 4 lint elab formal test || status=1; \
+	$(MAKE) --no-print-directory coverage || status=1; \
+	$(MAKE) --no-print-directory mutants || status=1; \
+	exit $$status
 
-lint:
+# the four lint runs are independent, so under make -j the full-size Verilator run sets the time
+LINT_RUNS := verilator-full verilator-small slang-full slang-small
+
+.PHONY: $(addprefix lint-,$(LINT_RUNS))
+
+lint: $(addprefix lint-,$(LINT_RUNS))
+
+lint-verilator-full:
 	$(VERILATOR_LINT) -f $(RTL_F) --top-module rvm_mss
+
+lint-verilator-small:
 	$(VERILATOR_LINT) -f $(RTL_F) $(SMALL_TOP) --top-module rvm_mss_small
+
+lint-slang-full:
 	slang --quiet -f $(RTL_F) --top rvm_mss
+
+lint-slang-small:
 	slang --quiet -f $(RTL_F) $(SMALL_TOP) --top rvm_mss_small
 
 elab:
@@ -25,7 +54,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log syn/elab.ys
 	@echo "elab: passed"
 
-test: test-xbar test-atomic test-coalescer test-l1 test-l2 test-errq test-top
+test: test-xbar test-atomic test-sram test-coalescer test-l1 test-l2 test-errq test-csr test-top
 
 include dv/xbar/xbar.mk
 include dv/atomic/atomic.mk
@@ -40,8 +69,9 @@ include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 include syn/synth.mk
 
+# each mutant build runs its own parallel compile, so half as many mutants as cores
 mutants:
-	python3 dv/mutants/run.py
+	MUTANT_JOBS=$${MUTANT_JOBS:-$$(( ($$(nproc) + 1) / 2 ))} python3 dv/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)
