@@ -201,32 +201,38 @@ module rvm_mss
     rvm_l2_slice #(
         .CFG(CFG)
     ) u_slice (
-        .clk          (clk),
-        .rst_n        (rst_n_sync),
-        .slice_id     (RVM_SLICE_W'(slice)),
-        .init_done    (slice_init_done[slice]),
-        .req_valid    (slice_req_valid[slice]),
-        .req          (slice_req[slice]),
-        .req_credit   (slice_req_credit[slice]),
-        .rsp_valid    (slice_rsp_valid[slice]),
-        .rsp          (slice_rsp[slice]),
-        .rsp_credit   (slice_rsp_credit[slice]),
-        .rd_req_valid (rd_req_valid[slice]),
-        .rd_req_ready (rd_req_ready[slice]),
-        .rd_req       (rd_req[slice]),
-        .rd_rsp_valid (rd_rsp_valid[slice]),
-        .rd_rsp       (rd_rsp[slice]),
-        .wr_req_valid (wr_req_valid[slice]),
-        .wr_req_ready (wr_req_ready[slice]),
-        .wr_req       (wr_req[slice]),
-        .wr_data_valid(wr_data_valid[slice]),
-        .wr_data_ready(wr_data_ready[slice]),
-        .wr_data      (wr_data[slice]),
-        .wr_rsp_valid (wr_rsp_valid[slice]),
-        .wr_rsp       (wr_rsp[slice]),
-        .err_valid    (err_src_valid[NumSms+slice]),
-        .err_ready    (err_src_ready[NumSms+slice]),
-        .err          (err_src[NumSms+slice])
+        .clk           (clk),
+        .rst_n         (rst_n_sync),
+        .slice_id      (RVM_SLICE_W'(slice)),
+        .init_done     (slice_init_done[slice]),
+        .req_valid     (slice_req_valid[slice]),
+        .req           (slice_req[slice]),
+        .req_credit    (slice_req_credit[slice]),
+        .rsp_valid     (slice_rsp_valid[slice]),
+        .rsp           (slice_rsp[slice]),
+        .rsp_credit    (slice_rsp_credit[slice]),
+        .rd_req_valid  (rd_req_valid[slice]),
+        .rd_req_ready  (rd_req_ready[slice]),
+        .rd_req        (rd_req[slice]),
+        .rd_rsp_valid  (rd_rsp_valid[slice]),
+        .rd_rsp        (rd_rsp[slice]),
+        .wr_req_valid  (wr_req_valid[slice]),
+        .wr_req_ready  (wr_req_ready[slice]),
+        .wr_req        (wr_req[slice]),
+        .wr_data_valid (wr_data_valid[slice]),
+        .wr_data_ready (wr_data_ready[slice]),
+        .wr_data       (wr_data[slice]),
+        .wr_rsp_valid  (wr_rsp_valid[slice]),
+        .wr_rsp        (wr_rsp[slice]),
+        .err_valid     (err_src_valid[NumSms+slice]),
+        .err_ready     (err_src_ready[NumSms+slice]),
+        .err           (err_src[NumSms+slice]),
+        .err_dropped   (err_src_dropped[NumSms+slice]),
+        .sweep_start   (sweep_start),
+        .sweep_cmd     (sweep_cmd),
+        .sweep_busy    (slice_sweep_busy[slice]),
+        .scrub_interval(scrub_interval),
+        .events        (slice_events[slice])
     );
   end
 
@@ -272,19 +278,14 @@ module rvm_mss
     assign slice_sweep_error[slice] = slice_events[slice].maint_error;
   end
 
-  // rvm_l2_slice has no sweep, scrub or event ports yet, so an operation holds the l1s and never completes
+  // idle has no user at the top since the maintenance drain uses drained
   /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_unit_ports;
+  logic unused_idle;
   /* verilator lint_on UNUSEDSIGNAL */
-  assign unused_unit_ports = ^{sweep_start, sweep_cmd, scrub_interval, l1_idle};
-  assign slice_sweep_busy  = {NumSlices{maint_hold}};
-  for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice_ties
-    assign slice_events[slice]           = '0;
-    assign err_src_dropped[NumSms+slice] = '0;
-  end
+  assign unused_idle = ^l1_idle;
 
   // beats counted at the axi handshakes
-  assign axi_read_beat  = axi_r_valid & axi_r_ready;
+  assign axi_read_beat = axi_r_valid & axi_r_ready;
   assign axi_write_beat = axi_w_valid & axi_w_ready;
 
   // maintenance sequencer and slice hash
