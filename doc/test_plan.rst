@@ -232,13 +232,14 @@ bench, written from this specification.
    * - target
      - stimulus and checks
    * - ``test-errq``
-     - ``rvm_l2_errq`` with four sources under phases of heavy, toggling and
-       light backpressure. Sources 0 and 1 stop within three cycles of losing
-       room and sources 2 and 3 ignore it. Every record delivered must be the
+     - ``rvm_l2_errq`` with four and with seven sources under phases of
+       heavy, toggling and light backpressure. The last two sources ignore
+       room, and the others stop within three cycles of losing it. Every record delivered must be the
        next one of its source, the output may change only after an empty or
        accepted cycle, ``rec_room`` must match the bench's queue fill, and
        ``dropped`` must equal the records that met a full queue. The bench
-       also requires that queues filled and records were dropped.
+       also requires that queues filled, records were dropped and every source
+       delivered records.
    * - ``test-csr``
      - ``rvm_csr`` and ``rvm_maint`` at 16 SMs against L1 and slice models
        with random drain delays, sweep lengths and write-back errors. It checks

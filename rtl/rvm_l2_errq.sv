@@ -70,8 +70,10 @@ module rvm_l2_errq
   always_comb begin
     head_take = '0;
     for (int k = SOURCES; k >= 1; k--) begin
-      logic [SourceW-1:0] source;
-      source = SourceW'(32'(last) + 32'(k));
+      int unsigned source;
+      // wrap by compare, so a source count that is not a power of two is still visited in turn
+      source = 32'(last) + 32'(k);
+      if (source >= SOURCES) source = source - SOURCES;
       if (head_valid[source]) head_take = SOURCES'(1) << source;
     end
     if (!load) head_take = '0;

@@ -5,21 +5,29 @@ ERRQ_SRCS := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_l2_errq.sv dv/csr/rvm_l2_err
 
 .PHONY: build-errq test-errq
 
+# four sources as in the slice before the per-sector data sources, and seven, which is not a power of two
+ERRQ_SIZES := 4 7
+
 build-errq:
-	@mkdir -p $(CSR_BUILD)/errq
-	verilator --binary --timing --assert -Wno-fatal \
-	  --x-initial unique --x-assign unique --build-jobs 2 \
-	  -Mdir $(CSR_BUILD)/errq --top-module rvm_l2_errq_tb -o rvm_l2_errq_tb $(ERRQ_SRCS) \
-	  > $(CSR_BUILD)/errq/build.log 2>&1 || { tail -40 $(CSR_BUILD)/errq/build.log; exit 1; }
+	@for sources in $(ERRQ_SIZES); do \
+	  mkdir -p $(CSR_BUILD)/errq$$sources; \
+	  verilator --binary --timing --assert -Wno-fatal \
+	    --x-initial unique --x-assign unique --build-jobs 2 -GSources=$$sources \
+	    -Mdir $(CSR_BUILD)/errq$$sources --top-module rvm_l2_errq_tb -o rvm_l2_errq_tb $(ERRQ_SRCS) \
+	    > $(CSR_BUILD)/errq$$sources/build.log 2>&1 || { tail -40 $(CSR_BUILD)/errq$$sources/build.log; exit 1; }; \
+	done
 
 # error-record backpressure: every record is delivered in source order or counted as dropped
 test-errq: build-errq
 	@passed=0; failed=0; \
-	for seed in $(CSR_SEEDS); do \
-	  timeout 300 $(CSR_BUILD)/errq/rvm_l2_errq_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    > $(CSR_BUILD)/errq/sim_$$seed.log 2>&1; \
-	  if grep -q '^errq: 1 passed, 0 failed$$' $(CSR_BUILD)/errq/sim_$$seed.log; then passed=$$((passed+1)); \
-	  else failed=$$((failed+1)); tail -20 $(CSR_BUILD)/errq/sim_$$seed.log; fi; \
+	for sources in $(ERRQ_SIZES); do \
+	  for seed in $(CSR_SEEDS); do \
+	    log=$(CSR_BUILD)/errq$$sources/sim_$$seed.log; \
+	    timeout 300 $(CSR_BUILD)/errq$$sources/rvm_l2_errq_tb +verilator+rand+reset+2 +verilator+seed+$$seed \
+	      +seed=$$seed > $$log 2>&1; \
+	    if grep -q '^errq: 1 passed, 0 failed$$' $$log; then passed=$$((passed+1)); \
+	    else failed=$$((failed+1)); tail -20 $$log; fi; \
+	  done; \
 	done; \
 	echo "test-errq: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

@@ -1,7 +1,8 @@
-module rvm_l2_errq_tb;
+module rvm_l2_errq_tb #(
+    parameter int unsigned Sources = 4
+);
   import rvm_pkg::*;
 
-  localparam int unsigned Sources = 4;
   localparam int unsigned Depth = 8;
   localparam int unsigned Reserve = 3;
   localparam int unsigned Cycles = 40000;
@@ -39,6 +40,7 @@ module rvm_l2_errq_tb;
   int unsigned  sent         [Sources];
   int unsigned  expected     [Sources][$];
   int unsigned  delivered;
+  int unsigned  delivered_from [Sources];
   int unsigned  lost_expected;
   int unsigned  lost_seen;
   int unsigned  errors;
@@ -81,6 +83,7 @@ module rvm_l2_errq_tb;
     err_ready = 1'b0;
     for (int i = 0; i < Sources; i++) begin
       sent[i]      = 0;
+      delivered_from[i] = 0;
       loadable[i]  = 0;
       room_seen[i] = '1;
     end
@@ -109,12 +112,12 @@ module rvm_l2_errq_tb;
       endcase
       valid_percent = ((cycle / 5000) % 2 == 0) ? 30 : 5;
       err_ready = ($urandom % 100) < ready_percent;
-      // sources 0 and 1 stop within Reserve cycles of losing room, as the tag pipeline does,
-      // and sources 2 and 3 ignore it like beats of reads and writes already issued
+      // the last two sources ignore room like beats of reads and writes already issued, the others
+      // stop within Reserve cycles of losing it, as the tag pipeline does
       for (int i = 0; i < Sources; i++) begin
         room_seen[i] = {room_seen[i][Reserve-2:0], rec_room[i]};
         rec_valid[i] = ($urandom % 100) < valid_percent;
-        if (i < 2 && room_seen[i] == '0) rec_valid[i] = 1'b0;
+        if (i < Sources - 2 && room_seen[i] == '0) rec_valid[i] = 1'b0;
         rec[i] = make_record(i, sent[i]);
         if (rec_valid[i]) sent[i]++;
       end
@@ -129,6 +132,7 @@ module rvm_l2_errq_tb;
       if (expected[i].size() != 0) begin
         fail($sformatf("source %0d: %0d accepted records never delivered", i, expected[i].size()));
       end
+      if (delivered_from[i] == 0) fail($sformatf("source %0d: no record delivered", i));
     end
     if (lost_seen != lost_expected) fail($sformatf("drop count %0d, expected %0d", lost_seen, lost_expected));
     if (longest_stall < 2 * Depth) fail("the output never stalled long enough to fill a queue");
@@ -164,6 +168,7 @@ module rvm_l2_errq_tb;
             void'(expected[err.index].pop_front());
           end else begin
             void'(expected[err.index].pop_front());
+            delivered_from[err.index]++;
           end
         end else begin
           for (int i = 0; i < Sources; i++) begin
