@@ -136,6 +136,32 @@ Write retry
    A write answered with an error is issued again from its buffer entry up to
    two more times, and forwarding from the entry continues meanwhile.
 
+Fill into a present line
+   A miss that installs into a way already holding its line takes buffered
+   bytes only for the sectors not valid in that way. The valid sectors are newer
+   than the buffer, and an install would otherwise write the older bytes over a
+   store that reached the array while the fill was outstanding.
+
+Acknowledged writes in a sector lock
+   A partial store that merges into a valid sector, and a full-sector store
+   whose new way still holds a dirty victim, are acknowledged before the lock
+   pass writes the array. If an uncorrectable tag error has dropped the entry
+   in between, the lock pass rebuilds the entry with only its own sector valid
+   and dirty, so the acknowledged bytes are kept.
+
+Maintenance sweep
+   ``rvm_l2_sweep`` holds the slice input from the cycle after
+   ``sweep_start``. It waits until the replay queue, the MSHRs, the locks, the
+   atomic pipeline and the tag pipeline are empty, then issues one maintenance
+   pass per set and way through the normal tag pipeline. A pass writes a dirty
+   way in scope back through the eviction path and clears its dirty bits, or
+   invalidates it. A pass that finds the write-back buffer full, or the line
+   already in it, rewinds the walk to its own way, and the passes issued after
+   it are repeated without effect. ``sweep_busy`` falls when every write-back
+   buffer entry has had a good response or its third error response. The slice
+   keeps its own count of busy MSHRs and buffer entries, because neither unit
+   reports that it is empty.
+
 Maintenance and hash change
 ---------------------------
 

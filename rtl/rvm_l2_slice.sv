@@ -1139,6 +1139,11 @@ module rvm_l2_slice
   assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid);
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && mshr_cmd && mshr_cmd_alloc |-> mshr_free);
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && wb_cmd && wb_cmd_alloc |-> wb_free);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mshr_released |-> mshr_count != '0 || (t_valid && mshr_cmd && mshr_cmd_alloc))
+  else $error("rvm_l2_slice: miss handler count underflow");
+  assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> wb_busy[wr_rsp.entry])
+  else $error("rvm_l2_slice: write response for an entry not counted busy");
 `endif
 
 endmodule
