@@ -195,7 +195,10 @@ module rvm_l2_lock
     if (result_fix_read) data[result_index] <= result_read;
   end
 
-  assign idle = state == '{default: LOCK_FREE};
+  always_comb begin
+    idle = 1'b1;
+    for (int i = 0; i < LOCKS; i++) if (state[i] != LOCK_FREE) idle = 1'b0;
+  end
 
   assign released = (pass_valid && pass_done)
                   || (result_fix_read && !(result_single || result_double));
