@@ -281,7 +281,9 @@ no test hit is marked as missed.
      - ``rvm_cover_mss.cov_stream_load``, ``cov_uncached_load``,
        ``cov_sys_shared_store``
    * - L1 miss handling
-     - ``mp_dev``, ``sb_wg``, ``reset_mid``. ``cov_l1_waiters_full`` missed
+     - ``mp_dev``, ``sb_wg``, ``reset_mid``, and ``l1_waiters`` for
+       ``cov_l1_waiters_full`` (hit in an instrumented run of that test alone,
+       after the run under `Results`_)
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``, ``cov_l1_waiters_full``,
        ``cov_l1_two_fills``
    * - fences, releases and acquires
@@ -310,7 +312,9 @@ no test hit is marked as missed.
        (one per operation), ``rvm_cover_l2_atomic.cov_amo_forward_same_word``,
        ``rvm_cover_l2_slice.cov_atomic_mshr_hit``
    * - memory port
-     - ``write_order``, ``random``. ``cov_port_sector_limit`` missed
+     - ``write_order``, ``random``, and ``port_sector_limit`` for
+       ``cov_port_sector_limit`` (hit in an instrumented run of that test
+       alone, after the run under `Results`_)
      - ``rvm_cover_mss.cov_axi_ar_stall``, ``cov_axi_aw_stall``,
        ``cov_axi_w_stall``, ``rvm_cover_mem_port.cov_port_sector_limit``,
        ``cov_port_read_ids_busy``

@@ -68,47 +68,41 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
     int warps = env.num_warps;
     int rounds = 4;
     longint unsigned load_base = 40'h00_0070_0000;
-    longint unsigned sys_base = 40'h00_00A0_0000;
+    longint unsigned store_base = 40'h00_00A0_0000;
     env.set_backpressure(0, 100, 100);
-    foreach (env.axis[i]) begin
-      env.axis[i].b_latency_min = 16;
-      env.axis[i].b_latency_max = 24;
-    end
     for (int w = 0; w < warps; w++) begin
       rvm_tb_prog p = new();
+      longint unsigned own_line = store_base + 40'h1000 * w;
+      p.add(line_op(RVM_OP_STORE, own_line, RVM_SCOPE_WG, 64'h100 * w));
+      p.add(make_item(ITEM_DRAIN, 0));
+      p.add(make_item(ITEM_WAIT_FLAG, 700));
       for (int r = 0; r < rounds; r++) begin
-        rvm_tb_op st = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV, RVM_POL_NORMAL);
-        longint unsigned sys_line = sys_base + 40'h1000 * w + 128 * r;
-        st.req.sys_shared = 1;
-        for (int i = 0; i < RVM_LANES; i++) set_lane(st, i, sys_line + 8 * (i % 16), rng.next());
-
-        // loads of half the warps, so the L1 misses stay below its MSHR count
-        if (w % 2 == r % 2) begin
-          rvm_tb_op ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
-          longint unsigned line = load_base + 40'h2000 * w + 128 * r;
-          for (int i = 0; i < RVM_LANES; i++) set_lane(ld, i, line + 4 * i);
-          p.add(ld);
-        end
-        p.add(st);
+        // six warps on each sector of two lines, below the eight waiters of an L1 sector
+        rvm_tb_op ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
+        longint unsigned sector = load_base + 40'h1000 * r + 128 * (w / 24) + 32 * (w % 4);
+        for (int i = 0; i < 8; i++) set_lane(ld, i, sector + 4 * i);
+        p.add(ld);
+        p.add(line_op(RVM_OP_STORE, own_line, RVM_SCOPE_WG, rng.next()));
         p.add(make_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV));
-        p.add(make_item(ITEM_WAIT_FLAG, 700 + r));
+        p.add(make_item(ITEM_WAIT_FLAG, 701 + r));
       end
       env.start_prog(0, w, p);
     end
+    while (parked(0, warps) != warps) env.wait_cycles(1);
+    env.set_flag(700);
 
-    // hold reads and writes until every fence of the round is open, then let both go at once
+    // reads held until every fence of the round is open, so all loads and releases end together
     for (int r = 0; r < rounds; r++) begin
       int open;
-      longint unsigned start;
-      hold_axi(1, 1);
-      wait_fences(0, 0, warps, warps, 2000);
+      hold_axi(1, 0);
+      wait_fences(0, 0, warps, warps, 3000);
       open = fences_open(0, 0, warps);
-      env.note($sformatf("round %0d: %0d of %0d fences open when the AXI ports open", r, open,
+      env.note($sformatf("round %0d: %0d of %0d fences open when reads are let go", r, open,
                          warps));
+      if (open < warps / 2) env.fail($sformatf("round %0d: only %0d fences open", r, open));
       hold_axi(0, 0);
-      start = env.cycle;
-      while (parked(0, warps) != warps && env.cycle - start < 20000) env.wait_cycles(1);
-      env.set_flag(700 + r);
+      while (parked(0, warps) != warps) env.wait_cycles(1);
+      env.set_flag(701 + r);
     end
     env.wait_idle();
     release_behind_stall();
@@ -282,6 +276,15 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
         rvm_tb_prog p = new();
         p.add(line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV));
         env.start_prog(s, 20, p);
+      end
+
+      // loads that bypass the L1, each a request of its own at the slice
+      for (int w = 21; w < 33; w++) begin
+        rvm_tb_prog p = new();
+        p.add(one_lane(RVM_OP_LOAD, line + 4 * (w % RVM_LANES), 2,
+                       (w % 2 != 0) ? RVM_SCOPE_DEV : RVM_SCOPE_WG,
+                       (w % 2 != 0) ? RVM_POL_NORMAL : RVM_POL_UNCACHED));
+        env.start_prog(s, w, p);
       end
     end
     env.wait_cycles(600);

@@ -115,6 +115,7 @@ class rvm_tb_tests extends rvm_tb_suite;
   task csr_regs();
     logic [31:0] v;
     bit err;
+    logic [11:0] absent[] = '{12'h0C0, 12'h118, 12'h1F4, 12'h278, 12'h2FC, 12'h3F0};
     env.apb_access(0, CSR_ID, 0, 0, v, err);
     if (err || v != 32'h52564D53) env.fail($sformatf("ID %h", v));
     env.apb_access(0, CSR_VERSION, 0, 0, v, err);
@@ -145,11 +146,17 @@ class rvm_tb_tests extends rvm_tb_suite;
     env.apb_access(0, CSR_CARVE, 0, 0, v, err);
     if (err || v != 4) env.fail($sformatf("CARVE_0 changed by rejected writes to %h", v));
     env.apb_access(0, CSR_MAINT_CMD, 0, 0, v, err);
-    if (!err || v != 0) env.fail("read of absent MAINT_CMD not answered with pslverr");
+    if (err || v != 0) env.fail($sformatf("MAINT_CMD reset %h, pslverr %0d", v, err));
+    env.apb_access(0, CSR_MAINT_STATUS, 0, 0, v, err);
+    if (err || v != 0) env.fail($sformatf("MAINT_STATUS reset %h, pslverr %0d", v, err));
     env.apb_access(0, CSR_COUNTER, 0, 0, v, err);
-    if (!err) env.fail("read of absent COUNTER_0 not answered with pslverr");
-    env.apb_access(0, 12'h3F0, 0, 0, v, err);
-    if (!err) env.fail("read of unmapped 0x3F0 not answered with pslverr");
+    if (err) env.fail("read of COUNTER_0_LO answered with pslverr");
+    env.apb_access(1, CSR_COUNTER, 32'h1, 4'hF, v, err);
+    if (!err) env.fail("write to COUNTER_0_LO not answered with pslverr");
+    foreach (absent[i]) begin
+      env.apb_access(0, absent[i], 0, 0, v, err);
+      if (!err || v != 0) env.fail($sformatf("read of unmapped %h not answered with pslverr", absent[i]));
+    end
     env.apb_access(0, CSR_CARVE + 12'(4 * env.num_sms), 0, 0, v, err);
     if (!err && env.num_sms < 16)
       env.fail("read of CARVE past num_sms not answered with pslverr");
