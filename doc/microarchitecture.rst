@@ -321,8 +321,9 @@ Synthesis
 ---------
 
 ``make synth`` maps every unit that ``rvm_mss`` instantiates, once each at the
-parameters of the full configuration and with its hierarchy kept, and times it
-on its own. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined,
+parameters of the full configuration, and times it on its own. The units stay
+separate, so a unit used 16 times is mapped once, and each is flattened below
+its top by ``read_slang``. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined,
 replaces the macro models by the macros of the ASAP7 platform and maps to the
 RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
 without wires, so the figures are taken before placement. The atomic unit is

@@ -89,15 +89,17 @@ module rvm_sram_1p #(
 `ifndef SYNTHESIS
   // fault injection for verification: +rvm_flip_width=W picks the arrays of that width, and
   // +rvm_flip_single_ppm / +rvm_flip_double_ppm give the chance per read of one inverted bit or
-  // of two inverted bits in one 64-bit word
+  // of two inverted bits in one code word of +rvm_flip_word bits (64 unless given)
   int unsigned flip_width = 0;
   int unsigned single_ppm = 0;
   int unsigned double_ppm = 0;
+  int unsigned word_bits = 64;
 
   initial begin
     void'($value$plusargs("rvm_flip_width=%d", flip_width));
     void'($value$plusargs("rvm_flip_single_ppm=%d", single_ppm));
     void'($value$plusargs("rvm_flip_double_ppm=%d", double_ppm));
+    void'($value$plusargs("rvm_flip_word=%d", word_bits));
   end
 `endif
 
@@ -110,11 +112,11 @@ module rvm_sram_1p #(
       int unsigned word;
       int unsigned first;
       draw = $urandom_range(999_999);
-      if (draw < double_ppm && WIDTH >= 64) begin
-        word = $urandom_range(WIDTH / 64 - 1);
-        first = $urandom_range(63);
-        mask[word*64+first] = 1'b1;
-        mask[word*64+(first+1+$urandom_range(62))%64] = 1'b1;
+      if (draw < double_ppm && word_bits >= 2 && WIDTH >= word_bits) begin
+        word = $urandom_range(WIDTH / word_bits - 1);
+        first = $urandom_range(word_bits - 1);
+        mask[word*word_bits+first] = 1'b1;
+        mask[word*word_bits+(first+1+$urandom_range(word_bits-2))%word_bits] = 1'b1;
       end else if (draw < double_ppm + single_ppm) begin
         mask[$urandom_range(WIDTH-1)] = 1'b1;
       end
