@@ -60,156 +60,156 @@ module rvm_l1
   localparam int unsigned ErrDepth = 4;
 
   // modes and scope state
-  logic              [                   2:0]      carve_ways;
-  rvm_addr_t                                       aperture_base;
-  rvm_addr_t                                       aperture_limit;
-  logic                                            hold;
-  logic                                            port_hold;
-  logic                                            writes_idle;
-  logic              [     CFG.num_warps-1:0]      fence_open;
-  logic                                            invalidate;
-  logic                                            l1_idle;
+  logic             [                   2:0]      carve_ways;
+  rvm_addr_t                                      aperture_base;
+  rvm_addr_t                                      aperture_limit;
+  logic                                           hold;
+  logic                                           port_hold;
+  logic                                           writes_idle;
+  logic             [     CFG.num_warps-1:0]      fence_open;
+  logic                                           invalidate;
+  logic                                           l1_idle;
 
   // coalescer outputs
-  logic                                            coalescer_req_ready;
-  logic                                            coalescer_idle;
-  logic                                            prt_alloc_valid;
-  logic                                            prt_alloc_ready;
-  logic              [         RVM_PRT_W-1:0]      prt_alloc_index;
-  rvm_prt_entry_t                                  prt_alloc_entry;
-  logic                                            prt_line_valid;
-  logic              [         RVM_PRT_W-1:0]      prt_line_index;
-  logic                                            prt_line_last;
-  logic                                            err_beat_valid;
-  logic                                            err_beat_ready;
-  rvm_l1_beat_t                                    err_beat;
-  logic                                            lreq_valid;
-  logic                                            lreq_ready;
-  rvm_l1_lreq_t                                    lreq;
-  logic                                            count_valid;
-  rvm_warp_t                                       count_warp;
-  logic              [                   5:0]      count_writes;
-  logic                                            count_read;
-  logic                                            fence_valid;
-  rvm_warp_t                                       fence_warp;
-  rvm_scope_e                                      fence_scope;
-  rvm_sem_e                                        fence_sem;
-  logic              [     CFG.num_warps-1:0]      unsent;
-  logic                                            coalescer_err_valid;
-  logic                                            coalescer_err_ready;
-  rvm_err_rec_t                                    coalescer_err;
+  logic                                           coalescer_req_ready;
+  logic                                           coalescer_idle;
+  logic                                           prt_alloc_valid;
+  logic                                           prt_alloc_ready;
+  logic             [         RVM_PRT_W-1:0]      prt_alloc_index;
+  rvm_prt_entry_t                                 prt_alloc_entry;
+  logic                                           prt_line_valid;
+  logic             [         RVM_PRT_W-1:0]      prt_line_index;
+  logic                                           prt_line_last;
+  logic                                           err_beat_valid;
+  logic                                           err_beat_ready;
+  rvm_l1_beat_t                                   err_beat;
+  logic                                           lreq_valid;
+  logic                                           lreq_ready;
+  rvm_l1_lreq_t                                   lreq;
+  logic                                           count_valid;
+  rvm_warp_t                                      count_warp;
+  logic             [                   5:0]      count_writes;
+  logic                                           count_read;
+  logic                                           fence_valid;
+  rvm_warp_t                                      fence_warp;
+  rvm_scope_e                                     fence_scope;
+  rvm_sem_e                                       fence_sem;
+  logic             [     CFG.num_warps-1:0]      unsent;
+  logic                                           coalescer_err_valid;
+  logic                                           coalescer_err_ready;
+  rvm_err_rec_t                                   coalescer_err;
 
   // response assembly
-  logic                                            beat_valid;
-  logic                                            beat_ready;
-  rvm_l1_beat_t                                    beat;
-  logic              [     CFG.num_warps-1:0]      fence_done;
-  logic              [     CFG.num_warps-1:0]      fence_error;
-  logic              [     CFG.num_warps-1:0]      fence_taken;
-  logic                                            read_done_valid;
-  rvm_warp_t                                       read_done_warp;
-  logic                                            rsp_idle;
+  logic                                           beat_valid;
+  logic                                           beat_ready;
+  rvm_l1_beat_t                                   beat;
+  logic             [     CFG.num_warps-1:0]      fence_done;
+  logic             [     CFG.num_warps-1:0]      fence_error;
+  logic             [     CFG.num_warps-1:0]      fence_taken;
+  logic                                           read_done_valid;
+  rvm_warp_t                                      read_done_warp;
+  logic                                           rsp_idle;
 
   // pipeline and miss handling
-  logic                                            pipe_beat_valid;
-  logic                                            pipe_beat_ready;
-  rvm_l1_beat_t                                    pipe_beat;
-  rvm_line_t                                       mshr_early_line;
-  rvm_line_t                                       mshr_lookup_line;
-  logic                                            mshr_open_valid;
-  logic              [            IndexW-1:0]      mshr_open_index;
-  logic                                            mshr_open_full;
-  rvm_sector_mask_t                                mshr_open_sectors;
-  logic                                            mshr_free_valid;
-  logic              [            IndexW-1:0]      mshr_free_index;
-  logic              [             FreeW-1:0]      mshr_free_count;
-  logic                                            mshr_alloc;
-  rvm_sector_mask_t                                mshr_alloc_sectors;
-  logic                                            mshr_alloc_closed;
-  logic                                            mshr_alloc_stream;
-  logic                                            mshr_merge;
-  rvm_sector_mask_t                                mshr_merge_sectors;
-  logic              [         RVM_PRT_W-1:0]      mshr_waiter_prt;
-  rvm_lane_mask_t                                  mshr_waiter_lanes;
-  rvm_sector_mask_t                                mshr_waiter_sectors;
-  logic                                            mshr_close_line;
-  logic                                            mshr_close_open;
-  logic                                            mshr_release;
-  logic              [            IndexW-1:0]      mshr_release_index;
-  logic              [            IndexW-1:0]      mshr_query_index;
-  logic                                            mshr_query_closed;
-  logic                                            mshr_query_stream;
-  rvm_sector_mask_t                                mshr_query_sectors;
-  rvm_sector_mask_t                                mshr_query_failed;
-  logic                                            replay_valid;
-  logic                                            replay_ready;
-  logic              [            IndexW-1:0]      replay_index;
-  rvm_line_t                                       replay_line;
-  logic              [           WaiterW-1:0]      replay_waiter;
-  logic                                            replay_first;
-  logic                                            replay_last;
-  logic                                            mshr_read_valid;
-  logic              [            IndexW-1:0]      mshr_read_index;
-  logic              [           WaiterW-1:0]      mshr_read_waiter;
-  logic              [     RVM_LINE_BITS-1:0]      mshr_read_line;
-  logic              [         RVM_PRT_W-1:0]      mshr_read_prt;
-  rvm_lane_mask_t                                  mshr_read_lanes;
-  rvm_sector_mask_t                                mshr_read_sectors;
-  logic                                            pipe_err_valid;
-  logic                                            pipe_err_ready;
-  rvm_err_rec_t                                    pipe_err;
-  logic                                            pipe_idle;
-  logic                                            mshr_idle;
+  logic                                           pipe_beat_valid;
+  logic                                           pipe_beat_ready;
+  rvm_l1_beat_t                                   pipe_beat;
+  rvm_line_t                                      mshr_early_line;
+  rvm_line_t                                      mshr_lookup_line;
+  logic                                           mshr_open_valid;
+  logic             [            IndexW-1:0]      mshr_open_index;
+  logic                                           mshr_open_full;
+  rvm_sector_mask_t                               mshr_open_sectors;
+  logic                                           mshr_free_valid;
+  logic             [            IndexW-1:0]      mshr_free_index;
+  logic             [             FreeW-1:0]      mshr_free_count;
+  logic                                           mshr_alloc;
+  rvm_sector_mask_t                               mshr_alloc_sectors;
+  logic                                           mshr_alloc_closed;
+  logic                                           mshr_alloc_stream;
+  logic                                           mshr_merge;
+  rvm_sector_mask_t                               mshr_merge_sectors;
+  logic             [         RVM_PRT_W-1:0]      mshr_waiter_prt;
+  rvm_lane_mask_t                                 mshr_waiter_lanes;
+  rvm_sector_mask_t                               mshr_waiter_sectors;
+  logic                                           mshr_close_line;
+  logic                                           mshr_close_open;
+  logic                                           mshr_release;
+  logic             [            IndexW-1:0]      mshr_release_index;
+  logic             [            IndexW-1:0]      mshr_query_index;
+  logic                                           mshr_query_closed;
+  logic                                           mshr_query_stream;
+  rvm_sector_mask_t                               mshr_query_sectors;
+  rvm_sector_mask_t                               mshr_query_failed;
+  logic                                           replay_valid;
+  logic                                           replay_ready;
+  logic             [            IndexW-1:0]      replay_index;
+  rvm_line_t                                      replay_line;
+  logic             [           WaiterW-1:0]      replay_waiter;
+  logic                                           replay_first;
+  logic                                           replay_last;
+  logic                                           mshr_read_valid;
+  logic             [            IndexW-1:0]      mshr_read_index;
+  logic             [           WaiterW-1:0]      mshr_read_waiter;
+  logic             [     RVM_LINE_BITS-1:0]      mshr_read_line;
+  logic             [         RVM_PRT_W-1:0]      mshr_read_prt;
+  rvm_lane_mask_t                                 mshr_read_lanes;
+  rvm_sector_mask_t                               mshr_read_sectors;
+  logic                                           pipe_err_valid;
+  logic                                           pipe_err_ready;
+  rvm_err_rec_t                                   pipe_err;
+  logic                                           pipe_idle;
+  logic                                           mshr_idle;
 
   // sender
-  logic                                            send_valid;
-  logic              [         SendFreeW-1:0]      send_free;
-  rvm_req_kind_e                                   send_kind;
-  logic              [     RVM_FLIT_ID_W-1:0]      send_id;
-  rvm_sector_mask_t                                send_sectors;
-  rvm_line_t                                       send_line;
-  rvm_warp_t                                       send_warp;
-  rvm_scope_e                                      send_scope;
-  rvm_policy_e                                     send_policy;
-  logic                                            send_sys_shared;
-  rvm_amo_e                                        send_amo;
-  logic                                            send_wide;
-  logic              [                   1:0]      send_amo_valid;
-  logic              [                   1:0][2:0] send_amo_word;
-  logic              [                   1:0][4:0] send_amo_lane;
-  logic              [         RVM_PRT_W-1:0]      send_prt;
-  rvm_lane_mask_t                                  send_lanes;
-  logic              [    RVM_LINE_BYTES-1:0]      send_byte_mask;
-  logic              [     RVM_LINE_BITS-1:0]      send_data;
-  logic                                            sysinv_valid;
-  logic                                            sysinv_ready;
-  logic              [       RVM_SLICE_W-1:0]      sysinv_slice;
-  rvm_req_flit_t                                   flit;
-  logic                                            sender_idle;
+  logic                                           send_valid;
+  logic             [         SendFreeW-1:0]      send_free;
+  rvm_req_kind_e                                  send_kind;
+  logic             [     RVM_FLIT_ID_W-1:0]      send_id;
+  rvm_sector_mask_t                               send_sectors;
+  rvm_line_t                                      send_line;
+  rvm_warp_t                                      send_warp;
+  rvm_scope_e                                     send_scope;
+  rvm_policy_e                                    send_policy;
+  logic                                           send_sys_shared;
+  rvm_amo_e                                       send_amo;
+  logic                                           send_wide;
+  logic             [                   1:0]      send_amo_valid;
+  logic             [                   1:0][2:0] send_amo_word;
+  logic             [                   1:0][4:0] send_amo_lane;
+  logic             [         RVM_PRT_W-1:0]      send_prt;
+  rvm_lane_mask_t                                 send_lanes;
+  logic             [    RVM_LINE_BYTES-1:0]      send_byte_mask;
+  logic             [     RVM_LINE_BITS-1:0]      send_data;
+  logic                                           sysinv_valid;
+  logic                                           sysinv_ready;
+  logic             [       RVM_SLICE_W-1:0]      sysinv_slice;
+  rvm_req_flit_t                                  flit;
+  logic                                           sender_idle;
 
   // response ports
-  logic              [                   1:0]      fill_valid;
-  logic              [            IndexW-1:0]      fill_index          [2];
-  logic              [                   1:0]      fill_sector         [2];
-  logic              [                   1:0]      fill_error;
-  rvm_sector_data_t                                fill_data           [2];
-  logic              [                   1:0]      ack_valid;
-  rvm_warp_t                                       ack_warp            [2];
-  logic              [                   1:0]      ack_error;
-  logic              [                   1:0]      amo_rsp_valid;
-  logic              [             SlotW-1:0]      amo_rsp_slot        [2];
-  rvm_err_e                                        amo_rsp_status      [2];
-  logic              [                 127:0]      amo_rsp_data        [2];
-  rvm_warp_t                                       amo_rsp_warp        [2];
-  logic              [                   1:0]      sysinv_ack;
+  logic             [                   1:0]      fill_valid;
+  logic             [            IndexW-1:0]      fill_index          [2];
+  logic             [                   1:0]      fill_sector         [2];
+  logic             [                   1:0]      fill_error;
+  rvm_sector_data_t                               fill_data           [2];
+  logic             [                   1:0]      ack_valid;
+  rvm_warp_t                                      ack_warp            [2];
+  logic             [                   1:0]      ack_error;
+  logic             [                   1:0]      amo_rsp_valid;
+  logic             [             SlotW-1:0]      amo_rsp_slot        [2];
+  rvm_err_e                                       amo_rsp_status      [2];
+  logic             [                 127:0]      amo_rsp_data        [2];
+  rvm_warp_t                                      amo_rsp_warp        [2];
+  logic             [                   1:0]      sysinv_ack;
 
   // error record merge
-  logic                                            err_push_valid;
-  logic                                            err_push_ready;
-  rvm_err_rec_t                                    err_push;
-  logic                                            err_turn;
-  logic                                            take_pipe_err;
-  logic              [$clog2(ErrDepth+1)-1:0]      err_count;
+  logic                                           err_push_valid;
+  logic                                           err_push_ready;
+  rvm_err_rec_t                                   err_push;
+  logic                                           err_turn;
+  logic                                           take_pipe_err;
+  logic             [$clog2(ErrDepth+1)-1:0]      err_count;
 
   rvm_coalescer #(
       .CFG     (CFG),
@@ -257,11 +257,8 @@ module rvm_l1
   assign sm_req_ready = coalescer_req_ready && l2_ready;
   assign port_hold = hold || maint_hold;
 
-  // waiver: the pipe's events and dropped-record count are not yet routed out of the L1
-  // verilator lint_off UNUSEDSIGNAL
   rvm_l1_events_t pipe_events;
   rvm_err_drop_t  pipe_err_dropped;
-  // verilator lint_on UNUSEDSIGNAL
 
   rvm_l1_pipe #(
       .CFG       (CFG),
@@ -548,13 +545,22 @@ module rvm_l1
 
   assign l1_idle = coalescer_idle && pipe_idle && mshr_idle && sender_idle && rsp_idle;
 
-  // loads may still wait for their fills when drained
-  assign drained = maint_hold && coalescer_idle && pipe_idle && sender_idle && writes_idle;
+  // drained stays up for the rest of the hold, because nothing new is sent once the hold has
+  // emptied the L1. Fills of loads still outstanding pass through the pipeline meanwhile.
+  logic drain_point;
+  logic drained_seen;
 
-  // the pipeline does not yet report its events or its lost parity records, so both stay 0. The
-  // coalescer and the record merge below never lose a record, they hold their source instead.
-  assign events = '0;
-  assign err_dropped = '0;
+  assign drain_point = coalescer_idle && pipe_idle && sender_idle && writes_idle;
+  assign drained = maint_hold && (drained_seen || drain_point);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) drained_seen <= 1'b0;
+    else drained_seen <= drained;
+  end
+
+  // only the pipeline's parity buffers lose records, the coalescer and the merge below hold back
+  assign events = pipe_events;
+  assign err_dropped = pipe_err_dropped;
   assign idle = l1_idle && err_count == '0;
 
   // error records, coalescer and pipeline in turn
@@ -596,6 +602,8 @@ module rvm_l1
   end
   assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid)
   else $error("rvm_l1: error record withdrawn");
+  assert property (@(posedge clk) disable iff (!rst_n) drained |-> sender_idle && coalescer_idle)
+  else $error("rvm_l1: request accepted or sent while drained");
 `endif
 
 endmodule
