@@ -1,6 +1,8 @@
 #!/usr/bin/env python3
-"""Prove a surviving mutant equivalent to the design with eqy."""
+"""Prove a surviving mutant equivalent to the design with eqy, or with --identical show that
+Yosys elaborates the mutant and the design to the same netlist."""
 import pathlib
+import re
 import subprocess
 import sys
 
@@ -19,8 +21,28 @@ opt_clean
 """
 
 
+IDENTITY = """read_slang -DSYNTHESIS --unroll-limit 100000 {files} --top {top}
+prep -top {top} -flatten
+opt -full
+clean -purge
+rename -enumerate
+write_rtlil {out}
+"""
+
+
+def elaborate(work, name, files, top):
+    """Elaborated netlist of one side, without source locations."""
+    script = work / f"{name}.ys"
+    out = work / f"{name}.il"
+    script.write_text(IDENTITY.format(files=files, top=top, out=out))
+    subprocess.run(["yosys", "-q", "-s", str(script)], cwd=work, check=True)
+    return [line for line in out.read_text().splitlines()
+            if not re.match(r"\s*attribute \\src ", line)]
+
+
 def main():
-    ident = sys.argv[1]
+    identical = "--identical" in sys.argv[1:]
+    ident = next(arg for arg in sys.argv[1:] if not arg.startswith("--"))
     row = next(line.split("\t") for line in TABLE.read_text().splitlines()[1:]
                if line.split("\t")[0] == ident)
     _, file_name, number, _, old, new, _ = row
@@ -35,6 +57,10 @@ def main():
     listed = [ROOT / name for name in (ROOT / "rtl/rvm_mss.f").read_text().split()]
     gold_files = " ".join(str(path) for path in listed)
     gate_files = " ".join(str(gate if path == ROOT / file_name else path) for path in listed)
+    if identical:
+        same = elaborate(work, "gold", gold_files, top) == elaborate(work, "gate", gate_files, top)
+        print(f"{ident}: {'identical netlists' if same else 'netlists differ'}")
+        sys.exit(0 if same else 1)
     config = work / f"{ident}.eqy"
     config.write_text(SECTION.format(name="gold", files=gold_files, top=top)
                       + SECTION.format(name="gate", files=gate_files, top=top)
