@@ -8,6 +8,8 @@ TOP_RTL_SRC ?= $(shell cat $(TOP_RTL_F))
 TOP_TEST_LIST := dv/tests/cases/top_tests.txt
 TOP_KNOWN_FAILURES := dv/tests/known_failures.txt
 TOP_TEST_TIMEOUT ?= 900
+# the 16-SM random tests run about ten times the work of the two-SM ones
+TOP_FULL_TEST_TIMEOUT ?= 3600
 TOP_BUILD ?= build
 TOP_JOBS ?= $(shell nproc)
 TOP_VERILATOR ?= verilator
@@ -68,7 +70,8 @@ run-top:
 	set -- $$line; name=$$1; cfg=$$2; seed=$$3; shift 3; \
 	$(MAKE) --no-print-directory build-$$cfg || exit 3; \
 	mkdir -p $(TOP_BUILD)/tb_$$cfg/logs; log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; \
-	timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
+	limit=$(TOP_TEST_TIMEOUT); [ $$cfg = full ] && limit=$(TOP_FULL_TEST_TIMEOUT); \
+	timeout $$limit $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
 	  +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; rc=$$?; \
 	grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log; \
 	if [ $$rc = 0 ] && grep -q "^test-top: $$name PASS" $$log; then echo "PASS $$name ($$cfg)"; \
@@ -87,7 +90,8 @@ test-top:
 	  xargs -P $(TOP_JOBS) -L 1 sh -c 'name=$$0; cfg=$$1; seed=$$2; shift 2; \
 	    log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; rm -f $$log.rc; \
 	    case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) echo "not run: the $$cfg model is not selected" > $$log; exit 0;; esac; \
-	    timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
+	    limit=$(TOP_TEST_TIMEOUT); [ $$cfg = full ] && limit=$(TOP_FULL_TEST_TIMEOUT); \
+	    timeout $$limit $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
 	      +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; \
 	    echo $$? > $$log.rc'
 	@pass=0; fail=0; skip=0; status=0; \

@@ -65,6 +65,7 @@ module rvm_l1_shared
   rvm_lane_mask_t                                      leader;
   logic           [Lanes-1:0][                   31:0] lane_word;
   logic           [Lanes-1:0][                    3:0] lane_bytes;
+  logic           [Lanes-1:0][                   31:0] lane_keep;
   logic           [Lanes-1:0][                   63:0] lane_value;
   rvm_err_e       [Lanes-1:0]                          lane_err;
   logic           [Lanes-1:0][                   63:0] buffer_data;
@@ -167,6 +168,9 @@ module rvm_l1_shared
           lane_bytes[lane] = 4'h1 << offset[lane][1:0];
         end
       endcase
+      for (int index = 0; index < 4; index++) begin
+        lane_keep[lane][8*index+:8] = {8{lane_bytes[lane][index]}};
+      end
     end
   end
 
@@ -179,18 +183,10 @@ module rvm_l1_shared
     for (int bank = 0; bank < Banks; bank++) begin
       for (int lane = 0; lane < Lanes; lane++) begin
         if (plan_served[lane] && covers(offset[lane][6:2], wide, bank)) begin
-          logic [31:0] word;
-          logic [31:0] keep;
-          word = (wide && bank[0]) ? store_data[lane][63:32] : lane_word[lane];
-          keep = {
-            {8{lane_bytes[lane][3]}},
-            {8{lane_bytes[lane][2]}},
-            {8{lane_bytes[lane][1]}},
-            {8{lane_bytes[lane][0]}}
-          };
           plan_enable[bank] = 1'b1;
           plan_row[bank] = plan_row[bank] | row[lane];
-          plan_data[bank] = (plan_data[bank] & ~keep) | (word & keep);
+          plan_data[bank] = (plan_data[bank] & ~lane_keep[lane])
+              | (((wide && bank[0]) ? store_data[lane][63:32] : lane_word[lane]) & lane_keep[lane]);
           plan_byte_enable[bank] = plan_byte_enable[bank] | lane_bytes[lane];
         end
       end
