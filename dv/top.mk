@@ -81,6 +81,7 @@ run-top:
 # name may appear once per configuration. Both models are built, one after the other to bound
 # the memory, and every line runs, full-size lines first because they take longest. A line of a
 # configuration left out of TOP_CONFIGS is reported as not run and does not count as passed.
+# A known-failure line names the test and, for one configuration only, small or full next.
 TOP_CONFIGS ?= small full
 
 test-top:
@@ -105,7 +106,8 @@ test-top:
 	    pass=$$((pass+1)); echo "PASS $$name ($$cfg, seed $$seed)"; \
 	  else \
 	    fail=$$((fail+1)); \
-	    known=$$(grep -E "^$$name( |$$)" $(TOP_KNOWN_FAILURES) 2>/dev/null | head -n 1 | cut -d' ' -f2-); \
+	    known=$$(awk -v n=$$name -v c=$$cfg '$$1 == n && ($$2 == c || ($$2 != "small" && $$2 != "full")) \
+	      { $$1 = ""; if ($$2 == c) $$2 = ""; sub(/^ +/, ""); print; exit }' $(TOP_KNOWN_FAILURES) 2>/dev/null); \
 	    if [ -n "$$known" ]; then \
 	      echo "KNOWN FAIL $$name ($$cfg, seed $$seed, exit $$rc): $$known"; \
 	    else \
