@@ -64,7 +64,7 @@ coverage: $(COV_BIN)
 	    echo "PASS $$name (seed $$seed)"; \
 	  else \
 	    rm -f $(COV_BUILD)/data/$$name.dat; \
-	    if grep -qE "^$$name( |$$)" $(TOP_KNOWN_FAILURES) 2>/dev/null; then \
+	    if awk -v n=$$name '$$1 == n && $$2 != "full" { found = 1 } END { exit !found }' $(TOP_KNOWN_FAILURES) 2>/dev/null; then \
 	      echo "KNOWN FAIL $$name (seed $$seed, exit $$rc), data not merged"; \
 	    else \
 	      echo "FAIL $$name (seed $$seed, exit $$rc), data not merged, log $$log"; status=1; \
