@@ -232,13 +232,14 @@ bench, written from this specification.
    * - target
      - stimulus and checks
    * - ``test-errq``
-     - ``rvm_l2_errq`` with four sources under phases of heavy, toggling and
-       light backpressure. Sources 0 and 1 stop within three cycles of losing
-       room and sources 2 and 3 ignore it. Every record delivered must be the
+     - ``rvm_l2_errq`` with four and with seven sources under phases of
+       heavy, toggling and light backpressure. The last two sources ignore
+       room, and the others stop within three cycles of losing it. Every record delivered must be the
        next one of its source, the output may change only after an empty or
        accepted cycle, ``rec_room`` must match the bench's queue fill, and
        ``dropped`` must equal the records that met a full queue. The bench
-       also requires that queues filled and records were dropped.
+       also requires that queues filled, records were dropped and every source
+       delivered records.
    * - ``test-csr``
      - ``rvm_csr`` and ``rvm_maint`` at 16 SMs against L1 and slice models
        with random drain delays, sweep lengths and write-back errors. It checks
@@ -281,7 +282,9 @@ no test hit is marked as missed.
      - ``rvm_cover_mss.cov_stream_load``, ``cov_uncached_load``,
        ``cov_sys_shared_store``
    * - L1 miss handling
-     - ``mp_dev``, ``sb_wg``, ``reset_mid``. ``cov_l1_waiters_full`` missed
+     - ``mp_dev``, ``sb_wg``, ``reset_mid``, and ``l1_waiters`` for
+       ``cov_l1_waiters_full`` (hit in an instrumented run of that test alone,
+       after the run under `Results`_)
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``, ``cov_l1_waiters_full``,
        ``cov_l1_two_fills``
    * - fences, releases and acquires
@@ -310,7 +313,9 @@ no test hit is marked as missed.
        (one per operation), ``rvm_cover_l2_atomic.cov_amo_forward_same_word``,
        ``rvm_cover_l2_slice.cov_atomic_mshr_hit``
    * - memory port
-     - ``write_order``, ``random``. ``cov_port_sector_limit`` missed
+     - ``write_order``, ``random``, and ``port_sector_limit`` for
+       ``cov_port_sector_limit`` (hit in an instrumented run of that test
+       alone, after the run under `Results`_)
      - ``rvm_cover_mss.cov_axi_ar_stall``, ``cov_axi_aw_stall``,
        ``cov_axi_w_stall``, ``rvm_cover_mem_port.cov_port_sector_limit``,
        ``cov_port_read_ids_busy``

@@ -8,6 +8,8 @@ TOP_RTL_SRC ?= $(shell cat $(TOP_RTL_F))
 TOP_TEST_LIST := dv/tests/cases/top_tests.txt
 TOP_KNOWN_FAILURES := dv/tests/known_failures.txt
 TOP_TEST_TIMEOUT ?= 900
+# the 16-SM random tests run about ten times the work of the two-SM ones
+TOP_FULL_TEST_TIMEOUT ?= 3600
 TOP_BUILD ?= build
 TOP_JOBS ?= $(shell nproc)
 TOP_VERILATOR ?= verilator
@@ -68,7 +70,8 @@ run-top:
 	set -- $$line; name=$$1; cfg=$$2; seed=$$3; shift 3; \
 	$(MAKE) --no-print-directory build-$$cfg || exit 3; \
 	mkdir -p $(TOP_BUILD)/tb_$$cfg/logs; log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; \
-	timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
+	limit=$(TOP_TEST_TIMEOUT); [ $$cfg = full ] && limit=$(TOP_FULL_TEST_TIMEOUT); \
+	timeout $$limit $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
 	  +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; rc=$$?; \
 	grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log; \
 	if [ $$rc = 0 ] && grep -q "^test-top: $$name PASS" $$log; then echo "PASS $$name ($$cfg)"; \
@@ -78,6 +81,7 @@ run-top:
 # name may appear once per configuration. Both models are built, one after the other to bound
 # the memory, and every line runs, full-size lines first because they take longest. A line of a
 # configuration left out of TOP_CONFIGS is reported as not run and does not count as passed.
+# A known-failure line names the test and, for one configuration only, small or full next.
 TOP_CONFIGS ?= small full
 
 test-top:
@@ -87,7 +91,8 @@ test-top:
 	  xargs -P $(TOP_JOBS) -L 1 sh -c 'name=$$0; cfg=$$1; seed=$$2; shift 2; \
 	    log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; rm -f $$log.rc; \
 	    case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) echo "not run: the $$cfg model is not selected" > $$log; exit 0;; esac; \
-	    timeout $(TOP_TEST_TIMEOUT) $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
+	    limit=$(TOP_TEST_TIMEOUT); [ $$cfg = full ] && limit=$(TOP_FULL_TEST_TIMEOUT); \
+	    timeout $$limit $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
 	      +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; \
 	    echo $$? > $$log.rc'
 	@pass=0; fail=0; skip=0; status=0; \
@@ -101,7 +106,8 @@ test-top:
 	    pass=$$((pass+1)); echo "PASS $$name ($$cfg, seed $$seed)"; \
 	  else \
 	    fail=$$((fail+1)); \
-	    known=$$(grep -E "^$$name( |$$)" $(TOP_KNOWN_FAILURES) 2>/dev/null | head -n 1 | cut -d' ' -f2-); \
+	    known=$$(awk -v n=$$name -v c=$$cfg '$$1 == n && ($$2 == c || ($$2 != "small" && $$2 != "full")) \
+	      { $$1 = ""; if ($$2 == c) $$2 = ""; sub(/^ +/, ""); print; exit }' $(TOP_KNOWN_FAILURES) 2>/dev/null); \
 	    if [ -n "$$known" ]; then \
 	      echo "KNOWN FAIL $$name ($$cfg, seed $$seed, exit $$rc): $$known"; \
 	    else \
