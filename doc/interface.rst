@@ -1776,7 +1776,7 @@ Verification hooks
 
 The simulation models of the RAM wrappers can invert read data on request, so
 a testbench can inject ECC and parity errors without reaching into the design.
-The hook is absent in synthesis. Three plusargs control it.
+The hook is absent in synthesis. Four plusargs control it.
 
 .. list-table::
    :header-rows: 1
@@ -1785,14 +1785,17 @@ The hook is absent in synthesis. Three plusargs control it.
    * - plusarg
      - effect
    * - ``+rvm_flip_width=W``
-     - selects every one-port RAM of width ``W`` (288 for the L2 data banks,
-       34 for the L1 data banks)
+     - selects every RAM of width ``W``, one-port or 1R1W (288 for the L2 data
+       banks, 34 for the L1 data banks, 736 for the L2 tags)
    * - ``+rvm_flip_single_ppm=N``
      - each read of a selected RAM inverts one random bit with probability
        ``N`` per million
    * - ``+rvm_flip_double_ppm=N``
-     - each read inverts two random bits of one 64-bit word with probability
+     - each read inverts two random bits of one code word with probability
        ``N`` per million
+   * - ``+rvm_flip_word=B``
+     - code word size for double flips in bits, 64 unless given (46 for the
+       L2 tags, whose 736-bit row holds 16 code words)
 
 The stored contents are never changed, so an inverted bit is seen by one read
 only. The probe nets ``l1_rsp_valid`` and ``l1_rsp`` of ``rvm_mss`` carry the
