@@ -421,6 +421,9 @@ input delay.
      - 2,510
      - ``x_operand_unpacked`` to ``x_fadd_base`` (``u_fadd.b`` to ``u_fadd.a``)
 
+No result of ``rvm_xbar``, ``rvm_l2_slice`` or ``rvm_l1`` is given yet,
+because their runs had not finished.
+
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,530 ps including setup. It meets the
 clock before placement but exceeds its budget of 2.5 ns by 30 ps.
