@@ -1259,6 +1259,13 @@ A write-back that fails three times is handled as any other lost write (a
 sets WUSER and makes a ``POISON_WRITE`` record as usual. Each such write-back
 of the operation also adds 1 to ``MAINT_STATUS.ERRORS``.
 
+Each slice walks its sets and ways in order, one way per cycle when the
+write-back buffer has room, so an operation takes at least ``l2_sets *
+l2_ways`` cycles (2,048 at the default sizes) after the L1s have drained, plus
+the write-backs. A line in scope that is valid and dirty is written back whole
+(every dirty sector in one burst). A poisoned sector is written back with WUSER
+set and stays poisoned in a line that stays valid.
+
 A write of ``MAINT_CMD`` while ``BUSY`` is set, or with ``OP`` 3, is answered
 with ``apb_pslverr`` and has no effect. The range registers and ``HASH.SELECT``
 are sampled when an operation starts and may be written while it runs. A range
@@ -1351,11 +1358,16 @@ Event counters
 ~~~~~~~~~~~~~~
 
 Each counter is 48 bits wide, starts at 0 and wraps from 0xFFFF_FFFF_FFFF to
-0. It adds the events of every SM, slice or port that occur in one cycle. An
-error counter counts a record when the source makes it, whether the record
-then reaches the queue or is counted in ``ERR_OVERFLOW``, so counters 6 and 13
-together equal the ``ECC_SINGLE`` and ``TAG_SINGLE`` records made, whatever
-read met the error (request, write-back, atomic or sweep).
+0. It adds the events of every SM, slice or port that occur in one cycle.
+
+Counters 0 and 1 count a line request once, at its first lookup, and only
+while the L1 has at least one cache way. Stores, atomics, DEV- and SYS-scope
+loads, uncached loads, shared-memory requests, fills and the lookup of a
+parity refetch are not counted. An error counter counts a record when the
+source makes it, whether the record then reaches the queue or is counted in
+``ERR_OVERFLOW``. Counters 6 and 13 together therefore equal the
+``ECC_SINGLE`` and ``TAG_SINGLE`` records made, whatever read met the error
+(request, write-back, atomic or sweep).
 
 .. list-table::
    :header-rows: 1
@@ -1366,10 +1378,11 @@ read met the error (request, write-back, atomic or sweep).
      - counts
    * - 0
      - ``L1_HIT``
-     - line requests that hit in an L1 cache
+     - line requests of WG-scope loads of normal or streaming policy that hit
+       in an L1 cache
    * - 1
      - ``L1_MISS``
-     - line requests looked up in an L1 cache that missed
+     - line requests of such loads that missed
    * - 2
      - ``L2_HIT``
      - requests that hit in an L2 slice
@@ -1390,7 +1403,7 @@ read met the error (request, write-back, atomic or sweep).
      - ``ECC_DOUBLE`` and ``TAG_DOUBLE`` records made outside the scrubber
    * - 8
      - ``L1_PARITY``
-     - L1 parity errors
+     - ``L1_PARITY`` and ``SHM_PARITY`` records made
    * - 9
      - ``L2_REPLAY``
      - requests that entered an L2 replay queue
@@ -1799,6 +1812,3 @@ Patrol scrubber
    ECC errors are found only by requests. ``SCRUB_INTERVAL`` can be written
    and read back but has no effect.
 
-Maintenance sweeps
-   The slices do not yet sweep. A maintenance operation holds every L1 and
-   never completes, so it must not be started in the current build.

@@ -13,12 +13,18 @@ Misses
    the L1 epoch. Only an open MSHR takes new waiters and only an open MSHR
    installs its line. A closed MSHR still answers its own waiters from the
    fill buffer. A line can therefore have one open and several closed MSHRs.
+   An MSHR takes up to eight waiters per sector, so its waiter list, kept in
+   RAM and replayed in arrival order, holds up to 32. A load that would be the
+   ninth waiter of any of its sectors closes the open MSHR and allocates a new
+   one, because H cannot stall.
 
 Stores and atomics
    A store or atomic marks every MSHR of its line no-install, because their
    fills were read before the write reached the L2. A store updates the
    resident sectors under its byte mask and an atomic invalidates the sector it
-   touches.
+   touches. A store that covers part of a 32-bit word reads the word in D,
+   merges it in R and writes it in the next cycle, so the two slots behind it
+   are left empty.
 
 Bypassing loads
    A DEV-scope, SYS-scope or uncached load takes an MSHR that is closed from
@@ -34,11 +40,22 @@ Forwarding
    Every tag, valid and MSHR change is made in H. A younger request reads it
    through the one H-to-T forwarding path. Installs, store updates, atomic
    invalidations and the valid clear of an acquire all take this path, and the
-   acquire is sequenced through T and H as an invalidate operation.
+   acquire is sequenced through T and H as an invalidate operation. The MSHR
+   line compare is made in T, and an MSHR that the pass in H allocates is
+   compared with that pass's line instead of its old one.
 
 Install
    Fill sectors collect in the fill buffer. When every requested sector has
    arrived, one pass installs them and frees the MSHR.
+
+Parity refetch
+   A load hit learns of a data parity error only in R. It is then queued for a
+   retry, which misses in H, invalidates the line and reads it from the L2.
+   Stores and atomics are not admitted while a load hit of their line is
+   between T and R, and no new line request is admitted while a retry waits,
+   so the refetch reaches the L2 ahead of every later write to the line. A
+   retry that waits for a free MSHR lets completed MSHRs replay, because only
+   a replay frees one.
 
 Counting
    The per-warp write counter is incremented when the coalescer emits a write
@@ -119,6 +136,32 @@ Write retry
    A write answered with an error is issued again from its buffer entry up to
    two more times, and forwarding from the entry continues meanwhile.
 
+Fill into a present line
+   A miss that installs into a way already holding its line takes buffered
+   bytes only for the sectors not valid in that way. The valid sectors are newer
+   than the buffer, and an install would otherwise write the older bytes over a
+   store that reached the array while the fill was outstanding.
+
+Acknowledged writes in a sector lock
+   A partial store that merges into a valid sector, and a full-sector store
+   whose new way still holds a dirty victim, are acknowledged before the lock
+   pass writes the array. If an uncorrectable tag error has dropped the entry
+   in between, the lock pass rebuilds the entry with only its own sector valid
+   and dirty, so the acknowledged bytes are kept.
+
+Maintenance sweep
+   ``rvm_l2_sweep`` holds the slice input from the cycle after
+   ``sweep_start``. It waits until the replay queue, the MSHRs, the locks, the
+   atomic pipeline and the tag pipeline are empty, then issues one maintenance
+   pass per set and way through the normal tag pipeline. A pass writes a dirty
+   way in scope back through the eviction path and clears its dirty bits, or
+   invalidates it. A pass that finds the write-back buffer full, or the line
+   already in it, rewinds the walk to its own way, and the passes issued after
+   it are repeated without effect. ``sweep_busy`` falls when every write-back
+   buffer entry has had a good response or its third error response. The slice
+   keeps its own count of busy MSHRs and buffer entries, because neither unit
+   reports that it is empty.
+
 Maintenance and hash change
 ---------------------------
 
@@ -131,9 +174,11 @@ cycle without the hold. The settle state skips the cycle in which the
 registered OR still shows the cycle of ``sweep_start``, before any slice is
 busy.
 
-The L1 side is built: ``maint_hold`` closes the SM port, and ``drained`` is
-high while the hold is up, the coalescer, pipeline and request sender are
-empty and every warp write counter is zero. Loads may still wait for fills.
+The L1 side is built: ``maint_hold`` closes the SM port, and ``drained``
+rises once the hold is up, the coalescer, pipeline and request sender are
+empty and every warp write counter is zero. It then stays high until the hold
+falls, because nothing new is sent under the hold, even while fills of loads
+still outstanding pass through the pipeline.
 The active hash is read by the request sender when a flit leaves, and the
 sender is empty when ``drained`` rises, so a flit of a request accepted before
 the hold is never routed with the new hash. Nothing in the L1 stores a slice
@@ -144,7 +189,10 @@ Maintenance
    When an operation starts, new SM requests are held until every L1 has sent
    the requests it accepted and every warp write counter is zero. Only then do
    the slice sweeps start. The command is latched at the start and held
-   stable until the operation ends.
+   stable until the operation ends. An L1 may leave the drained state again
+   after the barrier, when a fill or a parity refetch passes its pipeline.
+   Such traffic comes from loads accepted before the hold, so the one cycle in
+   which every L1 was drained is the ordering point.
 
 Hash change
    The active hash switches at the end of the sweep state, one cycle before
@@ -177,8 +225,7 @@ Neither wrapper has byte enables. The L1 data array keeps one 32-bit word with
 two parity bits per bank row, so a partial-word store is a read-modify-write in
 the R stage. The L2 data array has one macro column per sector and way bank and
 writes whole ECC-coded sectors, so a partial sector is merged before the write
-(a sector read-modify-write) and a line is written sector by sector by enabling
-only the columns concerned. The MSHR and write-back line buffers merge a sector
+(a sector read-modify-write). An access enables only the sectors it carries. The MSHR and write-back line buffers merge a sector
 store by a read-modify-write in ``rvm_l2_line_buffer`` and write a forwarded or
 fetched line whole.
 
@@ -300,3 +347,80 @@ fetched line whole.
 
 The full configuration holds 4,624 macros: 3,072 one-port and 1,552 register
 files.
+
+Synthesis
+---------
+
+``make synth`` maps every unit that ``rvm_mss`` instantiates, once each at the
+parameters of the full configuration, and times it on its own. The units stay
+separate, so a unit used 16 times is mapped once, and each is flattened below
+its top by ``read_slang``. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined,
+replaces the macro models by the macros of the ASAP7 platform and maps to the
+RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
+without wires, so the figures are taken before placement. The atomic unit is
+also reported alone, although it is part of the slice, so that its FP32
+forwarding loop can be read. The reset synchronizer holds only the reset chain
+and is not reported.
+
+.. list-table:: Timing constraints of ``make synth``
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - clock ``clk``
+     - 2,778 ps (360 MHz)
+   * - input delay, every input except ``clk`` and ``rst_n``
+     - 694.5 ps (a quarter period)
+   * - output delay, every output
+     - 694.5 ps
+   * - output load
+     - 2 fF
+   * - ``rst_n``
+     - false path, because the reset tree is built in placement
+
+The table gives the results of ``make synth``. The path delay is the arrival
+time at the end point, so a path that starts at an input includes its 694.5 ps
+input delay.
+
+.. list-table:: Results of ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (µm²)
+     - Macros
+     - Worst slack (ps)
+     - Path delay (ps)
+     - Worst path
+   * - ``rvm_err_log``
+     - 2,787
+     - 359
+     - 0
+     - 463
+     - 1,620
+     - ``in_valid[28]`` to ``in_ready[8]``
+   * - ``rvm_csr``
+     - 11,456
+     - 1,739
+     - 0
+     - 803
+     - 1,280
+     - ``paddr[7]`` to ``maint_start``
+   * - ``rvm_mem_port``
+     - 11,122
+     - 1,671
+     - 0
+     - 1,392
+     - 1,352
+     - ``rd_id_busy[62]`` to ``read_table[117]``
+   * - ``rvm_l2_atomic``
+     - 19,393
+     - 2,796
+     - 0
+     - 246
+     - 2,510
+     - ``x_operand_unpacked`` to ``x_fadd_base`` (``u_fadd.b`` to ``u_fadd.a``)
+
+The FP32 forwarding loop of the atomic unit, from the adder base register
+``x_fadd_base`` back to itself, takes 2,530 ps including setup. It meets the
+clock before placement but exceeds its budget of 2.5 ns by 30 ps.

@@ -32,6 +32,11 @@ module rvm_l2_tb;
   logic             err_valid;
   logic             err_ready;
   rvm_err_rec_t     err;
+  rvm_err_drop_t    err_dropped;
+  logic             sweep_start;
+  rvm_sweep_cmd_t   sweep_cmd;
+  logic             sweep_busy;
+  rvm_l2_events_t   events;
 
   rvm_l2_slice #(
       .CFG(CFG)
@@ -61,7 +66,13 @@ module rvm_l2_tb;
       .wr_rsp       (wr_rsp),
       .err_valid    (err_valid),
       .err_ready    (err_ready),
-      .err          (err)
+      .err          (err),
+      .err_dropped  (err_dropped),
+      .sweep_start  (sweep_start),
+      .sweep_cmd    (sweep_cmd),
+      .sweep_busy   (sweep_busy),
+      .scrub_interval(16'd0),
+      .events       (events)
   );
 
   initial clk = 1'b0;
@@ -821,6 +832,27 @@ module rvm_l2_tb;
     drain();
     check_records();
 
+    // uncorrectable errors in two sectors of one read make one record each
+    clean_line = line_in_set(10, 2);
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    flip_data(clean_line, 1, 3);
+    flip_data(clean_line, 1, 9);
+    flip_data(clean_line, 3, 70);
+    flip_data(clean_line, 3, 75);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(clean_line, 1), 1'b0);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(clean_line, 3), 1'b0);
+    issue_read(clean_line, 4'b1010, RVM_POL_NORMAL, 4'b1010);
+    drain();
+    check_records();
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL, 4'b1000);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(clean_line, 3), 1'b0);
+    drain();
+    check_records();
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    check_records();
+
     issue_write(dirty_line, 2'd0, '1, random_data(), RVM_POL_NORMAL);
     drain();
     flip_data(dirty_line, 0, 5);
@@ -922,6 +954,234 @@ module rvm_l2_tb;
     drain();
     for (int t = 1; t <= CFG.l2_ways; t++) issue_read(line_in_set(14, t), 4'b0100, RVM_POL_NORMAL);
     drain();
+  endtask
+
+  // replacement: reference tree pseudo-lru of one set, write-backs seen on the AXI write channel
+  int          writeback_set = -1;
+  rvm_line_t   writebacks   [$];
+
+  always @(posedge clk) begin
+    if (rst_n && wr_req_valid && wr_req_ready
+        && int'(wr_req.line[SliceBits+:$clog2(Sets)]) == writeback_set) begin
+      writebacks.push_back(wr_req.line);
+    end
+  end
+
+  localparam int unsigned WayBits = $clog2(CFG.l2_ways);
+
+  function automatic int model_victim(input logic [CFG.l2_ways-2:0] tree);
+    int unsigned node;
+    node = 0;
+    for (int level = 0; level < WayBits; level++) node = 2 * node + 1 + 32'(tree[node]);
+    return int'(node) - (CFG.l2_ways - 1);
+  endfunction
+
+  // an access turns every node on its path away from the way, a streaming fill turns it toward
+  function automatic logic [CFG.l2_ways-2:0] model_touch(input logic [CFG.l2_ways-2:0] tree,
+                                                         input int way, input bit toward);
+    int unsigned node;
+    bit          upper;
+    node = 0;
+    for (int level = 0; level < WayBits; level++) begin
+      upper      = ((way >> (WayBits - 1 - level)) & 1) == 1;
+      tree[node] = toward ? upper : !upper;
+      node       = 2 * node + 1 + 32'(upper);
+    end
+    return tree;
+  endfunction
+
+  task automatic expect_writebacks(input rvm_line_t expected[$], input string what);
+    repeat (300) @(posedge clk);
+    if (writebacks != expected) begin
+      $display("error: %s: %0d write-backs, first %h, expected %0d, first %h", what,
+               writebacks.size(), writebacks.size() != 0 ? writebacks[0] : '0, expected.size(),
+               expected.size() != 0 ? expected[0] : '0);
+      errors++;
+    end else begin
+      checks++;
+    end
+    writebacks.delete();
+  endtask
+
+  task automatic victim_phase();
+    localparam int unsigned Set = 15;
+    rvm_line_t                 resident  [CFG.l2_ways];
+    logic      [CFG.l2_ways-2:0] tree;
+    rvm_line_t                 expected  [$];
+    rvm_line_t                 streamed;
+    rvm_line_t                 next_line;
+    int                        victim;
+    int                        fallback;
+
+    writeback_set = Set;
+    writebacks.delete();
+    tree = '0;
+
+    // dirty lines take the empty ways from the lowest up
+    for (int w = 0; w < CFG.l2_ways; w++) begin
+      resident[w] = line_in_set(Set, w + 1);
+      issue_write(resident[w], 2'd0, '1, random_data(), RVM_POL_NORMAL);
+      drain();
+      tree = model_touch(tree, w, 1'b0);
+    end
+    for (int n = 0; n < 12; n++) begin
+      int w;
+      w = $urandom_range(0, CFG.l2_ways - 1);
+      issue_read(resident[w], 4'b0001, RVM_POL_NORMAL);
+      drain();
+      tree = model_touch(tree, w, 1'b0);
+    end
+    expect_writebacks(expected, "fill of an empty set");
+
+    // victim order: each new line replaces the way the tree points to
+    for (int n = 0; n < 10; n++) begin
+      victim    = model_victim(tree);
+      next_line = line_in_set(Set, CFG.l2_ways + 1 + n);
+      issue_write(next_line, 2'd0, '1, random_data(), RVM_POL_NORMAL);
+      drain();
+      expected = '{resident[victim]};
+      expect_writebacks(expected, "victim order");
+      resident[victim] = next_line;
+      tree = model_touch(tree, victim, 1'b0);
+      if ($urandom_range(0, 1) == 1) begin
+        int w;
+        w = $urandom_range(0, CFG.l2_ways - 1);
+        issue_read(resident[w], 4'b0001, RVM_POL_NORMAL);
+        drain();
+        tree = model_touch(tree, w, 1'b0);
+      end
+    end
+
+    // victim search: a streaming miss leaves its reserved way as the tree's choice, so the
+    // next miss takes the lowest way not held
+    read_latency = 400;
+    victim       = model_victim(tree);
+    streamed     = line_in_set(Set, 60);
+    issue_read(streamed, 4'hf, RVM_POL_STREAM);
+    tree     = model_touch(tree, victim, 1'b1);
+    fallback = victim == 0 ? 1 : 0;
+    repeat (20) @(posedge clk);
+    next_line = line_in_set(Set, 61);
+    issue_read(next_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    read_latency = 40;
+    expected = '{resident[victim], resident[fallback]};
+    expect_writebacks(expected, "victim search with the tree's way held");
+    resident[victim]   = streamed;
+    resident[fallback] = next_line;
+    writeback_set      = -1;
+  endtask
+
+  // maintenance sweeps: the slice takes no flit while busy, so no credit comes back a cycle later
+  bit          sweep_was_busy;
+  int unsigned maint_errors;
+
+  always @(posedge clk) begin
+    if (rst_n && sweep_was_busy && sweep_busy && req_credit) begin
+      $display("error: a flit was taken during a maintenance sweep");
+      errors++;
+    end
+    if (rst_n && events.maint_error) maint_errors++;
+    sweep_was_busy <= rst_n && sweep_busy;
+  end
+
+  function automatic bit in_scope(input rvm_line_t line, input bit ranged, input rvm_line_t base,
+                                  input rvm_line_t limit);
+    return !ranged || (line >= base && line <= limit);
+  endfunction
+
+  task automatic run_sweep(input bit invalidate, input bit ranged, input rvm_line_t base,
+                           input rvm_line_t limit);
+    rvm_line_t   lines     [$];
+    bit          resident  [rvm_line_t];
+    int unsigned start;
+    foreach (reference.image[line]) begin
+      lines.push_back(line);
+      resident[line] = way_of(line) >= 0;
+    end
+    @(negedge clk);
+    sweep_cmd.invalidate = invalidate;
+    sweep_cmd.ranged     = ranged;
+    sweep_cmd.base       = base;
+    sweep_cmd.limit      = limit;
+    sweep_start          = 1'b1;
+    @(negedge clk);
+    sweep_start = 1'b0;
+    if (!sweep_busy) begin
+      $display("error: sweep_busy low in the cycle after sweep_start");
+      errors++;
+    end
+    start = cycle;
+    while (sweep_busy && cycle - start < 50000) @(negedge clk);
+    if (sweep_busy) begin
+      $display("error: maintenance sweep did not finish");
+      errors++;
+    end
+    // every write-back has its response, so memory holds every line in scope
+    foreach (lines[i]) begin
+      rvm_line_t line;
+      line = lines[i];
+      if (in_scope(line, ranged, base, limit)) begin
+        checks++;
+        if (memory_line(line) != reference.get(line)) begin
+          $display("error: line %h in scope differs in memory after the sweep", line);
+          errors++;
+        end
+        if (invalidate && way_of(line) >= 0) begin
+          $display("error: line %h still valid after an invalidating sweep", line);
+          errors++;
+        end
+      end
+      if (resident[line] && way_of(line) < 0 && !(invalidate && in_scope(line, ranged, base, limit)))
+      begin
+        $display("error: line %h lost by a sweep that did not cover it", line);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic sweep_phase();
+    rvm_line_t line;
+    rvm_line_t base;
+    rvm_line_t limit;
+
+    // write back everything, lines stay valid
+    random_phase(800, 4, 20);
+    run_sweep(1'b0, 1'b0, '0, '0);
+    random_phase(400, 4, 20);
+    drain();
+
+    // invalidate a range that holds resident and absent lines
+    base  = line_in_set(0, 5);
+    limit = line_in_set(2, 12);
+    run_sweep(1'b1, 1'b1, base, limit);
+    check_all_lines();
+
+    // invalidate all while a fill is outstanding and new requests wait at the input
+    random_phase(400, 4, 20);
+    read_latency = 300;
+    line = line_in_set(9, 70);
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    repeat (20) @(posedge clk);
+    fork
+      run_sweep(1'b1, 1'b0, '0, '0);
+      begin
+        repeat (5) @(posedge clk);
+        issue_read(line_in_set(9, 71), 4'hf, RVM_POL_NORMAL);
+        issue_write(line_in_set(9, 72), 2'd1, '1, random_data(), RVM_POL_NORMAL);
+      end
+    join
+    read_latency = 40;
+    drain();
+    if (way_of(line) >= 0) begin
+      $display("error: line %h filled during an invalidating sweep is still valid", line);
+      errors++;
+    end
+    check_all_lines();
+    if (maint_errors != 0) begin
+      $display("error: %0d maintenance errors counted without a fault", maint_errors);
+      errors++;
+    end
   endtask
 
   task automatic send_sysinv(input int unsigned src);
@@ -1213,6 +1473,8 @@ module rvm_l2_tb;
     read_latency     = 40;
     write_latency    = 20;
     write_error_rate = 0;
+    sweep_start      = 1'b0;
+    sweep_cmd        = '0;
     rst_n            = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1240,6 +1502,8 @@ module rvm_l2_tb;
     $display("ecc phase done: %0d checks, %0d errors", checks, errors);
     rmw_tag_phase();
     $display("read-modify-write tag phase done: %0d checks, %0d errors", checks, errors);
+    victim_phase();
+    $display("victim phase done: %0d checks, %0d errors", checks, errors);
     memory_fault_phase();
     $display("memory fault phase done: %0d checks, %0d errors", checks, errors);
     system_phase();
@@ -1263,6 +1527,8 @@ module rvm_l2_tb;
     reset_phase();
     $display("reset phase done: %0d checks, %0d errors", checks, errors);
     check_all_lines();
+    sweep_phase();
+    $display("sweep phase done: %0d checks, %0d errors", checks, errors);
 
     $display(
         "l2 slice test: %0d checks, %0d errors, %0d cycles, %0d memory reads, %0d memory writes",
