@@ -444,7 +444,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
   task maint_inv_range();
     longint unsigned base = 40'h00_0074_0000;
     longint unsigned lines[16];
-    longint unsigned dirty[$];
+    longint unsigned dirty_inside[$];
     int unsigned writes_before[16];
     env.set_backpressure(0, 100, 100);
     start_watch();
@@ -454,14 +454,9 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     for (int k = 0; k < 16; k++) begin
       int kind = k % 5;
       if (kind == 2 || kind == 3) env.run_op(0, 2, dev_line_load(lines[k]));
-      if (kind == 3) begin
-        env.run_op(0, 2, line_store(lines[k], 32'h0F0F_0F0F, 64'h5100 + k));
-        dirty.push_back(lines[k]);
-      end
-      if (kind == 4) begin
-        env.run_op(0, 2, line_store(lines[k], 32'h0000_FF00, 64'h5200 + k));
-        dirty.push_back(lines[k]);
-      end
+      if (kind == 3) env.run_op(0, 2, line_store(lines[k], 32'h0F0F_0F0F, 64'h5100 + k));
+      if (kind == 4) env.run_op(0, 2, line_store(lines[k], 32'h0000_FF00, 64'h5200 + k));
+      if (kind >= 3 && k >= 4 && k <= 11) dirty_inside.push_back(lines[k]);
     end
     env.wait_idle();
 
@@ -474,7 +469,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     maint_run(RVM_MAINT_INV_RANGE, 0, "invalidate range");
     watch.close_window();
     hold_check("invalidate range");
-    void'(check_memory(maint_start_cycle, dirty, "invalidate range"));
+    void'(check_memory(maint_start_cycle, dirty_inside, "invalidate range"));
     for (int k = 0; k < 16; k++) begin
       int kind = k % 5;
       bit in_range = (k >= 4 && k <= 11);
@@ -621,7 +616,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
 
     // INV_RANGE never changes the hash
     env.csr_write(CSR_HASH, 0);
-    maint_range(40'h00_0040_0000, 40'h00_0040_0000);
+    maint_range(40'h00_1000_0000, 40'h00_1000_0000);
     maint_run(RVM_MAINT_INV_RANGE, 0, "invalidate range with a hash change pending");
     env.csr_read(CSR_HASH, v);
     if (v != 32'h100) env.fail($sformatf("HASH %h after INV_RANGE, 0x100 expected", v));
@@ -640,7 +635,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
       for (int w = 0; w < 6; w++) begin
         rvm_tb_prog p = new();
         for (int k = 0; k < 10; k++) begin
-          longint unsigned line_addr = 40'h00_0040_0000 + (longint'(k) << 22) +
+          longint unsigned line_addr = 40'h00_1000_0000 + (longint'(k) << 22) +
               128 * (16 * (6 * s + w) + round);
           logic [31:0] mask = (k % 2 == 0) ? 32'hFFFF_FFFF : 32'h00FF_FF00;
           p.add(line_store(line_addr, mask, 64'h3000_0000 + 64'(4096 * round + 64 * (6 * s + w) + k)
