@@ -136,6 +136,32 @@ Write retry
    A write answered with an error is issued again from its buffer entry up to
    two more times, and forwarding from the entry continues meanwhile.
 
+Fill into a present line
+   A miss that installs into a way already holding its line takes buffered
+   bytes only for the sectors not valid in that way. The valid sectors are newer
+   than the buffer, and an install would otherwise write the older bytes over a
+   store that reached the array while the fill was outstanding.
+
+Acknowledged writes in a sector lock
+   A partial store that merges into a valid sector, and a full-sector store
+   whose new way still holds a dirty victim, are acknowledged before the lock
+   pass writes the array. If an uncorrectable tag error has dropped the entry
+   in between, the lock pass rebuilds the entry with only its own sector valid
+   and dirty, so the acknowledged bytes are kept.
+
+Maintenance sweep
+   ``rvm_l2_sweep`` holds the slice input from the cycle after
+   ``sweep_start``. It waits until the replay queue, the MSHRs, the locks, the
+   atomic pipeline and the tag pipeline are empty, then issues one maintenance
+   pass per set and way through the normal tag pipeline. A pass writes a dirty
+   way in scope back through the eviction path and clears its dirty bits, or
+   invalidates it. A pass that finds the write-back buffer full, or the line
+   already in it, rewinds the walk to its own way, and the passes issued after
+   it are repeated without effect. ``sweep_busy`` falls when every write-back
+   buffer entry has had a good response or its third error response. The slice
+   keeps its own count of busy MSHRs and buffer entries, because neither unit
+   reports that it is empty.
+
 Maintenance and hash change
 ---------------------------
 
@@ -326,8 +352,9 @@ Synthesis
 ---------
 
 ``make synth`` maps every unit that ``rvm_mss`` instantiates, once each at the
-parameters of the full configuration and with its hierarchy kept, and times it
-on its own. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined,
+parameters of the full configuration, and times it on its own. The units stay
+separate, so a unit used 16 times is mapped once, and each is flattened below
+its top by ``read_slang``. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined,
 replaces the macro models by the macros of the ASAP7 platform and maps to the
 RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
 without wires, so the figures are taken before placement. The atomic unit is
@@ -393,6 +420,9 @@ input delay.
      - 246
      - 2,510
      - ``x_operand_unpacked`` to ``x_fadd_base`` (``u_fadd.b`` to ``u_fadd.a``)
+
+No result of ``rvm_xbar``, ``rvm_l2_slice`` or ``rvm_l1`` is given yet,
+because their runs had not finished.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,530 ps including setup. It meets the
