@@ -126,7 +126,7 @@ module rvm_l2_slice
   logic                                           a_sweep;
   logic                                           amo_issue;
   logic                                           amo_issue_pair;
-  logic             [RVM_SECTORS+3:0]             record_room;
+  logic             [RVM_SECTORS+2:0]             record_room;
 
 
   // units
@@ -1070,15 +1070,14 @@ module rvm_l2_slice
     end
   end
 
-  // the record queue arbitrates a power-of-two number of sources, so one unused source pads it
   rvm_l2_errq #(
-      .SOURCES(4 + RVM_SECTORS),
+      .SOURCES(3 + RVM_SECTORS),
       .DEPTH  (8)
   ) u_errors (
       .clk      (clk),
       .rst_n    (rst_n),
-      .rec_valid({1'b0, wb_err_valid, mshr_err_valid, data_rec_valid, tag_rec_valid}),
-      .rec      ({rvm_err_rec_t'('0), wb_err, mshr_err, data_rec, tag_rec}),
+      .rec_valid({wb_err_valid, mshr_err_valid, data_rec_valid, tag_rec_valid}),
+      .rec      ({wb_err, mshr_err, data_rec, tag_rec}),
       .rec_room (record_room),
       .err_valid(err_valid),
       .err_ready(err_ready),
