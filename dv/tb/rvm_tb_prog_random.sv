@@ -16,7 +16,8 @@ class rvm_tb_prog_random extends rvm_tb_prog;
   longint unsigned sys_base = 40'h00_0080_0000;
   longint unsigned sys_size = 4096;
   longint unsigned amo_base;
-  longint unsigned counter_base = 40'h00_0020_8000;
+  // shared counters sit above the private atomic words of every warp of 16 SMs
+  longint unsigned counter_base = 40'h00_0021_8000;
   int unsigned counters = 16;
   longint unsigned shared_window;
   longint unsigned lines[$];

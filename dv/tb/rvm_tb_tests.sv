@@ -1001,7 +1001,7 @@ class rvm_tb_tests extends rvm_tb_suite;
 
   task atomics();
     rvm_tb_prog p;
-    longint unsigned counter = 40'h00_0020_8000;
+    longint unsigned counter = 40'h00_0021_8000;
     int total = 0;
     logic [31:0] fp_cases[$] = '{
         32'h3F800000,
