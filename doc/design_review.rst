@@ -41,7 +41,7 @@ names the test or run that covers the case.
      - data corruption
      - Writes are counted when the coalescer emits them, and fences pass the
        coalescer in order.
-     - ``make model`` variant ``COUNT_AT_EMIT``, top-level test ``mp_dev`` with competing traffic to the same slice, ``make test-coalescer``
+     - ``make model`` variant ``COUNT_AT_EMIT``, top-level test ``mp_dev`` with competing traffic to the same slice, ``make test-coalescer`` (runs ``pass43`` and the random seeds, after the change of R3-2)
    * - DR-4
      - Two write-throughs to one system-shared address leave with different
        AWIDs and complete in reverse order. A system-scope load after a
@@ -117,7 +117,7 @@ names the test or run that covers the case.
      - The forwarded word stays unpacked, the operand is unpacked one stage
        early, and a dual-path adder rounds by selection, within a 2.5 ns
        budget. Open until synthesis shows the path.
-     - open: no synthesis run yet, and a placement probe of the loop gave about 3.8 ns
+     - open: ``make synth`` (before placement, slow corner) times the loop at 2,530 ps including setup, which meets the clock but misses the 2.5 ns budget by 30 ps
    * - DR-14
      - The AXI write of a write-back fails and the data is only logged, so a
        later reader gets old memory data without an error.
@@ -152,22 +152,22 @@ names the test or run that covers the case.
      - data corruption
      - The L1 clears its valid bits and moves its epoch after the last slice
        acknowledgment, just before the fence response.
-     - ``make model`` variant ``SYS_CLEAR_AFTER_ACKS``; no top-level test yet
+     - ``make model`` variant ``SYS_CLEAR_AFTER_ACKS``, top-level test ``sys_acquire_stale``
    * - R2-3
      - A hash change leaves dirty lines in a slice that no longer owns them.
      - data corruption
      - For a hash change every SM request port is held and the L1s and
        crossbar are drained before the sweep. Ports and slice inputs are
        released only after every slice has finished and the hash has
-       switched. Not built yet.
-     - none yet, the hash apply is not built
+       switched.
+     - top-level tests ``hash_change`` and ``reset_mid_hash``, ``random_hash1`` in the full configuration
    * - R2-4
      - Forwarding from the write-back buffer drops the poison of a sector.
      - silent corruption
      - The write-back buffer and the miss line buffer keep a poison bit per
        sector. Forwarding copies it, waiters get a data error, installation
        restores it, and only a full-sector store from an SM clears it.
-     - forwarding cases of ``make test-l2``; no top-level test yet
+     - forwarding cases of ``make test-l2``, top-level test ``wbuf_poison_forward``
    * - R2-5
      - An ECC correction is written back after a newer acknowledged store to
        the same sector and overwrites it.
@@ -182,8 +182,8 @@ names the test or run that covers the case.
      - data corruption
      - When an operation starts, new SM requests are held until every L1 has
        sent the requests it accepted and every write count is zero. Then the
-       slice sweeps start. Not built yet.
-     - none yet, maintenance is not built
+       slice sweeps start.
+     - top-level test ``maint_wb_all``, ``make test-csr``, proof ``rvm_maint:sequence`` in ``make formal``
    * - M-1
      - Found by the message model. A warp loads X, releases at device scope
        and stores Y, while another warp loads Y, acquires and stores X. The
@@ -196,3 +196,102 @@ names the test or run that covers the case.
        counts from the later of the last acknowledgment and the last return.
      - ``make model`` variant ``REL_WAITS_READS``, top-level test
        ``release_latency`` (timing), ``make test-coalescer``
+
+Third review
+------------
+
+The third group covers the changes of the full-size build: the release bound
+at 16 SMs, the maintenance operations and hash change, and the faults that the
+new top-level and unit tests found. Each case was worked through the changed
+design, and the fix is in the RTL and in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R3-1
+     - Ten or more warps of one SM reach a zero write count in the same
+       cycle. Fence completions leave one per cycle, so the last release is
+       answered more than 12 cycles after its acknowledgment.
+     - target missed
+     - Fence completions travel as a warp mask in their own field of the SM
+       response, on top of any beat, so any number complete in one transfer.
+     - top-level tests ``release_burst`` (both configurations) and
+       ``release_latency``, ``make test-coalescer`` run ``burst44``
+   * - R3-2
+     - A release waits in the in-order coalescer behind another warp's line
+       request that is stalled for credits, so it completes late.
+     - target missed
+     - A fence goes to the scope engine when the port accepts it and waits
+       there only until no earlier request of its own warp is left in the
+       coalescer.
+     - ``make test-coalescer`` run ``pass43``, second phase of
+       ``release_burst``
+   * - R3-3
+     - A hash change through a write-back-all leaves clean copies of lines in
+       the slices of the old hash. After a later change back, a load hits such
+       a copy and returns data older than a store made under the other hash.
+     - data corruption
+     - An operation that changes the hash sweeps with invalidation.
+     - top-level test ``hash_change`` (three changes)
+   * - R3-4
+     - A load meets an L1 data parity error and is retried behind a younger
+       store of its warp to the same bytes, so the load returns the store's
+       value.
+     - data corruption
+     - A store or atomic waits while a load of its line is in T or H or a load
+       hit of it is in D or R, and no line request is admitted while a retry
+       waits.
+     - top-level test ``l1_parity_order``, ``make test-l1`` cases 13 and 14
+   * - R3-5
+     - A load retry after a parity error holds the replay path while every
+       MSHR is taken, and only a replay frees an MSHR, so the load is never
+       answered.
+     - hang
+     - A retry that waits for an MSHR lets replays pass.
+     - top-level test ``l1_parity``, ``make test-l1`` case 14
+   * - R3-6
+     - A double-bit tag error is found between the read and the write of a
+       partial-write merge, and the way is dropped together with the
+       acknowledged write.
+     - data corruption
+     - The acknowledged write waiting in the sector lock is performed when the
+       tag entry is dropped.
+     - ``make test-l2`` tag-flip case
+   * - R3-7
+     - A read miss into a present line copies buffered write-back bytes for
+       sectors that are already valid, and the install writes them over newer
+       data.
+     - data corruption
+     - Forwarding from the write-back buffer fills only the sectors that the
+       miss reads.
+     - ``make test-l2`` (found by its seed 2)
+   * - R3-8
+     - Error records are lost without a count when a source's buffer is full,
+       when more than eight slice read errors wait, and when a POISON_WRITE
+       record meets a write error record in the same cycle.
+     - lost record
+     - A record that a source cannot hold adds one to ``ERR_OVERFLOW``
+       through the funnel, and the write-back buffer keeps the POISON_WRITE
+       record pending.
+     - top-level tests ``err_storm`` and ``err_storm_ecc``, ``make test-errq``,
+       ``make test-csr``
+   * - R3-9
+     - A line read with double-bit errors in two sectors leaves one ECC_DOUBLE
+       record.
+     - lost record
+     - One record per failing sector.
+     - top-level test ``wbuf_poison_forward``
+   * - R3-10
+     - A ninth waiter on one sector of an L1 miss cannot wait, because H does
+       not stall.
+     - lost install
+     - The open miss is closed, so its line is not installed, and a new miss
+       is allocated. Every waiter is answered.
+     - ``make test-l1`` case 15, top-level test ``l1_waiters``
+
