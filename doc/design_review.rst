@@ -39,8 +39,8 @@ names the test or run that covers the case.
      - A store waits for credits inside the L1. The warp's device release sees
        a zero write count and completes, so the flag store overtakes the data.
      - data corruption
-     - Writes are counted when the coalescer emits them, and fences pass the
-       coalescer in order.
+     - Writes are counted when the coalescer emits them, and a fence waits
+       until no earlier request of its warp is left in the coalescer.
      - ``make model`` variant ``COUNT_AT_EMIT``, top-level test ``mp_dev`` with competing traffic to the same slice, ``make test-coalescer`` (runs ``pass43`` and the random seeds, after the change of R3-2)
    * - DR-4
      - Two write-throughs to one system-shared address leave with different
