@@ -1060,11 +1060,12 @@ class rvm_tb_tests extends rvm_tb_suite;
       end
     end
 
-    // one shared counter from every SM
+    // one shared counter from every SM. The L2 performs one lane a cycle on one word, so the
+    // requests per warp shrink with the SM count to keep the stream inside the watchdog bound.
     for (int s = 0; s < env.num_sms; s++) begin
       for (int w = 8; w < 16; w++) begin
         p = new();
-        for (int n = 0; n < 10; n++) begin
+        for (int n = 0; n < (20 + env.num_sms - 1) / env.num_sms; n++) begin
           rvm_tb_op o = make_req(
               RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV, RVM_POL_NORMAL
           );
