@@ -44,10 +44,17 @@ virtual class rvm_tb_suite;
   endfunction
 
   // background traffic of some warps, optionally aimed at one slice
+  // random programs keep the total work of the two-SM run, spread over every SM, so that a
+  // 16-SM run takes about as many cycles as a two-SM one
+  function int warp_ops(int ops);
+    if (env.num_sms <= 2) return ops;
+    return (ops * 2 + env.num_sms - 1) / env.num_sms;
+  endfunction
+
   function void background(int first_warp, int warps, int ops, int slice = -1);
     for (int s = 0; s < env.num_sms; s++) begin
       for (int w = first_warp; w < first_warp + warps; w++) begin
-        rvm_tb_prog_random p = new(env.seed * 7777 + s * 100 + w, ops, s * TB_WARPS + w);
+        rvm_tb_prog_random p = new(env.seed * 7777 + s * 100 + w, warp_ops(ops), s * TB_WARPS + w);
         p.fence_pct  = 4;
         p.shared_pct = 0;
         if (slice >= 0) begin

@@ -1209,7 +1209,7 @@ class rvm_tb_tests extends rvm_tb_suite;
     for (int s = 0; s < env.num_sms; s++) begin
       for (int w = 0; w < env.num_warps; w++) begin
         rvm_tb_prog_random p = new(
-            env.seed * 100000 + s * 100 + w + env.cycle, ops, s * TB_WARPS + w
+            env.seed * 100000 + s * 100 + w + env.cycle, warp_ops(ops), s * TB_WARPS + w
         );
         p.bad_per_10k = bad_per_10k;
         p.atomic_pct = atomic_pct;
@@ -1266,7 +1266,7 @@ class rvm_tb_tests extends rvm_tb_suite;
     for (int s = 0; s < env.num_sms; s++) begin
       for (int w = 0; w < env.num_warps; w++) begin
         rvm_tb_prog_random p = new(
-            env.seed * 100000 + s * 100 + w + env.cycle, ops, s * TB_WARPS + w
+            env.seed * 100000 + s * 100 + w + env.cycle, warp_ops(ops), s * TB_WARPS + w
         );
         p.bad_per_10k = bad_per_10k;
         p.shared_pct = shared_pct;
