@@ -160,7 +160,12 @@ Tests
    * - ``release_burst``, ``random``, ``random_faults``, ``random_atomics``,
        ``mp_dev``, ``sb_dev``, ``atomics`` (full)
      - 203, 211 to 216
-     - the tests above, run again in the full configuration
+     - the tests above, run again in the full configuration. Each random
+       program there gets the two-SM run's operation count times two divided
+       by the SM count, so the total work stays that of the two-SM run and is
+       spread over 16 SMs, 16 slices and 8 ports. The shared counter of
+       ``atomics`` shrinks the same way, because one word takes one lane
+       operation per cycle and the full stream would exceed the watchdog
    * - ``random_hash1`` (full)
      - 217
      - random traffic in the full configuration after a write-back-all that

@@ -38,133 +38,161 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
 - Coalescer and request checker per SM: 32-lane loads, stores, atomics and
   fences become line requests with sector and byte masks; aperture,
   alignment, atomic, shared-range and malformed-request errors are answered
-  per lane and logged.
+  per lane and logged. A fence enters the scope engine when the port takes it
+  and waits only for its own warp's earlier requests, so it passes other
+  warps' stalled line requests.
 - L1: 4-way sectored cache with 128 B lines in 32 banks, hit under miss,
   write-through no-allocate stores with byte-masked update, streaming
   insertion, carve-out of 0 to 4 ways applied at drain, shared memory with
-  bank-conflict replay, parity with refetch (cache) or per-lane errors (shared
-  memory).
-- L1 miss handling: 32 MSHRs with epochs and the close/no-install rule, fill
-  buffer installed in one pass, response reservation so both response ports
-  sink a flit every cycle.
+  bank-conflict replay, parity with in-order refetch (cache) or per-lane
+  errors (shared memory).
+- L1 miss handling: 32 MSHRs with epochs and the close/no-install rule, up to
+  8 waiters per sector (32 per MSHR) in a RAM list, fill buffer installed in
+  one pass, response reservation so both response ports sink a flit every
+  cycle.
 - Scope engine: write and read counters for 48 warps, workgroup, device and
-  system fences, flash invalidation, system invalidates to every slice.
+  system fences, flash invalidation, system invalidates to every slice. Fence
+  completions leave as a warp mask in their own field of the SM response, so
+  any number of warps complete in one transfer.
 - Crossbar: 16x16 request and 16x32 response networks, 16-entry virtual output
-  queues, two-pass age allocator, credit flow.
+  queues, two-pass age allocator, credit flow, stall output for the counters.
 - L2 slice: 16-way sets with sector valid, dirty and poison bits, tree
   pseudo-LRU, per-policy allocation, replay queue, SECDED on tags and data,
   32 MSHRs with line buffers, 16-entry write-back buffer with byte-mask
   forwarding, write merge before AW and retry of failed writes, system-shared
-  write-through, system-invalidate sweeps.
+  write-through, system-invalidate sweeps, maintenance sweeps of one set and
+  way per pass.
 - L2 atomic unit: 32- and 64-bit integer atomics and FP32 add with forwarding.
 - Memory port: AXI4 master per two slices, unique ARIDs, 160-sector read
   admission, bursts of one to four beats, RRESP, RUSER and WUSER handling.
+- Maintenance: write back all, invalidate all and invalidate range from APB,
+  ordered behind all earlier traffic (SM ports held, L1s drained, then the
+  slice sweeps), with busy, done, an error count and an interrupt. A slice
+  hash change takes effect only through such an operation.
 - Control and status: carve-out, aperture and hash shadow registers, error
-  record queue with overflow count, interrupts.
+  record queue whose overflow count also takes every record a source could
+  not hold, five interrupt sources, 15 event counters of 48 bits with freeze
+  and clear.
+- RAM wrappers tile the ASAP7 fakeram and fakeregfile macros in synthesis and
+  keep their own behavioural models in simulation.
 
 ## Measured results
 
-Each figure names the make target that measured it.
+Each figure names the make target that measured it. The top-level tests run
+on the product configuration (16 SMs, 16 slices, 8 ports, `full`) and on the
+two-SM build (`small`).
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| response-network saturation throughput, 16x32, uniform traffic | 0.982 flit per input per cycle | 0.9 | `test-xbar` |
-| request-network saturation throughput, 16x16 | 0.821 flit per input per cycle | none | `test-xbar` |
-| longest head-of-queue wait under hotspot traffic | 37 cycles | stated bound 287 | `test-xbar` |
-| device release response after the later of the last acknowledgment and the last read return | 4 cycles | 12 cycles | `test-top` (`release_latency`) |
-| L2-hit load throughput, 16 SMs, 2 MiB resident | not measured | 85% of 512 B per cycle | `perf-top` (`perf_l2_hit`) |
-| streaming reads | not measured | 90% of AXI read bandwidth | `perf-top` (`perf_stream`) |
-| top-level tests, two-SM configuration | 36 of 37 pass; `l1_parity` fails | all | `test-top` |
-| RTL line and branch coverage | 99.7% line, 98.7% branch, 81 of 84 cover points | 90%, every cover point | `coverage` |
-| proofs | 15 of 15 (11 unbounded, 4 bounded with stated depth) | all | `formal` |
-| mutants | 21 joined: 19 killed, 2 waived survivors; M26, M27 and M30 proved equivalent by eqy | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
-| protocol models | both pass, all eight faulty variants caught | all | `model` |
+| response-network saturation throughput, 16x32, uniform traffic | @XBAR_RSP@ flit per input per cycle | 0.9 | `test-xbar` |
+| L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | @L2HIT@ | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
+| streaming reads, memory latency 144 plus up to 32 cycles | @STREAM@ of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
+| device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | @BURST@ | 12 cycles | `test-top` (`release_burst`, full and small) |
+| top-level tests | @TOPTESTS@ | all | `test-top` |
+| RTL line and branch coverage, two-SM tests | @COVERAGE@ | 90%, every cover point | `coverage` |
+| proofs | @FORMAL@ | all | `formal` |
+| mutants | @MUTANTS@ | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| 16-SM testbench model build | @FULLBUILD@ | about ten minutes on 2 cores | `build-full` |
+| FP32 atomic forwarding loop, slow corner, before placement | 2,530 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
+| `.ci/run` on 8 cores | @CITIME@ | about 30 minutes | `check` |
 
-The coverage figure was measured before the last fixes of this build, and
-`make coverage` prints the current one.
+`make synth` maps each unit once at full size and times it with OpenSTA at the
+slow corner (RVT SS libraries, 2,778 ps, a quarter period of delay on every
+port, no wires). The units that finished:
+
+| unit | cells | worst setup slack | worst path |
+|---|---|---|---|
+| `rvm_err_log` | 2,787 | 463 ps | `in_valid[28]` to `in_ready[8]` |
+| `rvm_csr` | 11,456 | 803 ps | `paddr[7]` to `maint_start` |
+| `rvm_mem_port` | 11,122 | 1,392 ps | `rd_id_busy[62]` to `read_table[117]` |
+| `rvm_l2_atomic` | 19,393 | 246 ps | `x_operand_unpacked` to `x_fadd_base` |
 
 ## Known issues
 
 Missed targets and tests that fail:
 
-- `l1_parity` fails: under injected L1 data parity errors a device-scope
-  load is never answered and the testbench watchdog fires. This is a hang and
-  must be fixed before a release.
-- The 16-SM simulation model generates over 800 MB of C++ and did not finish
-  compiling on this machine, so `perf_l2_hit` and `perf_stream` have never run
-  and the L2-hit and streaming targets are not measured. `test-top` builds only
-  the two-SM model and lists both tests as known failures; `make perf-top`
-  builds the 16-SM model. The code size of the slice, the crossbar arbiter and
-  the shared-memory planner must come down first.
-- Three cover points are missed (eight waiters in one L1 miss, sixteen in one
-  L2 miss, 160 read sectors on one port); they are listed in
-  `dv/coverage/known_misses.txt`.
+- Streaming reads reach 44.8% of the AXI read bandwidth against 90%
+  (`perf_stream`, full). A probe showed the L1 MSHRs full in 72 to 88% of
+  cycles while the L2 slices keep about half of their MSHRs free and the
+  ports about half of their 160 read sectors, so a miss spends about 275
+  cycles between the L1 and the slice. The slice takes a new miss only about
+  every 18 cycles. One analysis has been made and no fix yet.
+@KNOWNTESTS@
+- The cover point of sixteen waiters on one L2 miss is not reached
+  (`dv/coverage/known_misses.txt`).
 - Two mutants survive and are waived (`dv/mutants/waived.txt`): the L1
   pseudo-LRU bit and a replay wake-up term change only replacement order or
-  latency. Mutants whose survivor analysis was not finished are not yet in
-  `dv/mutants/joined.txt`: M11, M22 and M29 survive `test-l2` and need new tests (error-record backpressure, L2 victim order, victim search), and M19, M20 and M24 are not yet run to a verdict or proved equivalent.
+  latency. M20 and M24 are shown equivalent by netlist identity of the
+  elaborated mutant and design, because their eqy runs do not finish (about
+  four and eleven hours); they are not proved by eqy.
 
 Not built:
 
-- Maintenance operations (write back all, invalidate all, invalidate range)
-  and their registers.
-- Slice hash apply: `HASH.SELECT` is stored, the active hash stays at its reset
-  value.
-- Patrol scrubber and event counters.
-- Synthesis and layout (`make synth`, `make pnr`). The RAM wrappers have only
-  their simulation models and do not yet tile the ASAP7 macros.
-- System-scope atomics to system-shared lines are performed in the L2 but not
-  written through to memory.
+- Write-through of system-scope atomics to system-shared lines: they are
+  performed in the L2 and answered without an AXI write (`sys_atomics`
+  fails).
+- Patrol scrubber: `SCRUB_INTERVAL` reaches the slices and has no effect, so
+  the scrub counters stay at zero (`scrub_single`, `scrub_double` and
+  `scrub_traffic` fail).
+- `make pnr`, and `make synth` of `rvm_l2_slice` (stopped by the memory limit),
+  `rvm_l1` and `rvm_xbar` (not finished), so their paths are not measured.
 
-Timing, not yet measured by any synthesis run:
+Timing, not yet fixed or measured:
 
-- The FP32 atomic forwarding loop was estimated at about 3.8 ns by a
-  placement probe, against its 2.5 ns budget (design review DR-13).
-- The L2 update stage does the ECC check, compare, MSHR, write-back buffer,
-  replay and lock lookups, victim choice and update in one cycle.
-- The L1 H stage does the 32-entry MSHR lookup, tag compare and decision in one
-  cycle, and the partial-word merge in R reads, merges and writes a bank in one
-  cycle.
-- The coalescer's `req_ready` depends combinationally on the pipeline's
-  admission, and both crossbar allocation passes sit in one cycle.
+- The FP32 atomic loop meets the clock but misses its 2.5 ns budget by
+  30 ps (design review DR-13).
+- The L2 update stage still does the ECC check, compare, MSHR, write-back
+  buffer, replay and lock lookups, victim choice and update in one cycle.
+- The L1 H stage still does the tag compare and the decision in one cycle
+  (the MSHR lookup moved to T, and the partial-word merge writes one cycle
+  after R).
+- Both crossbar allocation passes sit in one cycle.
+- `rvm_err_log` is combinational from `in_valid` to `in_ready`, and
+  `sm_req_ready` depends on `sm_req.op`.
 
 Weaknesses found by reasoning:
 
-- A load that meets an L1 parity error is retried behind younger requests, so
-  a same-warp store to that line within two cycles can be seen early.
-- L1 waiters are 8 per MSHR rather than 8 per sector; a full MSHR is closed and
-  a new one allocated.
+- A store or atomic waits up to about four cycles behind a load of the same
+  line in the L1 pipeline, which costs throughput for a load followed by a
+  store to one line.
+- A ninth waiter on one L1 sector closes the open miss, so that line is not
+  installed.
 - After a carve-out change the L1 zeroes the shared rows, one per cycle, which
   holds the pipeline for up to 768 cycles.
 - A partial write or atomic to a line in the write-back buffer waits for the
   write response instead of merging, and only one replay is in flight per
   slice.
-- A system-invalidate sweep holds the slice input for about 128 cycles.
-- A double-bit tag error between the read and the write of a read-modify-write
-  drops the acknowledged partial write.
-- L1 parity records are dropped when their two-entry buffer is full; L2 read
-  error records are lost past eight queued ones; a POISON_WRITE record is lost
-  when a write error record comes in the same cycle.
-- Fence completions leave the scope engine one per cycle, so about ten warps
-  reaching zero together can push the last release past 12 cycles. A release
-  can also wait in the in-order coalescer behind another warp's stalled line
-  request.
-- `rvm_l2_slice.sv` and `rvm_l1_pipe.sv` are past the 600-line guide and
-  should be split.
-- The elaboration target reads every module through the two-SM configuration
-  and raises slang's unroll limit for the shared-memory planner.
-- The L1 unit testbench starts from zero state because its L2 model is not
-  reset; the top-level tests start from random state.
+- A system-invalidate sweep holds the slice input for about 128 cycles, and a
+  maintenance sweep for about 2,048 passes plus its write-backs.
+- After a write-back-all a dirty sector that meets a new double-bit error
+  becomes clean without its poison bit, and a later read refetches the
+  poisoned copy from memory. A read with errors in several sectors starts a
+  correction for the lowest sector only.
+- A LOST_WRITE record dropped at a full slice queue is counted in
+  `ERR_OVERFLOW` but does not raise FATAL.
+- A malformed fence waiting for the coalescer's first stage holds the port,
+  so a later good fence can miss the 12-cycle bound behind another warp's
+  stalled request.
+- An atomic that waits for a fill is counted as an L2 miss and again as a hit.
+- `make elab` reads every unit at its product parameters, and the top-level
+  glue only through the two-SM wrapper, because the flattened 16-SM top needs
+  more than 6 GB in Yosys. Verilator lint and slang read the full top.
+- `make synth` flattens each unit and times unit ports against a quarter
+  period, so paths between units are not timed end to end.
+- `rvm_l2_slice.sv` (1,149 lines) and `rvm_l1_pipe.sv` (688 lines) are mostly
+  ports, declarations and instance wiring, but their logic lines have not
+  been counted.
 
 ## Layout
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, listed by `rtl/rvm_mss.f` |
-| `syn/` | the two-SM, two-slice wrapper and the Yosys elaboration script |
+| `rtl/asap7/` | behavioural models of the ASAP7 macros that the RAM wrappers tile |
+| `syn/` | the two-SM, two-slice wrapper, the Yosys elaboration script and the synthesis and timing scripts |
 | `include/` | register header |
 | `dv/tb/` | top-level testbench and reference model |
-| `dv/xbar/`, `dv/atomic/`, `dv/coalescer/`, `dv/l1/`, `dv/l2/` | unit testbenches |
+| `dv/xbar/`, `dv/atomic/`, `dv/coalescer/`, `dv/l1/`, `dv/l2/`, `dv/csr/`, `dv/sram/` | unit testbenches |
 | `dv/formal/` | SymbiYosys proofs and their Verilator twins |
 | `dv/coverage/` | coverage build, cover points and exclusions |
 | `dv/model/` | Murphi models of the scope protocol and the L1 pipeline |
@@ -181,12 +209,16 @@ make check
 ```
 
 It runs `lint` (Verilator `-Wall` and slang on the full and the two-SM
-builds), `test` (unit testbenches and the top-level tests), `elab` (Yosys),
-`coverage`, `formal` and `mutants`. `make model` runs the Murphi models (it
-installs `rumur` with apt) and `make perf-top` builds the 16-SM configuration
-and runs the two throughput measurements; neither is part of CI. The FP32
-vectors are regenerated and compared by `make check-fp32-vectors`, which needs
-the PyPI package `softfloatpy`.
+builds), `test` (unit testbenches, and the top-level tests on both the 16-SM
+and the two-SM models, including the throughput and release measurements),
+`elab` (Yosys), `coverage`, `formal` and `mutants`, with parallelism taken
+from `nproc`. One test runs alone with `make run-top TEST=name CFG=full` (or
+`small`). `make model` runs the Murphi models (it installs `rumur` with apt)
+and `make synth` maps and times every unit with the ASAP7 libraries of the
+OpenROAD flow; neither is part of CI. The FP32 vectors are regenerated and
+compared by `make check-fp32-vectors`, which needs the PyPI package
+`softfloatpy`.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
-with yices, and Python 3.
+with yices, Python 3 and, where installed, ccache. `make synth` also needs
+OpenSTA (`sta`) and `$FLOW_HOME` of the OpenROAD flow scripts.
