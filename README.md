@@ -179,9 +179,6 @@ Weaknesses found by reasoning:
   more than 6 GB in Yosys. Verilator lint and slang read the full top.
 - `make synth` flattens each unit and times unit ports against a quarter
   period, so paths between units are not timed end to end.
-- `rvm_l2_slice.sv` (1,149 lines) and `rvm_l1_pipe.sv` (688 lines) are mostly
-  ports, declarations and instance wiring, but their logic lines have not
-  been counted.
 
 ## Layout
 
