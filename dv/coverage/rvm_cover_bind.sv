@@ -76,7 +76,7 @@ module rvm_cover_mss
     end
   end
 
-  // response codes, on the request status or on any lane
+  // response codes, on the request status, on any lane or as a fence write error
   logic [NumSms-1:0] give;
   logic [2**$bits(rvm_err_e)-1:0] give_code;
 
@@ -84,12 +84,13 @@ module rvm_cover_mss
     give_code = '0;
     for (int sm = 0; sm < NumSms; sm++) begin
       give[sm] = sm_rsp_valid[sm] && sm_rsp_ready[sm];
-      if (give[sm]) begin
+      if (give[sm] && sm_rsp[sm].beat_valid) begin
         give_code[sm_rsp[sm].status] = 1'b1;
         for (int lane = 0; lane < RVM_LANES; lane++) begin
           if (sm_rsp[sm].lane_mask[lane]) give_code[sm_rsp[sm].lane_err[lane]] = 1'b1;
         end
       end
+      if (give[sm] && sm_rsp[sm].fence_error != '0) give_code[RVM_ERR_WRITE] = 1'b1;
     end
   end
 

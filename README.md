@@ -84,15 +84,17 @@ two-SM build (`small`).
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| response-network saturation throughput, 16x32, uniform traffic | @XBAR_RSP@ flit per input per cycle | 0.9 | `test-xbar` |
-| L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | @L2HIT@ | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
-| streaming reads, memory latency 144 plus up to 32 cycles | @STREAM@ of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
-| device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | @BURST@ | 12 cycles | `test-top` (`release_burst`, full and small) |
-| top-level tests | @TOPTESTS@ | all | `test-top` |
+| response-network saturation throughput, 16x32, uniform traffic | 0.982 flit per input per cycle | 0.9 | `test-xbar` |
+| request-network saturation throughput, 16x16 | 0.821 flit per input per cycle | none | `test-xbar` |
+| longest head-of-queue wait under hotspot traffic, 16x16 | 31 cycles request, 37 response | stated bound 287 | `test-xbar` |
+| L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | 486.3 B per cycle, 95.0% of 512 B | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
+| streaming reads, memory latency 144 plus up to 32 cycles | 44.8% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
+| device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | 2 cycles at most | 12 cycles | `test-top` (`release_burst`, full and small) |
+| top-level tests | 64 of 70 pass (60 two-SM, 10 full); `perf_stream` and `atomics` (full), `sys_atomics`, `scrub_single`, `scrub_double` and `scrub_traffic` fail | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | @COVERAGE@ | 90%, every cover point | `coverage` |
-| proofs | @FORMAL@ | all | `formal` |
+| proofs | 16 of 16 (12 unbounded, 4 bounded with stated depth) | all | `formal` |
 | mutants | @MUTANTS@ | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
-| 16-SM testbench model build | @FULLBUILD@ | about ten minutes on 2 cores | `build-full` |
+| 16-SM testbench model build | 224 s during a `.ci/run` on 8 cores; 511 to 683 s with 2 compile jobs on a machine at load 25; peak 2.2 GB | about ten minutes on 2 cores | `build-full` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,530 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 | `.ci/run` on 8 cores | @CITIME@ | about 30 minutes | `check` |
 
@@ -117,7 +119,12 @@ Missed targets and tests that fail:
   ports about half of their 160 read sectors, so a miss spends about 275
   cycles between the L1 and the slice. The slice takes a new miss only about
   every 18 cycles. One analysis has been made and no fix yet.
-@KNOWNTESTS@
+- With 16 SMs adding to one 64-bit word (`atomics`, full), requests of
+  SMs 0 to 2 wait from about cycle 160 until the 20,000-cycle watchdog while
+  SMs 3 to 15 finish and later requests of the same SMs are answered. It is
+  either a lost answer or a starvation at one hot word, and it breaks the
+  requirement that every warp is answered within 20,000 cycles; its cause is
+  not found. The two-SM run passes. It must be fixed before a release.
 - The cover point of sixteen waiters on one L2 miss is not reached
   (`dv/coverage/known_misses.txt`).
 - Two mutants survive and are waived (`dv/mutants/waived.txt`): the L1
