@@ -447,17 +447,16 @@ annotated sources to ``build/coverage/annotated``.
 Results
 -------
 
-The figures below were measured by ``make coverage`` at 13:31 UTC on
-2026-12-20, on the design and tests as they stood when the build started
-(13:20 UTC). The design and the tests were still changing, so the figures hold
-for that snapshot only. The run took 10 minutes 15 seconds (build 229 s, tests
-and merge 384 s) on the shared eight-core machine, under a load average of
-about 30.
+The figures below were measured by ``make coverage`` at 19:56 UTC on
+2026-12-20 on the design and tests as they stood at that time, and the
+summary was then recomputed from the same merged data after the stale
+exclusion of the slice-hash branch was removed. The run took 285 s to build
+and 438 s for the tests and merge on the shared eight-core machine.
 
-Of the 37 small-configuration tests, 35 passed and were merged.
-``mp_dev_flag_in_flight`` failed as a listed known failure. ``l1_parity``
-failed with unexpected ``RVM_ERR_DATA`` lanes on shared-memory accesses and is
-not in the known-failures list, so the target failed on it as well.
+Of the 60 small-configuration tests, 56 passed and were merged.
+``sys_atomics``, ``scrub_single``, ``scrub_double`` and ``scrub_traffic``
+failed as listed known failures (features not built), and their data was left
+out.
 
 .. list-table::
    :header-rows: 1
@@ -467,50 +466,35 @@ not in the known-failures list, so the target failed on it as well.
      - measured
      - target
    * - line coverage of ``rtl/``
-     - 99.7% (699 of 701)
+     - 98.5% (779 of 791)
      - 90%
    * - branch coverage of ``rtl/``
-     - 98.7% (1127 of 1142)
+     - 97.4% (1217 of 1249)
      - 90%
    * - line points, copies per parameter set counted apart, no exclusions
-     - 96.9% (800 of 826)
+     - 91.8% (946 of 1030)
      - none
    * - branch points, copies per parameter set counted apart, no exclusions
-     - 98.2% (1342 of 1366)
+     - 92.4% (1466 of 1586)
      - none
    * - cover points hit
-     - 81 of 84
-     - 84 of 84
+     - 85 of 86
+     - 86 of 86
    * - excluded points
-     - 14
+     - 13
      - none
 
-Three cover points were missed:
+One cover point was missed: ``rvm_cover_l2_mshr.cov_l2_waiters_full``, no L2
+MSHR collected its 16th waiter. The eighth waiter on one L1 sector and the
+160 outstanding read sectors on one port are now reached by ``l1_waiters``
+and ``port_sector_limit``.
 
-* ``rvm_cover_l1_mshr.cov_l1_waiters_full``: no L1 MSHR collected its eighth
-  waiter.
-* ``rvm_cover_l2_mshr.cov_l2_waiters_full``: no L2 MSHR collected its 16th
-  waiter.
-* ``rvm_cover_mem_port.cov_port_sector_limit``: the port never had 160 sectors
-  outstanding. With two slices on the port this may only be reachable by the
-  ``full`` tests, which are not part of the coverage run.
-
-The 17 points that no test reached (``build/coverage/uncovered.txt``) are
-these:
-
-* L2 decision logic: a write that joins the write-back buffer entry of its
-  line (two arms), a write hit that finds no free lock entry, and a lock pass
-  that meets an atomic on its line.
-* L2 lock table: the retry of a lock pass (three arms).
-* Write-back buffer: an AW held by the memory port, a command to an entry
-  that is already allocated, and an acknowledgment that is not the last of
-  its entry.
-* L1: a retried load that hits, an atomic that finds its line in the L1, and
-  the close of the open MSHR of a line.
-* FP32 adder: one arm of the exponent selection of the far path.
-* Error log: its output held for a cycle.
-* Registers: a read of ``ERR_ADDR_LO`` with the queue empty, and a write that
-  clears ``ERR_OVERFLOW``.
+The 44 points that no test reached are listed in
+``build/coverage/uncovered.txt`` by the run. Most are in the RAM wrappers
+(the macro tiling path, which the simulation model does not take, and write
+enables of the 1R1W model), and the rest are single arms in the L2 decision
+logic, lock table and write-back buffer, the coalescer, the CSR block, the
+error log, the FP32 adder and the maintenance sequencer.
 
 The exclusions applied in this run are:
 
