@@ -356,9 +356,9 @@ Corner cases
    * - case
      - tests
      - cover point
-   * - an acquire while a fill is in flight (the invalidate-all of the
-       maintenance operations is not built, so the acquire stands in for it)
-     - ``sys_acquire_fill``, ``fill_race_atomic``, ``mp_dev``
+   * - an invalidate-all, or an acquire, while a fill is in flight
+     - ``maint_inv_fill``, ``sys_acquire_fill``, ``fill_race_atomic``,
+       ``mp_dev``
      - ``rvm_cover_l1_mshr.cov_l1_invalidate_miss_open``,
        ``cov_l1_fill_after_invalidate``,
        ``rvm_cover_l2_mshr.cov_fill_after_sys_acquire``
@@ -512,9 +512,6 @@ The exclusions applied in this run are:
    * - ``rvm_l2_wbuf``, default arm of the send state case
      - the case lists all five values of the state enum, and the register is
        reset and assigned only those values
-   * - ``rvm_pkg``, the second hash in ``rvm_slice_of``
-     - slice hash apply is not built, and ``rvm_csr`` ties ``hash_select``
-       to 0
    * - ``rvm_secded_enc`` and ``rvm_secded_dec``, the constant functions
        (10 points)
      - evaluated only at elaboration to build the parity masks
