@@ -94,9 +94,9 @@ two-SM build (`small`).
 | RTL line and branch coverage, two-SM tests | 98.5% line, 97.4% branch, 85 of 86 cover points (one known miss) | 90%, every cover point | `coverage` |
 | proofs | 16 of 16 (12 unbounded, 4 bounded with stated depth) | all | `formal` |
 | mutants | 29 rows (M27 left with its line): 25 joined, 23 killed and 2 waived survivors; M26 and M30 proved equivalent by eqy, M20 and M24 equivalent by identical elaborated netlists | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
-| 16-SM testbench model build | 224 s during a `.ci/run` on 8 cores; 511 to 683 s with 2 compile jobs on a machine at load 25; peak 2.2 GB | about ten minutes on 2 cores | `build-full` |
+| 16-SM testbench model build | 178 s during a `.ci/run` on 8 cores; 511 to 683 s with 2 compile jobs on a machine at load 25; peak 2.2 GB | about ten minutes on 2 cores | `build-full` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,530 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
-| `.ci/run` on 8 cores | 1,971 s (33 minutes), with the failures named below fixed afterwards | about 30 minutes | `check` |
+| `.ci/run` on 8 cores, clean clone, empty HOME | 1,464 s (24 minutes), passed | about 30 minutes | `check` |
 
 `make synth` maps each unit once at full size and times it with OpenSTA at the
 slow corner (RVT SS libraries, 2,778 ps, a quarter period of delay on every
