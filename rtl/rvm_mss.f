@@ -2,6 +2,7 @@ rtl/rvm_pkg.sv
 rtl/rvm_l1_pipe_pkg.sv
 rtl/rvm_l2_atomic_fp_pkg.sv
 rtl/rvm_l2_pkg.sv
+rtl/rvm_sram_pkg.sv
 rtl/rvm_age_arb.sv
 rtl/rvm_coalescer.sv
 rtl/rvm_csr.sv
@@ -42,6 +43,7 @@ rtl/rvm_mss.sv
 rtl/rvm_reset_sync.sv
 rtl/rvm_secded_dec.sv
 rtl/rvm_secded_enc.sv
+rtl/rvm_sram_fault.sv
 rtl/rvm_sram_1p.sv
 rtl/rvm_sram_1p_array.sv
 rtl/rvm_sram_1r1w.sv

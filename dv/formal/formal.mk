@@ -23,7 +23,7 @@ FORMAL_PROOFS ?= \
 # unbounded request-network order, about 16 minutes, too long for the formal target
 FORMAL_LONG_PROOFS := rvm_xbar_net:req_2x2_d2_order_unbounded
 
-FORMAL_SVA_RTL := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_age_arb.sv rtl/rvm_sram_1r1w.sv \
+FORMAL_SVA_RTL := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_age_arb.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1r1w.sv \
 	rtl/rvm_xbar_voq.sv rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_mem_port.sv rtl/rvm_maint.sv
 FORMAL_SVA_TB := dv/formal/rvm_fifo_formal.sv dv/formal/rvm_age_arb_formal.sv \
 	dv/formal/rvm_xbar_net_formal.sv dv/formal/rvm_mem_port_formal.sv dv/formal/rvm_maint_formal.sv \

@@ -3,7 +3,7 @@ SRAM_TOP   := rvm_sram_tb
 SRAM_SRCS  := rtl/asap7/fakeram7_256x256.sv rtl/asap7/fakeram7_256x34.sv rtl/asap7/fakeram7_256x32.sv \
               rtl/asap7/fakeregfile_128x64.sv rtl/asap7/fakeregfile_64x64.sv \
               rtl/asap7/fakeregfile_32x46.sv rtl/rvm_sram_1p_array.sv rtl/rvm_sram_1r1w_array.sv \
-              rtl/rvm_sram_1p.sv rtl/rvm_sram_1r1w.sv dv/sram/rvm_sram_1p_check.sv \
+              rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1p.sv rtl/rvm_sram_1r1w.sv dv/sram/rvm_sram_1p_check.sv \
               dv/sram/rvm_sram_1r1w_check.sv dv/sram/rvm_sram_tb.sv
 
 # the wrappers are built with their macro tiling, which the rest of simulation does not use, and

@@ -1,5 +1,5 @@
 XBAR_BUILD := build/xbar
-XBAR_RTL := rtl/rvm_pkg.sv rtl/rvm_sram_1r1w.sv rtl/rvm_age_arb.sv rtl/rvm_xbar_voq.sv \
+XBAR_RTL := rtl/rvm_pkg.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1r1w.sv rtl/rvm_age_arb.sv rtl/rvm_xbar_voq.sv \
 	rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_xbar.sv
 XBAR_TB := dv/xbar/rvm_xbar_tb_pkg.sv dv/xbar/rvm_xbar_bench.sv dv/xbar/rvm_xbar_tb.sv
 
