@@ -23,10 +23,20 @@ foreach lib $macro_libs {
   lappend stat_liberty -liberty $lib
 }
 
-# the shared-memory bank planner unrolls past slang's default loop limit
-read_slang -DSYNTHESIS --unroll-limit 100000 -f rtl/rvm_mss.f --top $unit
+# the macro models stay out of synthesis, or read_slang flattens their arrays into flops
+set blackboxes {}
+foreach lib $macro_libs {
+  lappend blackboxes --blackboxed-module [file rootname [file tail $lib]]
+}
 
-# the macros become black boxes and every library cell gets its port directions
+# The hierarchy is kept, one module per instance, so abc maps each submodule on its own. A
+# flattened slice gives abc about 280,000 gates, which it had not mapped after 18 minutes, and
+# logic of one submodule can no longer slow a loop in another. The shared-memory bank planner
+# unrolls past slang's default loop limit.
+read_slang -DSYNTHESIS --best-effort-hierarchy --unroll-limit 100000 {*}$blackboxes \
+  -f rtl/rvm_mss.f --top $unit
+
+# the macros take their ports and timing from their liberty files
 foreach lib $macro_libs {
   read_liberty -lib -overwrite $lib
 }
@@ -34,6 +44,10 @@ foreach lib $libs {
   read_liberty -lib $lib
 }
 hierarchy -check -top $unit
+
+# the fp32 adder is mapped with the select that closes its loop, so abc can shorten the two together
+flatten */t:rvm_l2_atomic_fadd*
+hierarchy -top $unit
 
 # han-carlson carries take fewer levels than the default brent-kung map, which the fp32 loop needs
 synth -top $unit -noabc -extra-map +/choices/han-carlson.v
