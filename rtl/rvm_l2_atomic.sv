@@ -156,7 +156,8 @@ module rvm_l2_atomic
   // the fp32 operand comes from the loop only when the op in execute writes that very word
   logic      [1:0] x_writes_half;
   logic      [1:0] a_fp_from_loop;
-  rvm_fp32_t       a_fadd_base;
+  logic            a_fadd_loop;
+  rvm_fp32_t       a_fadd_other;
 
   assign x_writes_half[0] = x_exec && (x_wide || !x_half);
   assign x_writes_half[1] = x_exec && (x_wide || x_half);
@@ -209,7 +210,6 @@ module rvm_l2_atomic
       x_other_dword <= a_other_dword;
       x_other_unpacked[0] <= rvm_fp32_unpack(a_other_dword[31:0]);
       x_other_unpacked[1] <= rvm_fp32_unpack(a_other_dword[63:32]);
-      x_fadd_base <= a_fadd_base;
       x_is_fadd <= a_op.amo == RVM_AMO_FADD;
       x_meta.lane_valid <= a_op.lane_valid;
       x_meta.poison <= a_op.poison;
@@ -292,27 +292,38 @@ module rvm_l2_atomic
       else if (x_half) new_dword[63:32] = new_word;
       else new_dword[31:0] = new_word;
 
-      // an fadd result is forwarded unpacked straight from the adder
+      // An fadd result is forwarded unpacked straight from the adder. Other results are
+      // unpacked from the integer lane and never from the written dword, which also carries
+      // the packed adder sum and would put the unpacking into the fp32 loop.
       if (x_is_fadd) begin
         new_unpacked[x_half] = fadd_unpacked;
+      end else if (x_wide) begin
+        new_unpacked[0] = rvm_fp32_unpack(combined[31:0]);
+        new_unpacked[1] = rvm_fp32_unpack(combined[63:32]);
       end else begin
-        if (x_wide || !x_half) new_unpacked[0] = rvm_fp32_unpack(new_dword[31:0]);
-        if (x_wide || x_half) new_unpacked[1] = rvm_fp32_unpack(new_dword[63:32]);
+        new_unpacked[x_half] = rvm_fp32_unpack(combined[31:0]);
       end
     end
   end
 
   assign old_value = x_exec ? value : '0;
 
-  // the next fadd takes its base straight from this cycle's result, so the loop has no select
-  // at the adder input and its select signals come from registers
+  // The next fadd takes its base straight from this cycle's adder through one select whose
+  // control comes from registers, so the loop is the adder and a 2:1 mux. The base register has
+  // no enable because it is read only in a cycle after a valid input stage.
   always_comb begin
     unique case (a_fp_from_loop)
-      2'b01: a_fadd_base = new_unpacked[0];
-      2'b10: a_fadd_base = new_unpacked[1];
+      2'b01: a_fadd_other = new_unpacked[0];
+      2'b10: a_fadd_other = new_unpacked[1];
       default:
-      a_fadd_base = rvm_fp32_unpack(a_word[0] ? a_other_dword[63:32] : a_other_dword[31:0]);
+      a_fadd_other = rvm_fp32_unpack(a_word[0] ? a_other_dword[63:32] : a_other_dword[31:0]);
     endcase
+  end
+
+  assign a_fadd_loop = x_is_fadd && (a_fp_from_loop != 2'b00);
+
+  always_ff @(posedge clk) begin
+    x_fadd_base <= a_fadd_loop ? fadd_unpacked : a_fadd_other;
   end
 
   // result register

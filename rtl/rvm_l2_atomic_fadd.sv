@@ -85,15 +85,25 @@ module rvm_l2_atomic_fadd
   assign smaller_high = aligned[AlignW-1:ExtraW];
   assign smaller_low = {aligned[ExtraW-1:1], aligned[0] | sticky};
 
-  // compound adder, sum, sum+1 and sum+2 side by side
+  // Sum, sum+1 and sum+2 come from three separate carry-propagate adders, because written as
+  // one sum plus a constant they are built as an adder followed by an incrementer. The +1 rides
+  // in a low bit set in both operands and the +2 goes through one carry-save row.
+  logic [MantW:0] augend;
   logic [MantW:0] addend;
-  logic [MantW:0] far_sum[3];
+  logic [MantW:0] far_sum        [3];
+  logic [MantW:0] plus_two_sum;
+  logic [MantW:0] plus_two_carry;
 
+  assign augend = {1'b0, larger_mantissa};
   assign addend = subtract ? ~{1'b0, smaller_high} : {1'b0, smaller_high};
+  assign plus_two_sum = augend ^ addend ^ (MantW + 1)'(2);
+  assign plus_two_carry = {
+    augend[MantW-1:2] & addend[MantW-1:2], augend[1] | addend[1], augend[0] & addend[0], 1'b0
+  };
 
-  for (genvar k = 0; k < 3; k++) begin : g_far_sum
-    assign far_sum[k] = {1'b0, larger_mantissa} + addend + (MantW + 1)'(k);
-  end
+  assign far_sum[0] = augend + addend;
+  assign far_sum[1] = (MantW + 1)'(({augend, 1'b1} + {addend, 1'b1}) >> 1);
+  assign far_sum[2] = plus_two_sum + plus_two_carry;
 
   // far path rounding by selection, exponents prepared before the sums settle
   logic      [   MantW:0] far_value;
