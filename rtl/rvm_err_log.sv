@@ -17,13 +17,21 @@ module rvm_err_log
 );
 
   localparam int unsigned IndexW = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+  localparam int unsigned BufferDepth = 2;
+  localparam int unsigned FillW = $clog2(BufferDepth + 1);
 
   logic          [ IndexW-1:0] last_grant;
   logic          [ IndexW-1:0] grant;
   logic                        grant_valid;
   logic          [SOURCES-1:0] after_last;
-  logic                        load;
-  rvm_err_drop_t               dropped     [SOURCES];
+  logic          [ IndexW-1:0] granted;
+  logic                        take;
+  logic                        pop;
+  logic          [  FillW-1:0] fill;
+  logic          [  FillW-1:0] next_fill;
+  logic                        room;
+  logic                        buffer_ready;
+  rvm_err_drop_t               dropped      [SOURCES];
   logic          [  LostW-1:0] lost_sum;
 
   // round-robin pick, first requester after the last grant
@@ -44,27 +52,45 @@ module rvm_err_log
   end
 
   assign grant_valid = |in_valid;
-  assign load        = !out_valid || out_ready;
 
-  always_comb begin
-    in_ready = '0;
-    if (load && grant_valid) in_ready[grant] = 1'b1;
-  end
+  // Ready is granted a cycle ahead from a register, so no source sees a path through the
+  // arbiter. It goes out only when the buffer has room without a pop in the next cycle, and it
+  // may reach a source whose record was just taken and that has no other, which wastes the slot.
+  assign take        = |(in_valid & in_ready);
+  assign pop         = out_valid && out_ready;
+  assign next_fill   = fill + FillW'(take) - FillW'(pop);
+  assign room        = next_fill < FillW'(BufferDepth);
 
-  // output stage
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      out_valid  <= 1'b0;
+      in_ready   <= '0;
+      granted    <= '0;
       last_grant <= IndexW'(SOURCES - 1);
-    end else if (load) begin
-      out_valid <= grant_valid;
-      if (grant_valid) last_grant <= grant;
+    end else begin
+      in_ready <= '0;
+      if (room && grant_valid) begin
+        in_ready[grant] <= 1'b1;
+        granted         <= grant;
+        last_grant      <= grant;
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (load && grant_valid) out_rec <= in_rec[grant];
-  end
+  // output buffer
+  rvm_fifo #(
+      .T    (rvm_err_rec_t),
+      .DEPTH(BufferDepth)
+  ) u_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(take),
+      .push_ready(buffer_ready),
+      .push_data (in_rec[granted]),
+      .pop_valid (out_valid),
+      .pop_ready (out_ready),
+      .pop_data  (out_rec),
+      .count     (fill)
+  );
 
   // source drops, summed one cycle after they are registered
   always_comb begin
@@ -91,8 +117,8 @@ module rvm_err_log
   else $error("rvm_err_log: record changed while stalled");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(in_ready))
   else $error("rvm_err_log: more than one source taken");
-  assert property (@(posedge clk) disable iff (!rst_n) (in_ready & ~in_valid) == '0)
-  else $error("rvm_err_log: ready to an idle source");
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> buffer_ready)
+  else $error("rvm_err_log: record taken into a full buffer");
 
   for (genvar i = 0; i < SOURCES; i++) begin : gen_source_check
     assert property (@(posedge clk) disable iff (!rst_n)
