@@ -671,6 +671,17 @@ lines of system-shared pages are coherent with them.
 * A store to a system-shared line is written to memory before its
   acknowledgment, so a SYS-scope release makes every earlier such store of the
   warp visible in memory.
+* An atomic to a system-shared line, of any scope, is performed in the L2 and
+  its new value is written to memory under the byte mask of the words it
+  changed. The atomic is answered after that write's final AXI response, so
+  its old value returns only once memory holds the new one. It is atomic only
+  among the SMs, because another agent can write memory between the L2 read
+  and the write. The line stays clean in the L2.
+* When that write fails three times, the atomic still returns its old values
+  with their own status, and the failure reaches the warp as for a
+  system-shared store: its next DEV or SYS release reports ``RVM_ERR_WRITE``.
+  The L2 keeps the new value and memory keeps the old bytes until the next
+  SYS acquire invalidates the line.
 * A SYS-scope load of a system-shared line reads memory, merged with the
   subsystem's own writes to that line that are still in flight.
 * A SYS-scope acquire invalidates every system-shared line in the L2 and
@@ -946,7 +957,7 @@ writes.
    * - 0x110
      - ``SCRUB_INTERVAL``
      - RW
-     - cycles between patrol scrub reads
+     - cycles between the starts of two patrol scrub passes
    * - 0x114
      - ``MAINT_RANGE_HI``
      - RW
@@ -1350,9 +1361,38 @@ Patrol scrubber
      - 15:0
      - RW
      - 0
-     - cycles between two scrub passes of each slice, 0 stops the scrubber
+     - cycles from the start of one scrub pass of each slice to the start of
+       the next, 0 stops the scrubber
 
 The value reaches every slice in the cycle after the write.
+
+A scrub pass of a slice reads every sector of every way of every set once, in
+order of set, way and sector. Each read is a pass of the slice pipeline at the
+lowest priority, taken only in a cycle in which no request, replay, fill,
+correction or sweep wants the pipeline, and at most one every four cycles. A
+pass reads the tag entries of its set, so the tags are scrubbed as well, and
+reads the data of its sector only when that sector is valid. A pass therefore
+takes at least ``4 * l2_sets * l2_ways * 4`` cycles (32,768 for the default
+configuration), and a slice under full load can hold it back for any time.
+When a pass lasts longer than ``SCRUB_INTERVAL.CYCLES`` the next one starts
+when it ends. The first pass starts ``SCRUB_INTERVAL.CYCLES`` cycles after a
+nonzero value is written. Writing 0 abandons the pass in progress, and a later
+nonzero value starts again at the first set. Scrub passes pause while a
+maintenance operation or a system invalidation sweep runs in the slice.
+
+A sector that the scrubber finds with an error is handled as a read by a
+request would handle it, with no warp to answer. A single-bit data error is
+corrected and the sector written back under the sector lock that also holds
+back younger accesses of that line. A double-bit error invalidates a clean
+sector and sets the poison bit of a dirty one. A sector already poisoned is
+not reported again. Tag errors are corrected, or the way is invalidated, as
+for any other pass. Every error leaves the record of the table in
+`Error records`_, with ``WARP_VALID`` 0, and is counted in
+``SCRUB_CORRECTED`` or ``SCRUB_UNCORRECTABLE`` instead of ``ECC_CORRECTED`` or
+``ECC_UNCORRECTABLE``. ``SCRUB_PASS`` counts a slice's pass when its last
+sector has been read. A sector whose line is under a correction, a partial
+write or an atomic when the scrubber reaches it is read again once that is
+done.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -1611,7 +1651,7 @@ another warp reads without an error, except where the record is marked
    * - first or second AXI write error
      - none
      - write issued again, record
-   * - third AXI write error, system-shared store
+   * - third AXI write error, system-shared store or atomic
      - ``RVM_ERR_WRITE`` on its next DEV or SYS release
      - record, memory keeps the old bytes
    * - third AXI write error, any other write
@@ -1811,7 +1851,4 @@ L2 atomic unit
    Atomics are specified above. Whether they are performed in the current build
    is stated in the README.
 
-Patrol scrubber
-   ECC errors are found only by requests. ``SCRUB_INTERVAL`` can be written
-   and read back but has no effect.
 

@@ -111,6 +111,28 @@ Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
    and writes every result back to the array.
 
+System-shared atomics
+   An atomic to a system-shared line takes a free write-back buffer entry in the
+   update stage, or replays when none is free or the line is already in the
+   buffer. The entry holds the byte mask of the changed words and waits for its
+   data, which the atomic unit writes one cycle after its result, when the
+   atomic bubble has emptied the result stage. Until then a read that would
+   copy the entry replays. After the final write response the entry stays
+   allocated until the atomic response, which waits at the head of the
+   response queue, has been sent with the write's outcome. The line is not
+   marked dirty. Atomics to other lines queue behind such a response, so their
+   latency includes the AXI write.
+
+Patrol scrubber
+   ``rvm_l2_scrub`` walks set, way and sector and asks for a pipeline pass at
+   the lowest priority. A pass waits three cycles after the previous one has
+   been issued, so that a correction started by the previous pass already
+   holds its way when the next sector of that line is looked up, and a sector
+   whose way holds a lock or an atomic is looked up again. A scrub read that
+   finds an error starts the same correction as a request read. The scrub
+   data operation is its own code, so the records it makes are counted by the
+   scrub counters and not by the request ECC counters.
+
 Path to memory
    Every write toward memory passes through the write-back buffer. A second
    write to a line merges into its entry before the AW, or waits in the replay

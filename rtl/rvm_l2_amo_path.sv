@@ -37,6 +37,8 @@ module rvm_l2_amo_path
     input logic             [           RVM_SM_W-1:0]      op_src,
     input logic             [      RVM_FLIT_ID_W-1:0]      op_id,
     input rvm_warp_t                                       op_warp,
+    input logic                                            op_through,
+    input logic             [        RVM_L2_WB_W-1:0]      op_wb_index,
 
     // result written back into the array
     output logic                                       result_valid,
@@ -47,6 +49,17 @@ module rvm_l2_amo_path
     output logic             [                    3:0] busy_valid,
     output rvm_l2_amo_key_t                            busy_key     [4],
 
+    // result of a system-shared atomic toward its write-back buffer entry
+    output logic                                     through_valid,
+    output logic             [      RVM_L2_WB_W-1:0] through_index,
+    output logic             [                  1:0] through_sector,
+    output rvm_sector_data_t                         through_data,
+    output logic                                     through_poison,
+    input  logic             [CFG.l2_wb_entries-1:0] through_done,
+    input  logic             [CFG.l2_wb_entries-1:0] through_failed,
+    output logic                                     through_release,
+    output logic             [      RVM_L2_WB_W-1:0] through_release_index,
+
     // response toward the sender
     output logic                                rsp_valid,
     input  logic                                rsp_ready,
@@ -55,6 +68,7 @@ module rvm_l2_amo_path
     output rvm_warp_t                           rsp_warp,
     output logic      [              1:0][63:0] rsp_old,
     output logic                                rsp_poison,
+    output logic                                rsp_write_error,
     output logic                                idle
 );
 
@@ -69,6 +83,13 @@ module rvm_l2_amo_path
   localparam int unsigned CountW = $clog2(Slots + 1);
 
   typedef struct packed {
+    logic                   through;
+    logic [RVM_L2_WB_W-1:0] wb_index;
+  } through_t;
+
+  typedef struct packed {
+    logic                     through;
+    logic [RVM_L2_WB_W-1:0]   wb_index;
     logic [RVM_SM_W-1:0]      src;
     logic [RVM_FLIT_ID_W-1:0] id;
     rvm_warp_t                warp;
@@ -87,10 +108,13 @@ module rvm_l2_amo_path
   logic               [ CountW-1:0]           outstanding;
   logic                                       push_ready;
   response_t                                  response;
+  logic                                       response_valid;
+  logic                                       through_push_ready;
+  through_t                                   result_through;
 
   // the result of an atomic takes the data stage of the pass issued five cycles after it
   assign bubble   = bubbles[0];
-  assign idle     = outstanding == '0 && !rsp_valid;
+  assign idle     = outstanding == '0 && !response_valid;
   assign admit_ok = !pair_block && 32'(outstanding) < Slots;
 
   // a line stays busy from the update stage of its atomic until the result is in the array
@@ -163,6 +187,44 @@ module rvm_l2_amo_path
   assign result_sector = result.key.sector;
   assign result_data   = result.sector_data;
 
+  // write-through tags, in op order as the results
+  rvm_fifo #(
+      .T    (through_t),
+      .DEPTH(4)
+  ) u_through (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(op_valid),
+      .push_ready(through_push_ready),
+      .push_data ({op_through, op_wb_index}),
+      /* verilator lint_off PINCONNECTEMPTY */  // the result always pops a tag pushed earlier
+      .pop_valid (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .pop_ready (result_valid),
+      .pop_data  (result_through),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // the entry is written one cycle after the result, when the result stage is empty
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      through_valid <= 1'b0;
+    end else begin
+      through_valid <= result_valid && result_through.through;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (result_valid) begin
+      through_index  <= result_through.wb_index;
+      through_sector <= result.key.sector;
+      through_data   <= result.sector_data;
+      through_poison <= result.poison;
+    end
+  end
+
   // responses
   rvm_fifo #(
       .T    (response_t),
@@ -173,6 +235,8 @@ module rvm_l2_amo_path
       .push_valid(result_valid),
       .push_ready(push_ready),
       .push_data({
+        result_through.through,
+        result_through.wb_index,
         result.src,
         result.id,
         result.warp,
@@ -180,24 +244,31 @@ module rvm_l2_amo_path
         result.old_value[0] & {64{result.lane_valid[0]}},
         result.poison
       }),
-      .pop_valid(rsp_valid),
-      .pop_ready(rsp_ready),
+      .pop_valid(response_valid),
+      .pop_ready(rsp_valid && rsp_ready),
       .pop_data(response),
       /* verilator lint_off PINCONNECTEMPTY */  // admission counts the queue with the ops in flight
       .count()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign rsp_src    = response.src;
-  assign rsp_id     = response.id;
-  assign rsp_warp   = response.warp;
-  assign rsp_old    = response.old_value;
+  // a system-shared atomic is answered once its write has its final response
+  assign rsp_valid = response_valid && (!response.through || through_done[response.wb_index]);
+  assign through_release = rsp_valid && rsp_ready && response.through;
+  assign through_release_index = response.wb_index;
+  assign rsp_write_error = response.through && through_failed[response.wb_index];
+  assign rsp_src = response.src;
+  assign rsp_id = response.id;
+  assign rsp_warp = response.warp;
+  assign rsp_old = response.old_value;
   assign rsp_poison = response.poison;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> push_ready)
   else $error("rvm_l2_amo_path: atomic response queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> admit_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> through_push_ready)
+  else $error("rvm_l2_amo_path: write-through tag queue overflow");
 `endif
 
 endmodule

@@ -26,6 +26,11 @@ module rvm_l2_decide
     input logic                   amo_line_hit,
     input logic                   replay_hit,
     input logic [CFG.l2_ways-1:0] held_ways,
+    input logic [CFG.l2_ways-1:0] scrub_held_ways,
+
+    // position of a scrub pass
+    input logic [$clog2(CFG.l2_ways)-1:0] scrub_way,
+    input logic [                    1:0] scrub_sector,
 
     // miss handler and write-back buffer lookups
     input  logic                                  mshr_match,
@@ -45,6 +50,7 @@ module rvm_l2_decide
     input  logic             [RVM_LINE_BYTES-1:0] wb_match_mask,
     input  rvm_sector_mask_t                      wb_match_poison,
     input  logic                                  wb_victim_match,
+    input  logic                                  wb_match_awaiting,
     output rvm_line_t                             victim_line,
 
     // lock of a lock pass, and a free lock for a new read-modify-write
@@ -112,6 +118,7 @@ module rvm_l2_decide
     output logic                                       wb_cmd_poison,
     output logic                                       wb_cmd_ack,
     output logic                                       wb_cmd_ack_error,
+    output logic                                       wb_cmd_atomic,
     output logic                                       lock_alloc,
     output logic                                       lock_alloc_fix,
     output logic                                       lock_alloc_allocate,
@@ -128,6 +135,7 @@ module rvm_l2_decide
     output logic                                       sysinv_now,
     output logic                                       sweep_finish,
     output logic                                       maint_retry,
+    output logic                                       scrub_retry,
     output logic                                       lookup_hit
 );
 
@@ -244,6 +252,21 @@ module rvm_l2_decide
 
   assign evict_ok = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));
 
+  // bytes an atomic writes in its line
+  logic [RVM_LINE_BYTES-1:0] atomic_bytes;
+
+  always_comb begin
+    logic [RVM_SECTOR_BYTES-1:0] bytes;
+    bytes = '0;
+    for (int k = 0; k < 2; k++) begin
+      if (t_flit.amo_valid[k]) begin
+        if (t_flit.amo_wide) bytes[8*t_flit.amo_word[k][2:1]+:8] = '1;
+        else bytes[4*t_flit.amo_word[k]+:4] = '1;
+      end
+    end
+    atomic_bytes = RVM_LINE_BYTES'(bytes) << (RVM_SECTOR_BYTES * t_flit.sector);
+  end
+
   // decisions
   always_comb begin
     logic                   full;
@@ -289,6 +312,7 @@ module rvm_l2_decide
     wb_cmd_poison           = 1'b0;
     wb_cmd_ack              = 1'b0;
     wb_cmd_ack_error        = 1'b0;
+    wb_cmd_atomic           = 1'b0;
     lock_alloc              = 1'b0;
     lock_alloc_fix          = 1'b0;
     lock_alloc_allocate     = 1'b0;
@@ -315,6 +339,7 @@ module rvm_l2_decide
     allocate_victim         = 1'b0;
     write_back              = 1'b0;
     maint_retry             = 1'b0;
+    scrub_retry             = 1'b0;
     rebuild                 = 1'b0;
     fill_sectors            = '1;
     fresh.tag               = tag_of(t_line);
@@ -335,6 +360,8 @@ module rvm_l2_decide
           unique case (t_flit.kind)
             RVM_REQ_READ: begin
               if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit)) begin
+                do_replay = 1'b1;
+              end else if (miss_sectors != '0 && wb_match && wb_match_awaiting) begin
                 do_replay = 1'b1;
               end else if (miss_sectors != '0 && mshr_match && (wb_match || !mshr_match_open
                            || mshr_match_full || (force_memory && mshr_match_install))) begin
@@ -543,20 +570,34 @@ module rvm_l2_decide
               if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit) || wb_match
                   || mshr_match) begin
                 do_replay = 1'b1;
+              end else if (present && t_flit.sys_shared && !wb_free) begin
+                do_replay = 1'b1;
               end else if (present) begin
-                next_entry[hit_way].dirty[sector] = 1'b1;
-                t_next_valid                      = 1'b1;
-                t_next.op                         = DOP_ATOMIC;
-                t_next.access                     = 1'b1;
-                t_next.way                        = hit_way;
-                t_next.sectors                    = RVM_SECTORS'(1) << sector;
-                t_next.poison                     = hit_poison;
-                t_next.amo                        = t_flit.amo;
-                t_next.amo_wide                   = t_flit.amo_wide;
-                t_next.amo_valid                  = t_flit.amo_valid;
-                t_next.amo_word                   = t_flit.amo_word;
-                lru_new                           = plru_update(lru, hit_way, 1'b0);
-                lru_write                         = t_flit.policy == RVM_POL_NORMAL;
+                // a system-shared line stays clean, its result goes to memory through a buffer entry
+                // that the atomic unit fills and frees once the response has been sent
+                if (t_flit.sys_shared) begin
+                  wb_cmd           = 1'b1;
+                  wb_cmd_alloc     = 1'b1;
+                  wb_cmd_index     = wb_free_index;
+                  wb_cmd_atomic    = 1'b1;
+                  wb_cmd_line_mask = atomic_bytes;
+                  t_next.through   = 1'b1;
+                  t_next.wb_index  = wb_free_index;
+                end else begin
+                  next_entry[hit_way].dirty[sector] = 1'b1;
+                end
+                t_next_valid     = 1'b1;
+                t_next.op        = DOP_ATOMIC;
+                t_next.access    = 1'b1;
+                t_next.way       = hit_way;
+                t_next.sectors   = RVM_SECTORS'(1) << sector;
+                t_next.poison    = hit_poison;
+                t_next.amo       = t_flit.amo;
+                t_next.amo_wide  = t_flit.amo_wide;
+                t_next.amo_valid = t_flit.amo_valid;
+                t_next.amo_word  = t_flit.amo_word;
+                lru_new          = plru_update(lru, hit_way, 1'b0);
+                lru_write        = t_flit.policy == RVM_POL_NORMAL;
               end else if (!mshr_free || (!hit && !evict_ok)) begin
                 do_replay = 1'b1;
               end else begin
@@ -683,6 +724,22 @@ module rvm_l2_decide
               next_entry[victim].dirty = '0;
               if (sweep_cmd.invalidate) next_entry[victim] = '0;
             end
+          end
+        end
+
+        PASS_SCRUB: begin
+          // a sector under a correction, read-modify-write or atomic is scrubbed once they are done
+          if (scrub_held_ways[scrub_way]) begin
+            scrub_retry = 1'b1;
+          end else if (entry[scrub_way].valid[scrub_sector]) begin
+            t_next_valid   = 1'b1;
+            t_next.op      = DOP_SCRUB;
+            t_next.access  = 1'b1;
+            t_next.way     = scrub_way;
+            t_next.sector  = scrub_sector;
+            t_next.sectors = RVM_SECTORS'(1) << scrub_sector;
+            t_next.poison  = entry[scrub_way].poison;
+            t_next.line    = line_of(entry[scrub_way].tag, t_set);
           end
         end
 

@@ -32,6 +32,8 @@ module rvm_l2_issue
     input req_flit_t                                     replay_flit,
     input logic      [$clog2(CFG.l2_replay_depth+1)-1:0] replay_count,
     input logic                                          amo_admit_ok,
+    input logic                                          scrub_valid,
+    input logic      [          $clog2(CFG.l2_sets)-1:0] scrub_set,
 
     // room in the response job queue and wake-up events for the replay head
     input logic [$clog2(JOBS+1)-1:0] job_count,
@@ -46,6 +48,7 @@ module rvm_l2_issue
     output logic                           a_install,
     output logic                           a_sweep,
     output logic                           a_maint,
+    output logic                           a_scrub,
     output logic                           amo_issue,
     output logic                           amo_issue_pair,
     output logic                           tag_read,
@@ -112,7 +115,7 @@ module rvm_l2_issue
     end
   end
 
-  // arbiter: lock passes, installs, sweeps, replays, new requests
+  // arbiter: lock passes, installs, sweeps, replays, new requests, scrubs
   always_comb begin
     jobs_inflight = 32'(t_valid && t_kind == PASS_REQ) + 32'(jobs_later);
   end
@@ -133,19 +136,22 @@ module rvm_l2_issue
                   && amo_replay_ok && !replay_inflight && replay_wake && job_room;
   assign a_new = go && !a_lock && !a_install && !a_sweep && !a_maint && !a_replay && in_valid
                && amo_new_ok && job_room && replay_room && !hold_new;
+  assign a_scrub = go && !a_lock && !a_install && !a_sweep && !a_maint && !a_replay && !a_new
+                 && scrub_valid;
 
   assign amo_issue = (a_replay && replay_flit.kind == RVM_REQ_ATOMIC)
                    || (a_new && in_flit.kind == RVM_REQ_ATOMIC);
   assign amo_issue_pair = (a_replay ? replay_flit.amo_valid : in_flit.amo_valid) == 2'b11;
 
   always_comb begin
-    tag_read     = a_lock || a_install || a_sweep || a_maint || a_replay || a_new;
+    tag_read     = a_lock || a_install || a_sweep || a_maint || a_replay || a_new || a_scrub;
     tag_read_set = '0;
     if (a_lock) tag_read_set = lock_set;
     else if (a_install) tag_read_set = install_set;
     else if (a_sweep) tag_read_set = sweep_set;
     else if (a_maint) tag_read_set = maint_set;
     else if (a_replay) tag_read_set = set_of(replay_flit.line);
+    else if (a_scrub) tag_read_set = scrub_set;
     else tag_read_set = set_of(in_flit.line);
   end
 
@@ -167,6 +173,7 @@ module rvm_l2_issue
       else if (a_install) t_kind <= PASS_INSTALL;
       else if (a_sweep) t_kind <= PASS_SWEEP;
       else if (a_maint) t_kind <= PASS_MAINT;
+      else if (a_scrub) t_kind <= PASS_SCRUB;
       else t_kind <= PASS_REQ;
       install_inflight <= a_install;
     end
@@ -201,7 +208,7 @@ module rvm_l2_issue
   else $error("rvm_l2_issue: flit arrived without a credit");
   assert property (@(posedge clk) disable iff (!rst_n) !init_done |-> !a_new && !tag_read);
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
-      {a_lock, a_install, a_sweep, a_maint, a_replay, a_new}
+      {a_lock, a_install, a_sweep, a_maint, a_replay, a_new, a_scrub}
   ));
 `endif
 

@@ -6,7 +6,8 @@ package rvm_l2_pkg;
     PASS_LOCK,
     PASS_INSTALL,
     PASS_SWEEP,
-    PASS_MAINT
+    PASS_MAINT,
+    PASS_SCRUB
   } rvm_l2_pass_e;
 
   // data array use of a pass
@@ -17,7 +18,8 @@ package rvm_l2_pkg;
     DOP_FIX_READ,
     DOP_EVICT,
     DOP_WRITE,
-    DOP_ATOMIC
+    DOP_ATOMIC,
+    DOP_SCRUB
   } rvm_l2_data_op_e;
 
   // sector locks of read-modify-writes and corrections

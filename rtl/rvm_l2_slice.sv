@@ -46,9 +46,7 @@ module rvm_l2_slice
     input  logic                  sweep_start,
     input  rvm_sweep_cmd_t        sweep_cmd,
     output logic                  sweep_busy,
-    /* verilator lint_off UNUSEDSIGNAL */  // the patrol scrubber is not built yet
     input  logic           [15:0] scrub_interval,
-    /* verilator lint_on UNUSEDSIGNAL */
     output rvm_l2_events_t        events
 );
 
@@ -95,6 +93,7 @@ module rvm_l2_slice
     rvm_err_e [RVM_SECTORS-1:0] job_status;
     logic                       wb_line;
     logic                       wb_from_install;
+    logic                       through;
     logic [RVM_L2_WB_W-1:0]     wb_index;
     rvm_sector_mask_t           wb_sectors;
     logic                       forward;
@@ -248,6 +247,7 @@ module rvm_l2_slice
   logic                                        wb_match_open;
   rvm_line_t                                   victim_line;
   logic                                        wb_victim_match;
+  logic                                        wb_match_awaiting;
   logic             [RVM_LINE_BYTES-1:0]       wb_match_mask;
   rvm_sector_mask_t                            wb_match_poison;
   rvm_sector_data_t [   RVM_SECTORS-1:0]       wb_forward_data;
@@ -265,6 +265,7 @@ module rvm_l2_slice
   logic                                        wb_cmd_poison;
   logic                                        wb_cmd_ack;
   logic                                        wb_cmd_ack_error;
+  logic                                        wb_cmd_atomic;
   logic                                        wb_line_valid;
   logic             [   RVM_L2_WB_W-1:0]       wb_line_index;
   rvm_sector_data_t [   RVM_SECTORS-1:0]       wb_line_data;
@@ -332,6 +333,14 @@ module rvm_l2_slice
   rvm_warp_t                                   amo_rsp_warp;
   logic             [               1:0][63:0] amo_rsp_old;
   logic                                        amo_rsp_poison;
+  logic                                        amo_rsp_write_error;
+  logic                                        through_valid;
+  logic             [   RVM_L2_WB_W-1:0]       through_index;
+  logic             [               1:0]       through_sector;
+  rvm_sector_data_t                            through_data;
+  logic                                        through_poison;
+  logic                                        through_release;
+  logic             [   RVM_L2_WB_W-1:0]       through_release_index;
   logic                                        amo_idle;
 
   // maintenance sweep
@@ -347,6 +356,8 @@ module rvm_l2_slice
   logic [MshrCountW-1:0]      mshr_count;
   logic [ WbEntries-1:0]      wb_busy;
   logic [ WbEntries-1:0][1:0] wb_errors;
+  logic [ WbEntries-1:0]      wb_held_done;
+  logic [ WbEntries-1:0]      wb_held_failed;
   logic                       lookup_hit;
 
   // events
@@ -363,6 +374,17 @@ module rvm_l2_slice
   logic                       sweep_active;
   logic                       sys_present;
   logic                       set_sys;
+
+  // patrol scrubber
+  logic                       scrub_valid;
+  logic [      SetW-1:0]      scrub_set;
+  logic                       a_scrub;
+  logic [      WayW-1:0]      scrub_way;
+  logic [           1:0]      scrub_sector;
+  logic                       scrub_retry;
+  logic                       scrub_walk_done;
+  logic [           2:0]      scrub_corrected_count;
+  logic [           2:0]      scrub_uncorrectable_count;
 
   rvm_l2_issue #(
       .CFG       (CFG),
@@ -391,6 +413,8 @@ module rvm_l2_slice
       .replay_flit   (replay_head),
       .replay_count  (replay_count),
       .amo_admit_ok  (amo_admit_ok),
+      .scrub_valid   (scrub_valid),
+      .scrub_set     (scrub_set),
       .job_count     (job_count),
       .jobs_later    (2'(d_valid && d_stage.job) + 2'(r_valid && r_stage.job)),
       .mshr_released (mshr_released),
@@ -401,6 +425,7 @@ module rvm_l2_slice
       .a_install     (a_install),
       .a_sweep       (a_sweep),
       .a_maint       (a_maint),
+      .a_scrub       (a_scrub),
       .amo_issue     (amo_issue),
       .amo_issue_pair(amo_issue_pair),
       .tag_read      (tag_read),
@@ -475,6 +500,9 @@ module rvm_l2_slice
       .amo_line_hit           (amo_line_hit),
       .replay_hit             (replay_hit),
       .held_ways              (mshr_reserved | lock_ways | amo_ways),
+      .scrub_held_ways        (lock_ways | amo_ways),
+      .scrub_way              (scrub_way),
+      .scrub_sector           (scrub_sector),
       .mshr_match             (mshr_match),
       .mshr_match_index       (mshr_match_index),
       .mshr_match_open        (mshr_match_open),
@@ -492,6 +520,7 @@ module rvm_l2_slice
       .wb_match_mask          (wb_match_mask),
       .wb_match_poison        (wb_match_poison),
       .wb_victim_match        (wb_victim_match),
+      .wb_match_awaiting      (wb_match_awaiting),
       .victim_line            (victim_line),
       .lock_free_valid        (lock_free_valid),
       .lock_free_index        (lock_free_index),
@@ -515,6 +544,7 @@ module rvm_l2_slice
       .maint_way              (maint_pass_way),
       .sweep_cmd              (sweep_cmd),
       .maint_retry            (maint_retry),
+      .scrub_retry            (scrub_retry),
       .lookup_hit             (lookup_hit),
       .sys_present            (sys_present),
       .mshr_sys_pending       (mshr_sys_pending),
@@ -547,6 +577,7 @@ module rvm_l2_slice
       .wb_cmd_poison          (wb_cmd_poison),
       .wb_cmd_ack             (wb_cmd_ack),
       .wb_cmd_ack_error       (wb_cmd_ack_error),
+      .wb_cmd_atomic          (wb_cmd_atomic),
       .lock_alloc             (lock_alloc),
       .lock_alloc_fix         (lock_alloc_fix),
       .lock_alloc_allocate    (lock_alloc_allocate),
@@ -634,6 +665,24 @@ module rvm_l2_slice
     end
   end
 
+  rvm_l2_scrub #(
+      .CFG(CFG)
+  ) u_scrub (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_done  (init_done),
+      .interval   (scrub_interval),
+      .hold       (sweep_busy || sweep_active),
+      .issue_valid(scrub_valid),
+      .issue_set  (scrub_set),
+      .issue      (a_scrub),
+      .way        (scrub_way),
+      .sector     (scrub_sector),
+      .pass_valid (t_valid && t_kind == PASS_SCRUB),
+      .pass_retry (scrub_retry),
+      .walk_done  (scrub_walk_done)
+  );
+
   assign drained = replay_count == '0 && mshr_count == '0 && lock_idle && amo_idle && !install_valid
                  && !sweep_active && !t_valid && !d_valid && !r_valid;
   assign writes_done = wb_busy == '0 && !t_valid && !d_valid && !r_valid;
@@ -701,11 +750,20 @@ module rvm_l2_slice
     end
   end
 
-  assign wb_line_valid = r_valid && r_stage.wb_line;
-  assign wb_line_index = r_stage.wb_index;
-  assign wb_line_data = r_stage.wb_from_install ? install_data : array_read;
-  assign wb_line_poison = r_stage.wb_from_install ? '0
-                        : (r_stage.poison | array_double) & r_stage.wb_sectors;
+  // the result of a system-shared atomic arrives when the result stage is empty
+  always_comb begin
+    wb_line_valid = r_valid && r_stage.wb_line;
+    wb_line_index = r_stage.wb_index;
+    wb_line_data = r_stage.wb_from_install ? install_data : array_read;
+    wb_line_poison = r_stage.wb_from_install ? '0
+                   : (r_stage.poison | array_double) & r_stage.wb_sectors;
+    if (through_valid) begin
+      wb_line_valid  = 1'b1;
+      wb_line_index  = through_index;
+      wb_line_poison = RVM_SECTORS'(through_poison) << through_sector;
+      for (int s = 0; s < RVM_SECTORS; s++) wb_line_data[s] = through_data;
+    end
+  end
 
 
   rvm_l2_lock #(
@@ -755,7 +813,8 @@ module rvm_l2_slice
       .result_poison(r_stage.poison[r_stage.sector]),
       .result_merged(merged),
       .result_read(array_read[r_stage.sector]),
-      .correct_valid  (r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_ATOMIC)
+      .correct_valid  (r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_ATOMIC
+                                   || r_stage.op == DOP_SCRUB)
                        && (read_single || fresh_double)),
       .correct_line(r_stage.line),
       .correct_set(r_stage.set),
@@ -774,48 +833,60 @@ module rvm_l2_slice
   rvm_l2_amo_path #(
       .CFG(CFG)
   ) u_amo (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .admit_ok      (amo_admit_ok),
-      .bubble        (amo_bubble),
-      .issue         (amo_issue),
-      .issue_pair    (amo_issue_pair),
-      .dropped       (amo_dropped),
-      .lookup_line   (t_line),
-      .lookup_set    (t_set),
-      .update_valid  (t_next_valid && t_next.op == DOP_ATOMIC),
-      .update_way    (t_next.way),
-      .line_hit      (amo_line_hit),
-      .held_ways     (amo_ways),
-      .op_valid      (r_valid && r_stage.op == DOP_ATOMIC),
-      .op_set        (r_stage.set),
-      .op_way        (r_stage.way),
-      .op_sector     (r_stage.sector),
-      .op_amo        (r_stage.amo),
-      .op_wide       (r_stage.amo_wide),
-      .op_lanes      (r_stage.amo_valid),
-      .op_word       (r_stage.amo_word),
-      .op_operands   (r_write_data),
-      .op_sector_data(array_read[r_stage.sector]),
-      .op_poison     (r_stage.poison[r_stage.sector] || array_double[r_stage.sector]),
-      .op_src        (r_stage.job_dst),
-      .op_id         (r_stage.job_id),
-      .op_warp       (r_stage.job_warp),
-      .result_valid  (amo_result_valid),
-      .result_set    (amo_result_set),
-      .result_way    (amo_result_way),
-      .result_sector (amo_result_sector),
-      .result_data   (amo_result_data),
-      .busy_valid    (amo_busy_valid),
-      .busy_key      (amo_busy_key),
-      .rsp_valid     (amo_rsp_valid),
-      .rsp_ready     (amo_rsp_ready),
-      .rsp_src       (amo_rsp_src),
-      .rsp_id        (amo_rsp_id),
-      .rsp_warp      (amo_rsp_warp),
-      .rsp_old       (amo_rsp_old),
-      .rsp_poison    (amo_rsp_poison),
-      .idle          (amo_idle)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .admit_ok             (amo_admit_ok),
+      .bubble               (amo_bubble),
+      .issue                (amo_issue),
+      .issue_pair           (amo_issue_pair),
+      .dropped              (amo_dropped),
+      .lookup_line          (t_line),
+      .lookup_set           (t_set),
+      .update_valid         (t_next_valid && t_next.op == DOP_ATOMIC),
+      .update_way           (t_next.way),
+      .line_hit             (amo_line_hit),
+      .held_ways            (amo_ways),
+      .op_valid             (r_valid && r_stage.op == DOP_ATOMIC),
+      .op_set               (r_stage.set),
+      .op_way               (r_stage.way),
+      .op_sector            (r_stage.sector),
+      .op_amo               (r_stage.amo),
+      .op_wide              (r_stage.amo_wide),
+      .op_lanes             (r_stage.amo_valid),
+      .op_word              (r_stage.amo_word),
+      .op_operands          (r_write_data),
+      .op_sector_data       (array_read[r_stage.sector]),
+      .op_poison            (r_stage.poison[r_stage.sector] || array_double[r_stage.sector]),
+      .op_src               (r_stage.job_dst),
+      .op_id                (r_stage.job_id),
+      .op_warp              (r_stage.job_warp),
+      .op_through           (r_stage.through),
+      .op_wb_index          (r_stage.wb_index),
+      .result_valid         (amo_result_valid),
+      .result_set           (amo_result_set),
+      .result_way           (amo_result_way),
+      .result_sector        (amo_result_sector),
+      .result_data          (amo_result_data),
+      .busy_valid           (amo_busy_valid),
+      .busy_key             (amo_busy_key),
+      .through_valid        (through_valid),
+      .through_index        (through_index),
+      .through_sector       (through_sector),
+      .through_data         (through_data),
+      .through_poison       (through_poison),
+      .through_done         (wb_held_done),
+      .through_failed       (wb_held_failed),
+      .through_release      (through_release),
+      .through_release_index(through_release_index),
+      .rsp_valid            (amo_rsp_valid),
+      .rsp_ready            (amo_rsp_ready),
+      .rsp_src              (amo_rsp_src),
+      .rsp_id               (amo_rsp_id),
+      .rsp_warp             (amo_rsp_warp),
+      .rsp_old              (amo_rsp_old),
+      .rsp_poison           (amo_rsp_poison),
+      .rsp_write_error      (amo_rsp_write_error),
+      .idle                 (amo_idle)
   );
 
 
@@ -932,57 +1003,63 @@ module rvm_l2_slice
   rvm_l2_wbuf #(
       .CFG(CFG)
   ) u_wbuf (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .slice_id        (slice_id),
-      .lookup_line     (t_line),
-      .match           (wb_match),
-      .match_index     (wb_match_index),
-      .match_open      (wb_match_open),
-      .match_mask      (wb_match_mask),
-      .match_poison    (wb_match_poison),
-      .victim_line     (victim_line),
-      .victim_match    (wb_victim_match),
-      .free_valid      (wb_free),
-      .free_index      (wb_free_index),
-      .cmd_valid       (t_valid && wb_cmd),
-      .cmd_alloc       (wb_cmd_alloc),
-      .cmd_index       (wb_cmd_index),
-      .cmd_line        (wb_cmd_line),
-      .cmd_line_mask   (wb_cmd_line_mask),
-      .cmd_write_valid (wb_cmd_write),
-      .cmd_write_sector(t_flit.sector),
-      .cmd_write_mask  (t_flit.byte_mask),
-      .cmd_write_data  (t_flit.data),
-      .cmd_write_poison(wb_cmd_poison),
-      .cmd_ack_valid   (wb_cmd_ack),
-      .cmd_ack_src     (t_flit.src),
-      .cmd_ack_warp    (t_flit.warp),
-      .cmd_ack_error   (wb_cmd_ack_error),
-      .forward_read    (d_valid && d_stage.forward),
-      .forward_index   (d_stage.forward_wb),
-      .forward_data    (wb_forward_data),
-      .issue_hold      (!record_room[RVM_SECTORS+2]),
-      .line_valid      (wb_line_valid),
-      .line_index      (wb_line_index),
-      .line_data       (wb_line_data),
-      .line_poison     (wb_line_poison),
-      .wr_req_valid    (wr_req_valid),
-      .wr_req_ready    (wr_req_ready),
-      .wr_req          (wr_req),
-      .wr_data_valid   (wr_data_valid),
-      .wr_data_ready   (wr_data_ready),
-      .wr_data         (wr_data),
-      .wr_rsp_valid    (wr_rsp_valid),
-      .wr_rsp          (wr_rsp),
-      .ack_valid       (ack_valid),
-      .ack_ready       (ack_ready),
-      .ack_dst         (ack_dst),
-      .ack_warp        (ack_warp),
-      .ack_status      (ack_status),
-      .err_valid       (wb_err_valid),
-      .err             (wb_err),
-      .released        (wb_released)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slice_id          (slice_id),
+      .lookup_line       (t_line),
+      .match             (wb_match),
+      .match_index       (wb_match_index),
+      .match_open        (wb_match_open),
+      .match_mask        (wb_match_mask),
+      .match_poison      (wb_match_poison),
+      .victim_line       (victim_line),
+      .victim_match      (wb_victim_match),
+      .match_awaiting    (wb_match_awaiting),
+      .free_valid        (wb_free),
+      .free_index        (wb_free_index),
+      .cmd_valid         (t_valid && wb_cmd),
+      .cmd_alloc         (wb_cmd_alloc),
+      .cmd_index         (wb_cmd_index),
+      .cmd_line          (wb_cmd_line),
+      .cmd_line_mask     (wb_cmd_line_mask),
+      .cmd_write_valid   (wb_cmd_write),
+      .cmd_write_sector  (t_flit.sector),
+      .cmd_write_mask    (t_flit.byte_mask),
+      .cmd_write_data    (t_flit.data),
+      .cmd_write_poison  (wb_cmd_poison),
+      .cmd_ack_valid     (wb_cmd_ack),
+      .cmd_ack_src       (t_flit.src),
+      .cmd_ack_warp      (t_flit.warp),
+      .cmd_ack_error     (wb_cmd_ack_error),
+      .cmd_atomic        (wb_cmd_atomic),
+      .forward_read      (d_valid && d_stage.forward),
+      .forward_index     (d_stage.forward_wb),
+      .forward_data      (wb_forward_data),
+      .issue_hold        (!record_room[RVM_SECTORS+2]),
+      .line_valid        (wb_line_valid),
+      .line_index        (wb_line_index),
+      .line_data         (wb_line_data),
+      .line_poison       (wb_line_poison),
+      .wr_req_valid      (wr_req_valid),
+      .wr_req_ready      (wr_req_ready),
+      .wr_req            (wr_req),
+      .wr_data_valid     (wr_data_valid),
+      .wr_data_ready     (wr_data_ready),
+      .wr_data           (wr_data),
+      .wr_rsp_valid      (wr_rsp_valid),
+      .wr_rsp            (wr_rsp),
+      .ack_valid         (ack_valid),
+      .ack_ready         (ack_ready),
+      .ack_dst           (ack_dst),
+      .ack_warp          (ack_warp),
+      .ack_status        (ack_status),
+      .held_done         (wb_held_done),
+      .held_failed       (wb_held_failed),
+      .hold_release      (through_release),
+      .hold_release_index(through_release_index),
+      .err_valid         (wb_err_valid),
+      .err               (wb_err),
+      .released          (wb_released)
   );
 
   rvm_l2_rsp #(
@@ -990,41 +1067,41 @@ module rvm_l2_slice
       .rsp_flit_t(rsp_flit_t),
       .JOBS      (Jobs)
   ) u_rsp (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .job_valid     (job_valid),
-      .job_kind      (r_stage.job_kind),
-      .job_dst       (r_stage.job_dst),
-      .job_id        (r_stage.job_id),
-      .job_warp      (r_stage.job_warp),
-      .job_sectors   (r_stage.job_kind == RVM_RSP_FILL ? r_stage.job_sectors : '0),
-      .job_status    (job_status),
-      .job_data      (array_read),
-      .job_count     (job_count),
-      .fill_valid    (fill_valid),
-      .fill_ready    (fill_ready),
-      .fill_dst      (fill_dst),
-      .fill_id       (fill_id),
-      .fill_sector   (fill_sector),
-      .fill_status   (fill_status),
-      .fill_data     (fill_data),
-      .ack_valid     (ack_valid),
-      .ack_ready     (ack_ready),
-      .ack_dst       (ack_dst),
-      .ack_warp      (ack_warp),
-      .ack_status    (ack_status),
-      .amo_valid     (amo_rsp_valid),
-      .amo_ready     (amo_rsp_ready),
-      .amo_dst       (amo_rsp_src),
-      .amo_id        (amo_rsp_id),
-      .amo_warp      (amo_rsp_warp),
-      .amo_status    (amo_rsp_poison ? RVM_ERR_DATA : RVM_ERR_NONE),
-      .amo_data      (RVM_SECTOR_BITS'(amo_rsp_old)),
+      .clk(clk),
+      .rst_n(rst_n),
+      .job_valid(job_valid),
+      .job_kind(r_stage.job_kind),
+      .job_dst(r_stage.job_dst),
+      .job_id(r_stage.job_id),
+      .job_warp(r_stage.job_warp),
+      .job_sectors(r_stage.job_kind == RVM_RSP_FILL ? r_stage.job_sectors : '0),
+      .job_status(job_status),
+      .job_data(array_read),
+      .job_count(job_count),
+      .fill_valid(fill_valid),
+      .fill_ready(fill_ready),
+      .fill_dst(fill_dst),
+      .fill_id(fill_id),
+      .fill_sector(fill_sector),
+      .fill_status(fill_status),
+      .fill_data(fill_data),
+      .ack_valid(ack_valid),
+      .ack_ready(ack_ready),
+      .ack_dst(ack_dst),
+      .ack_warp(ack_warp),
+      .ack_status(ack_status),
+      .amo_valid(amo_rsp_valid),
+      .amo_ready(amo_rsp_ready),
+      .amo_dst(amo_rsp_src),
+      .amo_id(amo_rsp_id),
+      .amo_warp(amo_rsp_warp),
+      .amo_status    (amo_rsp_poison ? RVM_ERR_DATA : amo_rsp_write_error ? RVM_ERR_WRITE : RVM_ERR_NONE),
+      .amo_data(RVM_SECTOR_BITS'(amo_rsp_old)),
       .sysinv_pending(sysinv_pending),
-      .sysinv_sent   (sysinv_sent),
-      .rsp_valid     (rsp_valid),
-      .rsp           (rsp),
-      .rsp_credit    (rsp_credit)
+      .sysinv_sent(sysinv_sent),
+      .rsp_valid(rsp_valid),
+      .rsp(rsp),
+      .rsp_credit(rsp_credit)
   );
 
   // error records
@@ -1057,7 +1134,8 @@ module rvm_l2_slice
     // logged, and a poisoned sector is not logged again
     for (int sector = 0; sector < RVM_SECTORS; sector++) begin
       data_rec_valid[sector] = r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_RMW
-                                           || r_stage.op == DOP_ATOMIC || r_stage.op == DOP_EVICT)
+                                           || r_stage.op == DOP_ATOMIC || r_stage.op == DOP_EVICT
+                                           || r_stage.op == DOP_SCRUB)
           && checked[sector]
           && (array_single[sector] || (array_double[sector] && !r_stage.poison[sector]));
       data_rec_double[sector] = array_double[sector];
@@ -1087,19 +1165,39 @@ module rvm_l2_slice
 
   // events, one increment per cycle each. two records of a kind in one cycle are counted over two
   // cycles
+  logic tag_rec_scrub;
+  logic data_rec_scrub;
+
+  assign tag_rec_scrub  = t_kind == PASS_SCRUB;
+  assign data_rec_scrub = r_stage.op == DOP_SCRUB;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corrected_count     <= '0;
-      uncorrectable_count <= '0;
-      maint_error_count   <= '0;
+      corrected_count           <= '0;
+      uncorrectable_count       <= '0;
+      scrub_corrected_count     <= '0;
+      scrub_uncorrectable_count <= '0;
+      maint_error_count         <= '0;
     end else begin
-      corrected_count <= corrected_count + 3'(tag_rec_valid && !tag_rec_double) + 3'($countones(
-          data_rec_valid & ~data_rec_double
+      corrected_count <= corrected_count + 3'(tag_rec_valid && !tag_rec_scrub && !tag_rec_double)
+                       + 3'($countones(
+          data_rec_valid & ~data_rec_double & {RVM_SECTORS{!data_rec_scrub}}
       )) - 3'(corrected_count != '0);
-      uncorrectable_count <= uncorrectable_count + 3'(tag_rec_valid && tag_rec_double)
+      uncorrectable_count <= uncorrectable_count
+                           + 3'(tag_rec_valid && !tag_rec_scrub && tag_rec_double)
                            + 3'($countones(
-          data_rec_valid & data_rec_double
+          data_rec_valid & data_rec_double & {RVM_SECTORS{!data_rec_scrub}}
       )) - 3'(uncorrectable_count != '0);
+      scrub_corrected_count <= scrub_corrected_count
+                             + 3'(tag_rec_valid && tag_rec_scrub && !tag_rec_double)
+                             + 3'($countones(
+          data_rec_valid & ~data_rec_double & {RVM_SECTORS{data_rec_scrub}}
+      )) - 3'(scrub_corrected_count != '0);
+      scrub_uncorrectable_count <= scrub_uncorrectable_count
+                                 + 3'(tag_rec_valid && tag_rec_scrub && tag_rec_double)
+                                 + 3'($countones(
+          data_rec_valid & data_rec_double & {RVM_SECTORS{data_rec_scrub}}
+      )) - 3'(scrub_uncorrectable_count != '0);
       maint_error_count <= maint_error_count + 2'(sweep_busy && maint_poisoned)
                          + 2'(sweep_busy && maint_lost) - 2'(maint_error_count != '0);
     end
@@ -1119,6 +1217,9 @@ module rvm_l2_slice
     events.ecc_uncorrectable = uncorrectable_count != '0;
     events.replay = replay_push;
     events.maint_error = maint_error_count != '0;
+    events.scrub_pass = scrub_walk_done;
+    events.scrub_corrected = scrub_corrected_count != '0;
+    events.scrub_uncorrectable = scrub_uncorrectable_count != '0;
   end
 
 
@@ -1132,6 +1233,8 @@ module rvm_l2_slice
         |-> !d_stage.sectors[amo_busy_key[i].sector])
     else $error("rvm_l2_slice: array access to a sector with an atomic in flight");
   end
+  assert property (@(posedge clk) disable iff (!rst_n) through_valid |-> !(r_valid && r_stage.wb_line))
+  else $error("rvm_l2_slice: atomic write-through met a buffer line write");
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_count < JobCountW'(Jobs))
   else $error("rvm_l2_slice: response job queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !rd_req_ready |=> rd_req_valid);

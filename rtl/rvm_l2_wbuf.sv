@@ -17,6 +17,7 @@ module rvm_l2_wbuf
     output rvm_sector_mask_t                      match_poison,
     input  rvm_line_t                             victim_line,
     output logic                                  victim_match,
+    output logic                                  match_awaiting,
     output logic                                  free_valid,
     output logic             [   RVM_L2_WB_W-1:0] free_index,
 
@@ -35,6 +36,7 @@ module rvm_l2_wbuf
     input logic             [      RVM_SM_W-1:0] cmd_ack_src,
     input rvm_warp_t                             cmd_ack_warp,
     input logic                                  cmd_ack_error,
+    input logic                                  cmd_atomic,
 
     // whole line two cycles after its command
     // read of a whole entry for forwarding, the data follows a cycle later
@@ -64,6 +66,12 @@ module rvm_l2_wbuf
     output rvm_warp_t                ack_warp,
     output rvm_err_e                 ack_status,
 
+    // entries of system-shared atomics, held from the write response until the atomic is answered
+    output logic [CFG.l2_wb_entries-1:0] held_done,
+    output logic [CFG.l2_wb_entries-1:0] held_failed,
+    input  logic                         hold_release,
+    input  logic [      RVM_L2_WB_W-1:0] hold_release_index,
+
     output logic         err_valid,
     output rvm_err_rec_t err,
     output logic         released
@@ -74,11 +82,12 @@ module rvm_l2_wbuf
   localparam int unsigned AckW = $clog2(ACK_SLOTS + 1);
   localparam int unsigned MaxAttempts = 3;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     WB_FREE,
     WB_OPEN,
     WB_WAIT,
-    WB_ACK
+    WB_ACK,
+    WB_HELD
   } entry_state_e;
 
   typedef enum logic [2:0] {
@@ -100,6 +109,8 @@ module rvm_l2_wbuf
   logic             [Entries-1:0][          AckW-1:0]               ack_count;
   logic             [Entries-1:0][          AckW-1:0]               ack_next;
   logic             [Entries-1:0]                                   ack_failed;
+  logic             [Entries-1:0]                                   awaiting;
+  logic             [Entries-1:0]                                   held;
   logic             [Entries-1:0][     ACK_SLOTS-1:0][RVM_SM_W-1:0] ack_src;
   rvm_warp_t        [Entries-1:0][     ACK_SLOTS-1:0]               ack_warp_slot;
   logic             [Entries-1:0][     ACK_SLOTS-1:0]               ack_error;
@@ -123,6 +134,7 @@ module rvm_l2_wbuf
       end
     end
     match_mask = mask[match_index];
+    match_awaiting = awaiting[match_index];
     match_poison = poison[match_index];
     match_open = state[match_index] == WB_OPEN && !issued_once[match_index]
         && !queued[match_index] && ack_count[match_index] != AckW'(ACK_SLOTS);
@@ -176,7 +188,7 @@ module rvm_l2_wbuf
     send_pick_valid = 1'b0;
     send_pick       = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      if (queued[e] && pending[e] == '0 && !(cmd_valid && cmd_index == IndexW'(e))) begin
+      if (queued[e] && pending[e] == '0 && !awaiting[e] && !(cmd_valid && cmd_index == IndexW'(e))) begin
         send_pick_valid = 1'b1;
         send_pick       = IndexW'(e);
       end
@@ -289,6 +301,8 @@ module rvm_l2_wbuf
       ack_count     <= '0;
       ack_next      <= '0;
       ack_failed    <= '0;
+      awaiting      <= '0;
+      held          <= '0;
       ack_src       <= '0;
       ack_warp_slot <= '0;
       ack_error     <= '0;
@@ -309,6 +323,8 @@ module rvm_l2_wbuf
           ack_count[cmd_index]   <= '0;
           ack_next[cmd_index]    <= '0;
           ack_failed[cmd_index]  <= 1'b0;
+          awaiting[cmd_index]    <= cmd_atomic;
+          held[cmd_index]        <= cmd_atomic;
         end
         if (cmd_write_valid) begin
           mask[cmd_index][RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES] <=
@@ -324,7 +340,10 @@ module rvm_l2_wbuf
           ack_count[cmd_index] <= (cmd_alloc ? '0 : ack_count[cmd_index]) + 1'b1;
         end
       end
-      if (line_valid) poison[line_index] <= poison[line_index] | line_poison;
+      if (line_valid) begin
+        poison[line_index]   <= poison[line_index] | line_poison;
+        awaiting[line_index] <= 1'b0;
+      end
       if (send_state == SEND_IDLE && send_pick_valid && !issue_hold) begin
         queued[send_pick]      <= 1'b0;
         issued_once[send_pick] <= 1'b1;
@@ -336,18 +355,33 @@ module rvm_l2_wbuf
           queued[wr_rsp.entry] <= 1'b1;
         end else begin
           ack_failed[wr_rsp.entry] <= wr_rsp.error;
-          state[wr_rsp.entry] <= ack_count[wr_rsp.entry] != '0 ? WB_ACK : WB_FREE;
+          if (held[wr_rsp.entry]) state[wr_rsp.entry] <= WB_HELD;
+          else if (ack_count[wr_rsp.entry] != '0) state[wr_rsp.entry] <= WB_ACK;
+          else state[wr_rsp.entry] <= WB_FREE;
         end
       end
       if (ack_found && ack_ready) begin
         ack_next[ack_index] <= ack_next[ack_index] + 1'b1;
         if (ack_next[ack_index] + 1'b1 == ack_count[ack_index]) state[ack_index] <= WB_FREE;
       end
+      if (hold_release) begin
+        state[hold_release_index] <= WB_FREE;
+        held[hold_release_index]  <= 1'b0;
+      end
     end
   end
 
-  assign released = (wr_rsp_valid && response_final && ack_count[wr_rsp.entry] == '0)
-      || (ack_found && ack_ready && ack_next[ack_index] + 1'b1 == ack_count[ack_index]);
+  assign released = (wr_rsp_valid && response_final && ack_count[wr_rsp.entry] == '0
+                    && !held[wr_rsp.entry])
+      || (ack_found && ack_ready && ack_next[ack_index] + 1'b1 == ack_count[ack_index])
+      || hold_release;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      held_done[e]   = state[e] == WB_HELD;
+      held_failed[e] = ack_failed[e];
+    end
+  end
 
   // records for write errors and poisoned bursts carry the burst address
   function automatic logic [1:0] first_sector(input logic [RVM_LINE_BYTES-1:0] bytes);
@@ -390,7 +424,7 @@ module rvm_l2_wbuf
       if (response_error) begin
         err.addr     <= {line[wr_rsp.entry], first_sector(mask[wr_rsp.entry]), 5'b0};
         err.syndrome <= 8'(attempts[wr_rsp.entry]) + 8'd1;
-        if (response_final && ack_count[wr_rsp.entry] == '0) begin
+        if (response_final && ack_count[wr_rsp.entry] == '0 && !held[wr_rsp.entry]) begin
           err.event_type  <= RVM_EV_LOST_WRITE;
           err.uncontained <= 1'b1;
         end else begin
@@ -418,6 +452,10 @@ module rvm_l2_wbuf
       wr_data
   ));
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid && !ack_ready |=> ack_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) hold_release |-> state[hold_release_index] == WB_HELD)
+  else $error("rvm_l2_wbuf: release of an entry that is not held");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_atomic |-> cmd_alloc && !cmd_write_valid
+                   && !cmd_ack_valid);
 
   // no two entries of one line are outstanding on the port
   for (genvar a = 0; a < Entries; a++) begin : gen_unique

@@ -34,6 +34,7 @@ rtl/rvm_l2_replay.sv
 rtl/rvm_l2_rsp.sv
 rtl/rvm_l2_slice.sv
 rtl/rvm_l2_sweep.sv
+rtl/rvm_l2_scrub.sv
 rtl/rvm_l2_tag.sv
 rtl/rvm_l2_wbuf.sv
 rtl/rvm_maint.sv

@@ -37,6 +37,7 @@ module rvm_l2_tb;
   rvm_sweep_cmd_t   sweep_cmd;
   logic             sweep_busy;
   rvm_l2_events_t   events;
+  logic             [15:0] scrub_interval;
 
   rvm_l2_slice #(
       .CFG(CFG)
@@ -71,7 +72,7 @@ module rvm_l2_tb;
       .sweep_start  (sweep_start),
       .sweep_cmd    (sweep_cmd),
       .sweep_busy   (sweep_busy),
-      .scrub_interval(16'd0),
+      .scrub_interval(scrub_interval),
       .events       (events)
   );
 
@@ -120,6 +121,7 @@ module rvm_l2_tb;
   rvm_mem_wr_req_t         write_burst    [         $];
   logic            [  1:0] write_beat;
   bit                      write_line_busy[rvm_line_t];
+  int unsigned             write_responses[rvm_line_t];
 
   function automatic line_image_t memory_line(input rvm_line_t line);
     if (!memory.exists(line)) memory[line] = initial_line(line);
@@ -247,6 +249,8 @@ module rvm_l2_tb;
           wr_rsp_valid <= 1'b1;
           wr_rsp.entry <= bresps[i].entry;
           wr_rsp.error <= bresps[i].error;
+          if (!write_responses.exists(bresps[i].line)) write_responses[bresps[i].line] = 0;
+          write_responses[bresps[i].line]++;
           if (!bresps[i].error) begin
             image = memory_line(bresps[i].line);
             for (int b = 0; b < 128; b++) begin
@@ -307,6 +311,13 @@ module rvm_l2_tb;
             if (rsp.status != p.expect_status || rsp.data[127:0] != p.expect_old) begin
               $display("error: atomic line %h: status %0d old %h, expected %h", p.line, rsp.status,
                        rsp.data[127:0], p.expect_old);
+              errors++;
+            end
+            // a system-shared atomic is answered after a write response of its line
+            if (p.sys_shared && (!write_responses.exists(p.line)
+                                 || write_responses[p.line] == p.write_responses)) begin
+              $display("error: system-shared atomic line %h answered before its write response",
+                       p.line);
               errors++;
             end
             line_writes[p.line]--;
@@ -533,6 +544,23 @@ module rvm_l2_tb;
     flip_now = 1'b0;
   endtask
 
+  // event pulses of the slice
+  int unsigned scrub_passes;
+  int unsigned scrub_corrected;
+  int unsigned scrub_uncorrectable;
+  int unsigned ecc_corrected;
+  int unsigned ecc_uncorrectable;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      scrub_passes        += int'(events.scrub_pass);
+      scrub_corrected     += int'(events.scrub_corrected);
+      scrub_uncorrectable += int'(events.scrub_uncorrectable);
+      ecc_corrected       += int'(events.ecc_corrected);
+      ecc_uncorrectable   += int'(events.ecc_uncorrectable);
+    end
+  end
+
   // stimulus
   function automatic rvm_line_t line_in_set(input int unsigned set, input int unsigned tag);
     return rvm_line_t'((64'(tag) << (SliceBits + $clog2(Sets))) | (64'(set) << SliceBits));
@@ -574,7 +602,8 @@ module rvm_l2_tb;
 
   task automatic issue_atomic(input rvm_line_t line, input logic [1:0] sector, input rvm_amo_e op,
                               input bit wide, input logic [1:0] lanes, input logic [1:0][2:0] word,
-                              input rvm_sector_data_t data);
+                              input rvm_sector_data_t data, input bit sys_shared = 1'b0,
+                              input rvm_err_e status = RVM_ERR_NONE);
     rvm_req_flit_t flit;
     rvm_l2_pending p;
     int slot;
@@ -587,9 +616,11 @@ module rvm_l2_tb;
     p.kind          = RVM_REQ_ATOMIC;
     p.line          = line;
     p.expect_old    = reference.atomic(line, sector, op, wide, lanes, word, data);
-    p.expect_status = RVM_ERR_NONE;
+    p.expect_status = status;
     p.bad           = '0;
     p.sent_cycle    = cycle;
+    p.sys_shared    = sys_shared;
+    p.write_responses = write_responses.exists(line) ? write_responses[line] : 0;
     reads[slot]     = p;
     if (!line_writes.exists(line)) line_writes[line] = 0;
     line_writes[line]++;
@@ -605,10 +636,11 @@ module rvm_l2_tb;
     flit.data      = data;
     flit.policy    = RVM_POL_NORMAL;
     flit.scope     = RVM_SCOPE_DEV;
+    flit.sys_shared = sys_shared;
     send(flit);
   endtask
 
-  task automatic random_atomic(input rvm_line_t line);
+  task automatic random_atomic(input rvm_line_t line, input bit sys_shared = 1'b0);
     rvm_amo_e                    op;
     bit                          wide;
     logic             [1:0]      lanes;
@@ -631,7 +663,7 @@ module rvm_l2_tb;
       image = reference.get(line);
       data[64+:64] = wide ? image[256*sector+32*word[0]+:64] : {32'h0, image[256*sector+32*word[0]+:32]};
     end
-    issue_atomic(line, sector, op, wide, lanes, word, data);
+    issue_atomic(line, sector, op, wide, lanes, word, data, sys_shared);
   endtask
 
   function automatic int free_write_slot();
@@ -776,9 +808,9 @@ module rvm_l2_tb;
       // lines of odd tags belong to system-shared pages in the system mix
       sys_line = system && line[SliceBits+$clog2(Sets)];
       if (system && $urandom_range(0, 49) == 0) send_sysinv($urandom_range(0, 15));
-      if (is_atomic && !sys_line) begin
-        random_atomic(line);
-      end else if (is_read || is_atomic) begin
+      if (is_atomic) begin
+        random_atomic(line, sys_line);
+      end else if (is_read) begin
         rvm_sector_mask_t sectors;
         rvm_scope_e       scope;
         sectors = rvm_sector_mask_t'($urandom_range(1, 15));
@@ -886,6 +918,97 @@ module rvm_l2_tb;
     issue_read(tag_line, 4'hf, RVM_POL_NORMAL);
     drain();
     check_records();
+  endtask
+
+  // patrol scrubber: one pass finds and handles every error with no request, the next finds none
+  task automatic wait_scrub_pass(input logic [15:0] interval);
+    int unsigned passes;
+    int unsigned start;
+    passes = scrub_passes;
+    start = cycle;
+    scrub_interval = interval;
+    while (scrub_passes == passes) begin
+      if (cycle - start > 100000) begin
+        $display("error: no scrub pass within 100000 cycles at interval %0d", interval);
+        errors++;
+        break;
+      end
+      @(posedge clk);
+    end
+    scrub_interval = '0;
+    if (trace) $display("%0d scrub pass done in %0d cycles", cycle, cycle - start);
+  endtask
+
+  task automatic scrub_phase();
+    rvm_line_t   clean_line;
+    rvm_line_t   dirty_line;
+    rvm_line_t   tag_line;
+    int          way;
+    int unsigned corrected;
+    int unsigned uncorrectable;
+    int unsigned reads_before;
+    clean_line = line_in_set(50, 1);
+    dirty_line = line_in_set(51, 1);
+    tag_line   = line_in_set(52, 1);
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    issue_read(tag_line, 4'hf, RVM_POL_NORMAL);
+    issue_read(dirty_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    issue_write(dirty_line, 2'd0, '1, random_data(), RVM_POL_NORMAL);
+    issue_write(dirty_line, 2'd1, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    corrected     = scrub_corrected;
+    uncorrectable = scrub_uncorrectable;
+
+    flip_data(clean_line, 0, 7);
+    flip_data(clean_line, 2, 3);
+    flip_data(clean_line, 2, 9);
+    flip_data(dirty_line, 0, 70);
+    flip_data(dirty_line, 1, 70);
+    flip_data(dirty_line, 1, 75);
+    way = way_of(tag_line);
+    flip_tag(tag_line, way, 20);
+    expect_record(RVM_EV_ECC_SINGLE, sector_addr(clean_line, 0), 1'b0);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(clean_line, 2), 1'b0);
+    expect_record(RVM_EV_ECC_SINGLE, sector_addr(dirty_line, 0), 1'b0);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(dirty_line, 1), 1'b0);
+    expect_record(RVM_EV_TAG_SINGLE, rvm_addr_t'(52 * 16) + rvm_addr_t'(way), 1'b0);
+    wait_scrub_pass(16'd50);
+    check_records();
+    if (scrub_corrected - corrected != 3 || scrub_uncorrectable - uncorrectable != 2) begin
+      $display("error: scrub counted %0d corrected and %0d uncorrectable, 3 and 2 expected",
+               scrub_corrected - corrected, scrub_uncorrectable - uncorrectable);
+      errors++;
+    end
+
+    // nothing is left to find, and the request counters never moved
+    corrected     = ecc_corrected + ecc_uncorrectable;
+    uncorrectable = scrub_corrected + scrub_uncorrectable;
+    wait_scrub_pass(16'd1);
+    check_records();
+    if (scrub_corrected + scrub_uncorrectable != uncorrectable) begin
+      $display("error: second scrub pass found errors");
+      errors++;
+    end
+    if (ecc_corrected + ecc_uncorrectable != corrected) begin
+      $display("error: request ECC events counted during a scrub pass");
+      errors++;
+    end
+
+    // the clean sector with a double error was dropped, the dirty one is poisoned
+    reads_before = memory_reads;
+    issue_read(clean_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    if (memory_reads == reads_before) begin
+      $display("error: clean sector with a double error still resident after the scrub");
+      errors++;
+    end
+    issue_read(dirty_line, 4'hf, RVM_POL_NORMAL, 4'b0010);
+    issue_read(tag_line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    check_records();
+    issue_write(dirty_line, 2'd1, '1, random_data(), RVM_POL_NORMAL);
+    drain();
   endtask
 
   // a double-bit tag error between the read and the write of an acknowledged read-modify-write
@@ -1399,6 +1522,44 @@ module rvm_l2_tb;
     reference.set(line, memory_line(line));
     issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1, RVM_SCOPE_SYS);
     drain();
+
+    // atomics to a system-shared line: memory holds each result when it is answered, and a
+    // write that fails three times answers the atomic with a write error
+    line = line_in_set(32, 1);
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1);
+    drain();
+    for (int n = 0; n < 6; n++) begin
+      issue_atomic(line, 2'(n % 4), RVM_AMO_ADD, n % 2 == 0, 2'b11, '{3'd2, 3'd4},
+                   random_data(), 1'b1);
+      drain();
+      if (memory_line(line) != reference.get(line)) begin
+        $display("error: system-shared atomic %0d not in memory at its response", n);
+        errors++;
+      end
+    end
+    for (int n = 0; n < 8; n++) begin
+      issue_atomic(line, 2'(n % 2), RVM_AMO_XOR, 1'b1, 2'b01, '{3'd0, 3'(2 * (n % 4))},
+                   random_data(), 1'b1);
+    end
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1, RVM_SCOPE_SYS);
+    drain();
+    if (memory_line(line) != reference.get(line)) begin
+      $display("error: system-shared atomics in a row not in memory");
+      errors++;
+    end
+    write_faults[line] = 3;
+    expect_record(RVM_EV_AXI_WRITE, sector_addr(line, 3), 1'b0);
+    expect_record(RVM_EV_AXI_WRITE, sector_addr(line, 3), 1'b0);
+    expect_record(RVM_EV_AXI_WRITE, sector_addr(line, 3), 1'b0);
+    issue_atomic(line, 2'd3, RVM_AMO_OR, 1'b1, 2'b01, '{3'd0, 3'd6}, random_data(), 1'b1,
+                 RVM_ERR_WRITE);
+    drain();
+    check_records();
+    reference.set(line, memory_line(line));
+    send_sysinv(2);
+    drain();
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1, RVM_SCOPE_SYS);
+    drain();
   endtask
 
   // reset in the middle of traffic: everything in flight is dropped, memory keeps what was answered
@@ -1407,6 +1568,7 @@ module rvm_l2_tb;
   task automatic reset_phase();
     rvm_req_flit_t flit;
     abort = 1'b0;
+    scrub_interval = 16'd1;
     fork
       random_phase(100000, 4, 20);
       begin
@@ -1451,6 +1613,7 @@ module rvm_l2_tb;
     while (!init_done) @(posedge clk);
     drain();
     random_phase(1500, 4, 20);
+    scrub_interval = '0;
   endtask
 
   task automatic check_all_lines();
@@ -1475,6 +1638,7 @@ module rvm_l2_tb;
     write_error_rate = 0;
     sweep_start      = 1'b0;
     sweep_cmd        = '0;
+    scrub_interval   = '0;
     rst_n            = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1508,6 +1672,8 @@ module rvm_l2_tb;
     $display("memory fault phase done: %0d checks, %0d errors", checks, errors);
     system_phase();
     $display("system phase done: %0d checks, %0d errors", checks, errors);
+    scrub_phase();
+    $display("scrub phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);

@@ -127,6 +127,8 @@ package rvm_l2_tb_pkg;
     int unsigned                  first_version;
     bit                           exact;
     int unsigned                  sent_cycle;
+    bit                           sys_shared;
+    int unsigned                  write_responses;
   endclass
 
 endpackage

@@ -1,0 +1,97 @@
+module rvm_l2_scrub
+  import rvm_pkg::*;
+#(
+    parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        init_done,
+    input logic [15:0] interval,
+    input logic        hold,
+
+    // pass toward the arbiter
+    output logic                           issue_valid,
+    output logic [$clog2(CFG.l2_sets)-1:0] issue_set,
+    input  logic                           issue,
+
+    // position of the pass in the update stage
+    output logic [$clog2(CFG.l2_ways)-1:0] way,
+    output logic [                    1:0] sector,
+    input  logic                           pass_valid,
+    input  logic                           pass_retry,
+
+    output logic walk_done
+);
+
+  localparam int unsigned Sets = CFG.l2_sets;
+  localparam int unsigned Ways = CFG.l2_ways;
+  localparam int unsigned SetW = $clog2(Sets);
+  localparam int unsigned WayW = $clog2(Ways);
+  localparam int unsigned PositionW = SetW + WayW + 2;
+
+  // a pass waits until the one before it has left the result stage, so that a correction it
+  // started holds the line when the next sector of that line is looked up
+  localparam int unsigned Spacing = 3;
+
+  logic                 walking;
+  logic [         15:0] timer;
+  logic [PositionW-1:0] position;
+  logic [          1:0] spacing;
+  logic                 inflight;
+  logic                 last;
+
+  assign issue_set   = position[PositionW-1-:SetW];
+  assign way         = position[2+:WayW];
+  assign sector      = position[1:0];
+  assign last        = position == '1;
+  assign issue_valid = walking && init_done && !hold && !inflight && spacing == '0;
+
+  // the timer counts from the start of one walk, and a walk that runs past the interval is
+  // followed at once by the next
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walking   <= 1'b0;
+      timer     <= '0;
+      position  <= '0;
+      spacing   <= '0;
+      inflight  <= 1'b0;
+      walk_done <= 1'b0;
+    end else begin
+      walk_done <= 1'b0;
+      if (spacing != '0) spacing <= spacing - 1'b1;
+      if (timer != '1) timer <= timer + 1'b1;
+      if (issue) begin
+        inflight <= 1'b1;
+        spacing  <= 2'(Spacing);
+      end
+      if (pass_valid) begin
+        inflight <= 1'b0;
+        if (!pass_retry) begin
+          position <= position + 1'b1;
+          if (last) begin
+            walking   <= 1'b0;
+            walk_done <= 1'b1;
+          end
+        end
+      end
+      if (interval == '0) begin
+        walking  <= 1'b0;
+        timer    <= '0;
+        position <= '0;
+      end else if (!walking && !inflight && timer >= interval) begin
+        walking  <= 1'b1;
+        timer    <= '0;
+        position <= '0;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> issue_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) pass_valid |-> inflight)
+  else $error("rvm_l2_scrub: scrub pass without an issue");
+  assert property (@(posedge clk) disable iff (!rst_n) issue |=> pass_valid)
+  else $error("rvm_l2_scrub: scrub pass lost between issue and update");
+`endif
+
+endmodule
