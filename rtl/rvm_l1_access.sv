@@ -3,9 +3,9 @@ module rvm_l1_access
   import rvm_l1_pipe_pkg::*;
 #(
     parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
-    parameter type pass_t = rvm_l1_pass_t,
-    parameter type plan_t = rvm_l1_plan_t,
     parameter int unsigned BEAT_DEPTH = 6,
+    localparam type pass_t = rvm_l1_pipe_types#(CFG)::pass_t,
+    localparam type plan_t = rvm_l1_pipe_types#(CFG)::plan_t,
     localparam int unsigned Ways = CFG.l1_ways,
     localparam int unsigned Banks = CFG.l1_banks,
     localparam int unsigned BeatCountW = $clog2(BEAT_DEPTH + 1)

@@ -3,8 +3,8 @@ module rvm_l1_decide
   import rvm_l1_pipe_pkg::*;
 #(
     parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
-    parameter type pass_t = rvm_l1_pass_t,
-    parameter type plan_t = rvm_l1_plan_t,
+    localparam type pass_t = rvm_l1_pipe_types#(CFG)::pass_t,
+    localparam type plan_t = rvm_l1_pipe_types#(CFG)::plan_t,
     localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
     localparam int unsigned Ways = CFG.l1_ways,
     localparam int unsigned WayW = $clog2(CFG.l1_ways),

@@ -112,36 +112,8 @@ module rvm_l1_pipe
   localparam int unsigned BeatDepth = 6;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
 
-  typedef struct packed {
-    rvm_l1_pass_e         kind;
-    logic                 retry;
-    logic                 rmw;
-    logic [RVM_PRT_W-1:0] prt;
-    rvm_warp_t            warp;
-    rvm_size_e            size;
-    rvm_scope_e           scope;
-    rvm_policy_e          policy;
-    logic                 sys_shared;
-    rvm_amo_e             amo;
-    rvm_lane_mask_t       lanes;
-    rvm_line_t            line;
-    rvm_sector_mask_t     sectors;
-    logic [1:0][4:0]      amo_lane;
-    logic [1:0]           amo_valid;
-    logic [1:0][2:0]      amo_word;
-    logic [IndexW-1:0]    mshr;
-    logic [WaiterW-1:0]   waiter;
-    logic                 first;
-    logic                 last;
-  } pass_t;
-
-  typedef struct packed {
-    logic [Banks-1:0]           enable;
-    logic [Banks-1:0]           write;
-    logic [Banks-1:0][RowW-1:0] row;
-    logic [Banks-1:0][31:0]     data;
-    logic [Banks-1:0][3:0]      byte_enable;
-  } plan_t;
+  typedef rvm_l1_pipe_types#(CFG)::pass_t pass_t;
+  typedef rvm_l1_pipe_types#(CFG)::plan_t plan_t;
 
   // admission
   logic                                                   admit;
@@ -471,9 +443,7 @@ module rvm_l1_pipe
 
   // h: compare, decide and plan the bank access
   rvm_l1_decide #(
-      .CFG   (CFG),
-      .pass_t(pass_t),
-      .plan_t(plan_t)
+      .CFG(CFG)
   ) u_decide (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -555,8 +525,6 @@ module rvm_l1_pipe
   // d and r: banks, beats and parity records
   rvm_l1_access #(
       .CFG       (CFG),
-      .pass_t    (pass_t),
-      .plan_t    (plan_t),
       .BEAT_DEPTH(BeatDepth)
   ) u_access (
       .clk            (clk),
