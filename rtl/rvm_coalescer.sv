@@ -149,9 +149,10 @@ module rvm_coalescer
     check_good = req.lane_mask & ~check_failed;
   end
 
-  // port. A fence goes to the scope engine in the cycle it is accepted, so it passes line requests
-  // of other warps that are stalled here. The scope engine holds it until its own warp has nothing
-  // left in the coalescer. A malformed fence waits in its own register for the first stage.
+  // port. Ready looks only at registers, never at the request. A fence goes to the scope engine in
+  // the cycle it is accepted, so it passes line requests of other warps that are stalled behind the
+  // skid register, and the scope engine holds it until its own warp has nothing left in the
+  // coalescer. A malformed fence waits in its own register for the first stage.
   logic                           a_valid;
   sm_req_t                        a_req;
   rvm_lane_mask_t                 a_failed;
@@ -162,10 +163,11 @@ module rvm_coalescer
   logic                           bad_valid;
   rvm_warp_t                      bad_warp;
   logic           [RVM_TAG_W-1:0] bad_tag;
+  logic                           bad_ordered;
   logic                           take_line;
   logic                           take_bad;
 
-  assign req_ready = !hold && !bad_valid && (is_fence || !a_valid);
+  assign req_ready = !hold && !bad_valid && !a_valid;
   assign accept = req_valid && req_ready;
   assign take_line = accept && !is_fence;
   assign take_bad = accept && is_fence && malformed;
@@ -216,7 +218,7 @@ module rvm_coalescer
       load_good = '0;
       load_err = '{default: RVM_ERR_MALFORMED};
       load_malformed = 1'b1;
-      load_ordered = 1'b0;
+      load_ordered = bad_ordered;
     end else begin
       load_req = req;
       load_failed = check_failed;
@@ -263,7 +265,8 @@ module rvm_coalescer
     end
     if (take_bad) begin
       bad_warp <= req.warp;
-      bad_tag  <= req.tag;
+      bad_tag <= req.tag;
+      bad_ordered <= !warp_open && !warp_bad;
     end
   end
 
@@ -619,6 +622,7 @@ module rvm_coalescer
     end else begin
       for (int w = 0; w < Warps; w++) begin
         unsent[w] <= (a_valid && a_ordered && a_req.warp == RVM_WARP_W'(w)) ||
+            (bad_valid && bad_ordered && bad_warp == RVM_WARP_W'(w)) ||
             (b_valid && b_ordered && b_req.warp == RVM_WARP_W'(w)) ||
             (c_valid && c_ordered && c_req.warp == RVM_WARP_W'(w)) ||
             (d_valid && d.ordered && d.lreq.warp == RVM_WARP_W'(w)) ||
