@@ -95,19 +95,22 @@ module rvm_l2_mshr
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
   localparam int unsigned WayW = $clog2(CFG.l2_ways);
   localparam int unsigned WaiterRecW = RVM_SM_W + RVM_FLIT_ID_W + RVM_SECTORS;
-  localparam int unsigned DrainCycles = 3;
+  localparam int unsigned DrainCycles = 2;
+  localparam int unsigned Records = 4;
+  localparam int unsigned RecordCountW = $clog2(Records + 1);
 
-  typedef enum logic [3:0] {
-    RSP_IDLE,
-    RSP_DRAIN,
-    RSP_STAGE,
-    RSP_LOAD,
-    RSP_INSTALL,
-    RSP_WALK,
-    RSP_FETCH,
-    RSP_CAPTURE,
-    RSP_EMIT
-  } responder_state_e;
+  typedef enum logic [1:0] {
+    STAGE_IDLE,
+    STAGE_LOAD,
+    STAGE_INSTALL,
+    STAGE_HOLD
+  } stage_state_e;
+
+  typedef struct packed {
+    logic [RVM_SM_W-1:0]      src;
+    logic [RVM_FLIT_ID_W-1:0] id;
+    rvm_sector_mask_t         sectors;
+  } waiter_rec_t;
 
   // entry state
   logic             [Mshrs-1:0]                     valid;
@@ -159,45 +162,107 @@ module rvm_l2_mshr
     match_readers      = readers[match_index];
   end
 
-  // responder
-  responder_state_e                             rsp_state;
-  logic             [               IndexW-1:0] rsp_index;
-  logic             [$clog2(DrainCycles+1)-1:0] drain_count;
-  logic             [               CountW-1:0] walk;
-  rvm_sector_mask_t                             emit_left;
-  logic             [             RVM_SM_W-1:0] emit_src;
-  logic             [        RVM_FLIT_ID_W-1:0] emit_id;
-  logic             [                      1:0] emit_sector;
-  rvm_sector_data_t [          RVM_SECTORS-1:0] line_data;
-  rvm_sector_mask_t                             bad_sectors;
-  rvm_sector_mask_t                             staged_sectors;
-  rvm_sector_mask_t                             staged_dirty;
-  logic             [       RVM_LINE_BYTES-1:0] staged_failed_bytes;
-  logic                                         rsp_ready_entry;
-  logic             [               IndexW-1:0] rsp_pick;
-  logic                                         stage_read;
-  logic                                         install_issued;
-  logic                                         walk_done;
-  logic                                         emit_last;
+  // responder. the picker owns a finished entry and waits out the merges already accepted, the
+  // stager reads its line and installs it, and the walker answers its waiters, so three entries
+  // are worked on at once. the stager and the walker each hold their line in one of two slots
+  logic             [                Mshrs-1:0]                  finished;
+  logic                                                          pick_found;
+  logic             [               IndexW-1:0]                  pick_next;
+  logic             [               IndexW-1:0]                  pick_rotate;
+  logic                                                          pick_valid;
+  logic             [               IndexW-1:0]                  pick_index;
+  logic             [$clog2(DrainCycles+1)-1:0]                  pick_age;
+  logic                                                          pick_drained;
+  logic                                                          pick_missing;
+  logic                                                          pick_drop;
+  logic                                                          pick_new;
+  logic                                                          take;
+  logic                                                          merge_reading;
 
+  stage_state_e                                                  stage_state;
+  logic             [               IndexW-1:0]                  stage_index;
+  logic                                                          stage_slot;
+  logic                                                          stage_read;
+  logic                                                          stage_enable;
+  logic                                                          stage_finish;
+  logic                                                          stage_free;
+  logic                                                          handoff;
+  logic                                                          install_issued;
+  logic                                                          install_slot;
+  rvm_sector_mask_t                                              staged_sectors;
+  rvm_sector_mask_t                                              staged_dirty;
+  logic             [       RVM_LINE_BYTES-1:0]                  staged_failed_bytes;
+  rvm_sector_data_t [                      1:0][RVM_SECTORS-1:0] line_data;
+  rvm_sector_mask_t [                      1:0]                  bad_sectors;
+
+  logic                                                          walk_valid;
+  logic             [               IndexW-1:0]                  walk_index;
+  logic                                                          walk_slot;
+  logic             [               CountW-1:0]                  walk_fetched;
+  logic                                                          walk_all_fetched;
+  logic                                                          walk_finish;
+  logic                                                          fetch_first;
+  logic                                                          fetch_next;
+  logic                                                          fetch_pending;
+  logic             [         RecordCountW-1:0]                  record_count;
+  logic                                                          record_pop;
+  waiter_rec_t                                                   record_head;
+  rvm_sector_mask_t                                              head_sent;
+  rvm_sector_mask_t                                              emit_left;
+  logic             [                      1:0]                  emit_sector;
+  logic                                                          emit_last;
+
+  // finished entries, taken round robin so that no index waits behind busy lower ones
   always_comb begin
-    rsp_ready_entry = 1'b0;
-    rsp_pick        = '0;
+    logic [Mshrs-1:0] upper;
+    upper      = {Mshrs{1'b1}} << pick_rotate;
+    pick_found = 1'b0;
+    pick_next  = '0;
+    for (int m = 0; m < Mshrs; m++) begin
+      finished[m] = valid[m] && !installed[m] && !owned[m]
+                  && ((need[m] | requested[m]) & ~arrived[m]) == '0;
+    end
     for (int m = Mshrs - 1; m >= 0; m--) begin
-      if (valid[m] && !installed[m] && !owned[m]
-          && ((need[m] | requested[m]) & ~arrived[m]) == '0) begin
-        rsp_ready_entry = 1'b1;
-        rsp_pick        = IndexW'(m);
+      if (finished[m]) begin
+        pick_found = 1'b1;
+        pick_next  = IndexW'(m);
+      end
+    end
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (finished[m] && upper[m]) pick_next = IndexW'(m);
+    end
+  end
+
+  // a merge accepted in the cycle of the pick writes the line buffer two cycles later, and the
+  // buffer forwards a write to a read in the same cycle, so the line is read from the third cycle on
+  assign pick_drained = pick_valid && pick_age == ($clog2(DrainCycles + 1))'(DrainCycles);
+  assign pick_missing = ((need[pick_index] | requested[pick_index]) & ~arrived[pick_index]) != '0;
+  assign pick_drop = pick_drained && pick_missing;
+  assign take = pick_drained && !pick_missing && stage_free && !merge_reading;
+  assign pick_new = pick_found && (!pick_valid || pick_drop || take);
+  assign stage_read = take;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid  <= 1'b0;
+      pick_index  <= '0;
+      pick_age    <= '0;
+      pick_rotate <= '0;
+    end else begin
+      if (pick_valid && !pick_drained) pick_age <= pick_age + 1'b1;
+      if (pick_drop || take) pick_valid <= 1'b0;
+      if (pick_new) begin
+        pick_valid  <= 1'b1;
+        pick_index  <= pick_next;
+        pick_age    <= '0;
+        pick_rotate <= pick_next + 1'b1;
       end
     end
   end
 
   // merge buffer, read-modify-write of one sector, and the fill buffer
-  logic                               merge_reading;
   rvm_sector_data_t [RVM_SECTORS-1:0] merge_ram_read;
   rvm_sector_data_t [RVM_SECTORS-1:0] fill_ram_read;
-
-  assign stage_read = rsp_state == RSP_STAGE && !merge_reading;
 
   // bytes forwarded from the write-back buffer fill every sector of a new entry
   rvm_l2_line_buffer #(
@@ -215,7 +280,7 @@ module rvm_l2_mshr
       .line_index   (forward_index),
       .line_data    (forward_data),
       .read_valid   (stage_read),
-      .read_index   (rsp_index),
+      .read_index   (pick_index),
       .read_data    (merge_ram_read)
   );
 
@@ -226,7 +291,7 @@ module rvm_l2_mshr
     ) u_fill (
         .clk         (clk),
         .read_enable (stage_read),
-        .read_addr   (rsp_index),
+        .read_addr   (pick_index),
         .read_data   (fill_ram_read[s]),
         .write_enable(rd_rsp_valid && rd_rsp.sector == 2'(s)),
         .write_addr  (rd_rsp.mshr),
@@ -240,6 +305,7 @@ module rvm_l2_mshr
   logic [    WaiterRecW-1:0] waiter_write_data;
   logic [    WaiterRecW-1:0] waiter_read_data;
   logic                      waiter_read;
+  logic [IndexW+WaiterW-1:0] waiter_read_addr;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,8 +322,10 @@ module rvm_l2_mshr
     end
   end
 
-  assign waiter_read = rsp_state == RSP_FETCH;
-
+  // the first waiter of an entry is read in the cycle the walker takes it
+  assign waiter_read = fetch_first || fetch_next;
+  assign waiter_read_addr = fetch_first ? {stage_index, WaiterW'(0)}
+                                        : {walk_index, walk_fetched[WaiterW-1:0]};
 
   rvm_sram_1r1w #(
       .DEPTH(Mshrs * Waiters),
@@ -265,7 +333,7 @@ module rvm_l2_mshr
   ) u_waiters (
       .clk         (clk),
       .read_enable (waiter_read),
-      .read_addr   ({rsp_index, walk[WaiterW-1:0]}),
+      .read_addr   (waiter_read_addr),
       .read_data   (waiter_read_data),
       .write_enable(waiter_write),
       .write_addr  (waiter_write_addr),
@@ -389,125 +457,143 @@ module rvm_l2_mshr
           end
         end
       end
-      // the responder owns an entry from its pick, which closes it to merging
-      if (rsp_state == RSP_IDLE && rsp_ready_entry) owned[rsp_pick] <= 1'b1;
-      if (rsp_state == RSP_DRAIN && drain_count == '0
-          && ((need[rsp_index] | requested[rsp_index]) & ~arrived[rsp_index]) != '0) begin
-        owned[rsp_index] <= 1'b0;
+      // the picker owns an entry from its pick, which closes it to merging
+      if (pick_new) owned[pick_next] <= 1'b1;
+      if (pick_drop) owned[pick_index] <= 1'b0;
+      if ((stage_state == STAGE_INSTALL && (install_done || !stage_enable))
+          || (stage_state == STAGE_LOAD && !install[stage_index])) begin
+        installed[stage_index] <= 1'b1;
       end
-      if ((rsp_state == RSP_INSTALL && (install_done || !install_enable))
-          || (rsp_state == RSP_LOAD && !install[rsp_index])) begin
-        installed[rsp_index] <= 1'b1;
-      end
-      if (rsp_state == RSP_WALK && walk_done) valid[rsp_index] <= 1'b0;
+      if (walk_finish) valid[walk_index] <= 1'b0;
     end
   end
 
   // staged line, merged writes over the fill
   always_ff @(posedge clk) begin
-    if (rsp_state == RSP_LOAD) begin
+    if (stage_state == STAGE_LOAD) begin
       for (int s = 0; s < RVM_SECTORS; s++) begin
         logic full;
         logic any;
-        full = &written[rsp_index][RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES];
-        any  = |written[rsp_index][RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES];
+        full = &written[stage_index][RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES];
+        any  = |written[stage_index][RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES];
         for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
-          line_data[s][8*b+:8] <= written[rsp_index][RVM_SECTOR_BYTES*s+b]
+          line_data[stage_slot][s][8*b+:8] <= written[stage_index][RVM_SECTOR_BYTES*s+b]
               ? merge_ram_read[s][8*b+:8] : fill_ram_read[s][8*b+:8];
         end
-        bad_sectors[s] <= (failed[rsp_index][s] && !full) || poison[rsp_index][s];
-        staged_sectors[s] <= (arrived[rsp_index][s] && !failed[rsp_index][s]) || full;
-        staged_dirty[s] <= any && !sys[rsp_index]
-            && ((arrived[rsp_index][s] && !failed[rsp_index][s]) || full);
+        bad_sectors[stage_slot][s] <= (failed[stage_index][s] && !full) || poison[stage_index][s];
+        staged_sectors[s] <= (arrived[stage_index][s] && !failed[stage_index][s]) || full;
+        staged_dirty[s] <= any && !sys[stage_index]
+            && ((arrived[stage_index][s] && !failed[stage_index][s]) || full);
         staged_failed_bytes[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] <=
-            (failed[rsp_index][s] && !full)
-            ? written[rsp_index][RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] : '0;
+            (failed[stage_index][s] && !full)
+            ? written[stage_index][RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] : '0;
       end
     end
   end
 
-  // responder states
-  assign walk_done = walk == waiters[rsp_index];
-  assign emit_last = (emit_left & ~(RVM_SECTORS'(1) << emit_sector)) == '0;
+  // stager
+  assign stage_enable = install[stage_index] && (staged_sectors != '0 || staged_failed_bytes != '0);
+  assign stage_finish = (stage_state == STAGE_LOAD && !install[stage_index])
+                      || (stage_state == STAGE_INSTALL && (install_done || !stage_enable))
+                      || stage_state == STAGE_HOLD;
+  assign handoff = stage_finish && (!walk_valid || walk_finish);
+  assign stage_free = stage_state == STAGE_IDLE || handoff;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_state      <= RSP_IDLE;
-      rsp_index      <= '0;
-      drain_count    <= '0;
-      walk           <= '0;
-      emit_left      <= '0;
-      emit_src       <= '0;
-      emit_id        <= '0;
+      stage_state    <= STAGE_IDLE;
+      stage_index    <= '0;
+      stage_slot     <= 1'b0;
       install_issued <= 1'b0;
+      install_slot   <= 1'b0;
     end else begin
-      unique case (rsp_state)
-        RSP_IDLE: begin
-          if (rsp_ready_entry) begin
-            rsp_state   <= RSP_DRAIN;
-            rsp_index   <= rsp_pick;
-            drain_count <= ($clog2(DrainCycles + 1))'(DrainCycles);
-          end
-        end
-        RSP_DRAIN: begin
-          if (drain_count != '0) begin
-            drain_count <= drain_count - 1'b1;
-          end else if (((need[rsp_index] | requested[rsp_index]) & ~arrived[rsp_index]) != '0) begin
-            rsp_state <= RSP_IDLE;
-          end else begin
-            rsp_state <= RSP_STAGE;
-          end
-        end
-        RSP_STAGE: begin
-          if (stage_read) rsp_state <= RSP_LOAD;
-        end
-        RSP_LOAD: begin
-          walk           <= '0;
-          install_issued <= 1'b0;
-          rsp_state      <= install[rsp_index] ? RSP_INSTALL : RSP_WALK;
-        end
-        RSP_INSTALL: begin
-          if (install_issue) install_issued <= 1'b1;
-          if (install_done || !install_enable) begin
-            rsp_state <= RSP_WALK;
-          end else if (install_retry) begin
-            install_issued <= 1'b0;
-          end
-        end
-        RSP_WALK: begin
-          rsp_state <= walk_done ? RSP_IDLE : RSP_FETCH;
-        end
-        RSP_FETCH: begin
-          rsp_state <= RSP_CAPTURE;
-        end
-        RSP_CAPTURE: begin
-          {emit_src, emit_id, emit_left} <= waiter_read_data;
-          rsp_state <= RSP_EMIT;
-        end
-        RSP_EMIT: begin
-          if (emit_left == '0 || (fill_ready && emit_last)) begin
-            walk      <= walk + 1'b1;
-            rsp_state <= RSP_WALK;
-          end
-          if (fill_ready) emit_left[emit_sector] <= 1'b0;
-        end
-        default: rsp_state <= RSP_IDLE;
-      endcase
+      if (stage_state == STAGE_LOAD) install_issued <= 1'b0;
+      if (install_retry) install_issued <= 1'b0;
+      if (install_issue) begin
+        install_issued <= 1'b1;
+        install_slot   <= stage_slot;
+      end
+
+      if (handoff) begin
+        stage_state <= STAGE_IDLE;
+        stage_slot  <= !stage_slot;
+      end else if (stage_finish) begin
+        stage_state <= STAGE_HOLD;
+      end else if (stage_state == STAGE_LOAD) begin
+        stage_state <= STAGE_INSTALL;
+      end
+      if (take) begin
+        stage_state <= STAGE_LOAD;
+        stage_index <= pick_index;
+      end
     end
   end
 
-  // install pass request
-  assign install_enable = install[rsp_index] && (staged_sectors != '0 || staged_failed_bytes != '0);
-  assign install_valid = rsp_state == RSP_INSTALL && !install_issued && install_enable;
-  assign install_line = line[rsp_index];
-  assign install_set = set[rsp_index];
-  assign install_way = way[rsp_index];
-  assign install_sys = sys[rsp_index];
+  // walker, waiter records read up to Records ahead of the fill flits
+  assign walk_all_fetched = walk_fetched == waiters[walk_index];
+  assign fetch_first = handoff && waiters[stage_index] != '0;
+  assign fetch_next = walk_valid && !walk_all_fetched
+                    && 32'(record_count) + 32'(fetch_pending) < Records;
+  assign walk_finish = walk_valid && walk_all_fetched && !fetch_pending
+                     && (record_count == '0 || (record_count == RecordCountW'(1) && record_pop));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_valid    <= 1'b0;
+      walk_index    <= '0;
+      walk_slot     <= 1'b0;
+      walk_fetched  <= '0;
+      fetch_pending <= 1'b0;
+      head_sent     <= '0;
+    end else begin
+      fetch_pending <= waiter_read;
+      if (walk_finish) walk_valid <= 1'b0;
+      if (fetch_next) walk_fetched <= walk_fetched + 1'b1;
+      if (handoff) begin
+        walk_valid   <= 1'b1;
+        walk_index   <= stage_index;
+        walk_slot    <= stage_slot;
+        walk_fetched <= CountW'(fetch_first);
+      end
+      if (record_pop) head_sent <= '0;
+      else if (fill_valid && fill_ready) head_sent <= head_sent | (RVM_SECTORS'(1) << emit_sector);
+    end
+  end
+
+  rvm_fifo #(
+      .T    (waiter_rec_t),
+      .DEPTH(Records)
+  ) u_records (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(fetch_pending),
+      /* verilator lint_off PINCONNECTEMPTY */  // a read is issued only with room for its record
+      .push_ready(),
+      .pop_valid (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .push_data (waiter_rec_t'(waiter_read_data)),
+      .pop_ready (record_pop),
+      .pop_data  (record_head),
+      .count     (record_count)
+  );
+
+  assign emit_left = record_head.sectors & ~head_sent;
+  assign emit_last = (emit_left & ~(RVM_SECTORS'(1) << emit_sector)) == '0;
+  assign record_pop = record_count != '0 && (emit_left == '0 || (fill_ready && emit_last));
+
+  // install pass request. the result stage of the pass reads the line two cycles after the update
+  // stage, so the slot of the last issued install stays selected until the next one is issued
+  assign install_valid = stage_state == STAGE_INSTALL && !install_issued && stage_enable;
+  assign install_line = line[stage_index];
+  assign install_set = set[stage_index];
+  assign install_way = way[stage_index];
+  assign install_sys = sys[stage_index];
+  assign install_enable = stage_enable;
   assign install_sectors = staged_sectors;
   assign install_dirty = staged_dirty;
-  assign install_poison = poison[rsp_index] & staged_sectors;
+  assign install_poison = poison[stage_index] & staged_sectors;
   assign install_failed_bytes = staged_failed_bytes;
-  assign install_data = line_data;
+  assign install_data = line_data[install_slot];
 
   // fill flits
   always_comb begin
@@ -517,13 +603,13 @@ module rvm_l2_mshr
     end
   end
 
-  assign fill_valid  = rsp_state == RSP_EMIT && emit_left != '0;
-  assign fill_dst    = emit_src;
-  assign fill_id     = emit_id;
+  assign fill_valid  = record_count != '0 && emit_left != '0;
+  assign fill_dst    = record_head.src;
+  assign fill_id     = record_head.id;
   assign fill_sector = emit_sector;
-  assign fill_status = bad_sectors[emit_sector] ? RVM_ERR_DATA : RVM_ERR_NONE;
-  assign fill_data   = line_data[emit_sector];
-  assign released    = rsp_state == RSP_WALK && walk_done;
+  assign fill_status = bad_sectors[walk_slot][emit_sector] ? RVM_ERR_DATA : RVM_ERR_NONE;
+  assign fill_data   = line_data[walk_slot][emit_sector];
+  assign released    = walk_finish;
 
   // read error records
   always_ff @(posedge clk or negedge rst_n) begin
