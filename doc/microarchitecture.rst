@@ -74,14 +74,19 @@ Fence intake
    left out of the mask. A WG fence completes when it leaves the queue.
 
 Coalescer port
-   Line requests pass a one-entry skid register in front of the first stage,
-   so ``sm_req_ready`` depends on the skid register and on ``sm_req.op`` but
-   not on the pipeline's admission. The output register has a spare register
-   behind it, and the stage before moves only into a free spare, so no stage
-   of the coalescer waits on the admission in the same cycle. A malformed fence waits in a register of
-   its own, takes its table entry when it enters the first stage, and leaves
-   as an error beat with the request's error record. The port accepts nothing
-   while it waits, to keep the record order.
+   Line requests pass a one-entry skid register in front of the first stage.
+   ``sm_req_ready`` is made from registers only (the hold, the skid register
+   and the malformed-fence register), so it depends on no field of the request
+   and not on the pipeline's admission. A fence is accepted whenever the skid
+   register is empty, also while line requests of other warps wait in the
+   later stages. The output register has a spare register behind it, and the
+   stage before moves only into a free spare, so no stage of the coalescer
+   waits on the admission in the same cycle. A malformed fence waits in a
+   register of its own, takes its table entry when it enters the first stage,
+   and leaves as an error beat with the request's error record. The port
+   accepts nothing while it waits, to keep the record order. A malformed fence
+   is ordered like any other request of its warp, so a later fence of that
+   warp waits until the error beat has left the coalescer.
 
 Fences
    A DEV or SYS release waits for both counters of its warp to reach zero. A
@@ -110,6 +115,28 @@ Line order
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
    and writes every result back to the array.
+
+System-shared atomics
+   An atomic to a system-shared line takes a free write-back buffer entry in the
+   update stage, or replays when none is free or the line is already in the
+   buffer. The entry holds the byte mask of the changed words and waits for its
+   data, which the atomic unit writes one cycle after its result, when the
+   atomic bubble has emptied the result stage. Until then a read that would
+   copy the entry replays. After the final write response the entry stays
+   allocated until the atomic response, which waits at the head of the
+   response queue, has been sent with the write's outcome. The line is not
+   marked dirty. Atomics to other lines queue behind such a response, so their
+   latency includes the AXI write.
+
+Patrol scrubber
+   ``rvm_l2_scrub`` walks set, way and sector and asks for a pipeline pass at
+   the lowest priority. A pass waits three cycles after the previous one has
+   been issued, so that a correction started by the previous pass already
+   holds its way when the next sector of that line is looked up, and a sector
+   whose way holds a lock or an atomic is looked up again. A scrub read that
+   finds an error starts the same correction as a request read. The scrub
+   data operation is its own code, so the records it makes are counted by the
+   scrub counters and not by the request ECC counters.
 
 Path to memory
    Every write toward memory passes through the write-back buffer. A second
