@@ -8,6 +8,15 @@ which requests meet on one line, and the protocol models depend on them.
 L1
 --
 
+Stages
+   A pass goes through five stages. T reads the tag row of its set. C compares
+   the tags with the pass's line, compares the MSHR lines and reads the MSHR
+   waiter list and fill buffer, and registers all of it. H reads the set's
+   valid bits, decides hit, miss, merge or install, and makes every tag,
+   valid, replacement and MSHR change. D accesses the data banks and R checks
+   parity and hands the beat on. The compare and the decision are thus in
+   different cycles, and the tag RAM's read time is not part of H.
+
 Misses
    An L1 MSHR is open when it carries no no-install mark and its epoch equals
    the L1 epoch. Only an open MSHR takes new waiters and only an open MSHR
@@ -33,16 +42,32 @@ Bypassing loads
 No stall in H
    The coalescer emits a line request only when the H stage can finish it
    without a stall: a request-output slot and, for a load, a free MSHR, counting
-   the requests already in T and H. A stall in H on a full MSHR file would block
-   the install pass that frees an MSHR.
+   the requests already in T, C and H. A stall in H on a full MSHR file would
+   block the install pass that frees an MSHR. Admission also counts the
+   passes in the five stages and the beats queued against the eight entries
+   of the beat queue, so a beat never finds the queue full. Seven entries
+   would be enough to admit a stream of hits every cycle.
 
 Forwarding
-   Every tag, valid and MSHR change is made in H. A younger request reads it
-   through the one H-to-T forwarding path. Installs, store updates, atomic
-   invalidations and the valid clear of an acquire all take this path, and the
-   acquire is sequenced through T and H as an invalidate operation. The MSHR
-   line compare is made in T, and an MSHR that the pass in H allocates is
-   compared with that pass's line instead of its old one.
+   Every tag, valid, replacement and MSHR change is made in H. The valid bits
+   and the replacement tree are flip-flops read in H, so every pass sees the
+   changes of all passes ahead of it. An invalidation one stage ahead (an
+   atomic, a parity retry, a tag with a parity error or the flash clear of an
+   acquire) changes only valid bits and needs no forwarding.
+
+   The tag row is read in T and compared in C, so it can miss two tag writes
+   of the same set: the write made by the pass that was in H during the read,
+   which C takes from a register, and the write made by the pass in H in the
+   same cycle, which C takes directly. A tag write carries the whole row, so
+   the newer write replaces the row read. The case that needs both is an
+   install that evicts a line one or two stages ahead of a load of that line.
+   Without the forwarding the load would hit the way that now holds the other
+   line.
+
+   The MSHR unit registers its line compare for H, so it compares the line of
+   the pass in C, and an MSHR that the pass in H allocates is compared with
+   that pass's line instead of its old one. Two loads of one missing line in
+   adjacent stages therefore make one miss and one merge.
 
 Install
    Fill sectors collect in the fill buffer. When every requested sector has
@@ -50,9 +75,10 @@ Install
 
 Parity refetch
    A load hit learns of a data parity error only in R. It is then queued for a
-   retry, which misses in H, invalidates the line and reads it from the L2.
-   Stores and atomics are not admitted while a load hit of their line is
-   between T and R, and no new line request is admitted while a retry waits,
+   retry, which enters at T like any pass, misses in H, invalidates the line
+   and reads it from the L2. Stores and atomics are not admitted while a load
+   of their line is between T and H, or a load hit of their line is in D or R,
+   and no new line request is admitted while a retry waits,
    so the refetch reaches the L2 ahead of every later write to the line. A
    retry that waits for a free MSHR lets completed MSHRs replay, because only
    a replay frees one.

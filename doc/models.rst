@@ -82,8 +82,8 @@ point of coherence. Cover properties confirm that the synchronized outcomes
 Pipeline model
 --------------
 
-The model holds one L1 with one line, two warps, two MSHRs with two waiters
-each, a request output queue of two entries, one request-network credit, and
+The model holds one L1 with one way, whose line can be taken once by a
+second line of the set, two warps, two MSHRs with two waiters each, a request output queue of two entries, one request-network credit, and
 a slice that serves requests in order and returns responses in any order. A
 remote SM can store to the line at the L2 whenever no local write to it is on
 its way there. Each warp issues up to two operations, chosen freely from
@@ -92,11 +92,14 @@ written in all.
 
 A clock rule moves every stage at once and takes one T-stage input: the
 coalescer's next entry, the invalidation of a pending acquire, the install
-pass of a filled MSHR, or a bubble while the pipeline holds work. T reads the
-valid bit in the same cycle in which H updates it. H makes every state
-change: hit or miss, MSHR allocation and merge, store update, atomic
-invalidation, acquire clear with epoch increment, and install. The one
-forwarding path gives H the valid state that the older operation left.
+pass of a filled MSHR, the install of the second line into the way, or a
+bubble while the pipeline holds work. T reads the tag and valid bit in the
+same cycle in which H updates them. C compares the tag, with the tag writes
+of H up to its own cycle forwarded, and registers the result for H. H reads
+the valid bit and makes every state change: hit or miss, MSHR allocation and
+merge, store update, atomic invalidation, acquire clear with epoch increment,
+and install. A load or store that hits a way holding the second line is an
+error.
 Loads and install passes carry their returned values through D and R, where
 the warp's read counter drops.
 
@@ -106,7 +109,8 @@ passes H. Every load hit and every waiter answered by a fill is checked
 against it, as is the resident copy. A release that completes while a write
 of its warp is still inside the L1 is an error. Cover properties confirm that
 fills arrive for MSHRs closed by a write and for MSHRs of an older epoch, and
-that H uses a forwarded valid bit that differs from its T-stage read.
+that H uses a forwarded valid bit that differs from its T-stage read, and
+that C compares with a tag written after its T-stage read.
 
 Results
 -------
@@ -174,8 +178,11 @@ every successor fails a check.
      - merge and install ignore the MSHR epoch
      - resident copy, fill waiters
    * - ``FORWARD_H``
-     - no forwarding from H to the operation in T
+     - H uses the valid bit read in T
      - resident copy, load hit
+   * - ``FORWARD_C``
+     - C compares the tag read in T, without the tag writes of H
+     - load hit and store update of a way holding another line
    * - ``COUNT_AT_EMIT``
      - the write counter counts a write when it leaves the L1
      - release check
@@ -204,13 +211,14 @@ The protocol that both models implement, and that the design must follow, is:
   start, so it is never joined and never installed.
 * The coalescer emits a line request only when H can finish it without a
   stall, that is, when the request output queue and, for a load, the MSHRs
-  have room for it and for the requests in T and H. An H stall would hold
+  have room for it and for the requests in T, C and H. An H stall would hold
   back the install pass that frees an MSHR.
 * The coalescer counts a write when it emits it, and a fence passes the
   coalescer in order.
-* An acquire clears the valid bits and increments the epoch in H, and the
-  forwarding path carries that clear, an install, a store update and an
-  atomic invalidation to the operation in T.
+* An acquire clears the valid bits and increments the epoch in H. An
+  operation reads the valid bits in H, so it sees that clear, an install, a
+  store update and an atomic invalidation of every operation ahead of it. The
+  tag compare in C sees every tag write of H up to its own cycle.
 * A slice sweep invalidates every system-shared line and closes every pending
   system-shared MSHR to joining and installing. A slice acknowledges at once
   only when it holds neither.
@@ -234,6 +242,7 @@ backpressure are left out. The pipeline model is cut to two operations per warp,
 reaches about 55 million states and runs close to the five-minute limit.
 Only one warp per SM issues system acquires, so
 queued system acquires are not exercised. The pipeline model has a single
-set, so forwarding between different lines of one set is not exercised. The
+set with one way, and the second line takes that way at most once and is
+never read, so replacement among several ways is not exercised. The
 12-cycle release bound is not checked. The message model asserts that
 responses are reserved but contains no variant that fails to reserve them.

@@ -400,7 +400,7 @@ Corner cases
      - ``carve_traffic``, ``random_faults``
      - ``rvm_cover_csr.cov_err_queue_overflow``
    * - a load hit that meets a data parity error, followed within zero to
-       three cycles by a store to the same word
+       five cycles by a store to the same word
      - ``test-l1`` test 13, ``l1_parity``
      - none
    * - a parity retry while every L1 MSHR is busy
@@ -409,6 +409,10 @@ Corner cases
    * - eight waiters on each sector of one L1 miss, then a ninth on one sector
      - ``test-l1`` test 15
      - ``rvm_cover_l1_mshr.cov_l1_waiters_full``
+   * - a load of a line one stage, and two stages, behind the install that
+       evicts it from its set
+     - ``test-l1`` test 16, which fails if C does not see either tag write
+     - none
 
 Coverage measurement
 --------------------

@@ -3,7 +3,7 @@ module rvm_l1_access
   import rvm_l1_pipe_pkg::*;
 #(
     parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
-    parameter int unsigned BEAT_DEPTH = 6,
+    parameter int unsigned BEAT_DEPTH = 8,
     localparam type pass_t = rvm_l1_pipe_types#(CFG)::pass_t,
     localparam type plan_t = rvm_l1_pipe_types#(CFG)::plan_t,
     localparam int unsigned Ways = CFG.l1_ways,

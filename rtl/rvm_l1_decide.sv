@@ -8,8 +8,7 @@ module rvm_l1_decide
     localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
     localparam int unsigned Ways = CFG.l1_ways,
     localparam int unsigned WayW = $clog2(CFG.l1_ways),
-    localparam int unsigned SetW = $clog2(CFG.l1_sets),
-    localparam int unsigned TagW = RVM_LINE_W - SetW
+    localparam int unsigned SetW = $clog2(CFG.l1_sets)
 ) (
     input logic       clk,
     input logic       rst_n,
@@ -22,8 +21,8 @@ module rvm_l1_decide
     input logic  [RVM_LINE_BYTES-1:0] h_mask,
     input plan_t                      shared_plan,
 
-    // state of the set
-    input logic [Ways-1:0][       TagW-1:0] way_tag,
+    // tag compare registered in C, and the state of the set
+    input logic [Ways-1:0]                  way_tag_equal,
     input logic [Ways-1:0]                  way_tag_error,
     input logic [Ways-1:0][RVM_SECTORS-1:0] way_valid,
     input logic [WayW-1:0]                  victim,
@@ -102,7 +101,6 @@ module rvm_l1_decide
 
   logic                        h_tags;
   logic             [SetW-1:0] h_set;
-  logic             [TagW-1:0] h_tag;
   logic             [Ways-1:0] usable;
   logic             [Ways-1:0] present;
   logic             [Ways-1:0] bad;
@@ -115,17 +113,16 @@ module rvm_l1_decide
   logic                        install;
   logic             [WayW-1:0] install_way;
 
-  // compare
+  // match
   assign h_tags = h_pass.kind != PASS_SHARED;
   assign valid_write = h_valid && h_tags && new_valid != way_valid;
   assign h_set = h_pass.line[SetW-1:0];
-  assign h_tag = h_pass.line[RVM_LINE_W-1:SetW];
 
   for (genvar way = 0; way < Ways; way++) begin : g_way
     assign usable[way] = 3'(way) < carve_ways;
     assign present[way] = usable[way] && way_valid[way] != '0;
     assign bad[way] = present[way] && way_tag_error[way];
-    assign match[way] = present[way] && !way_tag_error[way] && way_tag[way] == h_tag;
+    assign match[way] = present[way] && !way_tag_error[way] && way_tag_equal[way];
   end
 
   always_comb begin

@@ -109,7 +109,10 @@ module rvm_l1_pipe
   localparam int unsigned RowW = $clog2(CFG.l1_ways * CFG.l1_sets);
   localparam int unsigned Banks = CFG.l1_banks;
   localparam int unsigned WayW = $clog2(CFG.l1_ways);
-  localparam int unsigned BeatDepth = 6;
+  // a stream of hits is admitted every cycle from seven entries on, as the five stages and the beat
+  // handed over in this cycle are counted; eight are used because rvm_fifo's fill check is
+  // constant at seven
+  localparam int unsigned BeatDepth = 8;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
 
   typedef rvm_l1_pipe_types#(CFG)::pass_t pass_t;
@@ -168,6 +171,10 @@ module rvm_l1_pipe
   pass_t                                                  t_pass;
   logic             [ RVM_LINE_BITS-1:0]                  t_data;
   logic             [RVM_LINE_BYTES-1:0]                  t_mask;
+  logic                                                   c_valid;
+  pass_t                                                  c_pass;
+  logic             [ RVM_LINE_BITS-1:0]                  c_data;
+  logic             [RVM_LINE_BYTES-1:0]                  c_mask;
   logic                                                   h_valid;
   pass_t                                                  h_pass;
   logic             [ RVM_LINE_BITS-1:0]                  h_data;
@@ -188,7 +195,7 @@ module rvm_l1_pipe
   // tags in H
   logic             [          SetW-1:0]                  h_set;
   logic             [          TagW-1:0]                  h_tag;
-  logic             [          Ways-1:0][       TagW-1:0] way_tag;
+  logic             [          Ways-1:0]                  way_tag_equal;
   logic             [          Ways-1:0]                  way_tag_error;
   logic             [          Ways-1:0][RVM_SECTORS-1:0] way_valid;
   logic             [          Ways-1:0][RVM_SECTORS-1:0] new_valid;
@@ -285,10 +292,12 @@ module rvm_l1_pipe
   end
 
   // admission keeps room for every beat, miss and flit the passes ahead may need
-  assign beats_ahead = BeatCountW'(t_valid) + BeatCountW'(h_valid) + BeatCountW'(d_valid)
-      + BeatCountW'(r_valid) + beat_count + retry_count;
+  assign beats_ahead = BeatCountW'(t_valid) + BeatCountW'(c_valid) + BeatCountW'(h_valid)
+      + BeatCountW'(d_valid) + BeatCountW'(r_valid) + beat_count + retry_count;
   assign loads_ahead = FreeW'(takes_mshr(
       t_valid, t_pass.kind
+  )) + FreeW'(takes_mshr(
+      c_valid, c_pass.kind
   )) + FreeW'(takes_mshr(
       h_valid, h_pass.kind
   )) + FreeW'(takes_mshr(
@@ -297,6 +306,8 @@ module rvm_l1_pipe
   assign pushes_ahead = SendFreeW'(takes_flit(
       t_valid, t_pass.kind
   )) + SendFreeW'(takes_flit(
+      c_valid, c_pass.kind
+  )) + SendFreeW'(takes_flit(
       h_valid, h_pass.kind
   ));
   assign mshr_room = mshr_free_count > loads_ahead;
@@ -304,7 +315,7 @@ module rvm_l1_pipe
 
   // a read-modify-write pass writes its banks in the cycle after R, so the two slots behind it
   // stay empty
-  assign slot_free = !(t_valid && t_pass.rmw) && !(h_valid && h_pass.rmw) && !sweeping;
+  assign slot_free = !(t_valid && t_pass.rmw) && !(c_valid && c_pass.rmw) && !sweeping;
   assign room = beats_ahead < BeatCountW'(BeatDepth) && slot_free;
 
   assign lreq_global = lreq.space == RVM_SPACE_GLOBAL;
@@ -313,6 +324,7 @@ module rvm_l1_pipe
   // later write to the line, so a store or atomic waits while such a load is in T to R
   assign unchecked_load = (t_valid && t_pass.kind == PASS_LOAD && !t_pass.retry
                            && t_pass.line == lreq.line)
+      || (c_valid && c_pass.kind == PASS_LOAD && !c_pass.retry && c_pass.line == lreq.line)
       || (h_valid && h_pass.kind == PASS_LOAD && !h_pass.retry && h_pass.line == lreq.line)
       || (d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.line == lreq.line)
       || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.line == lreq.line);
@@ -359,15 +371,19 @@ module rvm_l1_pipe
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       t_valid <= 1'b0;
+      c_valid <= 1'b0;
       h_valid <= 1'b0;
       d_valid <= 1'b0;
       r_valid <= 1'b0;
       t_pass <= '0;
+      c_pass <= '0;
       h_pass <= '0;
       d_pass <= '0;
       r_pass <= '0;
       t_data <= '0;
       t_mask <= '0;
+      c_data <= '0;
+      c_mask <= '0;
       h_data <= '0;
       h_mask <= '0;
       d_data <= '0;
@@ -380,7 +396,8 @@ module rvm_l1_pipe
       r_plan <= '0;
     end else begin
       t_valid <= admit;
-      h_valid <= t_valid;
+      c_valid <= t_valid;
+      h_valid <= c_valid;
       d_valid <= h_valid;
       r_valid <= d_valid;
       if (admit) begin
@@ -389,9 +406,14 @@ module rvm_l1_pipe
         t_mask <= next_mask;
       end
       if (t_valid) begin
-        h_pass <= t_pass;
-        h_data <= t_data;
-        h_mask <= t_mask;
+        c_pass <= t_pass;
+        c_data <= t_data;
+        c_mask <= t_mask;
+      end
+      if (c_valid) begin
+        h_pass <= c_pass;
+        h_data <= c_data;
+        h_mask <= c_mask;
       end
       if (h_valid) begin
         d_pass <= h_out;
@@ -410,12 +432,13 @@ module rvm_l1_pipe
     end
   end
 
-  // t: tag, waiter and fill buffer reads, MSHR line compare
+  // t: tag read. c: tag compare, waiter and fill buffer reads, MSHR line compare. The MSHR unit
+  // registers its compare for H, so it takes the line of C, the stage just ahead of H.
   assign tags_used = t_valid && t_pass.kind != PASS_SHARED;
-  assign mshr_read_valid = t_valid && t_pass.kind == PASS_FILL;
-  assign mshr_read_index = t_pass.mshr;
-  assign mshr_read_waiter = t_pass.waiter;
-  assign mshr_early_line = t_pass.line;
+  assign mshr_read_valid = c_valid && c_pass.kind == PASS_FILL;
+  assign mshr_read_index = c_pass.mshr;
+  assign mshr_read_waiter = c_pass.waiter;
+  assign mshr_early_line = c_pass.line;
 
   rvm_l1_tags #(
       .CFG(CFG)
@@ -426,9 +449,11 @@ module rvm_l1_pipe
       .invalidate      (invalidate),
       .read_valid      (tags_used),
       .read_set        (t_pass.line[SetW-1:0]),
-      .set             (h_set),
-      .tag             (way_tag),
+      .compare_valid   (c_valid && c_pass.kind != PASS_SHARED),
+      .compare_line    (c_pass.line),
+      .tag_equal       (way_tag_equal),
       .tag_error       (way_tag_error),
+      .set             (h_set),
       .valid           (way_valid),
       .victim          (victim),
       .tag_write       (tag_write),
@@ -453,7 +478,7 @@ module rvm_l1_pipe
       .h_data             (h_data),
       .h_mask             (h_mask),
       .shared_plan        (shared_plan),
-      .way_tag            (way_tag),
+      .way_tag_equal      (way_tag_equal),
       .way_tag_error      (way_tag_error),
       .way_valid          (way_valid),
       .victim             (victim),
@@ -531,7 +556,7 @@ module rvm_l1_pipe
       .rst_n          (rst_n),
       .sm_id          (sm_id),
       .carve_ways     (carve_ways),
-      .pipe_busy      (t_valid || h_valid || d_valid || r_valid || merge_pending),
+      .pipe_busy      (t_valid || c_valid || h_valid || d_valid || r_valid || merge_pending),
       .h_pass         (h_pass),
       .tag_bad        (tag_bad),
       .d_valid        (d_valid),
@@ -639,7 +664,7 @@ module rvm_l1_pipe
   assign events.miss = h_valid && h_pass.kind == PASS_LOAD && cacheable && !h_pass.retry && !hit;
   assign events.parity = parity_event;
 
-  assign idle = !t_valid && !h_valid && !d_valid && !r_valid && !merge_pending && beat_count == '0
+  assign idle = !t_valid && !c_valid && !h_valid && !d_valid && !r_valid && !merge_pending && beat_count == '0
       && retry_count == '0 && !shared_busy && records_idle && !sweeping;
 
 `ifndef SYNTHESIS

@@ -16,10 +16,14 @@ module rvm_l1_tags
     input logic            read_valid,
     input logic [SetW-1:0] read_set,
 
+    // tag compare in C, registered for H
+    input  logic                 compare_valid,
+    input  rvm_line_t            compare_line,
+    output logic      [Ways-1:0] tag_equal,
+    output logic      [Ways-1:0] tag_error,
+
     // state of the set in H
     input  logic [SetW-1:0]                  set,
-    output logic [Ways-1:0][       TagW-1:0] tag,
-    output logic [Ways-1:0]                  tag_error,
     output logic [Ways-1:0][RVM_SECTORS-1:0] valid,
     output logic [WayW-1:0]                  victim,
 
@@ -42,6 +46,9 @@ module rvm_l1_tags
   logic [ Sets-1:0][ Ways-1:0][RVM_SECTORS-1:0] valid_bits;
   logic [ Sets-1:0][TreeW-1:0]                  tree;
   logic [ RowW-1:0]                             ram_row;
+  logic [ SetW-1:0]                             compare_set;
+  logic [ TagW-1:0]                             compare_tag;
+  logic [ RowW-1:0]                             compare_row;
   logic [ RowW-1:0]                             row;
   logic [ RowW-1:0]                             new_row;
   logic                                         forward_valid;
@@ -67,20 +74,42 @@ module rvm_l1_tags
       .write_data  (new_row)
   );
 
-  // the request in H read the ram while the previous H wrote it, so that write is forwarded
-  assign row = (forward_valid && forward_set == set) ? forward_row : ram_row;
+  // c: the pass in C read the ram in T, while the pass then in H wrote it, and the pass now in H
+  // writes it in this cycle. Both writes are forwarded whole, the newer first, because a write
+  // carries every way of the row.
+  assign compare_set = compare_line[SetW-1:0];
+  assign compare_tag = compare_line[RVM_LINE_W-1:SetW];
 
+  always_comb begin
+    compare_row = ram_row;
+    if (forward_valid && forward_set == compare_set) compare_row = forward_row;
+    if (tag_write && set == compare_set) compare_row = new_row;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      row <= '0;
+      tag_equal <= '0;
+      tag_error <= '0;
+    end else if (compare_valid) begin
+      row <= compare_row;
+      for (int way = 0; way < Ways; way++) begin
+        tag_equal[way] <= compare_row[way*EntryW+:TagW] == compare_tag;
+        tag_error[way] <= ^compare_row[way*EntryW+:EntryW];
+      end
+    end
+  end
+
+  // h: row of the set as compared, rewritten in the way that an install takes
   always_comb begin
     new_row = row;
     new_row[tag_write_way*EntryW+:EntryW] = {^tag_write_tag, tag_write_tag};
   end
 
   for (genvar way = 0; way < Ways; way++) begin : g_way
-    assign tag[way] = row[way*EntryW+:TagW];
-    assign tag_error[way] = ^row[way*EntryW+:EntryW];
-    assign valid[way] = valid_bits[set][way];
+    assign valid[way]  = valid_bits[set][way];
     assign usable[way] = 3'(way) < carve_ways;
-    assign empty[way] = usable[way] && valid_bits[set][way] == '0;
+    assign empty[way]  = usable[way] && valid_bits[set][way] == '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin

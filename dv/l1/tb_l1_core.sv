@@ -501,6 +501,23 @@ module tb_l1_core;
     end
   end
   int hit_cycles;
+
+  // loads of a line that the pass in H evicts, in C (the tag write is forwarded in the same cycle)
+  // and in T (forwarded from the registered write)
+  localparam int unsigned SetW = $clog2(CFG.l1_sets);
+  localparam int unsigned TagW = RVM_LINE_W - SetW;
+  int behind_one, behind_two;
+  always @(posedge clk) begin
+    if (rst_n && u_pipe.tag_write && u_pipe.way_valid[u_pipe.tag_write_way] != '0) begin
+      automatic logic [32:0] evicted = {
+        u_pipe.u_tags.row[int'(u_pipe.tag_write_way)*(TagW+1)+:TagW], u_pipe.h_set
+      };
+      if (u_pipe.c_valid && u_pipe.c_pass.kind == rvm_l1_pipe_pkg::PASS_LOAD
+          && u_pipe.c_pass.line == evicted) behind_one++;
+      if (u_pipe.t_valid && u_pipe.t_pass.kind == rvm_l1_pipe_pkg::PASS_LOAD
+          && u_pipe.t_pass.line == evicted) behind_two++;
+    end
+  end
   int hits_before, misses_before;
   int hit_events, miss_events, parity_events, dropped_records;
   always @(posedge clk) begin
@@ -804,7 +821,7 @@ module tb_l1_core;
     end
 
     $display("test 13: a load refetched after a parity error stays ahead of a same-line store");
-    for (int gap = 0; gap < 4; gap++) begin
+    for (int gap = 0; gap < 6; gap++) begin
       automatic logic [32:0] line = 33'h2340 + 33'(gap);
       automatic int retries_before;
       automatic logic [127:0] mask = '0;
@@ -866,7 +883,7 @@ module tb_l1_core;
         errors++;
       end
       do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h4);
-      repeat (5) @(posedge clk);
+      repeat (8) @(posedge clk);
       if (allocs - allocs_before != 2 || merges - merges_before != 4 * CFG.l1_waiters - 1) begin
         $display("ERROR test 15: the ninth waiter of a sector merged");
         errors++;
@@ -886,6 +903,35 @@ module tb_l1_core;
       wait_idle();
       if (reads_of_line[line] - reads_before != 1) begin
         $display("ERROR test 15: %0d reads after the fills, expected 1", reads_of_line[line] - reads_before);
+        errors++;
+      end
+    end
+
+    $display("test 16: loads of an evicted line one and two stages behind the install");
+    begin
+      automatic int rounds = 0;
+      automatic int one_before = behind_one;
+      automatic int two_before = behind_two;
+      $display("earlier tests loaded an evicted line one stage behind its install %0d times, two stages behind %0d times",
+               behind_one, behind_two);
+      slow_delay = 0;
+      while (rounds < 400 && (behind_one - one_before < 4 || behind_two - two_before < 4)) begin
+        automatic logic [7:0] set = 8'(rounds % 64 + 64);
+        automatic logic [32:0] resident[4];
+        for (int way = 0; way < 4; way++) begin
+          resident[way] = {25'(rounds * 8 + way + 1), set};
+          do_load(resident[way], RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+        end
+        wait_idle();
+        do_load({25'(rounds * 8 + 5), set}, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+        for (int i = 0; i < 96; i++) do_load(resident[i % 4], RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+        wait_idle();
+        rounds++;
+      end
+      $display("in %0d rounds an evicted line was loaded one stage behind its install %0d times, two stages behind %0d times",
+               rounds, behind_one - one_before, behind_two - two_before);
+      if (behind_one == one_before || behind_two == two_before) begin
+        $display("ERROR test 16: a load of the evicted line never followed its install closely");
         errors++;
       end
     end

@@ -15,6 +15,7 @@ MODEL_FAULTS := \
   rvm_l1_pipe.STORE_CLOSES_MSHR \
   rvm_l1_pipe.EPOCH_CHECK \
   rvm_l1_pipe.FORWARD_H \
+  rvm_l1_pipe.FORWARD_C \
   rvm_l1_pipe.COUNT_AT_EMIT
 
 MODEL_PASS := $(addprefix $(MODEL_OUT_DIR)/,$(addsuffix .pass,$(MODEL_NAMES)))

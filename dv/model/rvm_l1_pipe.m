@@ -14,13 +14,15 @@ const
   STORE_CLOSES_MSHR: 1;
   EPOCH_CHECK: 1;
   FORWARD_H: 1;
+  FORWARD_C: 1;
   COUNT_AT_EMIT: 1;
 
   -- clock input choices
   IN_NONE: 0;
   IN_COALESCER: 1;
   IN_ACQUIRE: 2;
-  IN_INSTALL: 3;
+  IN_EVICT: 3;
+  IN_INSTALL: 4;
 
 type
   warp_t: 0..NWARP-1;
@@ -33,7 +35,7 @@ type
   budget_t: 0..OPS_PER_WARP;
   input_t: 0..IN_INSTALL+NMSHR-1;
 
-  op_t: enum { OP_NONE, OP_LD, OP_ST, OP_AT, OP_ACQ, OP_REL, OP_INV, OP_INST };
+  op_t: enum { OP_NONE, OP_LD, OP_ST, OP_AT, OP_ACQ, OP_REL, OP_INV, OP_INST, OP_EVICT };
   fence_t: enum { F_NONE, F_REL, F_ACQ, F_ACQ_INV };
   net_kind_t: enum { N_RD, N_WR, N_AT };
   rsp_kind_t: enum { R_FILL, R_ACK, R_ATOM };
@@ -43,6 +45,8 @@ type
     warp: warp_t;
     mshr: mshr_t;
     snap: boolean;
+    tag_snap: boolean;
+    match: boolean;
     rd: array[warp_t] of 0..NWAIT;
   end;
 
@@ -81,14 +85,18 @@ type
   end;
 
 var
-  -- tag, valid and data of the one line, all in set 0
+  -- the one way of set 0: valid, whether it holds the modeled line, and that line's data. Another
+  -- line of the set can take the way, so the tag compare can go stale.
   valid: boolean;
+  tag: boolean;
   data: val_t;
+  evicts_left: 0..1;
   epoch: epoch_t;
   mshr: array[mshr_t] of mshr_state_t;
 
   coal: coal_t;
   t_stage: stage_t;
+  c_stage: stage_t;
   h_stage: stage_t;
   d_stage: stage_t;
   r_stage: stage_t;
@@ -122,20 +130,22 @@ begin
   return op = OP_LD | op = OP_ST | op = OP_AT;
 end;
 
-function in_th(op: op_t): 0..2;
-var n: 0..2;
+function in_th(op: op_t): 0..3;
+var n: 0..3;
 begin
   n := 0;
   if t_stage.op = op then n := n + 1; end;
+  if c_stage.op = op then n := n + 1; end;
   if h_stage.op = op then n := n + 1; end;
   return n;
 end;
 
-function reqs_in_th(): 0..2;
-var n: 0..2;
+function reqs_in_th(): 0..3;
+var n: 0..3;
 begin
   n := 0;
   if is_req(t_stage.op) then n := n + 1; end;
+  if is_req(c_stage.op) then n := n + 1; end;
   if is_req(h_stage.op) then n := n + 1; end;
   return n;
 end;
@@ -176,6 +186,7 @@ end;
 function install_in_pipe(k: mshr_t): boolean;
 begin
   return (t_stage.op = OP_INST & t_stage.mshr = k)
+       | (c_stage.op = OP_INST & c_stage.mshr = k)
        | (h_stage.op = OP_INST & h_stage.mshr = k);
 end;
 
@@ -185,6 +196,7 @@ begin
     if coal.warp = w then return true; end;
   end;
   if (t_stage.op = OP_ST | t_stage.op = OP_AT) & t_stage.warp = w then return true; end;
+  if (c_stage.op = OP_ST | c_stage.op = OP_AT) & c_stage.warp = w then return true; end;
   if (h_stage.op = OP_ST | h_stage.op = OP_AT) & h_stage.warp = w then return true; end;
   for i: 0..OUTCAP-1 do
     if i < outq_n then
@@ -219,7 +231,8 @@ begin
   switch src
   case IN_NONE:
     -- a bubble only while the pipeline holds work
-    return t_stage.op != OP_NONE | h_stage.op != OP_NONE | d_stage.op != OP_NONE | r_stage.op != OP_NONE;
+    return t_stage.op != OP_NONE | c_stage.op != OP_NONE | h_stage.op != OP_NONE
+         | d_stage.op != OP_NONE | r_stage.op != OP_NONE;
   case IN_COALESCER:
     if coal.op = OP_NONE then return false; end;
     if !is_req(coal.op) then return true; end;
@@ -231,6 +244,8 @@ begin
     return true;
   case IN_ACQUIRE:
     return exists w: warp_t do fence[w] = F_ACQ & reads[w] = 0 end;
+  case IN_EVICT:
+    return evicts_left > 0;
   else
     return mshr[src - IN_INSTALL].busy & mshr[src - IN_INSTALL].arrived
          & !install_in_pipe(src - IN_INSTALL);
@@ -272,11 +287,12 @@ var hit: boolean;
     r: req_t;
     v: val_t;
 begin
-  if h_stage.op != OP_NONE then
+  -- the valid bit is read in H, the tag compare was registered in C
+  if is_req(h_stage.op) then
     if FORWARD_H = 1 then
-      hit := valid;
+      hit := valid & h_stage.match;
     else
-      hit := h_stage.snap;
+      hit := h_stage.snap & h_stage.match;
     end;
   end;
 
@@ -285,6 +301,9 @@ begin
 
   case OP_LD:
     if hit then
+      if !tag then
+        error "load hit a way that holds another line";
+      end;
       if data < floor then
         error "load hit returned a value older than the L1 order allows";
       end;
@@ -320,9 +339,12 @@ begin
     floor := v;
     if h_stage.op = OP_ST then
       if hit then
+        if !tag then
+          error "store updated a way that holds another line";
+        end;
         data := v;
       end;
-    else
+    elsif hit then
       valid := false;
     end;
     close_line();
@@ -344,10 +366,15 @@ begin
       end;
     end;
 
+  case OP_EVICT:
+    valid := true;
+    tag := false;
+
   case OP_INST:
     k := h_stage.mshr;
     if is_open(k) then
       valid := true;
+      tag := true;
       data := mshr[k].fill;
     end;
     for q: 0..NWAIT-1 do
@@ -372,7 +399,9 @@ ruleset warm: boolean do
   startstate "reset"
   begin
     valid := warm;
+    tag := true;
     data := 0;
+    evicts_left := 1;
     epoch := 0;
     for k: mshr_t do
       undefine mshr[k];
@@ -381,6 +410,7 @@ ruleset warm: boolean do
     undefine coal;
     coal.op := OP_NONE;
     clear_stage(t_stage);
+    clear_stage(c_stage);
     clear_stage(h_stage);
     clear_stage(d_stage);
     clear_stage(r_stage);
@@ -458,6 +488,10 @@ ruleset src: input_t do
       undefine coal;
       coal.op := OP_NONE;
 
+    case IN_EVICT:
+      n.op := OP_EVICT;
+      evicts_left := evicts_left - 1;
+
     case IN_ACQUIRE:
       n.op := OP_INV;
       for x: warp_t do
@@ -474,12 +508,27 @@ ruleset src: input_t do
     -- T reads tags in the same cycle that H updates them
     if n.op != OP_NONE then
       n.snap := valid;
+      if is_req(n.op) then
+        n.tag_snap := tag;
+      end;
       for x: warp_t do
         n.rd[x] := 0;
       end;
     end;
 
     do_h();
+
+    -- C compares the tag with the writes of H up to this cycle forwarded
+    if is_req(c_stage.op) then
+      if FORWARD_C = 1 then
+        c_stage.match := tag;
+      else
+        c_stage.match := c_stage.tag_snap;
+      end;
+    end;
+    if c_stage.op != OP_NONE then
+      undefine c_stage.tag_snap;
+    end;
 
     -- R hands values back to the warps
     if r_stage.op != OP_NONE then
@@ -500,7 +549,8 @@ ruleset src: input_t do
         d_stage.rd := h_stage.rd;
       end;
     end;
-    h_stage := t_stage;
+    h_stage := c_stage;
+    c_stage := t_stage;
     t_stage := n;
   end;
 end;
@@ -622,7 +672,7 @@ ruleset j: 0..NRESP-1 do
 end;
 
 rule "idle"
-  coal.op = OP_NONE & t_stage.op = OP_NONE & h_stage.op = OP_NONE
+  coal.op = OP_NONE & t_stage.op = OP_NONE & c_stage.op = OP_NONE & h_stage.op = OP_NONE
   & d_stage.op = OP_NONE & r_stage.op = OP_NONE
   & outq_n = 0 & net_n = 0 & rsp_n = 0
   & forall k: mshr_t do !mshr[k].busy end
@@ -632,7 +682,7 @@ begin
 end;
 
 invariant "valid line holds no value older than the L1 order"
-  valid -> data >= floor;
+  valid & tag -> data >= floor;
 
 function fill_waits(closed_by_write: boolean): boolean;
 begin
@@ -663,3 +713,6 @@ cover "fill arrives for an MSHR of an older epoch"
 
 cover "H uses a valid bit forwarded past the T snapshot"
   forwarded();
+
+cover "C compares with a tag written after its T read"
+  c_stage.op = OP_LD & c_stage.tag_snap != tag;
