@@ -460,13 +460,17 @@ module rvm_l1
 
     assign amo_rsp_valid[port] = net_rsp_valid[port] && kind == RVM_RSP_ATOMIC;
     assign amo_rsp_slot[port] = net_rsp[port].id[SlotW-1:0];
-    assign amo_rsp_status[port] = net_rsp[port].status;
+    // a failed write-through of a system-shared atomic leaves its old values good, so the lanes
+    // answer without an error and the warp's next release reports it
+    assign amo_rsp_status[port] = net_rsp[port].status == RVM_ERR_WRITE ? RVM_ERR_NONE
+        : net_rsp[port].status;
     assign amo_rsp_data[port] = net_rsp[port].data[127:0];
 
     // an atomic response also retires the write the coalescer counted for it
     assign ack_valid[port] = net_rsp_valid[port] && (kind == RVM_RSP_ACK || kind == RVM_RSP_ATOMIC);
     assign ack_warp[port] = kind == RVM_RSP_ACK ? net_rsp[port].warp : amo_rsp_warp[port];
-    assign ack_error[port] = kind == RVM_RSP_ACK && net_rsp[port].status != RVM_ERR_NONE;
+    assign ack_error[port] = (kind == RVM_RSP_ACK && net_rsp[port].status != RVM_ERR_NONE)
+        || (kind == RVM_RSP_ATOMIC && net_rsp[port].status == RVM_ERR_WRITE);
 
     assign sysinv_ack[port] = net_rsp_valid[port] && kind == RVM_RSP_SYSINV;
   end
