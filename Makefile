@@ -54,7 +54,7 @@ elab:
 	yosys -q -l $(BUILD)/elab/yosys.log syn/elab.ys
 	@echo "elab: passed"
 
-test: test-xbar test-atomic test-sram test-coalescer test-l1 test-l2 test-errq test-csr test-top
+test: test-xbar test-atomic test-sram test-coalescer test-l1 test-l2 test-errq test-err-log test-csr test-top
 
 include dv/xbar/xbar.mk
 include dv/atomic/atomic.mk
@@ -62,6 +62,7 @@ include dv/sram/sram.mk
 include dv/coalescer/coalescer.mk
 include dv/l2/l2.mk
 include dv/csr/csr.mk
+include dv/err_log/err_log.mk
 include dv/l1/l1.mk
 include dv/top.mk
 include dv/model/model.mk
