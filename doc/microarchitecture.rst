@@ -128,6 +128,23 @@ Fence completions
    transfer that carries its bit takes place. From the last acknowledgment the
    counter update, the release point and the offer take one cycle each.
 
+Crossbar
+--------
+
+Allocation
+   Both networks allocate in one cycle with two passes that run side by side.
+   In the first pass every input offers its oldest queue head whose output has
+   credit, and every output grants its oldest offer, ties going round-robin.
+   In the second pass an input offers the oldest of its next four heads whose
+   output has no first-pass offer, and an input that is alone at its
+   first-pass output stays out. Inputs that an older first-pass offer beats
+   go first at the second-pass outputs, and a second-pass grant to an input
+   that also wins the first pass is dropped. The second pass thus uses the
+   first-pass offers and age comparisons but never the first-pass grants, so
+   no path holds two arbiters in series. The first pass alone gives the wait
+   bound of a queue head, because the second pass only takes outputs that no
+   first-pass offer names.
+
 L2 slice
 --------
 

@@ -25,6 +25,9 @@ module rvm_xbar_alloc
     output logic [NUM_OUT-1:0][   InW-1:0] out_source
 );
 
+  // heads after the oldest that the second pass looks at
+  localparam int unsigned Later = 4;
+
   typedef struct packed {
     logic              valid;
     logic [EntryW-1:0] entry;
@@ -60,6 +63,34 @@ module rvm_xbar_alloc
     return result;
   endfunction
 
+  // eligible head with exactly rank eligible heads older than it
+  function automatic proposal_t propose_rank(
+      input logic [Depth-1:0] eligible, input int unsigned rank,
+      input logic [Depth-1:0][OutW-1:0] dest, input logic [Depth-1:0][AgeW-1:0] age,
+      input logic [Depth-1:0][Depth-1:0] older);
+    proposal_t                         result;
+    logic      [ Depth-1:0]            chosen;
+    logic      [EntryW-1:0]            index;
+    logic      [EntryW-1:0][Depth-1:0] entry_bits;
+    logic      [  OutW-1:0][Depth-1:0] dest_bits;
+    logic      [  AgeW-1:0][Depth-1:0] age_bits;
+    for (int e = 0; e < Depth; e++) begin
+      chosen[e] = eligible[e] && $countones(eligible & older[e]) == rank;
+    end
+
+    for (int e = 0; e < Depth; e++) begin
+      index = EntryW'(e);
+      for (int b = 0; b < EntryW; b++) entry_bits[b][e] = chosen[e] && index[b];
+      for (int b = 0; b < OutW; b++) dest_bits[b][e] = chosen[e] && dest[e][b];
+      for (int b = 0; b < AgeW; b++) age_bits[b][e] = chosen[e] && age[e][b];
+    end
+    result.valid = chosen != '0;
+    for (int b = 0; b < EntryW; b++) result.entry[b] = |entry_bits[b];
+    for (int b = 0; b < OutW; b++) result.dest[b] = |dest_bits[b];
+    for (int b = 0; b < AgeW; b++) result.age[b] = |age_bits[b];
+    return result;
+  endfunction
+
   // one age comparison per input pair, shared by every output
   function automatic logic [NUM_IN-1:0][NUM_IN-1:0] compare_ages(input proposal_t [NUM_IN-1:0] bid);
     logic [NUM_IN-1:0][NUM_IN-1:0] older;
@@ -83,6 +114,7 @@ module rvm_xbar_alloc
 
   proposal_t [ NUM_IN-1:0]             first;
   proposal_t [ NUM_IN-1:0]             second;
+  proposal_t [ NUM_IN-1:0][ Later-1:0] later;
   logic      [ NUM_IN-1:0][NUM_IN-1:0] first_older;
   logic      [ NUM_IN-1:0][NUM_IN-1:0] second_older;
   logic      [NUM_OUT-1:0][NUM_IN-1:0] first_request;
@@ -91,8 +123,10 @@ module rvm_xbar_alloc
   logic      [NUM_OUT-1:0][NUM_IN-1:0] second_grant;
   logic      [NUM_OUT-1:0]             first_taken;
   logic      [NUM_OUT-1:0]             second_taken;
-  logic      [NUM_OUT-1:0]             second_ready;
   logic      [ NUM_IN-1:0]             first_won;
+  logic      [NUM_OUT-1:0]             first_alone;
+  logic      [ NUM_IN-1:0]             first_sure;
+  logic      [ NUM_IN-1:0]             first_beaten;
   logic      [ NUM_IN-1:0]             second_won;
 
   // first pass over outputs with credit
@@ -104,6 +138,11 @@ module rvm_xbar_alloc
       end
     end
     assign first[i] = propose(eligible, entry_dest[i], entry_age[i], entry_older[i]);
+    for (genvar k = 0; k < Later; k++) begin : g_later
+      assign later[i][k] = propose_rank(
+          eligible, k + 1, entry_dest[i], entry_age[i], entry_older[i]
+      );
+    end
   end
 
   assign first_older = compare_ages(first);
@@ -125,32 +164,47 @@ module rvm_xbar_alloc
     );
 
     assign first_taken[o] = |first_request[o];
+    assign first_alone[o] = first_taken[o] && (first_request[o] & (first_request[o] - 1'b1)) == '0;
   end
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_first_won
     assign first_won[i] = first[i].valid && first_grant[first[i].dest][i];
   end
 
-  // Second pass over the outputs nobody asked for in the first. It proposes for every
-  // input and drops the first-pass winners only at the arbiters, so it does not wait for
-  // the first-pass grants.
-  assign second_ready = out_ready & ~first_taken;
-
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_second
-    logic [Depth-1:0] eligible;
+  // The second pass runs beside the first. Each input offers the oldest of its next four heads
+  // whose output has no first-pass offer, and an input alone at its first-pass output stays out.
+  // The pass needs the first-pass offers and age comparisons but not the first-pass grants, and a
+  // second-pass grant to an input that wins the first pass is dropped after both arbiters.
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_sure
+    assign first_sure[i] = first[i].valid && first_alone[first[i].dest];
     always_comb begin
-      for (int e = 0; e < Depth; e++) begin
-        eligible[e] = head_valid[i][e] && second_ready[entry_dest[i][e]];
+      first_beaten[i] = 1'b0;
+      for (int j = 0; j < NUM_IN; j++) begin
+        if (first_request[first[i].dest][j] && first_older[j][i]) first_beaten[i] = 1'b1;
       end
     end
-    assign second[i] = propose(eligible, entry_dest[i], entry_age[i], entry_older[i]);
+    always_comb begin
+      second[i] = later[i][Later-1];
+      for (int k = Later - 2; k >= 0; k--) begin
+        if (!(later[i][k].valid && first_taken[later[i][k].dest])) second[i] = later[i][k];
+      end
+    end
   end
 
-  assign second_older = compare_ages(second);
+  // inputs that an older first-pass offer beats go first, because their grants are never dropped
+  always_comb begin
+    for (int i = 0; i < NUM_IN; i++) begin
+      for (int j = 0; j < NUM_IN; j++) begin
+        second_older[i][j] = (first_beaten[i] && !first_beaten[j])
+            || (first_beaten[i] == first_beaten[j] && second[i].age > second[j].age);
+      end
+    end
+  end
 
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_second_arb
     for (genvar i = 0; i < NUM_IN; i++) begin : g_request
-      assign second_request[o][i] = second[i].valid && !first_won[i] && second[i].dest == OutW'(o);
+      assign second_request[o][i] = second[i].valid && second[i].dest == OutW'(o)
+          && !first_taken[o] && !first_sure[i];
     end
 
     rvm_age_arb #(
@@ -164,32 +218,34 @@ module rvm_xbar_alloc
         .grant  (second_grant[o])
     );
 
-    assign second_taken[o] = |second_request[o];
+    assign second_taken[o] = |(second_grant[o] & ~first_won);
   end
 
   for (genvar i = 0; i < NUM_IN; i++) begin : g_result
-    assign second_won[i] = second[i].valid && !first_won[i] && second_grant[second[i].dest][i];
+    assign second_won[i] = second[i].valid && second_grant[second[i].dest][i] && !first_won[i];
     assign in_grant[i]   = first_won[i] || second_won[i];
     assign in_entry[i]   = first_won[i] ? first[i].entry : second[i].entry;
   end
 
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
     assign out_grant[o]  = first_taken[o] || second_taken[o];
-    assign out_source[o] = encode_input(first_grant[o] | second_grant[o]);
+    assign out_source[o] = encode_input(first_taken[o] ? first_grant[o] : second_grant[o]);
   end
 
 `ifndef SYNTHESIS
-  logic [NUM_OUT-1:0] out_single;
-  logic [ NUM_IN-1:0] in_single;
+  logic [NUM_OUT-1:0][NUM_IN-1:0] second_kept;
+  logic [NUM_OUT-1:0]             out_single;
+  logic [ NUM_IN-1:0]             in_single;
 
   always_comb begin
     for (int o = 0; o < NUM_OUT; o++) begin
-      out_single[o] = $onehot0(first_grant[o] | second_grant[o]) &&
-          (first_grant[o] & second_grant[o]) == '0;
+      second_kept[o] = second_taken[o] ? second_grant[o] & ~first_won : '0;
+      out_single[o] = $onehot0(first_grant[o] | second_kept[o]) &&
+          (first_grant[o] & second_kept[o]) == '0;
     end
     for (int i = 0; i < NUM_IN; i++) begin
       logic [NUM_OUT-1:0] column;
-      for (int o = 0; o < NUM_OUT; o++) column[o] = first_grant[o][i] || second_grant[o][i];
+      for (int o = 0; o < NUM_OUT; o++) column[o] = first_grant[o][i] || second_kept[o][i];
       in_single[i] = $onehot0(column) && (column != '0) == in_grant[i];
     end
   end
