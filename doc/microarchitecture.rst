@@ -152,8 +152,18 @@ Line order
    Requests to one line are processed in arrival order. A request that finds an
    older request to its line in the replay queue, in an MSHR, in the atomic
    pipeline, or waiting for an ECC correction or a partial-write merge to reach
-   the array, waits behind it. A line with an operation in the atomic pipeline
-   is never chosen as a victim.
+   the array, waits behind it. The one exception is an atomic to a present
+   sector, which follows an earlier atomic of its line into the atomic pipeline
+   and takes the forwarded result, so that one word sees one lane operation per
+   cycle. A line with an operation in the atomic pipeline is never chosen as a
+   victim.
+
+Replay wake-up
+   The replay queue retries its head when something it may wait for is freed:
+   an MSHR, a write-back buffer entry, a lock or an install pass, and also when
+   the replay ahead of it has left the queue or when an atomic leaves the line
+   window of the update stage, six cycles after its own update. A timer
+   retries the head after 63 cycles without such an event.
 
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,

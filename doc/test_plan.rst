@@ -118,6 +118,11 @@ Tests
    * - ``fill_race_atomic``
      - 135
      - an atomic meeting a fill of its line in flight for another warp
+   * - ``hot_atomics``
+     - 151
+     - 32 warps of each SM add one in every lane to one 64-bit word. Every old
+       value from the start count to the start plus the lane count must come
+       back once, and the stream must take at most one cycle per lane plus 2,000
    * - ``release_burst``
      - 140
      - every warp of one SM releases in one window while load data streams on

@@ -566,9 +566,11 @@ module rvm_l2_decide
             end
 
             RVM_REQ_ATOMIC: begin
-              // performed on a valid sector, a missing one is fetched first and the atomic waits
-              if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit) || wb_match
-                  || mshr_match) begin
+              // performed on a valid sector, a missing one is fetched first and the atomic waits.
+              // An atomic in flight on the line does not hold back another one on a present
+              // sector, because the atomic unit forwards its result by set, way and sector.
+              if (lock_line_hit || (amo_line_hit && !present) || (!t_replay && replay_hit)
+                  || wb_match || mshr_match) begin
                 do_replay = 1'b1;
               end else if (present && t_flit.sys_shared && !wb_free) begin
                 do_replay = 1'b1;

@@ -42,6 +42,7 @@ module rvm_l2_issue
     input logic                      wb_released,
     input logic                      lock_released,
     input logic                      install_done,
+    input logic                      replay_popped,
 
     // the pass chosen this cycle
     output logic                           a_lock,
@@ -66,6 +67,7 @@ module rvm_l2_issue
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
   localparam int unsigned SliceBits = $clog2(CFG.num_slices);
   localparam int unsigned WakeTimeout = 63;
+  localparam int unsigned AmoWindow = 6;
 
   logic                                    in_valid;
   req_flit_t                               in_flit;
@@ -75,6 +77,7 @@ module rvm_l2_issue
   logic                                    replay_inflight;
   logic                                    replay_wake;
   logic        [$clog2(WakeTimeout+1)-1:0] wake_timer;
+  logic        [            AmoWindow-1:0] amo_recent;
   logic                                    install_inflight;
   int unsigned                             jobs_inflight;
   logic                                    amo_new_ok;
@@ -185,17 +188,22 @@ module rvm_l2_issue
   end
 
   // replay wake-up on any freed resource
+  // A head that went back behind an atomic of its line must be woken when the atomic leaves the
+  // line window of the update stage, six cycles after its own update, or it waits for the timer.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_wake <= 1'b1;
       wake_timer  <= '0;
+      amo_recent  <= '0;
     end else begin
       wake_timer <= wake_timer + 1'b1;
+      amo_recent <= {amo_recent[AmoWindow-2:0], amo_issue};
       if (a_replay) begin
         replay_wake <= 1'b0;
         wake_timer  <= '0;
       end
-      if (mshr_released || wb_released || lock_released || install_done || wake_timer == ($clog2(
+      if (mshr_released || wb_released || lock_released || install_done || replay_popped
+          || amo_recent[AmoWindow-1] || wake_timer == ($clog2(
               WakeTimeout + 1
           ))'(WakeTimeout)) begin
         replay_wake <= 1'b1;
@@ -210,6 +218,8 @@ module rvm_l2_issue
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {a_lock, a_install, a_sweep, a_maint, a_replay, a_new, a_scrub}
   ));
+  assert property (@(posedge clk) disable iff (!rst_n) replay_popped |=> replay_wake)
+  else $error("rvm_l2_issue: replay head left waiting after the replay ahead of it left");
 `endif
 
 endmodule

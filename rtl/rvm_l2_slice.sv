@@ -421,6 +421,7 @@ module rvm_l2_slice
       .wb_released   (wb_released),
       .lock_released (lock_released),
       .install_done  (install_done),
+      .replay_popped (replay_pop),
       .a_lock        (a_lock),
       .a_install     (a_install),
       .a_sweep       (a_sweep),
@@ -1226,6 +1227,10 @@ module rvm_l2_slice
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) amo_result_valid |-> !(d_valid && d_stage.access))
   else $error("rvm_l2_slice: atomic result met a data stage access");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && t_kind == PASS_REQ && t_replay && do_replay && amo_line_hit
+      |-> ##[0:7] u_issue.replay_wake)
+  else $error("rvm_l2_slice: replay head not woken after the atomic ahead of it left its line");
   for (genvar i = 0; i < 4; i++) begin : gen_amo_busy
     assert property (@(posedge clk) disable iff (!rst_n)
         amo_busy_valid[i] && d_valid && d_stage.access && d_stage.op != DOP_ATOMIC

@@ -44,6 +44,7 @@ class rvm_tb_tests extends rvm_tb_suite;
       "write_error": write_error();
       "sys_acquire_fill": sys_acquire_fill();
       "atomics": atomics();
+      "hot_atomics": hot_atomics();
       "reset_mid": reset_mid();
       "release_latency": release_latency();
       "random", "random_seed2", "random_seed3", "random_hash1": random_traffic(0, 60, 0);
@@ -997,6 +998,70 @@ class rvm_tb_tests extends rvm_tb_suite;
       env.note("the system acquire did not overlap the fill");
     env.wait_idle();
     foreach (env.axis[i]) env.axis[i].snapshot_at_ar = 0;
+  endtask
+
+  // Every lane of every request adds one to one 64-bit word. The old values must be the counts
+  // start .. start + lanes - 1, each once, and the word is served at the atomic unit's rate of one
+  // lane per cycle plus a fixed allowance for the network and the first miss.
+  task hot_atomics();
+    longint unsigned counter = 40'h00_0022_8000;
+    int warps = 32;
+    int requests = (4 + env.num_sms - 1) / env.num_sms;
+    rvm_tb_op ops[$];
+    bit seen[longint unsigned];
+    logic [63:0] start;
+    longint unsigned first_cycle;
+    longint unsigned elapsed;
+    int total = 0;
+    int bad = 0;
+
+    env.wait_idle();
+    start = memory_word(counter, 8);
+    for (int s = 0; s < env.num_sms; s++) begin
+      for (int w = 0; w < warps; w++) begin
+        rvm_tb_prog p = new();
+        for (int n = 0; n < requests; n++) begin
+          rvm_tb_op o = make_req(
+              RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV, RVM_POL_NORMAL
+          );
+          for (int i = 0; i < RVM_LANES; i++) set_lane(o, i, counter, 64'd1);
+          total += RVM_LANES;
+          ops.push_back(o);
+          p.add(o);
+        end
+        env.start_prog(s, w, p);
+      end
+    end
+    first_cycle = env.cycle;
+    env.wait_idle();
+    elapsed = env.cycle - first_cycle;
+
+    foreach (ops[k]) begin
+      for (int i = 0; i < RVM_LANES; i++) begin
+        longint unsigned old_value = ops[k].result[i] - start;
+        if (ops[k].result_err[i] != RVM_ERR_NONE || old_value >= longint'(total)
+            || seen.exists(old_value)) begin
+          bad++;
+        end
+        seen[old_value] = 1;
+      end
+    end
+    if (bad != 0) env.fail($sformatf("%0d of %0d atomic lanes returned a wrong old value", bad, total));
+
+    begin
+      rvm_tb_op ld = one_lane(RVM_OP_LOAD, counter, 3, RVM_SCOPE_DEV);
+      env.run_op(0, 40, make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV));
+      env.run_op(0, 40, ld);
+      ld.no_data_check = 1;
+      env.expect_lane(ld, 0, RVM_ERR_NONE, start + 64'(total), 1, "word after every add");
+    end
+
+    $display("hot word: %0d lanes in %0d cycles", total, elapsed);
+    if (elapsed > longint'(total) + 2000) begin
+      env.fail($sformatf(
+               "%0d lanes on one word took %0d cycles, beyond one atomic per cycle plus 2000",
+               total, elapsed));
+    end
   endtask
 
   task atomics();
