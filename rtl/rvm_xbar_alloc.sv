@@ -63,7 +63,25 @@ module rvm_xbar_alloc
     return result;
   endfunction
 
-  // eligible head with exactly rank eligible heads older than it
+  // count of set bits as a thermometer code saturating at Later + 1, added in a balanced tree so
+  // that its depth grows with the log of the queue depth and not with a carry chain
+  function automatic logic [Later:0] count_at_least(input logic [Depth-1:0] bits);
+    logic [Depth-1:0][Later:0] node;
+    logic [  Later:0]          sum;
+    for (int e = 0; e < Depth; e++) node[e] = (Later + 1)'(bits[e]);
+    for (int width = 1; width < Depth; width *= 2) begin
+      for (int e = 0; e + width < Depth; e += 2 * width) begin
+        for (int k = 0; k <= Later; k++) begin
+          sum[k] = node[e][k] || node[e+width][k];
+          for (int j = 0; j < k; j++) sum[k] = sum[k] || (node[e][j] && node[e+width][k-1-j]);
+        end
+        node[e] = sum;
+      end
+    end
+    return node[0];
+  endfunction
+
+  // eligible head with exactly rank eligible heads older than it, for a rank of 1 to Later
   function automatic proposal_t propose_rank(
       input logic [Depth-1:0] eligible, input int unsigned rank,
       input logic [Depth-1:0][OutW-1:0] dest, input logic [Depth-1:0][AgeW-1:0] age,
@@ -75,7 +93,9 @@ module rvm_xbar_alloc
     logic      [  OutW-1:0][Depth-1:0] dest_bits;
     logic      [  AgeW-1:0][Depth-1:0] age_bits;
     for (int e = 0; e < Depth; e++) begin
-      chosen[e] = eligible[e] && $countones(eligible & older[e]) == rank;
+      logic [Later:0] ahead;
+      ahead     = count_at_least(eligible & older[e]);
+      chosen[e] = eligible[e] && ahead[rank-1] && !ahead[rank];
     end
 
     for (int e = 0; e < Depth; e++) begin
