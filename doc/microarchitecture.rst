@@ -145,6 +145,11 @@ Allocation
    bound of a queue head, because the second pass only takes outputs that no
    first-pass offer names.
 
+Stall output
+   ``stall`` of the request network is registered and reports the allocation
+   of the cycle before, so the late grants do not reach the event counters in
+   the same cycle.
+
 L2 slice
 --------
 

@@ -140,10 +140,18 @@ module rvm_xbar_net
 
   assign out_valid = out_valid_q;
 
-  // an input with a queue head that wins nothing this cycle
+  // An input with a queue head that wins nothing this cycle. It is registered, because the grant
+  // comes late in the cycle and the counters can take it one cycle later.
+  logic stall_now;
+
   always_comb begin
-    stall = 1'b0;
-    for (int i = 0; i < NUM_IN; i++) stall = stall | (|head_valid[i] && !in_grant[i]);
+    stall_now = 1'b0;
+    for (int i = 0; i < NUM_IN; i++) stall_now = stall_now | (|head_valid[i] && !in_grant[i]);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stall <= 1'b0;
+    else stall <= stall_now;
   end
 
 `ifndef SYNTHESIS
