@@ -1425,10 +1425,12 @@ source makes it, whether the record then reaches the queue or is counted in
      - line requests of such loads that missed
    * - 2
      - ``L2_HIT``
-     - requests that hit in an L2 slice
+     - requests whose first lookup in an L2 slice found every sector they
+       need valid, whether or not they then waited in the replay queue
    * - 3
      - ``L2_MISS``
-     - requests that missed in an L2 slice
+     - other requests, counted at their first lookup, so a request that waits
+       for a fill counts once
    * - 4
      - ``AXI_READ_BEATS``
      - R transfers on every AXI port
@@ -1515,7 +1517,11 @@ sources in turn. A record is lost only at a full queue or at a full buffer of
 its source (the two-entry parity record buffer of an L1, the per-source record
 queues of a slice), and every such loss is counted in ``ERR_OVERFLOW``. Records of
 different sources arrive in any order, and records of one source in the order
-the source made them. A line address is the byte address of the line's first
+the source made them. The exception is an ``UNCONTAINED`` record that finds its
+record queue in the slice full. It is held in a one-record register of the
+slice and delivered ahead of every queued record of that slice, and it is lost
+and counted only when that register is still occupied, so ``FATAL`` is raised
+for it whatever the load of ordinary records. A line address is the byte address of the line's first
 byte, and a sector address that of the sector's first byte. L1
 records have ``UNIT`` ``RVM_UNIT_L1`` and the SM number in ``INDEX``. Slice
 records have ``UNIT`` ``RVM_UNIT_SLICE``, the slice number in ``INDEX`` and

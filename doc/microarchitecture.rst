@@ -111,6 +111,15 @@ Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
    and writes every result back to the array.
 
+Tag write
+   The update stage registers the new entries of its set, and the tag unit
+   encodes and writes them one cycle later. A pass therefore reads a set that
+   can miss two updates (the one written in the cycle of its read and the one
+   made by the pass just ahead of it), and the tag unit forwards both, the
+   younger first, with no error flags. The update stage still checks the tag
+   code, compares, looks up the MSHRs, the write-back buffer, the replay
+   queue and the locks and chooses the victim in one cycle.
+
 System-shared atomics
    An atomic to a system-shared line takes a free write-back buffer entry in the
    update stage, or replays when none is free or the line is already in the

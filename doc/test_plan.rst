@@ -242,9 +242,11 @@ bench, written from this specification.
        room, and the others stop within three cycles of losing it. Every record delivered must be the
        next one of its source, the output may change only after an empty or
        accepted cycle, ``rec_room`` must match the bench's queue fill, and
-       ``dropped`` must equal the records that met a full queue. The bench
-       also requires that queues filled, records were dropped and every source
-       delivered records.
+       ``dropped`` must equal the records that met a full queue and could not
+       take the urgent register. An uncontained record that meets a full queue
+       with that register empty must be the next record shown. The bench also
+       requires that queues filled, records were dropped, uncontained records
+       passed a full queue and every source delivered records.
    * - ``test-csr``
      - ``rvm_csr`` and ``rvm_maint`` at 16 SMs against L1 and slice models
        with random drain delays, sweep lengths and write-back errors. It checks

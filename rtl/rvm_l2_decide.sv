@@ -128,6 +128,7 @@ module rvm_l2_decide
     output logic             [$clog2(CFG.l2_ways)-1:0] lock_alloc_way,
     output logic                                       lock_done,
     output logic                                       lock_retry,
+    output logic                                       lock_rebuild,
     output logic                                       install_done,
     output logic                                       install_retry,
     output logic                                       sysinv_start,
@@ -279,7 +280,6 @@ module rvm_l2_decide
     entry_t                 fresh;
     logic                   allocate_victim;
     logic                   write_back;
-    logic                   rebuild;
     rvm_sector_mask_t       fill_sectors;
 
     next_entry              = entry;
@@ -340,7 +340,7 @@ module rvm_l2_decide
     write_back              = 1'b0;
     maint_retry             = 1'b0;
     scrub_retry             = 1'b0;
-    rebuild                 = 1'b0;
+    lock_rebuild            = 1'b0;
     fill_sectors            = '1;
     fresh.tag               = tag_of(t_line);
     fresh.sys               = t_flit.sys_shared;
@@ -647,13 +647,13 @@ module rvm_l2_decide
             // the write of a write lock has been acknowledged and must land even when an
             // uncorrectable tag error has dropped the entry. the entry is then rebuilt with this
             // sector alone
-            rebuild = lock_dirty &&
+            lock_rebuild = lock_dirty &&
                 (entry[lock_way].tag != tag_of(t_line) || entry[lock_way].valid == '0);
-            if (rebuild) begin
+            if (lock_rebuild) begin
               next_entry[lock_way]     = '0;
               next_entry[lock_way].tag = tag_of(t_line);
             end
-            if (rebuild || (entry[lock_way].tag == tag_of(
+            if (lock_rebuild || (entry[lock_way].tag == tag_of(
                     t_line
                 ) && (lock_allocate || entry[lock_way].valid[lock_sector]))) begin
               if (lock_fix) begin

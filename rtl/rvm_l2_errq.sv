@@ -31,6 +31,11 @@ module rvm_l2_errq
   logic                                    load;
   logic         [ SOURCES-1:0]             lost;
   logic         [DropSumW-1:0]             lost_sum;
+  logic         [ SOURCES-1:0]             spill;
+  logic                                    spill_take;
+  rvm_err_rec_t                            spill_rec;
+  logic                                    urgent_valid;
+  rvm_err_rec_t                            urgent;
 
   // one queue per source, so a burst from one source cannot push out another's records
   for (genvar i = 0; i < SOURCES; i++) begin : gen_source
@@ -53,18 +58,28 @@ module rvm_l2_errq
     assign rec_room[i] = 32'(count[i]) + Reserve < DEPTH;
   end
 
-  // records of outstanding reads and writes are not bounded by the reserve, a full queue counts them
+  // records of outstanding reads and writes are not bounded by the reserve, a full queue counts them.
+  // an uncontained record that meets a full queue goes to the urgent register instead, so that the
+  // fatal error it reports is never lost to a burst of ordinary records
   always_comb begin
-    lost_sum = '0;
+    lost_sum   = '0;
+    spill_take = 1'b0;
+    spill_rec  = rec[0];
     for (int i = 0; i < SOURCES; i++) begin
-      lost[i]  = rec_valid[i] && !push_ready[i];
+      spill[i] = 1'b0;
+      if (rec_valid[i] && !push_ready[i] && rec[i].uncontained && !urgent_valid && !spill_take) begin
+        spill[i]   = 1'b1;
+        spill_take = 1'b1;
+        spill_rec  = rec[i];
+      end
+      lost[i]  = rec_valid[i] && !push_ready[i] && !spill[i];
       lost_sum = lost_sum + DropSumW'(lost[i]);
     end
   end
 
   assign dropped = RVM_ERR_DROP_W'(lost_sum);
 
-  // round robin into the output register
+  // round robin into the output register, behind the urgent record
   assign load = !err_valid || err_ready;
 
   always_comb begin
@@ -76,21 +91,33 @@ module rvm_l2_errq
       if (source >= SOURCES) source = source - SOURCES;
       if (head_valid[source]) head_take = SOURCES'(1) << source;
     end
-    if (!load) head_take = '0;
+    if (!load || urgent_valid) head_take = '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      err_valid <= 1'b0;
-      err       <= '0;
-      last      <= '0;
-    end else if (load) begin
-      err_valid <= head_take != '0;
-      for (int i = 0; i < SOURCES; i++) begin
-        if (head_take[i]) begin
-          err  <= head[i];
-          last <= SourceW'(i);
+      err_valid    <= 1'b0;
+      err          <= '0;
+      last         <= '0;
+      urgent_valid <= 1'b0;
+      urgent       <= '0;
+    end else begin
+      if (load && urgent_valid) begin
+        err_valid    <= 1'b1;
+        err          <= urgent;
+        urgent_valid <= 1'b0;
+      end else if (load) begin
+        err_valid <= head_take != '0;
+        for (int i = 0; i < SOURCES; i++) begin
+          if (head_take[i]) begin
+            err  <= head[i];
+            last <= SourceW'(i);
+          end
         end
+      end
+      if (spill_take) begin
+        urgent_valid <= 1'b1;
+        urgent       <= spill_rec;
       end
     end
   end
@@ -98,6 +125,8 @@ module rvm_l2_errq
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) 32'(lost_sum) < (1 << RVM_ERR_DROP_W))
   else $error("rvm_l2_errq: more records lost in one cycle than the drop count holds");
+  assert property (@(posedge clk) disable iff (!rst_n) spill_take |-> !urgent_valid)
+  else $error("rvm_l2_errq: urgent record overwritten");
   assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid && $stable(
       err
   ));

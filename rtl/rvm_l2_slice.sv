@@ -449,6 +449,9 @@ module rvm_l2_slice
   logic                  do_replay;
   logic                  do_park;
   logic                  lock_retry;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the coverage bind only
+  logic                  lock_rebuild;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                  lock_alloc;
   logic                  lock_alloc_fix;
   logic                  lock_alloc_allocate;
@@ -587,6 +590,7 @@ module rvm_l2_slice
       .lock_alloc_way         (lock_alloc_way),
       .lock_done              (lock_done),
       .lock_retry             (lock_retry),
+      .lock_rebuild           (lock_rebuild),
       .install_done           (install_done),
       .install_retry          (install_retry),
       .sysinv_start           (sysinv_start),
@@ -1209,10 +1213,11 @@ module rvm_l2_slice
 
   always_comb begin
     events = '0;
+    // a request counts once, at its first lookup, so an atomic that waits for a fill is one miss
     events.hit               = t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
-                             && !do_replay && lookup_hit;
+                             && !t_replay && lookup_hit;
     events.miss              = t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
-                             && !do_replay && !lookup_hit;
+                             && !t_replay && !lookup_hit;
     events.ecc_corrected = corrected_count != '0;
     events.ecc_uncorrectable = uncorrectable_count != '0;
     events.replay = replay_push;

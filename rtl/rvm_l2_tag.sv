@@ -39,6 +39,9 @@ module rvm_l2_tag
   logic                               forward_valid;
   logic [      SetW-1:0]              forward_set;
   logic [      Ways-1:0][ENTRY_W-1:0] forward_entry;
+  logic                               older_valid;
+  logic [      SetW-1:0]              older_set;
+  logic [      Ways-1:0][ENTRY_W-1:0] older_entry;
   logic [Ways*CodeW-1:0]              ram_read;
   logic [Ways*CodeW-1:0]              ram_write;
   logic                               ram_write_enable;
@@ -62,22 +65,23 @@ module rvm_l2_tag
 
   assign init_done = !sweeping;
 
-  // ram, the all-zero codeword is an invalid entry
+  // ram, the all-zero codeword is an invalid entry. an update is encoded and written in the cycle
+  // after the update stage, so the check bits are not on the update stage path
   for (genvar w = 0; w < Ways; w++) begin : gen_encode
     logic [CheckW-1:0] check;
 
     rvm_secded_enc #(
         .DATA_W(ENTRY_W)
     ) u_enc (
-        .data (write_entry[w]),
+        .data (forward_entry[w]),
         .check(check)
     );
 
-    assign ram_write[CodeW*w+:CodeW] = sweeping ? '0 : {check, write_entry[w]};
+    assign ram_write[CodeW*w+:CodeW] = sweeping ? '0 : {check, forward_entry[w]};
   end
 
-  assign ram_write_enable = sweeping || write_valid;
-  assign ram_write_set    = sweeping ? sweep_set : write_set;
+  assign ram_write_enable = sweeping || forward_valid;
+  assign ram_write_set    = sweeping ? sweep_set : forward_set;
 
   rvm_sram_1r1w #(
       .DEPTH(Sets),
@@ -106,26 +110,36 @@ module rvm_l2_tag
     );
   end
 
-  // the ram returns old data for a read in the cycle of a write, so the last update is forwarded
+  // a read misses the update being written in its own cycle and the one written in the next, so
+  // both are forwarded, the younger first
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_set     <= '0;
       forward_valid <= 1'b0;
       forward_set   <= '0;
+      older_valid   <= 1'b0;
+      older_set     <= '0;
     end else begin
       if (read_valid) stage_set <= read_set;
       forward_valid <= write_valid;
       forward_set   <= write_set;
+      older_valid   <= forward_valid;
+      older_set     <= forward_set;
     end
   end
 
   always_ff @(posedge clk) begin
     if (write_valid) forward_entry <= write_entry;
+    if (forward_valid) older_entry <= forward_entry;
   end
 
   always_comb begin
     if (forward_valid && forward_set == stage_set) begin
       entry        = forward_entry;
+      single_error = '0;
+      double_error = '0;
+    end else if (older_valid && older_set == stage_set) begin
+      entry        = older_entry;
       single_error = '0;
       double_error = '0;
     end else begin
@@ -148,7 +162,7 @@ module rvm_l2_tag
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !write_valid && !read_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !forward_valid && !read_valid)
   else $error("rvm_l2_tag: access during the reset sweep");
   assert property (@(posedge clk) disable iff (!rst_n) !sweeping |=> !sweeping);
 `endif

@@ -55,6 +55,12 @@ module rvm_l2_errq_tb #(
   int unsigned  loadable     [Sources];
   bit           last_valid;
   rvm_err_rec_t last_err;
+  // the urgent register: an uncontained record that met a full queue
+  bit           urgent_valid;
+  rvm_err_rec_t urgent;
+  bit           urgent_shown;
+  rvm_err_rec_t urgent_shown_rec;
+  int unsigned  urgent_delivered;
 
   function automatic rvm_err_rec_t make_record(int unsigned source, int unsigned number);
     rvm_err_rec_t record;
@@ -64,6 +70,11 @@ module rvm_l2_errq_tb #(
     record.index      = 4'(source);
     record.addr       = RVM_ADDR_W'(number);
     record.syndrome   = 8'(number * 7 + source);
+    // writes that no warp waits for come from the last two sources
+    if (source + 2 >= Sources && (number * 13 + source) % 5 == 0) begin
+      record.event_type  = RVM_EV_LOST_WRITE;
+      record.uncontained = 1'b1;
+    end
     return record;
   endfunction
 
@@ -98,6 +109,11 @@ module rvm_l2_errq_tb #(
     load_pending  = 1'b0;
     last_valid    = 1'b0;
     last_err      = '0;
+    urgent_valid  = 1'b0;
+    urgent        = '0;
+    urgent_shown  = 1'b0;
+    urgent_shown_rec = '0;
+    urgent_delivered = 0;
     repeat (3) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -138,8 +154,10 @@ module rvm_l2_errq_tb #(
     if (longest_stall < 2 * Depth) fail("the output never stalled long enough to fill a queue");
     if (full_cycles == 0) fail("no source queue was ever full");
     if (lost_expected == 0) fail("no record was ever dropped");
-    $display("errq: %0d records delivered, %0d dropped, longest stall %0d cycles", delivered,
-             lost_expected, longest_stall);
+    if (urgent_delivered == 0) fail("no uncontained record met a full queue");
+    if (urgent_valid) fail("an uncontained record was never delivered");
+    $display("errq: %0d records delivered, %0d dropped, %0d uncontained past a full queue, longest stall %0d cycles",
+             delivered, lost_expected, urgent_delivered, longest_stall);
     if (errors == 0) $display("errq: 1 passed, 0 failed");
     else $display("errq: 0 passed, 1 failed (%0d errors)", errors);
     $finish;
@@ -157,7 +175,10 @@ module rvm_l2_errq_tb #(
       end
 
       // the output register loads after an empty or accepted cycle and holds otherwise
-      if (load_pending) begin
+      if (load_pending && urgent_shown) begin
+        if (!err_valid || err != urgent_shown_rec) fail("urgent record not shown next");
+        else urgent_delivered++;
+      end else if (load_pending) begin
         if (err_valid) begin
           if (err.index >= Sources || expected[err.index].size() == 0) begin
             fail($sformatf("record of source %0d not expected", err.index));
@@ -179,18 +200,33 @@ module rvm_l2_errq_tb #(
         fail("output changed while stalled");
       end
 
-      // room and drops, against the queue fill before this edge
+      // room and drops, against the queue fill before this edge. the urgent record loads ahead of
+      // the queues, and only an empty urgent register takes a new one
       drops = 0;
-      for (int i = 0; i < Sources; i++) loadable[i] = expected[i].size();
-      for (int i = 0; i < Sources; i++) begin
-        if (rec_room[i] != (expected[i].size() + Reserve < Depth)) begin
-          fail($sformatf("source %0d: room %0b with %0d queued", i, rec_room[i], expected[i].size()));
+      urgent_shown = (!err_valid || err_ready) && urgent_valid;
+      if (urgent_shown) urgent_shown_rec = urgent;
+      for (int i = 0; i < Sources; i++) loadable[i] = urgent_valid ? 0 : expected[i].size();
+      begin
+        bit taken;
+        taken = 1'b0;
+        for (int i = 0; i < Sources; i++) begin
+          if (rec_room[i] != (expected[i].size() + Reserve < Depth)) begin
+            fail($sformatf("source %0d: room %0b with %0d queued", i, rec_room[i], expected[i].size()));
+          end
+          if (expected[i].size() == Depth) full_cycles++;
+          if (rec_valid[i]) begin
+            if (expected[i].size() != Depth) begin
+              expected[i].push_back(int'(rec[i].addr));
+            end else if (rec[i].uncontained && !urgent_valid && !taken) begin
+              taken  = 1'b1;
+              urgent = rec[i];
+            end else begin
+              drops++;
+            end
+          end
         end
-        if (expected[i].size() == Depth) full_cycles++;
-        if (rec_valid[i]) begin
-          if (expected[i].size() == Depth) drops++;
-          else expected[i].push_back(int'(rec[i].addr));
-        end
+        if (urgent_shown) urgent_valid = 1'b0;
+        if (taken) urgent_valid = 1'b1;
       end
       if (dropped != RVM_ERR_DROP_W'(drops)) fail($sformatf("dropped %0d, expected %0d", dropped, drops));
       lost_expected += drops;

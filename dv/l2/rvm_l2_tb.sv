@@ -1014,24 +1014,30 @@ module rvm_l2_tb;
   // a double-bit tag error between the read and the write of an acknowledged read-modify-write
   rvm_line_t   window_line;
   bit          window_armed;
-  bit          window_hit;
+  int unsigned window_wait;
+  bit          window_record;
   int unsigned window_set;
   int unsigned window_way;
   int unsigned window_flips;
 
+  // the flip lands after the tag write of the update stage, which reaches the ram a cycle later
   always @(negedge clk) begin
-    if (window_hit) begin
-      flip_tag(line_in_set(window_set, 0), int'(window_way), 20);
-      flip_tag(line_in_set(window_set, 0), int'(window_way), 30);
-      expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(window_set * 16 + window_way), 1'b0);
-      window_hit = 1'b0;
-      window_flips++;
+    if (window_wait != 0) begin
+      window_wait--;
+      if (window_wait == 0) begin
+        flip_tag(line_in_set(window_set, 0), int'(window_way), 20);
+        flip_tag(line_in_set(window_set, 0), int'(window_way), 30);
+        if (window_record) begin
+          expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(window_set * 16 + window_way), 1'b0);
+        end
+        window_flips++;
+      end
     end
     if (window_armed && dut.t_valid && dut.t_kind == rvm_l2_pkg::PASS_REQ && dut.lock_alloc
         && dut.t_line == window_line) begin
       window_set   = int'(dut.t_set);
       window_way   = int'(dut.lock_alloc_way);
-      window_hit   = 1'b1;
+      window_wait  = 2;
       window_armed = 1'b0;
     end
   end
@@ -1044,9 +1050,10 @@ module rvm_l2_tb;
     line = line_in_set(13, 1);
     issue_read(line, 4'hf, RVM_POL_NORMAL);
     drain();
-    flips        = window_flips;
-    window_line  = line;
-    window_armed = 1'b1;
+    flips         = window_flips;
+    window_line   = line;
+    window_record = 1'b1;
+    window_armed  = 1'b1;
     issue_write(line, 2'd1, 32'h00ff_f00f, random_data(), RVM_POL_NORMAL);
     drain();
     check_records();
@@ -1057,15 +1064,18 @@ module rvm_l2_tb;
     issue_read(line, 4'hf, RVM_POL_NORMAL);
     drain();
 
-    // full-sector write that allocates the way of a dirty victim
+    // full-sector write that allocates the way of a dirty victim. its lock pass reads the set while
+    // the new entry is still being written, takes the forwarded entry and writes the whole set again,
+    // so the flip is overwritten without a record and the written data survives
     for (int t = 1; t <= CFG.l2_ways; t++) begin
       issue_write(line_in_set(14, t), 2'd2, '1, random_data(), RVM_POL_NORMAL);
     end
     drain();
-    line         = line_in_set(14, CFG.l2_ways + 1);
-    flips        = window_flips;
-    window_line  = line;
-    window_armed = 1'b1;
+    line          = line_in_set(14, CFG.l2_ways + 1);
+    flips         = window_flips;
+    window_line   = line;
+    window_record = 1'b0;
+    window_armed  = 1'b1;
     issue_write(line, 2'd3, '1, random_data(), RVM_POL_NORMAL);
     drain();
     if (window_flips != flips + 1) begin
