@@ -111,14 +111,28 @@ Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
    and writes every result back to the array.
 
-Tag write
-   The update stage registers the new entries of its set, and the tag unit
-   encodes and writes them one cycle later. A pass therefore reads a set that
-   can miss two updates (the one written in the cycle of its read and the one
-   made by the pass just ahead of it), and the tag unit forwards both, the
-   younger first, with no error flags. The update stage still checks the tag
-   code, compares, looks up the MSHRs, the write-back buffer, the replay
-   queue and the locks and chooses the victim in one cycle.
+Update stage timing
+   Several inputs of the update stage are prepared a cycle early so that its
+   path starts at registers and ends at registers:
+
+   * Every pass writes its set back, changed or not. The update stage only
+     registers the new entries, and the tag unit encodes and writes them one
+     cycle later.
+   * A pass reads a set that can miss two updates: the one written in the
+     cycle of its read and the one made by the pass just ahead of it. The tag
+     unit forwards both, the younger first, with no error flags. Because every
+     pass writes, the set compares for this choice are made in the cycle of
+     the read and registered.
+   * The staged install of the miss handler (line, way, valid, dirty and
+     poison masks, failed bytes) is registered when the install pass is
+     issued. The miss handler keeps it unchanged during the install, except
+     that a system invalidation in the issue cycle closes a system-shared
+     entry to installing, which the register takes into account.
+   * The hit, miss and replay events leave the slice through a register.
+
+   The update stage still checks the tag code, compares, looks up the MSHRs,
+   the write-back buffer, the replay queue and the locks, chooses the victim
+   and decides in one cycle.
 
 System-shared atomics
    An atomic to a system-shared line takes a free write-back buffer entry in the

@@ -187,10 +187,11 @@ module rvm_l2_amo_path
   assign result_sector = result.key.sector;
   assign result_data   = result.sector_data;
 
-  // write-through tags, in op order as the results
+  // write-through tags, in op order as the results. every op in the unit holds one of the slots,
+  // and the queue is sized for all of them because a push does not see a pop of the same cycle
   rvm_fifo #(
       .T    (through_t),
-      .DEPTH(4)
+      .DEPTH(Slots)
   ) u_through (
       .clk       (clk),
       .rst_n     (rst_n),

@@ -440,6 +440,31 @@ module rvm_l2_slice
 
   assign install_issue = a_install;
 
+  // the staged install is taken at issue, because the miss handler selects it by a wide index late
+  // in the cycle. it does not change while the install pass is in flight, except that a system
+  // invalidation in the issue cycle closes a system-shared entry to installing
+  rvm_line_t                             t_install_line;
+  logic                                  t_install_enable;
+  logic             [          WayW-1:0] t_install_way;
+  logic                                  t_install_sys;
+  rvm_sector_mask_t                      t_install_sectors;
+  rvm_sector_mask_t                      t_install_dirty;
+  rvm_sector_mask_t                      t_install_poison;
+  logic             [RVM_LINE_BYTES-1:0] t_install_failed_bytes;
+
+  always_ff @(posedge clk) begin
+    if (a_install) begin
+      t_install_line         <= install_line;
+      t_install_enable       <= install_enable && !(mshr_close_sys && install_sys);
+      t_install_way          <= install_way;
+      t_install_sys          <= install_sys;
+      t_install_sectors      <= install_sectors;
+      t_install_dirty        <= install_dirty;
+      t_install_poison       <= install_poison;
+      t_install_failed_bytes <= install_failed_bytes;
+    end
+  end
+
 
   // update stage
   tag_entry_t [Ways-1:0] entry;
@@ -469,7 +494,7 @@ module rvm_l2_slice
     t_line = t_flit.line;
     unique case (t_kind)
       PASS_LOCK:    t_line = lock_pass_line;
-      PASS_INSTALL: t_line = install_line;
+      PASS_INSTALL: t_line = t_install_line;
       default:      t_line = t_flit.line;
     endcase
   end
@@ -535,13 +560,13 @@ module rvm_l2_slice
       .lock_dirty             (lock_pass_dirty),
       .lock_poison            (lock_pass_poison),
       .lock_data              (lock_pass_data),
-      .install_enable         (install_enable),
-      .install_failed_bytes   (install_failed_bytes),
-      .install_way            (install_way),
-      .install_sys            (install_sys),
-      .install_sectors        (install_sectors),
-      .install_dirty          (install_dirty),
-      .install_poison         (install_poison),
+      .install_enable         (t_install_enable),
+      .install_failed_bytes   (t_install_failed_bytes),
+      .install_way            (t_install_way),
+      .install_sys            (t_install_sys),
+      .install_sectors        (t_install_sectors),
+      .install_dirty          (t_install_dirty),
+      .install_poison         (t_install_poison),
       .install_data           (install_data),
       .sweep_active           (sweep_active),
       .maint_way              (maint_pass_way),
@@ -599,7 +624,8 @@ module rvm_l2_slice
       .sweep_finish           (sweep_finish)
   );
 
-  assign tag_write = t_valid && (tag_error || next_entry != entry);
+  // every pass writes its set back, which keeps a wide compare of the new entries off the path
+  assign tag_write = t_valid;
   always_comb begin
     for (int w = 0; w < Ways; w++) tag_write_entry[w] = next_entry[w];
   end
@@ -1211,16 +1237,34 @@ module rvm_l2_slice
   assign maint_lost     = wb_err_valid && wb_err.event_type == RVM_EV_LOST_WRITE;
   assign tag_rec_double = tag_rec.event_type == RVM_EV_TAG_DOUBLE;
 
+  // the lookup events leave through a register, because they are decided late in the update stage.
+  // the others already come from counters
+  logic lookup_event_hit;
+  logic lookup_event_miss;
+  logic lookup_event_replay;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_event_hit    <= 1'b0;
+      lookup_event_miss   <= 1'b0;
+      lookup_event_replay <= 1'b0;
+    end else begin
+      lookup_event_hit    <= t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
+                           && !t_replay && lookup_hit;
+      lookup_event_miss   <= t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
+                           && !t_replay && !lookup_hit;
+      lookup_event_replay <= replay_push;
+    end
+  end
+
   always_comb begin
     events = '0;
     // a request counts once, at its first lookup, so an atomic that waits for a fill is one miss
-    events.hit               = t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
-                             && !t_replay && lookup_hit;
-    events.miss              = t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
-                             && !t_replay && !lookup_hit;
+    events.hit = lookup_event_hit;
+    events.miss = lookup_event_miss;
     events.ecc_corrected = corrected_count != '0;
     events.ecc_uncorrectable = uncorrectable_count != '0;
-    events.replay = replay_push;
+    events.replay = lookup_event_replay;
     events.maint_error = maint_error_count != '0;
     events.scrub_pass = scrub_walk_done;
     events.scrub_corrected = scrub_corrected_count != '0;
@@ -1238,6 +1282,13 @@ module rvm_l2_slice
         |-> !d_stage.sectors[amo_busy_key[i].sector])
     else $error("rvm_l2_slice: array access to a sector with an atomic in flight");
   end
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && t_kind == PASS_INSTALL |-> install_line == t_install_line
+      && install_enable == t_install_enable && install_way == t_install_way
+      && install_sys == t_install_sys && install_sectors == t_install_sectors
+      && install_dirty == t_install_dirty && install_poison == t_install_poison
+      && install_failed_bytes == t_install_failed_bytes)
+  else $error("rvm_l2_slice: staged install changed between its issue and its update stage");
   assert property (@(posedge clk) disable iff (!rst_n) through_valid |-> !(r_valid && r_stage.wb_line))
   else $error("rvm_l2_slice: atomic write-through met a buffer line write");
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_count < JobCountW'(Jobs))

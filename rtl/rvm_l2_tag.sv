@@ -40,6 +40,8 @@ module rvm_l2_tag
   logic [      SetW-1:0]              forward_set;
   logic [      Ways-1:0][ENTRY_W-1:0] forward_entry;
   logic                               older_valid;
+  logic                               forward_hit;
+  logic                               older_hit;
   logic [      SetW-1:0]              older_set;
   logic [      Ways-1:0][ENTRY_W-1:0] older_entry;
   logic [Ways*CodeW-1:0]              ram_read;
@@ -111,7 +113,8 @@ module rvm_l2_tag
   end
 
   // a read misses the update being written in its own cycle and the one written in the next, so
-  // both are forwarded, the younger first
+  // both are forwarded, the younger first. the set compares are made in the cycle of the read, which
+  // needs the write of the update stage known early (it writes on every pass)
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_set     <= '0;
@@ -119,12 +122,16 @@ module rvm_l2_tag
       forward_set   <= '0;
       older_valid   <= 1'b0;
       older_set     <= '0;
+      forward_hit   <= 1'b0;
+      older_hit     <= 1'b0;
     end else begin
       if (read_valid) stage_set <= read_set;
       forward_valid <= write_valid;
       forward_set   <= write_set;
       older_valid   <= forward_valid;
       older_set     <= forward_set;
+      forward_hit   <= write_valid && write_set == read_set;
+      older_hit     <= forward_valid && forward_set == read_set;
     end
   end
 
@@ -134,11 +141,11 @@ module rvm_l2_tag
   end
 
   always_comb begin
-    if (forward_valid && forward_set == stage_set) begin
+    if (forward_hit) begin
       entry        = forward_entry;
       single_error = '0;
       double_error = '0;
-    end else if (older_valid && older_set == stage_set) begin
+    end else if (older_hit) begin
       entry        = older_entry;
       single_error = '0;
       double_error = '0;
@@ -165,6 +172,11 @@ module rvm_l2_tag
   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !forward_valid && !read_valid)
   else $error("rvm_l2_tag: access during the reset sweep");
   assert property (@(posedge clk) disable iff (!rst_n) !sweeping |=> !sweeping);
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      read_valid
+  ) |-> forward_hit == (forward_valid && forward_set == stage_set) &&
+      older_hit == (older_valid && older_set == stage_set))
+  else $error("rvm_l2_tag: forward select made at the read disagrees with the stage set");
 `endif
 
 endmodule
