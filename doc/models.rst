@@ -130,16 +130,16 @@ Results
      - 1 s
      - no error, no deadlock
    * - pipeline model
-     - 1,225,306
-     - 3,797,291
-     - 13 s
+     - 10,631,526
+     - 34,569,101
+     - 106 s
      - no error, no deadlock
 
-Times are those the verifiers report, on eight threads. Generating and
-compiling each verifier takes about 40 seconds. The message model was also
-run by hand with one constant changed, outside ``make model``, and found no
-error with one request credit (18,507 states) and with one L2 MSHR per slice
-(17,537 states).
+Times are those the verifiers report, on eight threads of a machine shared
+with other jobs. Generating and compiling each verifier takes about 40
+seconds. The message model was also run by hand with one constant changed,
+outside ``make model``, and found no error with one request credit (18,507
+states) and with one L2 MSHR per slice (17,537 states).
 
 Faulty variants
 ---------------
@@ -182,7 +182,7 @@ every successor fails a check.
      - resident copy, load hit
    * - ``FORWARD_C``
      - C compares the tag read in T, without the tag writes of H
-     - load hit and store update of a way holding another line
+     - resident copy, load hit and store update of a way holding another line
    * - ``COUNT_AT_EMIT``
      - the write counter counts a write when it leaves the L1
      - release check
