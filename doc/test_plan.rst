@@ -135,6 +135,11 @@ Tests
    * - ``l2_waiters``
      - 143
      - stores and loads of both SMs meeting one L2 miss while reads are held
+   * - ``l2_waiters_all_sms``
+     - 149, 218 (full)
+     - every SM reads one line of a cold slice while reads are held, with a
+       line load and DEV loads of its own, more requests than one L2 miss
+       holds as waiters. Every lane is compared with memory
    * - ``port_sector_limit``
      - 144
      - full-line misses of both SMs with slow memory, until the port holds its
@@ -197,8 +202,13 @@ Tests
    * - ``sys_atomics``
      - 306
      - atomics of every operation and scope to system-shared lines: old value,
-       memory and AXI write response before the answer, and a counter from
-       every SM after system releases
+       memory and AXI write response before the answer, W strobes only on the
+       atomic's word, and a counter from every SM after system releases. A
+       write back all then writes none of these lines. A write-through that
+       fails once is retried with one record, and one that fails three times
+       keeps the old value and status, reports ``RVM_ERR_WRITE`` at the next
+       SYS release and leaves memory unchanged, while the L2 keeps the new
+       value until a SYS acquire
    * - ``scrub_single``, ``scrub_double``
      - 307, 308
      - patrol scrubber with no traffic and a flip on every L2 data read: a
@@ -208,6 +218,32 @@ Tests
      - 309
      - scrubber under random traffic with single and double flips, ECC
        counters against the records read
+   * - ``scrub_store_race``
+     - 315
+     - partial stores of 32 warps to a few dirty lines of each slice through
+       a whole scrub pass, a single flip on every L2 data read. Memory after
+       a write back all must hold every store, and the corrected counters
+       must match the records
+   * - ``scrub_dirty_double``
+     - 316
+     - double flips on every L2 data read of dirty lines that only the
+       scrubber reads: one ``ECC_DOUBLE`` per sector, no record for later
+       loads, which get ``RVM_ERR_DATA``, and a write back all with WUSER on
+       every beat, one ``POISON_WRITE`` and one ``MAINT_STATUS.ERRORS`` count
+       per line
+   * - ``scrub_tag_single``, ``scrub_tag_double``
+     - 317, 318
+     - flips on L2 tag reads found by the scrubber alone, with clean and (for
+       single flips) dirty lines resident. Tag records of a slice, the scrub
+       counters against the records, no ``FATAL``, then every line read back
+       and compared in memory after a write back all
+   * - ``tag_merge_drop``
+     - 319
+     - 48 rounds of a partial store merging into a valid sector while eight
+       loads of other lines of the set read the tag row, with a double flip
+       on every tag read. The store's own DEV load must return it, unless an
+       ``UNCONTAINED`` tag record of the slice was made in the round (no line
+       is dirty when a round starts)
    * - ``event_counters``
      - 310
      - counters against the testbench's own counts (cold and repeated L1
@@ -308,7 +344,7 @@ no test hit is marked as missed.
      - ``rvm_cover_l2_replay.cov_replay_not_empty``, ``cov_replay_full``,
        ``rvm_cover_l2_slice.cov_l2_replay_pass``
    * - L2 miss handling and write-back buffer
-     - ``partial_uncached``, ``write_order``, ``random``. ``cov_l2_waiters_full`` missed
+     - ``partial_uncached``, ``write_order``, ``random``, ``l2_waiters_all_sms``
      - ``rvm_cover_l2_mshr.cov_l2_mshr_full``, ``cov_l2_waiters_full``,
        ``rvm_cover_l2_slice.cov_l2_miss_mshr_full``, ``cov_read_wbuf_hit``,
        ``rvm_cover_l2_wbuf.cov_wbuf_full``, ``cov_wbuf_hit``

@@ -206,8 +206,7 @@ class rvm_tb_axi;
     if (len > 3) env.fail($sformatf("axi%0d %s len %0d above 3", index, channel, len));
     if (size != RVM_AXI_SIZE_32B) env.fail($sformatf("axi%0d %s size %0d", index, channel, size));
     if (burst != RVM_AXI_INCR) env.fail($sformatf("axi%0d %s burst %0d", index, channel, burst));
-    if (addr[4:0] != 0)
-      env.fail($sformatf("axi%0d %s address %h unaligned", index, channel, addr));
+    if (addr[4:0] != 0) env.fail($sformatf("axi%0d %s address %h unaligned", index, channel, addr));
     if (int'(addr[6:5]) + int'(len) > 3)
       env.fail($sformatf("axi%0d %s burst at %h len %0d crosses a line", index, channel, addr, len
                ));
@@ -277,9 +276,8 @@ class rvm_tb_axi;
       wr.id = aw_in.id;
       wr.addr = aw_in.addr;
       wr.beats = 3'(aw_in.len + 1);
-      slice =
-          int'(rvm_slice_of(rvm_line_t'(aw_in.addr >> 7), env.hash_active, env.slice_bits,
-                            env.set_bits));
+      slice = int'(rvm_slice_of(rvm_line_t'(aw_in.addr >> 7), env.hash_active, env.slice_bits,
+                                env.set_bits));
       if (aw_in.id[7:5] != 0 || aw_in.id[4] != slice[0])
         env.fail($sformatf("axi%0d AWID %h for slice %0d", index, aw_in.id, slice));
       foreach (aws[i])
@@ -315,7 +313,7 @@ class rvm_tb_axi;
         aws[i].data[256*s+:256] = beat.data;
         aws[i].strb[32*s+:32] = beat.strb;
         aws[i].user[s] = beat.user;
-        env.log_write_beat(longint'(aws[i].addr) + 32 * s, beat.user, &beat.strb);
+        env.log_write_beat(longint'(aws[i].addr) + 32 * s, beat.user, beat.strb);
         aws[i].received++;
         if (beat.last != (aws[i].received == aws[i].beats))
           env.fail($sformatf(

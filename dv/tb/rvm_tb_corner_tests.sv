@@ -11,6 +11,7 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
       "l1_parity_order": l1_parity_order();
       "l1_waiters": l1_waiters();
       "l2_waiters": l2_waiters();
+      "l2_waiters_all_sms": l2_waiters_all_sms();
       "port_sector_limit": port_sector_limit();
       "err_storm": err_storm(0);
       "err_storm_ecc": err_storm(1);
@@ -46,7 +47,9 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
 
   task wait_fences(int sm, int first_warp, int warps, int want, int limit);
     longint unsigned start = env.cycle;
-    while (fences_open(sm, first_warp, warps) != want && env.cycle - start < limit)
+    while (fences_open(
+        sm, first_warp, warps
+    ) != want && env.cycle - start < limit)
       env.wait_cycles(1);
   endtask
 
@@ -59,8 +62,7 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
       env.fail("no release waited for an acknowledgment or a load");
     if (env.release_latency_max > 12)
       env.fail($sformatf(
-               "release answered %0d cycles late: %s", env.release_latency_max, env.release_worst
-               ));
+               "release answered %0d cycles late: %s", env.release_latency_max, env.release_worst));
   endtask
 
   // every warp of sm0 releases in the same window while load data streams on its port
@@ -97,8 +99,8 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
       hold_axi(1, 0);
       wait_fences(0, 0, warps, warps, 3000);
       open = fences_open(0, 0, warps);
-      env.note($sformatf("round %0d: %0d of %0d fences open when reads are let go", r, open,
-                         warps));
+      env.note($sformatf("round %0d: %0d of %0d fences open when reads are let go", r, open, warps
+               ));
       if (open < warps / 2) env.fail($sformatf("round %0d: only %0d fences open", r, open));
       hold_axi(0, 0);
       while (parked(0, warps) != warps) env.wait_cycles(1);
@@ -144,9 +146,12 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
     p.add(fence);
     env.start_prog(0, releasing, p);
     env.wait_cycles(600);
-    env.note($sformatf("behind the stall: store %s, fence %s, blocked load %s",
-                       st.done ? "answered" : "waiting", fence.done ? "answered" : "waiting",
-                       blocked.done ? "answered" : "waiting"));
+    env.note($sformatf(
+             "behind the stall: store %s, fence %s, blocked load %s",
+             st.done ? "answered" : "waiting",
+             fence.done ? "answered" : "waiting",
+             blocked.done ? "answered" : "waiting"
+             ));
     hold_axi(0, 0);
     env.wait_idle();
     if (!fence.done) env.fail("the release behind the stalled request was not answered");
@@ -195,9 +200,14 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
       for (int i = 0; i < RVM_LANES; i++) begin
         logic [63:0] want = (expect_value[k] + 64'(i)) & 64'hFFFF_FFFF;
         if (loads[k].result_err[i] != RVM_ERR_NONE || loads[k].result[i] != want) begin
-          env.fail($sformatf("%s: lane %0d err %0d data %h, expected %h from before the next store",
-                             loads[k].describe(), i, loads[k].result_err[i], loads[k].result[i],
-                             want));
+          env.fail($sformatf(
+                   "%s: lane %0d err %0d data %h, expected %h from before the next store",
+                   loads[k].describe(),
+                   i,
+                   loads[k].result_err[i],
+                   loads[k].result[i],
+                   want
+                   ));
           break;
         end
       end
@@ -245,7 +255,8 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
     end
     env.wait_cycles(400);
     foreach (loads[k])
-    if (loads[k].done) env.fail($sformatf("%s answered while reads were held", loads[k].describe()));
+      if (loads[k].done)
+        env.fail($sformatf("%s answered while reads were held", loads[k].describe()));
     hold_axi(0, 0);
     env.wait_idle();
     if (env.axis[0].reads_accepted == 0) env.fail("no read reached memory");
@@ -268,8 +279,14 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
       for (int w = 1; w <= 12; w++) begin
         rvm_tb_prog p = new();
         int lane = (s * 12 + w) % RVM_LANES;
-        p.add(one_lane(RVM_OP_STORE, line + 4 * lane, 2, RVM_SCOPE_WG, RVM_POL_NORMAL,
-                       64'(32'hC0DE_0000 + s * 256 + w)));
+        p.add(one_lane(
+              RVM_OP_STORE,
+              line + 4 * lane,
+              2,
+              RVM_SCOPE_WG,
+              RVM_POL_NORMAL,
+              64'(32'hC0DE_0000 + s * 256 + w)
+              ));
         env.start_prog(s, w, p);
       end
       begin
@@ -281,9 +298,13 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
       // loads that bypass the L1, each a request of its own at the slice
       for (int w = 21; w < 33; w++) begin
         rvm_tb_prog p = new();
-        p.add(one_lane(RVM_OP_LOAD, line + 4 * (w % RVM_LANES), 2,
-                       (w % 2 != 0) ? RVM_SCOPE_DEV : RVM_SCOPE_WG,
-                       (w % 2 != 0) ? RVM_POL_NORMAL : RVM_POL_UNCACHED));
+        p.add(one_lane(
+              RVM_OP_LOAD,
+              line + 4 * (w % RVM_LANES),
+              2,
+              (w % 2 != 0) ? RVM_SCOPE_DEV : RVM_SCOPE_WG,
+              (w % 2 != 0) ? RVM_POL_NORMAL : RVM_POL_UNCACHED
+              ));
         env.start_prog(s, w, p);
       end
     end
@@ -291,6 +312,53 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
     if (first.done) env.fail("the first load was answered while reads were held");
     hold_axi(0, 0);
     env.wait_idle();
+  endtask
+
+  // every SM reads one line of a cold slice while its read is held, loads only
+  task l2_waiters_all_sms();
+    int slice = env.num_slices - 1;
+    int per_sm = (24 + env.num_sms - 1) / env.num_sms;
+    longint unsigned line = line_in_slice(40'h00_0128_0000, slice, 0);
+    rvm_tb_op first;
+    rvm_tb_op loads[$];
+    env.set_backpressure(0, 100, 100);
+    hold_axi(1, 0);
+    first = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
+    env.start_prog(0, 0, one_item(first));
+    loads.push_back(first);
+    env.wait_cycles(60);
+
+    // one L1 miss per SM, and DEV loads that each reach the slice on their own
+    for (int s = 0; s < env.num_sms; s++) begin
+      rvm_tb_op ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
+      env.start_prog(s, 1, one_item(ld));
+      loads.push_back(ld);
+      for (int k = 0; k < per_sm; k++) begin
+        rvm_tb_op dev = one_lane(RVM_OP_LOAD, line + 8 * ((s * per_sm + k) % 16), 3, RVM_SCOPE_DEV);
+        env.start_prog(s, 2 + k, one_item(dev));
+        loads.push_back(dev);
+      end
+    end
+    env.wait_cycles(400);
+    foreach (loads[k])
+      if (loads[k].done)
+        env.fail($sformatf("%s answered while reads were held", loads[k].describe()));
+    hold_axi(0, 0);
+    env.wait_idle();
+
+    // nothing writes the line, so every lane returns the memory image
+    foreach (loads[k]) begin
+      for (int i = 0; i < RVM_LANES; i++) begin
+        longint unsigned addr;
+        int n;
+        if (!loads[k].req.lane_mask[i]) continue;
+        addr = longint'(loads[k].req.lane[i].addr);
+        n = size_bytes(loads[k].req.size);
+        env.expect_lane(loads[k], i, RVM_ERR_NONE, memory_word(addr, n), 1, $sformatf(
+                        "load %0d of line %h", k, line));
+      end
+    end
+    if (env.axis[slice/2].reads_accepted == 0) env.fail("no read reached the slice's port");
   endtask
 
   // enough full-line misses of both SMs to exceed the read sectors one port may have in flight
@@ -314,8 +382,8 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
       env.axis[i].latency = AXI_LATENCY;
       env.axis[i].latency_random = AXI_LATENCY_RANDOM;
     end
-    env.note($sformatf("most read sectors in flight on one port: %0d of %0d", peak,
-                       env.rd_sectors));
+    env.note($sformatf("most read sectors in flight on one port: %0d of %0d", peak, env.rd_sectors
+             ));
     if (peak < int'(env.rd_sectors))
       env.fail($sformatf("no port reached %0d read sectors in flight", env.rd_sectors));
   endtask
@@ -370,23 +438,32 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
     malformed_in_order(recs);
     env.note($sformatf(
              "caused %0d MALFORMED and %0d AXI_READ or POISON_READ records, read %0d of them, %0d ECC and %0d other, %0d dropped",
-             malformed, axi_records, read, ecc, other, dropped[15:0]));
-    if (expected < 2 * 16) env.fail($sformatf("only %0d records caused, the queue never filled", expected));
+             malformed,
+             axi_records,
+             read,
+             ecc,
+             other,
+             dropped[15:0]
+             ));
+    if (expected < 2 * 16)
+      env.fail($sformatf("only %0d records caused, the queue never filled", expected));
     if (dropped[15:0] == 0) env.fail("no record dropped, the storm did not overflow the queue");
     if (other != 0) env.fail($sformatf("%0d records of events the test did not cause", other));
     if (!with_ecc && ecc != 0) env.fail($sformatf("%0d ECC records without flips", ecc));
     if (!with_ecc && read + dropped[15:0] != expected)
-      env.fail($sformatf("%0d records read and %0d dropped, %0d caused", read, dropped[15:0],
-                         expected));
+      env.fail($sformatf(
+               "%0d records read and %0d dropped, %0d caused", read, dropped[15:0], expected));
 
     // the flips are made inside the RAM models, so ECC records are counted only as the surplus
     if (with_ecc) begin
       int surplus = int'(read + ecc + dropped[15:0]) - int'(expected);
-      env.note($sformatf("%0d records beyond those caused, %0d of them ECC records read", surplus,
-                         ecc));
+      env.note($sformatf(
+               "%0d records beyond those caused, %0d of them ECC records read", surplus, ecc));
       if (read > expected || surplus < int'(ecc))
-        env.fail($sformatf("%0d records read, %0d ECC, %0d dropped, %0d caused", read, ecc,
-                           dropped[15:0], expected));
+        env.fail(
+            $sformatf(
+            "%0d records read, %0d ECC, %0d dropped, %0d caused", read, ecc, dropped[15:0], expected
+            ));
       if (surplus <= 0) env.fail("no ECC record made");
     end
     env.check_slice_records();
@@ -412,8 +489,13 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
             want.syndrome == r.syndrome;
       end
       if (!found)
-        env.fail($sformatf("sm%0d MALFORMED record warp %0d addr %h code %0d out of order or not caused",
-                           s, r.warp, r.addr, r.syndrome));
+        env.fail($sformatf(
+                 "sm%0d MALFORMED record warp %0d addr %h code %0d out of order or not caused",
+                 s,
+                 r.warp,
+                 r.addr,
+                 r.syndrome
+                 ));
     end
   endfunction
 
@@ -444,7 +526,7 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
       rvm_tb_prog spin = new();
       rvm_tb_prog p = new();
       logic [63:0] host_value = 64'h0;
-      warm.req.sys_shared = 1;
+      warm.req.sys_shared  = 1;
       after.req.sys_shared = 1;
       env.run_op(other, 3, warm);
 
@@ -516,9 +598,12 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
     for (int n = 0; n < 3; n++) begin
       ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
       env.run_op(0, 41, ld);
-      if (!data_sectors(ld)[k])
-        env.fail($sformatf("read %0d of poisoned sector %h from the write-back buffer without DATA",
-                           n, line + 32 * k));
+      if (!data_sectors(ld) [k])
+        env.fail($sformatf(
+                 "read %0d of poisoned sector %h from the write-back buffer without DATA",
+                 n,
+                 line + 32 * k
+                 ));
     end
     if (env.written_sector.size() != 0 && last_write(line + 32 * k, 0) >= 0)
       env.note("the victim was written before the reads, so they may not have been forwarded");
@@ -527,8 +612,8 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
     env.stop_collector();
     env.show_records();
     foreach (env.seen_records[i])
-    if (env.seen_records[i].event_type == RVM_EV_ECC_DOUBLE)
-      env.note($sformatf("ECC_DOUBLE record of sector %h", env.seen_records[i].addr));
+      if (env.seen_records[i].event_type == RVM_EV_ECC_DOUBLE)
+        env.note($sformatf("ECC_DOUBLE record of sector %h", env.seen_records[i].addr));
     env.check_data_lanes();
   endtask
 endclass

@@ -70,6 +70,7 @@ class rvm_tb_env;
   longint unsigned written_sector[$];
   bit written_user[$];
   bit written_full[$];
+  logic [31:0] written_strb[$];
   longint unsigned written_cycle[$];
 
   // throughput counters
@@ -272,11 +273,12 @@ class rvm_tb_env;
         "%s lane %0d addr %h at cycle %0d", op.describe(), lane, op.req.lane[lane].addr, cycle));
   endfunction
 
-  function void log_write_beat(longint unsigned sector, bit user, bit full);
+  function void log_write_beat(longint unsigned sector, bit user, logic [31:0] strb);
     if (!log_writes) return;
     written_sector.push_back(sector);
     written_user.push_back(user);
-    written_full.push_back(full);
+    written_full.push_back(&strb);
+    written_strb.push_back(strb);
     written_cycle.push_back(cycle);
   endfunction
 
@@ -504,10 +506,9 @@ class rvm_tb_env;
     while (busy()) begin
       @(tick);
       if (cycle - start > limit) begin
-        fail(
-            $sformatf(
-            "traffic not finished after %0d cycles, %0d requests outstanding", limit, sb.pending()
-            ));
+        fail($sformatf(
+             "traffic not finished after %0d cycles, %0d requests outstanding", limit, sb.pending()
+             ));
         return;
       end
     end

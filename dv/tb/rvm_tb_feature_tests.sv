@@ -67,6 +67,11 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
       "scrub_single": scrub_idle(0);
       "scrub_double": scrub_idle(1);
       "scrub_traffic": scrub_traffic();
+      "scrub_store_race": scrub_store_race();
+      "scrub_dirty_double": scrub_dirty_double();
+      "scrub_tag_single": scrub_tags(0);
+      "scrub_tag_double": scrub_tags(1);
+      "tag_merge_drop": tag_merge_drop();
       "event_counters": event_counters();
       "irq_sources": irq_sources();
       "reset_mid_sweep": reset_mid_feature(0);
@@ -655,6 +660,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     logic [31:0] start_value;
     int adds = 0;
     env.set_backpressure(0, 100, 100);
+    env.log_writes = 1;
     start_watch();
 
     // exact old values and memory after each response, one warp per word
@@ -694,6 +700,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
                    word,
                    words[word]
                    ));
+        amo_write_mask(word, wide ? 8 : 4, issued, $sformatf("system-shared atomic %0d", n));
         if (watch.writes(line_addr) == writes_before)
           env.fail($sformatf("system-shared atomic %0d answered without an AXI write", n));
         else if (!watch.last_write_response.exists(
@@ -733,6 +740,137 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
                adds,
                start_value
                ));
+
+    // the lines stay clean, so a write-back of everything writes none of them
+    begin
+      int unsigned writes_before[longint unsigned];
+      for (int s = 0; s < env.num_sms; s++)
+      writes_before[base+128*s] = watch.writes(base + 128 * s);
+      writes_before[counter] = watch.writes(counter);
+      maint_run(RVM_MAINT_WB_ALL, 0, "write back all after system-shared atomics");
+      foreach (writes_before[line_addr])
+      if (watch.writes(line_addr) != writes_before[line_addr])
+        env.fail($sformatf(
+                 "write back all wrote line %h, which only system-shared atomics wrote", line_addr
+                 ));
+    end
+    sys_atomic_write_errors(base + 40'h1000);
+  endtask
+
+  // every W beat of the word's line since a cycle writes only bytes of that word
+  function void amo_write_mask(longint unsigned word, int bytes, longint unsigned after,
+                               string what);
+    logic [31:0] allowed = ((32'd1 << bytes) - 1) << (word % 32);
+    int beats = 0;
+    foreach (env.written_sector[i]) begin
+      if (env.written_cycle[i] <= after || env.written_sector[i] != (word & ~longint'(31)))
+        continue;
+      beats++;
+      if (env.written_strb[i] == 0 || (env.written_strb[i] & ~allowed) != 0)
+        env.fail($sformatf(
+                 "%s: W beat of sector %h with strobes %h, only %h may be written",
+                 what,
+                 env.written_sector[i],
+                 env.written_strb[i],
+                 allowed
+                 ));
+    end
+    if (beats == 0) env.fail($sformatf("%s: no W beat for word %h", what, word));
+  endfunction
+
+  // a write-through that fails once and one that fails three times
+  task sys_atomic_write_errors(longint unsigned word);
+    longint unsigned line_addr = word & ~longint'(127);
+    logic [63:0] start_word, after_once;
+    rvm_err_rec_t recs[$];
+    rvm_tb_op at, rel, ld, acq;
+    env.drain_records(recs);
+
+    // the retry lands: old value exact, memory updated, one record and a clean release
+    start_word = memory_word(word, 8);
+    foreach (env.axis[p]) env.axis[p].write_fault[line_addr] = 1;
+    at = one_lane(RVM_OP_ATOMIC, word, 3, RVM_SCOPE_DEV, RVM_POL_NORMAL, 64'h10);
+    at.req.sys_shared = 1;
+    env.run_op(0, 9, at);
+    env.expect_lane(at, 0, RVM_ERR_NONE, start_word, 1, "atomic whose write is retried once");
+    if (at.status != RVM_ERR_NONE)
+      env.fail($sformatf("atomic whose write is retried once has status %0d", at.status));
+    after_once = start_word + 64'h10;
+    if (memory_word(word, 8) != after_once)
+      env.fail(
+          $sformatf(
+          "memory %h after a retried atomic write, %h expected", memory_word(word, 8), after_once));
+    rel = make_fence(RVM_SEM_RELEASE, RVM_SCOPE_SYS);
+    env.run_op(0, 9, rel);
+    if (rel.status != RVM_ERR_NONE)
+      env.fail($sformatf("release after a retried atomic write has status %0d", rel.status));
+    env.wait_cycles(50);
+    env.drain_records(recs);
+    if (recs.size() != 1 || recs[0].event_type != RVM_EV_AXI_WRITE || recs[0].syndrome != 1 ||
+        longint'(recs[0].addr) != line_addr)
+      env.fail($sformatf(
+               "%0d records after one write error of an atomic, one AXI_WRITE of %h with attempt 1 expected",
+               recs.size(),
+               line_addr
+               ));
+
+    // three failures: the atomic keeps its old value and status, the release reports the error
+    foreach (env.axis[p]) env.axis[p].write_fault[line_addr] = 3;
+    env.ref_model.sticky_possible = 1;
+    at = one_lane(RVM_OP_ATOMIC, word, 3, RVM_SCOPE_DEV, RVM_POL_NORMAL, 64'h20);
+    at.req.sys_shared = 1;
+    env.run_op(0, 9, at);
+    env.expect_lane(at, 0, RVM_ERR_NONE, after_once, 1, "atomic whose write fails three times");
+    if (at.status != RVM_ERR_NONE)
+      env.fail($sformatf("atomic whose write fails three times has status %0d", at.status));
+    if (memory_word(word, 8) != after_once)
+      env.fail($sformatf(
+               "memory %h after an atomic write failed three times, %h kept expected",
+               memory_word(
+                   word, 8
+               ),
+               after_once
+               ));
+    rel = make_fence(RVM_SEM_RELEASE, RVM_SCOPE_SYS);
+    rel.status_write_ok = 1;
+    env.run_op(0, 9, rel);
+    if (rel.status != RVM_ERR_WRITE)
+      env.fail($sformatf(
+               "release after a failed atomic write has status %0d, WRITE expected", rel.status));
+    rel = make_fence(RVM_SEM_RELEASE, RVM_SCOPE_SYS);
+    env.run_op(0, 9, rel);
+    if (rel.status != RVM_ERR_NONE) env.fail("sticky write error not cleared by the release");
+    env.wait_cycles(50);
+    env.drain_records(recs);
+    if (recs.size() != 3)
+      env.fail($sformatf(
+               "%0d records for an atomic write failing three times, 3 expected", recs.size()));
+    foreach (recs[i])
+      if (recs[i].event_type != RVM_EV_AXI_WRITE || recs[i].syndrome != 8'(i + 1) ||
+          recs[i].uncontained)
+        env.fail($sformatf(
+                 "record %0d event %0d syndrome %0d uncontained %0d",
+                 i,
+                 recs[i].event_type,
+                 recs[i].syndrome,
+                 recs[i].uncontained
+                 ));
+    foreach (env.axis[p]) env.axis[p].write_fault.delete();
+
+    // the L2 keeps the new value until a SYS acquire, then memory's bytes return
+    ld = one_lane(RVM_OP_LOAD, word, 3, RVM_SCOPE_DEV);
+    ld.req.sys_shared = 1;
+    env.run_op(1 % env.num_sms, 9, ld);
+    env.expect_lane(ld, 0, RVM_ERR_NONE, after_once + 64'h20, 1,
+                    "DEV load of the word whose atomic write failed");
+    acq = make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_SYS);
+    env.run_op(1 % env.num_sms, 9, acq);
+    ld = one_lane(RVM_OP_LOAD, word, 3, RVM_SCOPE_DEV);
+    ld.req.sys_shared = 1;
+    ld.no_data_check = 1;
+    env.run_op(1 % env.num_sms, 9, ld);
+    env.expect_lane(ld, 0, RVM_ERR_NONE, after_once, 1,
+                    "DEV load after a SYS acquire of the word whose atomic write failed");
   endtask
 
   task read_counters(output counter_values_t values);
@@ -900,10 +1038,12 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
   task drain_into_seen(int cycles);
     rvm_err_rec_t rec;
     bit valid;
+    int n = 0;
     do begin
       env.read_record(rec, valid);
       if (valid) env.seen_records.push_back(rec);
-    end while (valid);
+      n++;
+    end while (valid && n < 256);
     env.wait_cycles(cycles);
   endtask
 
@@ -950,6 +1090,400 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
                env.overflow_count
                ));
     if (corrected == 0) env.fail("no corrected error counted with single flips injected");
+  endtask
+
+  // poll the pass counter, reading records meanwhile, until every slice has finished one more pass
+  task wait_scrub_passes(longint unsigned from_count, int limit);
+    longint unsigned passes;
+    longint unsigned start = env.cycle;
+    do begin
+      drain_into_seen(200);
+      read_counter(COUNT_SCRUB_PASS, passes);
+      if (env.cycle - start > limit) begin
+        env.fail($sformatf("no scrub pass of every slice within %0d cycles", limit));
+        break;
+      end
+    end while (passes - from_count < longint'(env.num_slices));
+    env.note($sformatf("%0d scrub passes in %0d cycles", passes - from_count, env.cycle - start));
+  endtask
+
+  // partial stores keep landing on a few dirty lines while the scrubber corrects every sector
+  task scrub_store_race();
+    int writers = 32;
+    int per_sm = writers / env.num_sms;
+    int rounds = 450;
+    longint unsigned lines[$];
+    counter_values_t earlier, later;
+    longint unsigned corrected, single_records;
+    require_flips(288);
+    if (env.flip_double_ppm != 0) env.fail("scrub_store_race takes single flips only");
+    env.set_backpressure(0, 100, 100);
+    start_watch();
+    for (int slice = 0; slice < env.num_slices; slice++)
+      for (int n = 0; n < 4; n++) lines.push_back(nth_line_in_slice(40'h00_0079_4000, slice, n));
+
+    // each writer owns one word of every line, so the last store of a word is its value
+    for (int g = 0; g < writers; g++) begin
+      rvm_tb_prog p = new();
+      foreach (lines[k]) p.add(line_store(lines[k], 32'd1 << g, 64'h4000_0000 + 64'(g << 16)));
+      env.start_prog(g / per_sm, 4 + g % per_sm, p);
+    end
+    env.wait_idle();
+    env.wait_cycles(200);
+    drain_into_seen(0);
+    env.csr_write(CSR_ERR_OVERFLOW, 0);
+    env.seen_records.delete();
+    env.overflow_count = 0;
+    read_counters(earlier);
+    env.csr_write(CSR_SCRUB_INTERVAL, 16);
+    for (int g = 0; g < writers; g++) begin
+      rvm_tb_prog p = new();
+      for (int r = 0; r < rounds; r++) begin
+        longint unsigned line_addr = lines[(r+g)%lines.size()];
+        p.add(line_store(line_addr, 32'd1 << g, 64'h5000_0000 + 64'(g << 16) + 64'(r)));
+        if (r % 16 == 0) p.add(dev_line_load(line_addr));
+        p.add(make_item(ITEM_DELAY, 60 + (g % 7) * 10));
+      end
+      env.start_prog(g / per_sm, 4 + g % per_sm, p);
+    end
+    wait_scrub_passes(earlier[COUNT_SCRUB_PASS], 400000);
+    while (env.busy()) drain_into_seen(100);
+    env.csr_write(CSR_SCRUB_INTERVAL, 0);
+    env.wait_cycles(200);
+    drain_into_seen(0);
+    begin
+      logic [31:0] v;
+      env.csr_read(CSR_ERR_OVERFLOW, v);
+      env.overflow_count = v[15:0];
+    end
+    read_counters(later);
+    env.show_records();
+    env.check_slice_records();
+    if (later[COUNT_SCRUB_CORRECTED] == earlier[COUNT_SCRUB_CORRECTED])
+      env.fail("the scrubber corrected nothing with a flip on every data read");
+    corrected = later[COUNT_ECC_CORRECTED] - earlier[COUNT_ECC_CORRECTED] +
+        later[COUNT_SCRUB_CORRECTED] - earlier[COUNT_SCRUB_CORRECTED];
+    single_records = env.count_records(RVM_EV_ECC_SINGLE);
+    if (corrected < single_records || corrected > single_records + env.overflow_count)
+      env.fail($sformatf(
+               "%0d corrected errors counted, %0d records read and %0d dropped",
+               corrected,
+               single_records,
+               env.overflow_count
+               ));
+    if (env.count_records(RVM_EV_ECC_DOUBLE) != 0) env.fail("ECC_DOUBLE record with single flips");
+
+    // no store lost to a correction written over it
+    maint_run(RVM_MAINT_WB_ALL, 0, "write back all after the scrub race");
+    void'(check_memory(env.cycle, lines, "stores racing scrub corrections"));
+  endtask
+
+  // the scrubber meets double errors in dirty sectors, which are poisoned and written back with it
+  task scrub_dirty_double();
+    longint unsigned lines[$];
+    counter_values_t earlier, later;
+    rvm_err_rec_t recs[$];
+    bit sectors[longint unsigned];
+    logic [31:0] v;
+    int unsigned poison_beats = 0;
+    int unsigned poison_records = 0;
+    if (env.flip_width != 288 || env.flip_double_ppm != 1000000 || env.flip_single_ppm != 0)
+      env.fail("scrub_dirty_double needs +rvm_flip_width=288 and double flips at 1000000 ppm");
+    env.set_backpressure(0, 100, 100);
+    start_watch();
+    env.defer_data = 1;
+    env.log_writes = 1;
+
+    // whole-line stores need no read of the array, so the lines are dirty and unflipped
+    for (int slice = 0; slice < env.num_slices; slice++)
+      for (int n = 0; n < 3; n++) lines.push_back(nth_line_in_slice(40'h00_007A_0000, slice, n));
+    foreach (lines[k]) begin
+      env.run_op(k % env.num_sms, 5, line_store(lines[k], 32'hFFFF_FFFF, 64'h6000_0000 + 64'(k)));
+      for (int sector = 0; sector < 4; sector++) sectors[lines[k]+32*sector] = 1;
+    end
+    env.wait_idle();
+    env.wait_cycles(200);
+    env.drain_records(recs);
+    if (recs.size() != 0) env.fail($sformatf("%0d records from whole-line stores", recs.size()));
+    env.csr_write(CSR_IRQ_STATUS, IRQ_ALL);
+    read_counters(earlier);
+
+    // one pass: one ECC_DOUBLE per sector, none again for a poisoned one
+    env.seen_records.delete();
+    env.overflow_count = 0;
+    env.csr_write(CSR_SCRUB_INTERVAL, 16);
+    wait_scrub_passes(earlier[COUNT_SCRUB_PASS], 400000);
+    env.csr_write(CSR_SCRUB_INTERVAL, 0);
+    env.wait_cycles(200);
+    drain_into_seen(0);
+    env.csr_read(CSR_ERR_OVERFLOW, v);
+    env.overflow_count = v[15:0];
+    read_counters(later);
+    env.check_slice_records();
+    foreach (env.seen_records[i]) begin
+      rvm_err_rec_t r = env.seen_records[i];
+      if (r.event_type != RVM_EV_ECC_DOUBLE || !sectors.exists(longint'(r.addr)) || r.uncontained)
+        env.fail(
+            $sformatf(
+            "scrub record event %0d addr %h uncontained %0d", r.event_type, r.addr, r.uncontained));
+    end
+    if (env.count_records(RVM_EV_ECC_DOUBLE) + env.overflow_count != sectors.num())
+      env.fail($sformatf(
+               "%0d ECC_DOUBLE records and %0d dropped for %0d dirty sectors",
+               env.count_records(
+                   RVM_EV_ECC_DOUBLE
+               ),
+               env.overflow_count,
+               sectors.num()
+               ));
+    if (later[COUNT_SCRUB_UNCORRECTABLE] - earlier[COUNT_SCRUB_UNCORRECTABLE] != sectors.num())
+      env.fail($sformatf(
+               "scrub uncorrectable counter advanced by %0d, %0d expected",
+               later[COUNT_SCRUB_UNCORRECTABLE] - earlier[COUNT_SCRUB_UNCORRECTABLE],
+               sectors.num()
+               ));
+    if (later[COUNT_ECC_UNCORRECTABLE] != earlier[COUNT_ECC_UNCORRECTABLE])
+      env.fail("request ECC counter moved with no requests running");
+    env.csr_read(CSR_IRQ_STATUS, v);
+    if (!v[IRQ_UNCORRECTABLE] || v[IRQ_FATAL])
+      env.fail($sformatf("IRQ_STATUS %h, UNCORRECTABLE without FATAL expected", v));
+
+    // loads of a poisoned sector get DATA on every lane and make no record
+    foreach (lines[k]) begin
+      rvm_tb_op ld = dev_line_load(lines[k]);
+      env.run_op(1 % env.num_sms, 5, ld);
+      for (int i = 0; i < RVM_LANES; i++)
+      if (ld.result_err[i] != RVM_ERR_DATA) begin
+        env.fail($sformatf(
+                 "load of poisoned line %h: lane %0d err %0d, DATA expected",
+                 lines[k],
+                 i,
+                 ld.result_err[i]
+                 ));
+        break;
+      end
+    end
+    env.wait_cycles(200);
+    env.drain_records(recs);
+    if (recs.size() != 0)
+      env.fail($sformatf("%0d records from loads of sectors already poisoned", recs.size()));
+
+    // the write-back carries the poison to memory and the lines stay poisoned
+    maint_run(RVM_MAINT_WB_ALL, lines.size(), "write back all of poisoned lines");
+    foreach (lines[k]) begin
+      int found = 0;
+      for (int sector = 0; sector < 4; sector++) begin
+        int i = last_write(lines[k] + 32 * sector, maint_start_cycle);
+        if (i < 0) continue;
+        found++;
+        if (!env.written_user[i])
+          env.fail($sformatf(
+                   "write-back of poisoned sector %h without WUSER", lines[k] + 32 * sector));
+        else poison_beats++;
+      end
+      if (found != 4)
+        env.fail($sformatf("%0d of 4 poisoned sectors of line %h written back", found, lines[k]));
+    end
+    env.wait_cycles(200);
+    env.drain_records(recs);
+    foreach (recs[i]) begin
+      int hits[$] = lines.find_index(l) with (l == longint'(recs[i].addr));
+      if (recs[i].event_type == RVM_EV_POISON_WRITE && hits.size() != 0) poison_records++;
+      else
+        env.fail($sformatf(
+                 "record event %0d addr %h after the write-back of poisoned lines",
+                 recs[i].event_type,
+                 recs[i].addr
+                 ));
+    end
+    if (poison_records != lines.size())
+      env.fail($sformatf(
+               "%0d POISON_WRITE records for %0d poisoned lines written back",
+               poison_records,
+               lines.size()
+               ));
+    foreach (lines[k]) begin
+      rvm_tb_op ld = dev_line_load(lines[k]);
+      env.run_op(0, 5, ld);
+      if (data_sectors(ld) != 4'hF)
+        env.fail(
+            $sformatf(
+            "line %h not poisoned after its write-back, DATA sectors %b", lines[k], data_sectors(ld)
+            ));
+    end
+    env.check_data_lanes();
+  endtask
+
+  // tag errors found by the scrubber alone, with clean and dirty lines resident
+  task scrub_tags(bit double_flips);
+    longint unsigned lines[$];
+    counter_values_t earlier, later;
+    logic [31:0] v;
+    longint unsigned counted;
+    int unsigned records;
+    rvm_event_e want = double_flips ? RVM_EV_TAG_DOUBLE : RVM_EV_TAG_SINGLE;
+    require_flips(736);
+    env.set_backpressure(0, 100, 100);
+    start_watch();
+
+    // dirty lines only where a dropped way cannot lose data
+    for (int slice = 0; slice < env.num_slices; slice++)
+      for (int n = 0; n < 8; n++) lines.push_back(nth_line_in_slice(40'h00_007B_0000, slice, n));
+    foreach (lines[k]) begin
+      if (!double_flips && k % 2 == 0)
+        env.run_op(k % env.num_sms, 6, line_store(lines[k], 32'hFFFF_FFFF, 64'h7000_0000 + 64'(k)));
+      else env.run_op(k % env.num_sms, 6, dev_line_load(lines[k]));
+    end
+    env.wait_idle();
+    env.wait_cycles(200);
+    drain_into_seen(0);
+    env.csr_write(CSR_ERR_OVERFLOW, 0);
+    env.csr_write(CSR_IRQ_STATUS, IRQ_ALL);
+    read_counters(earlier);
+
+    env.seen_records.delete();
+    env.overflow_count = 0;
+    env.csr_write(CSR_SCRUB_INTERVAL, 16);
+    wait_scrub_passes(earlier[COUNT_SCRUB_PASS], 400000);
+    env.csr_write(CSR_SCRUB_INTERVAL, 0);
+    env.wait_cycles(200);
+    drain_into_seen(0);
+    env.csr_read(CSR_ERR_OVERFLOW, v);
+    env.overflow_count = v[15:0];
+    read_counters(later);
+    env.show_records();
+
+    // every record is a tag record of a slice, with a set and way inside the array
+    foreach (env.seen_records[i]) begin
+      rvm_err_rec_t r = env.seen_records[i];
+      if (r.event_type != want || r.unit != RVM_UNIT_SLICE || r.warp_valid || r.syndrome == 0 ||
+          int'(r.index) >= env.num_slices || r.addr >= (longint'(16) << env.set_bits) ||
+          r.uncontained)
+        env.fail($sformatf(
+                 "scrub record event %0d unit %0d index %0d addr %h syndrome %0d uncontained %0d",
+                 r.event_type,
+                 r.unit,
+                 r.index,
+                 r.addr,
+                 r.syndrome,
+                 r.uncontained
+                 ));
+    end
+    records = env.count_records(want);
+    counted = double_flips ?
+        later[COUNT_SCRUB_UNCORRECTABLE] - earlier[COUNT_SCRUB_UNCORRECTABLE] :
+        later[COUNT_SCRUB_CORRECTED] - earlier[COUNT_SCRUB_CORRECTED];
+    if (records == 0) env.fail("the scrubber found no tag error in a full pass");
+    if (counted < records || counted > records + env.overflow_count)
+      env.fail($sformatf(
+               "scrub counter advanced by %0d, %0d records read and %0d dropped",
+               counted,
+               records,
+               env.overflow_count
+               ));
+    if (later[COUNT_ECC_CORRECTED] != earlier[COUNT_ECC_CORRECTED] ||
+        later[COUNT_ECC_UNCORRECTABLE] != earlier[COUNT_ECC_UNCORRECTABLE])
+      env.fail("request ECC counters moved with no requests running");
+    env.csr_read(CSR_IRQ_STATUS, v);
+    if (v[IRQ_FATAL]) env.fail($sformatf("IRQ_STATUS %h has FATAL with no dirty way dropped", v));
+    if (double_flips && !v[IRQ_UNCORRECTABLE])
+      env.fail($sformatf("IRQ_STATUS %h without UNCORRECTABLE after tag double errors", v));
+
+    // the data survives: loads, then memory after a write-back
+    foreach (lines[k]) env.run_op((k + 1) % env.num_sms, 6, dev_line_load(lines[k]));
+    maint_run(RVM_MAINT_WB_ALL, 0, "write back all after tag scrubbing");
+    void'(check_memory(env.cycle, lines, "lines under tag scrubbing"));
+  endtask
+
+  // partial stores merging into valid sectors while loads of the same set drop tag entries
+  // Every round starts with no dirty line in the L2, so an UNCONTAINED tag record made during the
+  // round can only be the stored line, and the store may be lost only with such a record.
+  task tag_merge_drop();
+    int rounds = 48;
+    int slice_of_set;
+    longint unsigned base = 40'h00_007C_0000;
+    longint unsigned others = 40'h00_0A7C_0000;
+    int kept = 0;
+    int excused = 0;
+    int unchecked = 0;
+    require_flips(736);
+    env.set_backpressure(0, 100, 100);
+    start_watch();
+    env.ref_model.sticky_possible = 1;
+    slice_of_set =
+        int'(rvm_slice_of(rvm_line_t'(base >> 7), env.hash_active, env.slice_bits, env.set_bits));
+    for (int r = 0; r < rounds; r++) begin
+      longint unsigned line_addr = set_line(base, r);
+      longint unsigned word = line_addr + 32 * (r % 4) + 4 * rng.range(0, 7);
+      logic [63:0] value = {32'd0, 32'(rng.next())};
+      logic [63:0] old_value;
+      int offset = r % 6;
+      rvm_tb_op st, check;
+      rvm_tb_prog p;
+      bit uncontained = 0;
+
+      env.run_op(0, 8, dev_line_load(line_addr));
+      old_value = memory_word(word, 4);
+      env.seen_records.delete();
+      env.overflow_count = 0;
+      env.start_collector();
+
+      // the store and its own check load, and loads of other lines of the set around it
+      st = one_lane(RVM_OP_STORE, word, 2, RVM_SCOPE_WG, RVM_POL_NORMAL, value);
+      check = one_lane(RVM_OP_LOAD, word, 2, RVM_SCOPE_DEV);
+      check.no_data_check = 1;
+      p = new();
+      p.add(st);
+      p.add(make_item(ITEM_DELAY, 30));
+      p.add(check);
+      env.start_prog(0, 8, p);
+      for (int k = 0; k < 8; k++) begin
+        rvm_tb_prog q = new();
+        q.add(make_item(ITEM_DELAY, offset + k / 2));
+        q.add(one_lane(RVM_OP_LOAD, set_line(others, 64 * r + k), 2, RVM_SCOPE_DEV));
+        env.start_prog(1 % env.num_sms, 10 + k, q);
+      end
+      env.wait_idle();
+      env.stop_collector();
+      foreach (env.seen_records[i])
+      if (env.seen_records[i].event_type == RVM_EV_TAG_DOUBLE &&
+            env.seen_records[i].uncontained && int'(env.seen_records[i].index) == slice_of_set)
+        uncontained = 1;
+      if (!check.done) env.fail($sformatf("round %0d: check load not answered", r));
+      else if (check.result_err[0] != RVM_ERR_NONE)
+        env.fail($sformatf(
+                 "round %0d: check load of %h answered with error %0d", r, word, check.result_err[0]
+                 ));
+      else if (check.result[0] == value) kept++;
+      else if (uncontained) excused++;
+      else if (env.overflow_count != 0) unchecked++;
+      else
+        env.fail($sformatf(
+                 "round %0d: load of %h returned %h after the acknowledged store of %h (old %h), no UNCONTAINED tag record",
+                 r,
+                 word,
+                 check.result[0],
+                 value,
+                 old_value
+                 ));
+
+      // write everything back, so the next round starts without a dirty line
+      maint_run(RVM_MAINT_WB_ALL, 0, $sformatf("write back all after round %0d", r));
+      begin
+        rvm_err_rec_t recs[$];
+        do env.drain_records(recs); while (recs.size() != 0);
+        env.csr_write(CSR_ERR_OVERFLOW, 0);
+        env.csr_write(CSR_IRQ_STATUS, IRQ_ALL);
+      end
+    end
+    env.note($sformatf(
+             "%0d of %0d stores kept, %0d lost with an UNCONTAINED record, %0d not decided because records were dropped",
+             kept,
+             rounds,
+             excused,
+             unchecked
+             ));
+    if (kept < rounds / 2) env.fail($sformatf("only %0d of %0d stores kept", kept, rounds));
   endtask
 
   // event counters against counts that follow from the traffic
@@ -1207,5 +1741,11 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     core.random_start(0, 40, 0);
     env.wait_idle();
     maint_run(RVM_MAINT_WB_ALL, 0, "write back all after reset");
+    if (kind == 2) begin
+      read_counters(values);
+      expect_counter(values, COUNT_SCRUB_PASS, 0,
+                     "traffic after a reset that stopped the scrubber");
+      expect_counter(values, COUNT_SCRUB_CORRECTED, 0, "scrubber stopped by the reset");
+    end
   endtask
 endclass

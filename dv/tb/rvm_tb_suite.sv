@@ -19,6 +19,12 @@ virtual class rvm_tb_suite;
     return o;
   endfunction
 
+  function rvm_tb_prog one_item(rvm_tb_op op);
+    rvm_tb_prog p = new();
+    p.add(op);
+    return p;
+  endfunction
+
   function logic [63:0] memory_word(longint unsigned addr, int n);
     logic [63:0] v = '0;
     for (int b = 0; b < n; b++) v[8*b+:8] = env.mem.read(addr + b);
