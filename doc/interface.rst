@@ -330,11 +330,12 @@ in any cycle, and the SM may hold ``sm_rsp_ready`` low for any time. An SM
 that holds its response port back can stall only its own request port. Every
 other SM keeps being served.
 
-``sm_req_ready`` depends on no field of ``sm_req``. A fence is accepted while
-line requests of other warps wait in the later stages of the L1, but not while
-the L1's input register holds a line request. The SM must not derive
-``sm_req_valid`` or ``sm_req`` from ``sm_req_ready``. While a malformed fence
-waits in the L1 for its beat, no request is accepted.
+``sm_req_ready`` can depend on ``sm_req`` in the same cycle (its ``op`` and,
+for a fence, the fields that make it malformed), because a fence is accepted
+while line requests of other warps, or a malformed fence, are held up. The SM
+must therefore not derive ``sm_req_valid`` or ``sm_req`` from
+``sm_req_ready``. While a malformed fence waits in the L1 for its beat, no
+request other than a well-formed fence is accepted.
 
 Fence completions that become ready while a transfer is stalled wait for the
 next transfer, because the payload of a stalled transfer does not change.

@@ -100,19 +100,19 @@ Fence intake
    left out of the mask. A WG fence completes when it leaves the queue.
 
 Coalescer port
-   Line requests pass a one-entry skid register in front of the first stage.
-   ``sm_req_ready`` is made from registers only (the hold, the skid register
-   and the malformed-fence register), so it depends on no field of the request
-   and not on the pipeline's admission. A fence is accepted whenever the skid
-   register is empty, also while line requests of other warps wait in the
-   later stages. The output register has a spare register behind it, and the
-   stage before moves only into a free spare, so no stage of the coalescer
-   waits on the admission in the same cycle. A malformed fence waits in a
-   register of its own, takes its table entry when it enters the first stage,
-   and leaves as an error beat with the request's error record. The port
-   accepts nothing while it waits, to keep the record order. A malformed fence
-   is ordered like any other request of its warp, so a later fence of that
-   warp waits until the error beat has left the coalescer.
+   Line requests pass a one-entry skid register in front of the first stage,
+   so ``sm_req_ready`` depends on the skid register and on ``sm_req`` but not
+   on the pipeline's admission. A well-formed fence is accepted while the skid
+   register holds a line request or a malformed fence waits, and goes to the
+   scope engine in that cycle. The output register has a spare
+   register behind it, and the stage before moves only into a free spare, so
+   no stage of the coalescer waits on the admission in the same cycle. A
+   malformed fence waits in a register of its own, takes its table entry when
+   it enters the first stage, and leaves as an error beat with the request's
+   error record. The port accepts nothing but well-formed fences while it
+   waits, to keep the record order. A malformed fence is ordered like any
+   other request of its warp, so a later fence of that warp waits until the
+   error beat has left the coalescer.
 
 Fences
    A DEV or SYS release waits for both counters of its warp to reach zero. A

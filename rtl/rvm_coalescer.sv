@@ -149,10 +149,11 @@ module rvm_coalescer
     check_good = req.lane_mask & ~check_failed;
   end
 
-  // port. Ready looks only at registers, never at the request. A fence goes to the scope engine in
-  // the cycle it is accepted, so it passes line requests of other warps that are stalled behind the
-  // skid register, and the scope engine holds it until its own warp has nothing left in the
-  // coalescer. A malformed fence waits in its own register for the first stage.
+  // port. A fence goes to the scope engine in the cycle it is accepted, so it passes line requests
+  // of other warps that are stalled here, also one in the skid register or a malformed fence. The
+  // scope engine holds it until its own warp has nothing left in the coalescer. A malformed fence
+  // waits in its own register for the first stage, and the port takes no other request meanwhile,
+  // to keep the error records in order.
   logic                           a_valid;
   sm_req_t                        a_req;
   rvm_lane_mask_t                 a_failed;
@@ -167,7 +168,7 @@ module rvm_coalescer
   logic                           take_line;
   logic                           take_bad;
 
-  assign req_ready = !hold && !bad_valid && !a_valid;
+  assign req_ready = !hold && (is_fence ? !(malformed && bad_valid) : !(a_valid || bad_valid));
   assign accept = req_valid && req_ready;
   assign take_line = accept && !is_fence;
   assign take_bad = accept && is_fence && malformed;

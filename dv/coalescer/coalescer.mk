@@ -5,12 +5,14 @@ COALESCER_OUT   := $(BUILD)/coalescer
 # the unit in mid traffic. Runs directed41 and directed42 play the fence script, in which DEV and SYS
 # acquires also arrive with the warp's read counter already at zero. Run pass43 sends fences past line
 # requests of other warps that the pipeline does not take, and burst44 completes all 48 warps together.
+# Run skid45 offers fences while the skid register holds a stalled line request and while a malformed
+# fence waits, and each must be taken in the cycle it is offered.
 COALESCER_RUNS := s1:+seed=1 s2:+seed=2 s3:+seed=3 s4:+seed=4 s5:+seed=5 s6:+seed=6 s7:+seed=7 s8:+seed=8 \
                   s11:+seed=11,+rsp_always=1 s12:+seed=12,+rsp_always=1 \
                   stream1:+seed=21,+stream=1,+requests=400 stream2:+seed=21,+stream=2,+requests=400 \
                   reset31:+seed=31,+reset_at=777 reset32:+seed=32,+reset_at=3000 \
                   directed41:+seed=41,+directed=1 directed42:+seed=42,+directed=1 \
-                  pass43:+seed=43,+directed=2 burst44:+seed=44,+directed=3
+                  pass43:+seed=43,+directed=2 burst44:+seed=44,+directed=3 skid45:+seed=45,+directed=4
 COALESCER_SRC   := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1r1w.sv rtl/rvm_coalescer.sv \
                    rtl/rvm_l1_rsp.sv rtl/rvm_l1_scope.sv $(COALESCER_DIR)/tb_coalescer.sv
 

@@ -580,11 +580,15 @@ module tb_coalescer;
     rvm_sm_req_t req;
     bit          quiet;
     bit          must_pass;
+    bit          must_take;
     int          cycles;
   } script_step_t;
   script_step_t script[$];
   int           script_requests = 0;
   bit           script_must_pass = 0;
+  bit           script_must_take = 0;
+  int           takes_past_skid = 0;
+  int           takes_past_bad = 0;
 
   function automatic rvm_sm_req_t script_access(input rvm_op_e op, input int warp, input int line);
     rvm_sm_req_t r;
@@ -612,12 +616,14 @@ module tb_coalescer;
     return r;
   endfunction
 
-  function automatic void script_add(input rvm_sm_req_t r, input bit quiet, input bit must_pass = 0);
+  function automatic void script_add(input rvm_sm_req_t r, input bit quiet, input bit must_pass = 0,
+                                     input bit must_take = 0);
     script_step_t step;
     step.kind = STEP_REQUEST;
     step.req = r;
     step.quiet = quiet;
     step.must_pass = must_pass;
+    step.must_take = must_take;
     step.cycles = 0;
     script.push_back(step);
     script_requests++;
@@ -629,6 +635,7 @@ module tb_coalescer;
     step.req = '0;
     step.quiet = quiet;
     step.must_pass = 0;
+    step.must_take = 0;
     step.cycles = cycles;
     script.push_back(step);
   endfunction
@@ -665,6 +672,33 @@ module tb_coalescer;
       script_add(script_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV, x), 1'b0);
       script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV, y), 1'b0);
       script_control(STEP_WAIT, 1'b0, 80);
+      script_control(STEP_FREE_LINES, 1'b0);
+    end
+  endfunction
+
+  // fences offered while the skid register holds a stalled line request, and while a malformed
+  // fence waits for the first stage, must be taken in the cycle they are offered
+  function automatic void build_skid_script();
+    for (int round = 0; round < 8; round++) begin
+      int w;
+      int x;
+      int y;
+      int v;
+      rvm_sm_req_t bad;
+      w = (round * 7 + 2) % Warps;
+      x = (w + 9) % Warps;
+      y = (w + 17) % Warps;
+      v = (w + 25) % Warps;
+      script_control(STEP_STALL_LINES, 1'b1);
+      // the first four fill the output, spare, second and first stages, the fifth the skid register
+      for (int line = 0; line < 5; line++) begin
+        script_add(script_access(RVM_OP_LOAD, w, round * 8 + line), 1'b0);
+      end
+      script_add(script_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV, x), 1'b0, 1'b0, 1'b1);
+      bad = script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_RESERVED, y);
+      script_add(bad, 1'b0);
+      script_add(script_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_WG, v), 1'b0, 1'b0, 1'b1);
+      script_control(STEP_WAIT, 1'b0, 40);
       script_control(STEP_FREE_LINES, 1'b0);
     end
   endfunction
@@ -1109,6 +1143,7 @@ module tb_coalescer;
     if (directed != 0) begin
       if (directed == 2) build_pass_script();
       else if (directed == 3) build_burst_script();
+      else if (directed == 4) build_skid_script();
       else build_script();
       requests_total = script_requests;
     end
@@ -1181,6 +1216,15 @@ module tb_coalescer;
       end
       if (invalidate) invalidate_cycles.push_back(cycle);
       if (invalidate_cycles.size() > 64) void'(invalidate_cycles.pop_front());
+
+      if (req_valid && script_must_take) begin
+        if (!req_ready) begin
+          fail($sformatf("fence of warp %0d offered past a held request was not taken at once", req.warp));
+        end else begin
+          if (u_coalescer.a_valid) takes_past_skid++;
+          if (u_coalescer.bad_valid) takes_past_bad++;
+        end
+      end
 
       // sm request accepted
       if (req_valid && req_ready) begin
@@ -1418,6 +1462,7 @@ module tb_coalescer;
                 req <= r;
                 req_valid <= 1'b1;
                 script_must_pass = step.must_pass;
+                script_must_take = step.must_take;
                 issued = 1;
               end
               STEP_STALL_LINES: lines_stalled = 1;
@@ -1486,6 +1531,11 @@ module tb_coalescer;
           $display("tb_coalescer: %0d of %0d fences completed past a stalled line request", passes_checked,
                    passes_wanted);
           if (passes_wanted == 0 || passes_checked != passes_wanted) fail("fences that had to pass were not checked");
+        end
+        if (directed == 4) begin
+          $display("tb_coalescer: %0d fences taken past a full skid register, %0d past a malformed fence",
+                   takes_past_skid, takes_past_bad);
+          if (takes_past_skid == 0 || takes_past_bad == 0) fail("the skid script did not reach both cases");
         end
         if (directed == 3) begin
           if (windows_checked != 1) fail("the completions of every warp were not checked after the held port");
