@@ -35,6 +35,15 @@ Stores and atomics
    merges it in R and writes it in the next cycle, so the two slots behind it
    are left empty.
 
+Carve-out sweep
+   After a carve-out change the L1 writes zero with good parity into every
+   row of the shared ways, one row in each cycle in which neither D nor a
+   merge write uses the banks. A partial store into a word with random parity
+   would otherwise poison the bytes it writes. Cache passes use only the cache
+   ways and go on during the sweep. Shared passes wait for its end, and while
+   one waits no pass is admitted, so from then on the sweep writes a row in
+   every cycle once the passes ahead have left D.
+
 Bypassing loads
    A DEV-scope, SYS-scope or uncached load takes an MSHR that is closed from
    the start, so it never installs.

@@ -413,6 +413,11 @@ Corner cases
        evicts it from its set
      - ``test-l1`` test 16, which fails if C does not see either tag write
      - none
+   * - cache loads while the shared rows are zeroed after a carve-out
+       change, then byte stores that complete shared words with bad parity
+       before the change
+     - ``test-l1`` test 17
+     - none
 
 Coverage measurement
 --------------------

@@ -74,6 +74,8 @@ module rvm_l1_access
   logic         [Banks-1:0][     1:0] write_poison;
   logic         [      2:0]           carve_seen;
   logic         [ RowW-1:0]           sweep_row;
+  logic                               sweep_step;
+  logic                               d_banks;
   logic         [Banks-1:0][    31:0] merge_data;
   logic         [Banks-1:0][     1:0] merge_poison;
   logic         [Banks-1:0]           bank_enable;
@@ -105,7 +107,11 @@ module rvm_l1_access
   logic         [      1:0]           parity_backlog;
 
   // shared rows are zeroed after a carve-out change, because a partial store merging into a word
-  // with random parity would poison the bytes it wrote
+  // with random parity would poison the bytes it wrote. The sweep writes a row only in a cycle in
+  // which neither D nor a merge write uses the banks, so cache passes go on meanwhile.
+  assign d_banks = d_valid && d_plan.enable != '0;
+  assign sweep_step = sweeping && !merge_write && !d_banks;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       carve_seen <= 3'(Ways);
@@ -115,7 +121,7 @@ module rvm_l1_access
       carve_seen <= carve_ways;
       sweeping   <= carve_ways < 3'(Ways);
       sweep_row  <= RowW'(carve_ways) << SetW;
-    end else if (sweeping) begin
+    end else if (sweep_step) begin
       sweep_row <= sweep_row + 1'b1;
       if (sweep_row == RowW'(Ways * CFG.l1_sets - 1)) sweeping <= 1'b0;
     end
@@ -157,7 +163,7 @@ module rvm_l1_access
     end
   end
 
-  // d: bank access, or the merge write of W
+  // d: bank access, the merge write of W, or a sweep row
   always_comb begin
     if (merge_write) begin
       bank_enable = write_enable;
@@ -165,7 +171,7 @@ module rvm_l1_access
       bank_row = write_row;
       bank_write_data = write_data;
       bank_poison = write_poison;
-    end else if (sweeping) begin
+    end else if (sweep_step) begin
       bank_enable = '1;
       bank_write = '1;
       bank_row = {Banks{sweep_row}};

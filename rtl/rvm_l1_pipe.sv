@@ -225,6 +225,7 @@ module rvm_l1_pipe
   logic             [         Banks-1:0][           31:0] bank_read_data;
   logic             [         Banks-1:0][            1:0] bank_read_error;
   logic                                                   sweeping;
+  logic                                                   sweep_first;
   logic                                                   merge_pending;
   logic             [          Ways-1:0]                  tag_bad;
   logic                                                   parity_event;
@@ -314,8 +315,10 @@ module rvm_l1_pipe
   assign send_room = send_free > pushes_ahead;
 
   // a read-modify-write pass writes its banks in the cycle after R, so the two slots behind it
-  // stay empty
-  assign slot_free = !(t_valid && t_pass.rmw) && !(c_valid && c_pass.rmw) && !sweeping;
+  // stay empty. Shared passes wait for the zeroing sweep of the shared rows, and while one waits
+  // nothing is admitted, so that the sweep gets every bank cycle.
+  assign sweep_first = sweeping && shared_pass_valid;
+  assign slot_free = !(t_valid && t_pass.rmw) && !(c_valid && c_pass.rmw) && !sweep_first;
   assign room = beats_ahead < BeatCountW'(BeatDepth) && slot_free;
 
   assign lreq_global = lreq.space == RVM_SPACE_GLOBAL;

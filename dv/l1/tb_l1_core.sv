@@ -501,6 +501,23 @@ module tb_l1_core;
     end
   end
   int hit_cycles;
+  int admitted_in_sweep, sweep_cycles;
+
+  // bad parity in every row of ways 2 and 3, which carve-out 2 gives to shared memory
+  event break_shared_parity;
+  for (genvar bank = 0; bank < CFG.l1_banks; bank++) begin : g_break
+    always @(break_shared_parity) begin
+      for (int row = CFG.l1_sets * 2; row < CFG.l1_sets * CFG.l1_ways; row++) begin
+        u_pipe.u_access.u_banks.g_bank[bank].u_ram.memory[row][32+row%2] ^= 1'b1;
+      end
+    end
+  end
+  always @(posedge clk) begin
+    if (rst_n && u_pipe.sweeping) begin
+      sweep_cycles++;
+      admitted_in_sweep += int'(u_pipe.admit_lreq);
+    end
+  end
 
   // loads of a line that the pass in H evicts, in C (the tag write is forwarded in the same cycle)
   // and in T (forwarded from the registered write)
@@ -599,12 +616,7 @@ module tb_l1_core;
     bad_lines.delete();
 
     $display("test 7: shared memory");
-    @(negedge clk);
-    carve_ways = 3'd2;
-    shm.delete();
-    invalidate = 1;
-    @(negedge clk);
-    invalidate = 0;
+    set_carve(3'd2);
     for (int i = 0; i < 300; i++) begin
       automatic int c = $urandom_range(0, 3);
       automatic int conflict = c == 0 ? 0 : c == 1 ? 8 : c == 2 ? 64 : 4096;
@@ -641,12 +653,7 @@ module tb_l1_core;
     wait_idle();
 
     $display("test 8: hit throughput");
-    @(negedge clk);
-    carve_ways = 3'd4;
-    shm.delete();
-    invalidate = 1;
-    @(negedge clk);
-    invalidate = 0;
+    set_carve(3'd4);
     for (int i = 0; i < 16; i++) begin
       automatic rvm_l1_lreq_t r = base_req();
       automatic outstanding_t o;
@@ -704,12 +711,7 @@ module tb_l1_core;
         errors++;
       end
     end
-    @(negedge clk);
-    carve_ways = 3'd2;
-    shm.delete();
-    invalidate = 1;
-    @(negedge clk);
-    invalidate = 0;
+    set_carve(3'd2);
     for (int i = 0; i < 20; i++) do_shared(1, RVM_SIZE_4, 64);
     do_shared(1, RVM_SIZE_4, 0);
     wait_idle();
@@ -736,12 +738,7 @@ module tb_l1_core;
     $display("records: l1 parity %0d shared parity %0d", l1_parity_records, shm_parity_records);
 
     $display("test 11: system invalidates and slow credits");
-    @(negedge clk);
-    carve_ways = 3'd4;
-    shm.delete();
-    invalidate = 1;
-    @(negedge clk);
-    invalidate = 0;
+    set_carve(3'd4);
     credit_delay = 30;
     fork
       begin
@@ -936,6 +933,26 @@ module tb_l1_core;
       end
     end
 
+    $display("test 17: cache passes go on while the shared rows are zeroed");
+    begin
+      automatic int admitted_before = admitted_in_sweep;
+      automatic int sweep_before = sweep_cycles;
+      -> break_shared_parity;
+      set_carve(3'd2);
+      for (int i = 0; i < 300; i++) do_load(pick_line(6));
+      for (int word = 0; word < 8; word++) begin
+        for (int b = 0; b < 4; b++) do_shared_one(1, RVM_SIZE_1, b, 4096 * word + 4 * word + b, 64'(8'h30 + word * 4 + b));
+      end
+      for (int word = 0; word < 8; word++) do_shared_one(0, RVM_SIZE_4, word, 4096 * word + 4 * word, 0);
+      wait_idle();
+      $display("%0d line requests admitted during %0d cycles of zeroing", admitted_in_sweep - admitted_before,
+               sweep_cycles - sweep_before);
+      if (admitted_in_sweep == admitted_before) begin
+        $display("ERROR test 17: no line request was admitted while the shared rows were zeroed");
+        errors++;
+      end
+    end
+
     if (parity_events != l1_parity_records + shm_parity_records + dropped_records) begin
       $display("ERROR %0d parity events for %0d records and %0d dropped", parity_events,
                l1_parity_records + shm_parity_records, dropped_records);
@@ -991,6 +1008,16 @@ module tb_l1_core;
     for (int way = 0; way < CFG.l1_ways; way++) begin
       u_pipe.u_access.u_banks.g_bank[5].u_ram.memory[way*CFG.l1_sets+int'(line[7:0])][32] ^= 1'b1;
     end
+  endtask
+
+  // a carve-out change clears the valid bits, as the scope engine's apply does
+  task automatic set_carve(logic [2:0] ways);
+    @(negedge clk);
+    carve_ways = ways;
+    shm.delete();
+    invalidate = 1;
+    @(negedge clk);
+    invalidate = 0;
   endtask
 
   task automatic do_store_mask(logic [32:0] line, logic [127:0] mask, rvm_warp_t warp);
