@@ -380,14 +380,19 @@ Synthesis
 
 ``make synth`` maps every unit that ``rvm_mss`` instantiates, once each at the
 parameters of the full configuration, and times it on its own. The units stay
-separate, so a unit used 16 times is mapped once, and each is flattened below
-its top by ``read_slang``. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined,
-replaces the macro models by the macros of the ASAP7 platform and maps to the
-RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
+separate, so a unit used 16 times is mapped once. Yosys reads the RTL with
+``read_slang`` and ``SYNTHESIS`` defined and keeps the hierarchy below a unit's
+top, one module per instance, so abc maps each submodule on its own. The FP32
+adder is the exception: it is flattened into the atomic unit, so its
+forwarding loop is mapped in one piece. The macro models are not read. The
+ASAP7 macros are black boxes that take their timing from their liberty files,
+and the logic is mapped to the RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
 without wires, so the figures are taken before placement. The atomic unit is
 also reported alone, although it is part of the slice, so that its FP32
 forwarding loop can be read. The reset synchronizer holds only the reset chain
-and is not reported.
+and is not reported. The units are synthesized one after another. The largest
+take 13 minutes at a peak of 1.4 GB (``rvm_l2_slice``), 16 minutes at 2.9 GB
+(``rvm_l1``) and 21 minutes at 2.4 GB (``rvm_xbar``) on a loaded machine.
 
 .. list-table:: Timing constraints of ``make synth``
    :header-rows: 1
@@ -420,37 +425,95 @@ input delay.
      - Path delay (ps)
      - Worst path
    * - ``rvm_err_log``
-     - 2,787
-     - 359
+     - 5,114
+     - 545
      - 0
-     - 463
-     - 1,620
-     - ``in_valid[28]`` to ``in_ready[8]``
+     - 1,197
+     - 1,546
+     - ``in_valid[22]`` to ``last_grant[3]``
    * - ``rvm_csr``
-     - 11,456
-     - 1,739
+     - 12,050
+     - 1,786
      - 0
-     - 803
-     - 1,280
-     - ``paddr[7]`` to ``maint_start``
+     - 476
+     - 2,267
+     - ``paddr[5]`` to ``u_counters/value[382]``
    * - ``rvm_mem_port``
-     - 11,122
-     - 1,671
+     - 11,481
+     - 1,719
      - 0
-     - 1,392
-     - 1,352
-     - ``rd_id_busy[62]`` to ``read_table[117]``
+     - 1,410
+     - 1,334
+     - ``rd_id_busy[62]`` to ``read_table[427]``
+   * - ``rvm_xbar``
+     - 704,994
+     - 95,420
+     - 240
+     - -810
+     - 2,894
+     - ``u_req_net/g_credit.credit_count[32]`` to ``stall``
    * - ``rvm_l2_atomic``
-     - 19,393
-     - 2,796
+     - 19,501
+     - 2,794
      - 0
-     - 246
-     - 2,510
-     - ``x_operand_unpacked`` to ``x_fadd_base`` (``u_fadd.b`` to ``u_fadd.a``)
+     - 491
+     - 2,278
+     - ``u_fadd.b[32]`` to ``r_result[236]``
+   * - ``rvm_l2_slice``
+     - 399,018
+     - 163,902
+     - 136
+     - -1,684
+     - 4,412
+     - ``u_mshr/rsp_index[1]`` to the ``u_tag/u_ram`` macros
+   * - ``rvm_l1``
+     - 851,761
+     - 165,844
+     - 144
+     - 325
+     - 2,436
+     - ``u_coalescer/b_remaining[4]`` to ``u_rsp/count[165]``
 
-No result of ``rvm_xbar``, ``rvm_l2_slice`` or ``rvm_l1`` is given yet,
-because their runs had not finished.
+The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
+``rvm_xbar`` do not, and their failing paths are the following:
+
+.. list-table:: Failing paths of ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Slack (ps)
+   * - ``rvm_l2_slice``
+     - MSHR response index, MSHR install line, update decision, tag write
+       enable of the tag macros
+     - -1,684
+   * - ``rvm_l2_slice``
+     - event strobes to the ``events`` outputs
+     - -1,563
+   * - ``rvm_l2_slice``
+     - tag stage set to the tag forwarding entry
+     - -1,406
+   * - ``rvm_l2_slice``
+     - MSHR response index to the MSHR written mask, inside ``rvm_l2_mshr``
+     - -1,222
+   * - ``rvm_xbar``
+     - request credit count, both allocator passes, input grant, ``stall``
+       output
+     - -810
+   * - ``rvm_xbar``
+     - response queue head, both allocator passes, input grant, queue pointer
+       update
+     - -693
+
+In the slice about 1 ns of the worst path is the response index register
+driving the whole MSHR entry array through one inverter and a chain of
+buffers, which placement-driven buffering would shorten but not remove.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
-``x_fadd_base`` back to itself, takes 2,530 ps including setup. It meets the
-clock before placement but exceeds its budget of 2.5 ns by 30 ps.
+``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
+budget of 2.5 ns. The next base is chosen by one 2:1 select whose control comes
+from registers. Integer results are unpacked from the integer lane, never from
+the written word, which also carries the packed adder sum. The far path forms
+sum, sum+1 and sum+2 with three separate adders, the +2 through one carry-save
+row. The close path (leading-zero count and normalizing shift) is the longest
+part of the loop.

@@ -226,8 +226,8 @@ Tests
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
-Two benches under ``dv/csr`` check the control blocks alone, three seeds each,
-with the RTL assertions enabled. Their expected values come from models in the
+Two benches under ``dv/csr`` and one under ``dv/err_log`` check the control
+blocks alone, three seeds each, with the RTL assertions enabled. Their expected values come from models in the
 bench, written from this specification.
 
 .. list-table::
@@ -254,6 +254,13 @@ bench, written from this specification.
        all 15 counters under random events with freeze and clear against the
        cycle rule of the specification, and ``ERR_OVERFLOW`` and ``OVERFLOW``
        for source drops.
+   * - ``test-err-log``
+     - ``rvm_err_log`` with 32 sources under random, heavy-backpressure and
+       sparse traffic. Every record must arrive once, unchanged and in its
+       source's order, and ``lost`` must equal the source drops of three
+       cycles before. One source alone must deliver 1,000 records within
+       1,006 cycles, and all sources together 3,200 records within 3,206
+       cycles.
 
 Features
 --------
