@@ -128,11 +128,17 @@ bounded and checked every cycle from reset up to the stated depth.
    * - ``rvm_mem_port``
      - 4 read IDs, 6 sectors
      - every ARID is below ``rd_ids`` and not outstanding at the memory;
-       ARLEN is at most 3; sectors requested on AR and not yet returned on R
-       never exceed ``rd_sectors``
+       ARLEN is at most 3
      - pdr, unbounded
      - passed
-     - 181 s
+     - 7 s
+   * - ``rvm_mem_port``
+     - 2 read IDs, 6 sectors
+     - the sectors of reads between their AR and their RLAST beat never
+       exceed ``rd_sectors``
+     - pdr, unbounded
+     - passed
+     - 78 s
    * - ``rvm_mem_port``
      - 2 read IDs, 6 sectors
      - every read response goes to the slice that asked; the tagged request
@@ -270,6 +276,9 @@ Limits
   depth 2, because the freed entry is not yet writable in that cycle.
 * The starvation bound and the request-network order in ``make formal`` are
   bounded proofs. A trace longer than the stated depth is not covered.
+* The read budget is proved with two read IDs. With four, ``abc pdr`` did not
+  finish within 40 minutes. The four-ID port is checked against the budget
+  only by ``make formal-sva``.
 * The memory-port checks are safety properties, apart from the delay from the
   last R beat to the last read response. An ID that is never freed, or a
   request that is never issued, would stall the port without failing a proof.

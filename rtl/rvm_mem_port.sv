@@ -193,14 +193,15 @@ module rvm_mem_port
   );
 
   // read data capture
-  logic                      r_hold_valid;
-  rvm_axi_r_t                r_hold;
-  logic        [ReadIdW-1:0] r_index;
-  read_entry_t               r_entry;
-  logic                      r_known;
-  logic                      r_accept;
-  logic                      r_done;
-  read_entry_t               read_table   [ReadIds];
+  logic                           r_hold_valid;
+  rvm_axi_r_t                     r_hold;
+  logic        [     ReadIdW-1:0] r_index;
+  read_entry_t                    r_entry;
+  logic                           r_known;
+  logic                           r_accept;
+  logic                           r_done;
+  logic        [SectorCountW-1:0] rd_done_beats;
+  read_entry_t                    read_table    [ReadIds];
 
   assign axi_r_ready = running;
 
@@ -213,13 +214,16 @@ module rvm_mem_port
     if (axi_r_valid && running) r_hold <= axi_r;
   end
 
-  assign r_index  = r_hold.id[ReadIdW-1:0];
-  assign r_entry  = read_table[r_index];
-  assign r_known  = (r_hold.id[RVM_AXI_ID_W-1:ReadIdW] == '0) && rd_id_busy[r_index];
+  assign r_index = r_hold.id[ReadIdW-1:0];
+  assign r_entry = read_table[r_index];
+  assign r_known = (r_hold.id[RVM_AXI_ID_W-1:ReadIdW] == '0) && rd_id_busy[r_index];
   assign r_accept = r_hold_valid && r_known;
-  assign r_done   = r_accept && r_hold.last;
+  assign r_done = r_accept && r_hold.last;
 
-  // id table and sector budget
+  // id table and sector budget. the memory counts a read until its last beat, so its sectors are
+  // returned together with its id
+  assign rd_done_beats = r_done ? SectorCountW'(r_entry.len) + SectorCountW'(1) : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_id_busy     <= '0;
@@ -236,7 +240,7 @@ module rvm_mem_port
       end
       if (r_accept) read_table[r_index].beat <= r_entry.beat + 1'b1;
       if (r_done) rd_id_busy[r_index] <= 1'b0;
-      rd_outstanding <= rd_outstanding + (rd_issue ? rd_pick_beats : '0) - SectorCountW'(r_accept);
+      rd_outstanding <= rd_outstanding + (rd_issue ? rd_pick_beats : '0) - rd_done_beats;
     end
   end
 
@@ -421,8 +425,7 @@ module rvm_mem_port
     rd_remaining = '0;
     for (int i = 0; i < ReadIds; i++) begin
       if (rd_id_busy[i]) begin
-        rd_remaining = rd_remaining + (SectorCountW + ReadIdW)'(read_table[i].len)
-            - (SectorCountW + ReadIdW)'(read_table[i].beat) + 1'b1;
+        rd_remaining = rd_remaining + (SectorCountW + ReadIdW)'(read_table[i].len) + 1'b1;
       end
     end
   end

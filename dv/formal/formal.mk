@@ -10,6 +10,7 @@ FORMAL_PROOFS ?= \
 	rvm_mem_port:write_response \
 	rvm_xbar_net:req_2x2_d2_credit \
 	rvm_mem_port:read_id \
+	rvm_mem_port:read_budget \
 	rvm_xbar_net:req_2x2_d2_order \
 	rvm_xbar_net:rsp_2x4_d2_bound \
 	rvm_mem_port:write_data \

@@ -1,5 +1,6 @@
 [tasks]
 read_id prove
+read_budget prove
 read_route prove
 write_burst prove
 write_data prove
@@ -19,6 +20,7 @@ bmc: abc bmc3
 
 [script]
 read_id: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G CHECK=1 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
+read_budget: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=2 -G RD_SECTORS=6 -G CHECK=7 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
 read_route: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=2 -G RD_SECTORS=6 -G CHECK=2 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
 write_burst: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G CHECK=3 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
 write_data: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G CHECK=5 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal

@@ -241,6 +241,7 @@ module rvm_mem_port_formal
   // memory, reads
   logic [RD_IDS-1:0]       read_busy;
   logic [RD_IDS-1:0][1:0]  read_left;
+  logic [RD_IDS-1:0][1:0]  read_len;
   logic                    ar_take;
   logic                    r_take;
   logic [SectorW-1:0]      sectors;
@@ -256,6 +257,14 @@ module rvm_mem_port_formal
   assign axi_r_valid  = r_send && read_busy[r_id] && axi_r_ready;
   assign r_take       = axi_r_valid;
 
+  // a read is outstanding from its AR transfer until its RLAST beat
+  always_comb begin
+    sectors = '0;
+    for (int i = 0; i < RD_IDS; i++) begin
+      if (read_busy[i]) sectors = sectors + SectorW'(read_len[i]) + 1'b1;
+    end
+  end
+
   always_comb begin
     axi_r      = '0;
     axi_r.id   = RVM_AXI_ID_W'(r_id);
@@ -267,7 +276,7 @@ module rvm_mem_port_formal
     if (!rst_n) begin
       read_busy      <= '0;
       read_left      <= '0;
-      sectors        <= '0;
+      read_len       <= '0;
       tracked_ar     <= 1'b0;
       tracked_id     <= '0;
       tracked_r_done <= 1'b0;
@@ -281,12 +290,12 @@ module rvm_mem_port_formal
       if (ar_take) begin
         read_busy[axi_ar.id[IdW-1:0]] <= 1'b1;
         read_left[axi_ar.id[IdW-1:0]] <= axi_ar.len[1:0];
+        read_len[axi_ar.id[IdW-1:0]]  <= axi_ar.len[1:0];
         if (axi_ar.addr[RVM_LINE_OFFSET_W]) begin
           tracked_ar <= 1'b1;
           tracked_id <= axi_ar.id[IdW-1:0];
         end
       end
-      sectors <= sectors + (ar_take ? SectorW'(axi_ar.len) + 1'b1 : '0) - SectorW'(r_take);
       if (tracked_r_done && since_r_done != '1) since_r_done <= since_r_done + 1'b1;
     end
   end
@@ -421,6 +430,10 @@ module rvm_mem_port_formal
   if (CHECK == 0 || CHECK == 1) begin : g_read_id
     assert property (@(posedge clk) !rst_n || !ar_take || ar_id_ok);
     assert property (@(posedge clk) !rst_n || !ar_take || axi_ar.len < 8'd4);
+  end
+
+  // sectors of reads between AR and RLAST within the budget
+  if (CHECK == 0 || CHECK == 7) begin : g_read_budget
     assert property (@(posedge clk) !rst_n || sectors <= SectorW'(RD_SECTORS));
   end
 
