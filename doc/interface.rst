@@ -445,6 +445,9 @@ The scope of a store does not change where it is performed. Every store
 reaches the L2, and a store to a system-shared line also reaches memory before
 it is acknowledged. A line of a system-shared page is never dirty in the L2.
 
+A load that misses in the L2 while every way of its set is held by a pending
+miss, a read-modify-write or an atomic is read from memory without allocating.
+
 Atomics
 ~~~~~~~
 

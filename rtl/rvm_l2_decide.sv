@@ -369,7 +369,7 @@ module rvm_l2_decide
               end else if (miss_sectors != '0 && !mshr_match && !mshr_free) begin
                 do_replay = 1'b1;
               end else if (miss_sectors != '0 && !mshr_match && allocating && !force_memory
-                           && !hit && !evict_ok) begin
+                           && !hit && victim_found && !evict_ok) begin
                 do_replay = 1'b1;
               end else begin
                 // hit part from the array
@@ -416,9 +416,11 @@ module rvm_l2_decide
                       t_next.forward_wb   = wb_match_index;
                       t_next.forward_mshr = mshr_free_index;
                     end
-                    mshr_cmd_install = allocating && !force_memory;
+                    // a miss whose set has every way held by pending misses, locks or atomics
+                    // is read without allocating, so it does not wait for one of them to finish
+                    mshr_cmd_install = allocating && !force_memory && (hit || victim_found);
                     mshr_cmd_way     = hit ? hit_way : victim;
-                    allocate_victim  = allocating && !force_memory && !hit;
+                    allocate_victim  = allocating && !force_memory && !hit && victim_found;
                   end
                 end
               end
