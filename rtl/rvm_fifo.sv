@@ -2,23 +2,23 @@ module rvm_fifo #(
     parameter type         T     = logic,
     parameter int unsigned DEPTH = 4
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         push_valid,
-    output logic                         push_ready,
-    input  T                             push_data,
-    output logic                         pop_valid,
-    input  logic                         pop_ready,
-    output T                             pop_data,
-    output logic [$clog2(DEPTH+1)-1:0]   count
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       push_valid,
+    output logic                       push_ready,
+    input  T                           push_data,
+    output logic                       pop_valid,
+    input  logic                       pop_ready,
+    output T                           pop_data,
+    output logic [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned CountW = $clog2(DEPTH + 1);
 
-  T                  storage [DEPTH];
-  logic [PtrW-1:0]   read_ptr;
-  logic [PtrW-1:0]   write_ptr;
+  T                  storage   [DEPTH];
+  logic [  PtrW-1:0] read_ptr;
+  logic [  PtrW-1:0] write_ptr;
   logic [CountW-1:0] fill;
   logic              do_push;
   logic              do_pop;
@@ -53,7 +53,10 @@ module rvm_fifo #(
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) fill <= CountW'(DEPTH));
+  // at a depth of 2**n - 1 the fill counter cannot pass the depth, and the check would be constant
+  if (DEPTH < (1 << CountW) - 1) begin : g_bound_check
+    assert property (@(posedge clk) disable iff (!rst_n) fill <= CountW'(DEPTH));
+  end
   assert property (@(posedge clk) disable iff (!rst_n) push_valid && !push_ready |=> push_valid)
   else $error("rvm_fifo: push withdrawn while full");
 `endif
