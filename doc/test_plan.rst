@@ -171,6 +171,11 @@ Tests
        spread over 16 SMs, 16 slices and 8 ports. The shared counter of
        ``atomics`` shrinks the same way, because one word takes one lane
        operation per cycle and the full stream would exceed the watchdog
+   * - ``maint_wb_all`` (full)
+     - 219
+     - the write back all test in the full configuration. The slow misses
+       that keep slice 0 busy keep the two-SM run's total, spread over the 16
+       SMs, because one slice takes them all
    * - ``random_hash1`` (full)
      - 217
      - random traffic in the full configuration after a write-back-all that

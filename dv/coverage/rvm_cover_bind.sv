@@ -437,7 +437,8 @@ module rvm_cover_l2_slice
     input logic          data_read,
     input logic          evict,
     input logic          read_single,
-    input logic          read_double
+    input logic          read_double,
+    input logic          lock_rebuild
 );
 
   // tag stage decisions
@@ -459,6 +460,9 @@ module rvm_cover_l2_slice
       r_valid && data_read && read_double);
   cov_ecc_double_dirty_victim: cover property (@(posedge clk) disable iff (!rst_n)
       r_valid && evict && read_double);
+
+  // acknowledged write kept after a tag error dropped its entry
+  cov_lock_rebuild: cover property (@(posedge clk) disable iff (!rst_n) lock_rebuild);
 
 endmodule
 
@@ -625,19 +629,20 @@ bind rvm_l2_mshr rvm_cover_l2_mshr #(
 );
 
 bind rvm_l2_slice rvm_cover_l2_slice u_cover (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .t_valid    (t_valid),
-    .t_kind     (t_flit.kind),
-    .wb_match   (wb_match),
-    .mshr_match (mshr_match),
-    .mshr_free  (mshr_free),
-    .do_replay  (do_replay),
-    .r_valid    (r_valid),
-    .data_read  (r_stage.op == DOP_READ || r_stage.op == DOP_RMW || r_stage.op == DOP_ATOMIC),
-    .evict      (r_stage.op == DOP_EVICT),
-    .read_single(read_single),
-    .read_double(read_double)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .t_valid     (t_valid),
+    .t_kind      (t_flit.kind),
+    .wb_match    (wb_match),
+    .mshr_match  (mshr_match),
+    .mshr_free   (mshr_free),
+    .do_replay   (do_replay),
+    .r_valid     (r_valid),
+    .data_read   (r_stage.op == DOP_READ || r_stage.op == DOP_RMW || r_stage.op == DOP_ATOMIC),
+    .evict       (r_stage.op == DOP_EVICT),
+    .read_single (read_single),
+    .read_double (read_double),
+    .lock_rebuild(lock_rebuild)
 );
 
 bind rvm_l2_wbuf rvm_cover_l2_wbuf u_cover (

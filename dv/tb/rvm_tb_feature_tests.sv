@@ -333,11 +333,12 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     env.wait_idle();
 
     // slice 0 kept busy by slow misses, stores to both slices queue behind them
+    // the misses keep the two-SM total at every SM count, because slice 0 takes them all
     set_latency(1500, 40);
     for (int s = 0; s < env.num_sms; s++) begin
       for (int w = 8; w < 12; w++) begin
         rvm_tb_prog p = new();
-        for (int k = 0; k < 12; k++)
+        for (int k = 0; k < warp_ops(12); k++)
         p.add(dev_line_load(nth_line_in_slice(40'h00_0070_0000 + 40'h1_0000 * (4 * s + w - 8), 0, k)
               ));
         env.start_prog(s, w, p);
@@ -959,6 +960,12 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
              env.cycle - start,
              interval
              ));
+    if (env.cycle - start < shortest_pass())
+      env.fail($sformatf(
+               "scrub passes of every slice done %0d cycles after the start, a pass takes at least %0d",
+               env.cycle - start,
+               shortest_pass()
+               ));
     env.csr_write(CSR_SCRUB_INTERVAL, 0);
     env.wait_cycles(200);
     drain_into_seen(0);
@@ -1093,6 +1100,11 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
   endtask
 
   // poll the pass counter, reading records meanwhile, until every slice has finished one more pass
+  // A pass reads every sector of every way of every set, at most one read every four cycles.
+  function longint unsigned shortest_pass();
+    return (longint'(1) << env.set_bits) * 16 * 4 * 4;
+  endfunction
+
   task wait_scrub_passes(longint unsigned from_count, int limit);
     longint unsigned passes;
     longint unsigned start = env.cycle;
@@ -1105,6 +1117,26 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
       end
     end while (passes - from_count < longint'(env.num_slices));
     env.note($sformatf("%0d scrub passes in %0d cycles", passes - from_count, env.cycle - start));
+    if (env.cycle - start < shortest_pass())
+      env.fail($sformatf(
+               "scrub passes of every slice done %0d cycles after the start, a pass takes at least %0d",
+               env.cycle - start,
+               shortest_pass()
+               ));
+  endtask
+
+  // a pass abandoned by writing 0 starts again at the first set
+  task scrub_restart();
+    longint unsigned first, later;
+    read_counter(COUNT_SCRUB_PASS, first);
+    env.csr_write(CSR_SCRUB_INTERVAL, 16);
+    env.wait_cycles(int'(shortest_pass() / 2));
+    env.csr_write(CSR_SCRUB_INTERVAL, 0);
+    env.wait_cycles(int'(shortest_pass()));
+    read_counter(COUNT_SCRUB_PASS, later);
+    if (later != first)
+      env.fail($sformatf(
+               "%0d scrub passes counted after the scrubber was stopped halfway", later - first));
   endtask
 
   // partial stores keep landing on a few dirty lines while the scrubber corrects every sector
@@ -1337,12 +1369,15 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     env.wait_idle();
     env.wait_cycles(200);
     drain_into_seen(0);
-    env.csr_write(CSR_ERR_OVERFLOW, 0);
     env.csr_write(CSR_IRQ_STATUS, IRQ_ALL);
-    read_counters(earlier);
 
+    // half a pass, abandoned, then a whole pass from the first set
+    if (!double_flips) scrub_restart();
+    drain_into_seen(0);
     env.seen_records.delete();
     env.overflow_count = 0;
+    env.csr_write(CSR_ERR_OVERFLOW, 0);
+    read_counters(earlier);
     env.csr_write(CSR_SCRUB_INTERVAL, 16);
     wait_scrub_passes(earlier[COUNT_SCRUB_PASS], 400000);
     env.csr_write(CSR_SCRUB_INTERVAL, 0);
