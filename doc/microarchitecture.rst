@@ -545,12 +545,12 @@ input delay.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 399,018
-     - 163,902
+     - 415,266
+     - 165,983
      - 136
-     - -1,684
-     - 4,412
-     - ``u_mshr/rsp_index[1]`` to the ``u_tag/u_ram`` macros
+     - -722
+     - 3,488
+     - ``u_issue/t_set[1]`` to ``u_wbuf/state[47]``
    * - ``rvm_l1``
      - 851,761
      - 165,844
@@ -569,18 +569,9 @@ The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - MSHR response index, MSHR install line, update decision, tag write
-       enable of the tag macros
-     - -1,684
-   * - ``rvm_l2_slice``
-     - event strobes to the ``events`` outputs
-     - -1,563
-   * - ``rvm_l2_slice``
-     - tag stage set to the tag forwarding entry
-     - -1,406
-   * - ``rvm_l2_slice``
-     - MSHR response index to the MSHR written mask, inside ``rvm_l2_mshr``
-     - -1,222
+     - issue set, MSHR lookup, update decision, write-back buffer lookup,
+       decision again, write-back buffer state and byte masks
+     - -722
    * - ``rvm_xbar``
      - request credit count, both allocator passes, input grant, ``stall``
        output
@@ -590,9 +581,9 @@ The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
        update
      - -693
 
-In the slice about 1 ns of the worst path is the response index register
-driving the whole MSHR entry array through one inverter and a chain of
-buffers, which placement-driven buffering would shorten but not remove.
+In the slice the update decision and the write-back buffer make a round trip
+in one cycle: the decision uses the buffer's lookup, and the buffer's state
+and mask update uses the decision.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
