@@ -198,6 +198,53 @@ Maintenance sweep
    keeps its own count of busy MSHRs and buffer entries, because neither unit
    reports that it is empty.
 
+Miss path
+---------
+
+A read miss in the slice takes an MSHR in the update stage. The MSHR sends one
+read per run of contiguous missing sectors to its memory port, and the fill
+beats are written into its fill buffer by MSHR and sector. An entry whose
+sectors have all arrived then passes three stages. Each stage holds one entry,
+so up to three finished entries are answered at once.
+
+Pick
+   The picker takes a finished entry, round robin over the entry index, and
+   marks it owned, which closes it to merging. A merge accepted in the cycle of
+   the pick reaches the merge buffer two cycles later, so the line is not read
+   before the third cycle after the pick. If such a merge has added a sector
+   that has not arrived, the entry is given back and waits for it.
+
+Stage
+   The stager reads the fill and merge buffers, places the line with its
+   written bytes in one of two line slots, reads the first waiter record and
+   requests the install pass. The slot of the last issued install stays
+   selected after the pass, because the result stage of an install that writes
+   back failed bytes reads the line two cycles after the update stage.
+
+Walk
+   The walker reads the other waiter records up to four ahead and sends one
+   fill flit per cycle from its own slot. It frees the entry in the cycle the
+   last flit is taken and takes the next entry from the stager in the same
+   cycle, so lines of one four-sector waiter leave back to back.
+
+No allocation in a held set
+   A read miss whose set has every way held by a pending miss, a lock or an
+   atomic takes an MSHR that does not install, as an uncached read does, rather
+   than waiting in the replay queue for a way. Streaming warps whose bases
+   differ by a multiple of 256 KiB (at 16 slices) read lines of one set index
+   at the same time, which would otherwise hold a slice to 16 outstanding
+   lines.
+
+Read admission
+   The memory port counts the sectors of a read from the cycle it is issued
+   until the cycle after its RLAST beat. The memory counts the whole burst
+   until RLAST, so a port that returned each sector at its own beat could
+   admit a read that takes the memory over ``rd_sectors``. With 160 sectors a
+   port keeps 40 line reads outstanding, which over a latency of 144 to 176
+   cycles, plus the wait for the shared R channel, bounds streaming reads.
+   ``make run-top TEST=perf_stream CFG=full`` measures 92.5% of the AXI read
+   bandwidth of the eight ports.
+
 Maintenance and hash change
 ---------------------------
 
