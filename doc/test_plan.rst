@@ -412,6 +412,10 @@ Corner cases
      - ``ecc_double``, ``random_faults_mixed``
      - ``rvm_cover_l2_slice.cov_ecc_double_dirty_victim``,
        ``rvm_cover_mss.cov_axi_w_poison``
+   * - a double-bit tag error between the read and the write of a partial
+       store merging into a valid sector, the entry rebuilt with that sector
+     - ``tag_merge_drop`` (once in its 48 rounds, seed 319)
+     - ``rvm_cover_l2_slice.cov_lock_rebuild``
    * - a DECERR on a fill with waiters from several SMs
      - ``fill_error``
      - ``rvm_cover_l2_mshr.cov_fill_decerr_several_sms``,
