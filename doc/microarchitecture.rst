@@ -35,6 +35,15 @@ Stores and atomics
    merges it in R and writes it in the next cycle, so the two slots behind it
    are left empty.
 
+Carve-out sweep
+   After a carve-out change the L1 writes zero with good parity into every
+   row of the shared ways, one row in each cycle in which neither D nor a
+   merge write uses the banks. A partial store into a word with random parity
+   would otherwise poison the bytes it writes. Cache passes use only the cache
+   ways and go on during the sweep. Shared passes wait for its end, and while
+   one waits no pass is admitted, so from then on the sweep writes a row in
+   every cycle once the passes ahead have left D.
+
 Bypassing loads
    A DEV-scope, SYS-scope or uncached load takes an MSHR that is closed from
    the start, so it never installs.
@@ -100,19 +109,19 @@ Fence intake
    left out of the mask. A WG fence completes when it leaves the queue.
 
 Coalescer port
-   Line requests pass a one-entry skid register in front of the first stage.
-   ``sm_req_ready`` is made from registers only (the hold, the skid register
-   and the malformed-fence register), so it depends on no field of the request
-   and not on the pipeline's admission. A fence is accepted whenever the skid
-   register is empty, also while line requests of other warps wait in the
-   later stages. The output register has a spare register behind it, and the
-   stage before moves only into a free spare, so no stage of the coalescer
-   waits on the admission in the same cycle. A malformed fence waits in a
-   register of its own, takes its table entry when it enters the first stage,
-   and leaves as an error beat with the request's error record. The port
-   accepts nothing while it waits, to keep the record order. A malformed fence
-   is ordered like any other request of its warp, so a later fence of that
-   warp waits until the error beat has left the coalescer.
+   Line requests pass a one-entry skid register in front of the first stage,
+   so ``sm_req_ready`` depends on the skid register and on ``sm_req`` but not
+   on the pipeline's admission. A well-formed fence is accepted while the skid
+   register holds a line request or a malformed fence waits, and goes to the
+   scope engine in that cycle. The output register has a spare
+   register behind it, and the stage before moves only into a free spare, so
+   no stage of the coalescer waits on the admission in the same cycle. A
+   malformed fence waits in a register of its own, takes its table entry when
+   it enters the first stage, and leaves as an error beat with the request's
+   error record. The port accepts nothing but well-formed fences while it
+   waits, to keep the record order. A malformed fence is ordered like any
+   other request of its warp, so a later fence of that warp waits until the
+   error beat has left the coalescer.
 
 Fences
    A DEV or SYS release waits for both counters of its warp to reach zero. A
@@ -128,6 +137,23 @@ Fence completions
    transfer that carries its bit takes place. From the last acknowledgment the
    counter update, the release point and the offer take one cycle each.
 
+Crossbar
+--------
+
+Allocation
+   Both networks allocate in one cycle with two passes that run side by side.
+   In the first pass every input offers its oldest queue head whose output has
+   credit, and every output grants its oldest offer, ties going round-robin.
+   In the second pass an input offers the oldest of its next four heads whose
+   output has no first-pass offer, and an input that is alone at its
+   first-pass output stays out. Inputs that an older first-pass offer beats
+   go first at the second-pass outputs, and a second-pass grant to an input
+   that also wins the first pass is dropped. The second pass thus uses the
+   first-pass offers and age comparisons but never the first-pass grants, so
+   no path holds two arbiters in series. The first pass alone gives the wait
+   bound of a queue head, because the second pass only takes outputs that no
+   first-pass offer names.
+
 L2 slice
 --------
 
@@ -135,21 +161,45 @@ Line order
    Requests to one line are processed in arrival order. A request that finds an
    older request to its line in the replay queue, in an MSHR, in the atomic
    pipeline, or waiting for an ECC correction or a partial-write merge to reach
-   the array, waits behind it. A line with an operation in the atomic pipeline
-   is never chosen as a victim.
+   the array, waits behind it. The one exception is an atomic to a present
+   sector, which follows an earlier atomic of its line into the atomic pipeline
+   and takes the forwarded result, so that one word sees one lane operation per
+   cycle. A line with an operation in the atomic pipeline is never chosen as a
+   victim.
+
+Replay wake-up
+   The replay queue retries its head when something it may wait for is freed:
+   an MSHR, a write-back buffer entry, a lock or an install pass, and also when
+   the replay ahead of it has left the queue or when an atomic leaves the line
+   window of the update stage, six cycles after its own update. A timer
+   retries the head after 63 cycles without such an event.
 
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
    and writes every result back to the array.
 
-Tag write
-   The update stage registers the new entries of its set, and the tag unit
-   encodes and writes them one cycle later. A pass therefore reads a set that
-   can miss two updates (the one written in the cycle of its read and the one
-   made by the pass just ahead of it), and the tag unit forwards both, the
-   younger first, with no error flags. The update stage still checks the tag
-   code, compares, looks up the MSHRs, the write-back buffer, the replay
-   queue and the locks and chooses the victim in one cycle.
+Update stage timing
+   Several inputs of the update stage are prepared a cycle early so that its
+   path starts at registers and ends at registers:
+
+   * Every pass writes its set back, changed or not. The update stage only
+     registers the new entries, and the tag unit encodes and writes them one
+     cycle later.
+   * A pass reads a set that can miss two updates: the one written in the
+     cycle of its read and the one made by the pass just ahead of it. The tag
+     unit forwards both, the younger first, with no error flags. Because every
+     pass writes, the set compares for this choice are made in the cycle of
+     the read and registered.
+   * The staged install of the miss handler (line, way, valid, dirty and
+     poison masks, failed bytes) is registered when the install pass is
+     issued. The miss handler keeps it unchanged during the install, except
+     that a system invalidation in the issue cycle closes a system-shared
+     entry to installing, which the register takes into account.
+   * The hit, miss and replay events leave the slice through a register.
+
+   The update stage still checks the tag code, compares, looks up the MSHRs,
+   the write-back buffer, the replay queue and the locks, chooses the victim
+   and decides in one cycle.
 
 System-shared atomics
    An atomic to a system-shared line takes a free write-back buffer entry in the
@@ -415,14 +465,19 @@ Synthesis
 
 ``make synth`` maps every unit that ``rvm_mss`` instantiates, once each at the
 parameters of the full configuration, and times it on its own. The units stay
-separate, so a unit used 16 times is mapped once, and each is flattened below
-its top by ``read_slang``. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined,
-replaces the macro models by the macros of the ASAP7 platform and maps to the
-RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
+separate, so a unit used 16 times is mapped once. Yosys reads the RTL with
+``read_slang`` and ``SYNTHESIS`` defined and keeps the hierarchy below a unit's
+top, one module per instance, so abc maps each submodule on its own. The FP32
+adder is the exception: it is flattened into the atomic unit, so its
+forwarding loop is mapped in one piece. The macro models are not read. The
+ASAP7 macros are black boxes that take their timing from their liberty files,
+and the logic is mapped to the RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
 without wires, so the figures are taken before placement. The atomic unit is
 also reported alone, although it is part of the slice, so that its FP32
 forwarding loop can be read. The reset synchronizer holds only the reset chain
-and is not reported.
+and is not reported. The units are synthesized one after another. The largest
+take 13 minutes at a peak of 1.4 GB (``rvm_l2_slice``), 16 minutes at 2.9 GB
+(``rvm_l1``) and 21 minutes at 2.4 GB (``rvm_xbar``) on a loaded machine.
 
 .. list-table:: Timing constraints of ``make synth``
    :header-rows: 1
@@ -455,37 +510,95 @@ input delay.
      - Path delay (ps)
      - Worst path
    * - ``rvm_err_log``
-     - 2,787
-     - 359
+     - 5,114
+     - 545
      - 0
-     - 463
-     - 1,620
-     - ``in_valid[28]`` to ``in_ready[8]``
+     - 1,197
+     - 1,546
+     - ``in_valid[22]`` to ``last_grant[3]``
    * - ``rvm_csr``
-     - 11,456
-     - 1,739
+     - 12,050
+     - 1,786
      - 0
-     - 803
-     - 1,280
-     - ``paddr[7]`` to ``maint_start``
+     - 476
+     - 2,267
+     - ``paddr[5]`` to ``u_counters/value[382]``
    * - ``rvm_mem_port``
-     - 11,122
-     - 1,671
+     - 11,481
+     - 1,719
      - 0
-     - 1,392
-     - 1,352
-     - ``rd_id_busy[62]`` to ``read_table[117]``
+     - 1,410
+     - 1,334
+     - ``rd_id_busy[62]`` to ``read_table[427]``
+   * - ``rvm_xbar``
+     - 704,994
+     - 95,420
+     - 240
+     - -810
+     - 2,894
+     - ``u_req_net/g_credit.credit_count[32]`` to ``stall``
    * - ``rvm_l2_atomic``
-     - 19,393
-     - 2,796
+     - 19,501
+     - 2,794
      - 0
-     - 246
-     - 2,510
-     - ``x_operand_unpacked`` to ``x_fadd_base`` (``u_fadd.b`` to ``u_fadd.a``)
+     - 491
+     - 2,278
+     - ``u_fadd.b[32]`` to ``r_result[236]``
+   * - ``rvm_l2_slice``
+     - 399,018
+     - 163,902
+     - 136
+     - -1,684
+     - 4,412
+     - ``u_mshr/rsp_index[1]`` to the ``u_tag/u_ram`` macros
+   * - ``rvm_l1``
+     - 851,761
+     - 165,844
+     - 144
+     - 325
+     - 2,436
+     - ``u_coalescer/b_remaining[4]`` to ``u_rsp/count[165]``
 
-No result of ``rvm_xbar``, ``rvm_l2_slice`` or ``rvm_l1`` is given yet,
-because their runs had not finished.
+The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
+``rvm_xbar`` do not, and their failing paths are the following:
+
+.. list-table:: Failing paths of ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Slack (ps)
+   * - ``rvm_l2_slice``
+     - MSHR response index, MSHR install line, update decision, tag write
+       enable of the tag macros
+     - -1,684
+   * - ``rvm_l2_slice``
+     - event strobes to the ``events`` outputs
+     - -1,563
+   * - ``rvm_l2_slice``
+     - tag stage set to the tag forwarding entry
+     - -1,406
+   * - ``rvm_l2_slice``
+     - MSHR response index to the MSHR written mask, inside ``rvm_l2_mshr``
+     - -1,222
+   * - ``rvm_xbar``
+     - request credit count, both allocator passes, input grant, ``stall``
+       output
+     - -810
+   * - ``rvm_xbar``
+     - response queue head, both allocator passes, input grant, queue pointer
+       update
+     - -693
+
+In the slice about 1 ns of the worst path is the response index register
+driving the whole MSHR entry array through one inverter and a chain of
+buffers, which placement-driven buffering would shorten but not remove.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
-``x_fadd_base`` back to itself, takes 2,530 ps including setup. It meets the
-clock before placement but exceeds its budget of 2.5 ns by 30 ps.
+``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
+budget of 2.5 ns. The next base is chosen by one 2:1 select whose control comes
+from registers. Integer results are unpacked from the integer lane, never from
+the written word, which also carries the packed adder sum. The far path forms
+sum, sum+1 and sum+2 with three separate adders, the +2 through one carry-save
+row. The close path (leading-zero count and normalizing shift) is the longest
+part of the loop.

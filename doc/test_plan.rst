@@ -118,6 +118,11 @@ Tests
    * - ``fill_race_atomic``
      - 135
      - an atomic meeting a fill of its line in flight for another warp
+   * - ``hot_atomics``
+     - 151
+     - 32 warps of each SM add one in every lane to one 64-bit word. Every old
+       value from the start count to the start plus the lane count must come
+       back once, and the stream must take at most one cycle per lane plus 2,000
    * - ``release_burst``
      - 140
      - every warp of one SM releases in one window while load data streams on
@@ -267,8 +272,8 @@ Tests
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
-Two benches under ``dv/csr`` check the control blocks alone, three seeds each,
-with the RTL assertions enabled. Their expected values come from models in the
+Two benches under ``dv/csr`` and one under ``dv/err_log`` check the control
+blocks alone, three seeds each, with the RTL assertions enabled. Their expected values come from models in the
 bench, written from this specification.
 
 .. list-table::
@@ -297,6 +302,13 @@ bench, written from this specification.
        all 15 counters under random events with freeze and clear against the
        cycle rule of the specification, and ``ERR_OVERFLOW`` and ``OVERFLOW``
        for source drops.
+   * - ``test-err-log``
+     - ``rvm_err_log`` with 32 sources under random, heavy-backpressure and
+       sparse traffic. Every record must arrive once, unchanged and in its
+       source's order, and ``lost`` must equal the source drops of three
+       cycles before. One source alone must deliver 1,000 records within
+       1,006 cycles, and all sources together 3,200 records within 3,206
+       cycles.
 
 Features
 --------
@@ -459,6 +471,11 @@ Corner cases
    * - a load of a line one stage, and two stages, behind the install that
        evicts it from its set
      - ``test-l1`` test 16, which fails if C does not see either tag write
+     - none
+   * - cache loads while the shared rows are zeroed after a carve-out
+       change, then byte stores that complete shared words with bad parity
+       before the change
+     - ``test-l1`` test 17
      - none
 
 Coverage measurement
