@@ -330,11 +330,12 @@ in any cycle, and the SM may hold ``sm_rsp_ready`` low for any time. An SM
 that holds its response port back can stall only its own request port. Every
 other SM keeps being served.
 
-``sm_req_ready`` depends on no field of ``sm_req``. A fence is accepted while
-line requests of other warps wait in the later stages of the L1, but not while
-the L1's input register holds a line request. The SM must not derive
-``sm_req_valid`` or ``sm_req`` from ``sm_req_ready``. While a malformed fence
-waits in the L1 for its beat, no request is accepted.
+``sm_req_ready`` can depend on ``sm_req`` in the same cycle (its ``op`` and,
+for a fence, the fields that make it malformed), because a fence is accepted
+while line requests of other warps, or a malformed fence, are held up. The SM
+must therefore not derive ``sm_req_valid`` or ``sm_req`` from
+``sm_req_ready``. While a malformed fence waits in the L1 for its beat, no
+request other than a well-formed fence is accepted.
 
 Fence completions that become ready while a transfer is stalled wait for the
 next transfer, because the payload of a stalled transfer does not change.
@@ -444,6 +445,9 @@ Where a global access is performed depends on its scope and policy.
 The scope of a store does not change where it is performed. Every store
 reaches the L2, and a store to a system-shared line also reaches memory before
 it is acknowledged. A line of a system-shared page is never dirty in the L2.
+
+A load that misses in the L2 while every way of its set is held by a pending
+miss, a read-modify-write or an atomic is read from memory without allocating.
 
 Atomics
 ~~~~~~~
@@ -1426,10 +1430,12 @@ source makes it, whether the record then reaches the queue or is counted in
      - line requests of such loads that missed
    * - 2
      - ``L2_HIT``
-     - requests that hit in an L2 slice
+     - requests whose first lookup in an L2 slice found every sector they
+       need valid, whether or not they then waited in the replay queue
    * - 3
      - ``L2_MISS``
-     - requests that missed in an L2 slice
+     - other requests, counted at their first lookup, so a request that waits
+       for a fill counts once
    * - 4
      - ``AXI_READ_BEATS``
      - R transfers on every AXI port
@@ -1516,7 +1522,11 @@ sources in turn. A record is lost only at a full queue or at a full buffer of
 its source (the two-entry parity record buffer of an L1, the per-source record
 queues of a slice), and every such loss is counted in ``ERR_OVERFLOW``. Records of
 different sources arrive in any order, and records of one source in the order
-the source made them. A line address is the byte address of the line's first
+the source made them. The exception is an ``UNCONTAINED`` record that finds its
+record queue in the slice full. It is held in a one-record register of the
+slice and delivered ahead of every queued record of that slice, and it is lost
+and counted only when that register is still occupied, so ``FATAL`` is raised
+for it whatever the load of ordinary records. A line address is the byte address of the line's first
 byte, and a sector address that of the sector's first byte. L1
 records have ``UNIT`` ``RVM_UNIT_L1`` and the SM number in ``INDEX``. Slice
 records have ``UNIT`` ``RVM_UNIT_SLICE``, the slice number in ``INDEX`` and

@@ -35,6 +35,15 @@ Stores and atomics
    merges it in R and writes it in the next cycle, so the two slots behind it
    are left empty.
 
+Carve-out sweep
+   After a carve-out change the L1 writes zero with good parity into every
+   row of the shared ways, one row in each cycle in which neither D nor a
+   merge write uses the banks. A partial store into a word with random parity
+   would otherwise poison the bytes it writes. Cache passes use only the cache
+   ways and go on during the sweep. Shared passes wait for its end, and while
+   one waits no pass is admitted, so from then on the sweep writes a row in
+   every cycle once the passes ahead have left D.
+
 Bypassing loads
    A DEV-scope, SYS-scope or uncached load takes an MSHR that is closed from
    the start, so it never installs.
@@ -100,19 +109,19 @@ Fence intake
    left out of the mask. A WG fence completes when it leaves the queue.
 
 Coalescer port
-   Line requests pass a one-entry skid register in front of the first stage.
-   ``sm_req_ready`` is made from registers only (the hold, the skid register
-   and the malformed-fence register), so it depends on no field of the request
-   and not on the pipeline's admission. A fence is accepted whenever the skid
-   register is empty, also while line requests of other warps wait in the
-   later stages. The output register has a spare register behind it, and the
-   stage before moves only into a free spare, so no stage of the coalescer
-   waits on the admission in the same cycle. A malformed fence waits in a
-   register of its own, takes its table entry when it enters the first stage,
-   and leaves as an error beat with the request's error record. The port
-   accepts nothing while it waits, to keep the record order. A malformed fence
-   is ordered like any other request of its warp, so a later fence of that
-   warp waits until the error beat has left the coalescer.
+   Line requests pass a one-entry skid register in front of the first stage,
+   so ``sm_req_ready`` depends on the skid register and on ``sm_req`` but not
+   on the pipeline's admission. A well-formed fence is accepted while the skid
+   register holds a line request or a malformed fence waits, and goes to the
+   scope engine in that cycle. The output register has a spare
+   register behind it, and the stage before moves only into a free spare, so
+   no stage of the coalescer waits on the admission in the same cycle. A
+   malformed fence waits in a register of its own, takes its table entry when
+   it enters the first stage, and leaves as an error beat with the request's
+   error record. The port accepts nothing but well-formed fences while it
+   waits, to keep the record order. A malformed fence is ordered like any
+   other request of its warp, so a later fence of that warp waits until the
+   error beat has left the coalescer.
 
 Fences
    A DEV or SYS release waits for both counters of its warp to reach zero. A
@@ -173,6 +182,29 @@ Replay wake-up
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
    and writes every result back to the array.
+
+Update stage timing
+   Several inputs of the update stage are prepared a cycle early so that its
+   path starts at registers and ends at registers:
+
+   * Every pass writes its set back, changed or not. The update stage only
+     registers the new entries, and the tag unit encodes and writes them one
+     cycle later.
+   * A pass reads a set that can miss two updates: the one written in the
+     cycle of its read and the one made by the pass just ahead of it. The tag
+     unit forwards both, the younger first, with no error flags. Because every
+     pass writes, the set compares for this choice are made in the cycle of
+     the read and registered.
+   * The staged install of the miss handler (line, way, valid, dirty and
+     poison masks, failed bytes) is registered when the install pass is
+     issued. The miss handler keeps it unchanged during the install, except
+     that a system invalidation in the issue cycle closes a system-shared
+     entry to installing, which the register takes into account.
+   * The hit, miss and replay events leave the slice through a register.
+
+   The update stage still checks the tag code, compares, looks up the MSHRs,
+   the write-back buffer, the replay queue and the locks, chooses the victim
+   and decides in one cycle.
 
 System-shared atomics
    An atomic to a system-shared line takes a free write-back buffer entry in the
@@ -246,6 +278,53 @@ Maintenance sweep
    buffer entry has had a good response or its third error response. The slice
    keeps its own count of busy MSHRs and buffer entries, because neither unit
    reports that it is empty.
+
+Miss path
+---------
+
+A read miss in the slice takes an MSHR in the update stage. The MSHR sends one
+read per run of contiguous missing sectors to its memory port, and the fill
+beats are written into its fill buffer by MSHR and sector. An entry whose
+sectors have all arrived then passes three stages. Each stage holds one entry,
+so up to three finished entries are answered at once.
+
+Pick
+   The picker takes a finished entry, round robin over the entry index, and
+   marks it owned, which closes it to merging. A merge accepted in the cycle of
+   the pick reaches the merge buffer two cycles later, so the line is not read
+   before the third cycle after the pick. If such a merge has added a sector
+   that has not arrived, the entry is given back and waits for it.
+
+Stage
+   The stager reads the fill and merge buffers, places the line with its
+   written bytes in one of two line slots, reads the first waiter record and
+   requests the install pass. The slot of the last issued install stays
+   selected after the pass, because the result stage of an install that writes
+   back failed bytes reads the line two cycles after the update stage.
+
+Walk
+   The walker reads the other waiter records up to four ahead and sends one
+   fill flit per cycle from its own slot. It frees the entry in the cycle the
+   last flit is taken and takes the next entry from the stager in the same
+   cycle, so lines of one four-sector waiter leave back to back.
+
+No allocation in a held set
+   A read miss whose set has every way held by a pending miss, a lock or an
+   atomic takes an MSHR that does not install, as an uncached read does, rather
+   than waiting in the replay queue for a way. Streaming warps whose bases
+   differ by a multiple of 256 KiB (at 16 slices) read lines of one set index
+   at the same time, which would otherwise hold a slice to 16 outstanding
+   lines.
+
+Read admission
+   The memory port counts the sectors of a read from the cycle it is issued
+   until the cycle after its RLAST beat. The memory counts the whole burst
+   until RLAST, so a port that returned each sector at its own beat could
+   admit a read that takes the memory over ``rd_sectors``. With 160 sectors a
+   port keeps 40 line reads outstanding, which over a latency of 144 to 176
+   cycles, plus the wait for the shared R channel, bounds streaming reads.
+   ``make run-top TEST=perf_stream CFG=full`` measures 92.5% of the AXI read
+   bandwidth of the eight ports.
 
 Maintenance and hash change
 ---------------------------
@@ -438,14 +517,19 @@ Synthesis
 
 ``make synth`` maps every unit that ``rvm_mss`` instantiates, once each at the
 parameters of the full configuration, and times it on its own. The units stay
-separate, so a unit used 16 times is mapped once, and each is flattened below
-its top by ``read_slang``. Yosys reads the RTL with ``read_slang`` and ``SYNTHESIS`` defined,
-replaces the macro models by the macros of the ASAP7 platform and maps to the
-RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
+separate, so a unit used 16 times is mapped once. Yosys reads the RTL with
+``read_slang`` and ``SYNTHESIS`` defined and keeps the hierarchy below a unit's
+top, one module per instance, so abc maps each submodule on its own. The FP32
+adder is the exception: it is flattened into the atomic unit, so its
+forwarding loop is mapped in one piece. The macro models are not read. The
+ASAP7 macros are black boxes that take their timing from their liberty files,
+and the logic is mapped to the RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
 without wires, so the figures are taken before placement. The atomic unit is
 also reported alone, although it is part of the slice, so that its FP32
 forwarding loop can be read. The reset synchronizer holds only the reset chain
-and is not reported.
+and is not reported. The units are synthesized one after another. The largest
+take 13 minutes at a peak of 1.4 GB (``rvm_l2_slice``), 16 minutes at 2.9 GB
+(``rvm_l1``) and 21 minutes at 2.4 GB (``rvm_xbar``) on a loaded machine.
 
 .. list-table:: Timing constraints of ``make synth``
    :header-rows: 1
@@ -478,37 +562,86 @@ input delay.
      - Path delay (ps)
      - Worst path
    * - ``rvm_err_log``
-     - 2,787
-     - 359
+     - 5,114
+     - 545
      - 0
-     - 463
-     - 1,620
-     - ``in_valid[28]`` to ``in_ready[8]``
+     - 1,197
+     - 1,546
+     - ``in_valid[22]`` to ``last_grant[3]``
    * - ``rvm_csr``
-     - 11,456
-     - 1,739
+     - 12,050
+     - 1,786
      - 0
-     - 803
-     - 1,280
-     - ``paddr[7]`` to ``maint_start``
+     - 476
+     - 2,267
+     - ``paddr[5]`` to ``u_counters/value[382]``
    * - ``rvm_mem_port``
-     - 11,122
-     - 1,671
+     - 11,481
+     - 1,719
      - 0
-     - 1,392
-     - 1,352
-     - ``rd_id_busy[62]`` to ``read_table[117]``
+     - 1,410
+     - 1,334
+     - ``rd_id_busy[62]`` to ``read_table[427]``
+   * - ``rvm_xbar``
+     - 704,994
+     - 95,420
+     - 240
+     - -810
+     - 2,894
+     - ``u_req_net/g_credit.credit_count[32]`` to ``stall``
    * - ``rvm_l2_atomic``
-     - 19,393
-     - 2,796
+     - 19,501
+     - 2,794
      - 0
-     - 246
-     - 2,510
-     - ``x_operand_unpacked`` to ``x_fadd_base`` (``u_fadd.b`` to ``u_fadd.a``)
+     - 491
+     - 2,278
+     - ``u_fadd.b[32]`` to ``r_result[236]``
+   * - ``rvm_l2_slice``
+     - 415,266
+     - 165,983
+     - 136
+     - -722
+     - 3,488
+     - ``u_issue/t_set[1]`` to ``u_wbuf/state[47]``
+   * - ``rvm_l1``
+     - 851,761
+     - 165,844
+     - 144
+     - 325
+     - 2,436
+     - ``u_coalescer/b_remaining[4]`` to ``u_rsp/count[165]``
 
-No result of ``rvm_xbar``, ``rvm_l2_slice`` or ``rvm_l1`` is given yet,
-because their runs had not finished.
+The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
+``rvm_xbar`` do not, and their failing paths are the following:
+
+.. list-table:: Failing paths of ``make synth``
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Slack (ps)
+   * - ``rvm_l2_slice``
+     - issue set, MSHR lookup, update decision, write-back buffer lookup,
+       decision again, write-back buffer state and byte masks
+     - -722
+   * - ``rvm_xbar``
+     - request credit count, both allocator passes, input grant, ``stall``
+       output
+     - -810
+   * - ``rvm_xbar``
+     - response queue head, both allocator passes, input grant, queue pointer
+       update
+     - -693
+
+In the slice the update decision and the write-back buffer make a round trip
+in one cycle: the decision uses the buffer's lookup, and the buffer's state
+and mask update uses the decision.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
-``x_fadd_base`` back to itself, takes 2,530 ps including setup. It meets the
-clock before placement but exceeds its budget of 2.5 ns by 30 ps.
+``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
+budget of 2.5 ns. The next base is chosen by one 2:1 select whose control comes
+from registers. Integer results are unpacked from the integer lane, never from
+the written word, which also carries the packed adder sum. The far path forms
+sum, sum+1 and sum+2 with three separate adders, the +2 through one carry-save
+row. The close path (leading-zero count and normalizing shift) is the longest
+part of the loop.

@@ -140,6 +140,11 @@ Tests
    * - ``l2_waiters``
      - 143
      - stores and loads of both SMs meeting one L2 miss while reads are held
+   * - ``l2_waiters_all_sms``
+     - 149, 218 (full)
+     - every SM reads one line of a cold slice while reads are held, with a
+       line load and DEV loads of its own, more requests than one L2 miss
+       holds as waiters. Every lane is compared with memory
    * - ``port_sector_limit``
      - 144
      - full-line misses of both SMs with slow memory, until the port holds its
@@ -171,6 +176,11 @@ Tests
        spread over 16 SMs, 16 slices and 8 ports. The shared counter of
        ``atomics`` shrinks the same way, because one word takes one lane
        operation per cycle and the full stream would exceed the watchdog
+   * - ``maint_wb_all`` (full)
+     - 219
+     - the write back all test in the full configuration. The slow misses
+       that keep slice 0 busy keep the two-SM run's total, spread over the 16
+       SMs, because one slice takes them all
    * - ``random_hash1`` (full)
      - 217
      - random traffic in the full configuration after a write-back-all that
@@ -202,8 +212,13 @@ Tests
    * - ``sys_atomics``
      - 306
      - atomics of every operation and scope to system-shared lines: old value,
-       memory and AXI write response before the answer, and a counter from
-       every SM after system releases
+       memory and AXI write response before the answer, W strobes only on the
+       atomic's word, and a counter from every SM after system releases. A
+       write back all then writes none of these lines. A write-through that
+       fails once is retried with one record, and one that fails three times
+       keeps the old value and status, reports ``RVM_ERR_WRITE`` at the next
+       SYS release and leaves memory unchanged, while the L2 keeps the new
+       value until a SYS acquire
    * - ``scrub_single``, ``scrub_double``
      - 307, 308
      - patrol scrubber with no traffic and a flip on every L2 data read: a
@@ -213,6 +228,32 @@ Tests
      - 309
      - scrubber under random traffic with single and double flips, ECC
        counters against the records read
+   * - ``scrub_store_race``
+     - 315
+     - partial stores of 32 warps to a few dirty lines of each slice through
+       a whole scrub pass, a single flip on every L2 data read. Memory after
+       a write back all must hold every store, and the corrected counters
+       must match the records
+   * - ``scrub_dirty_double``
+     - 316
+     - double flips on every L2 data read of dirty lines that only the
+       scrubber reads: one ``ECC_DOUBLE`` per sector, no record for later
+       loads, which get ``RVM_ERR_DATA``, and a write back all with WUSER on
+       every beat, one ``POISON_WRITE`` and one ``MAINT_STATUS.ERRORS`` count
+       per line
+   * - ``scrub_tag_single``, ``scrub_tag_double``
+     - 317, 318
+     - flips on L2 tag reads found by the scrubber alone, with clean and (for
+       single flips) dirty lines resident. Tag records of a slice, the scrub
+       counters against the records, no ``FATAL``, then every line read back
+       and compared in memory after a write back all
+   * - ``tag_merge_drop``
+     - 319
+     - 48 rounds of a partial store merging into a valid sector while eight
+       loads of other lines of the set read the tag row, with a double flip
+       on every tag read. The store's own DEV load must return it, unless an
+       ``UNCONTAINED`` tag record of the slice was made in the round (no line
+       is dirty when a round starts)
    * - ``event_counters``
      - 310
      - counters against the testbench's own counts (cold and repeated L1
@@ -231,8 +272,8 @@ Tests
 Unit testbenches
 ~~~~~~~~~~~~~~~~
 
-Two benches under ``dv/csr`` check the control blocks alone, three seeds each,
-with the RTL assertions enabled. Their expected values come from models in the
+Two benches under ``dv/csr`` and one under ``dv/err_log`` check the control
+blocks alone, three seeds each, with the RTL assertions enabled. Their expected values come from models in the
 bench, written from this specification.
 
 .. list-table::
@@ -247,9 +288,11 @@ bench, written from this specification.
        room, and the others stop within three cycles of losing it. Every record delivered must be the
        next one of its source, the output may change only after an empty or
        accepted cycle, ``rec_room`` must match the bench's queue fill, and
-       ``dropped`` must equal the records that met a full queue. The bench
-       also requires that queues filled, records were dropped and every source
-       delivered records.
+       ``dropped`` must equal the records that met a full queue and could not
+       take the urgent register. An uncontained record that meets a full queue
+       with that register empty must be the next record shown. The bench also
+       requires that queues filled, records were dropped, uncontained records
+       passed a full queue and every source delivered records.
    * - ``test-csr``
      - ``rvm_csr`` and ``rvm_maint`` at 16 SMs against L1 and slice models
        with random drain delays, sweep lengths and write-back errors. It checks
@@ -259,6 +302,13 @@ bench, written from this specification.
        all 15 counters under random events with freeze and clear against the
        cycle rule of the specification, and ``ERR_OVERFLOW`` and ``OVERFLOW``
        for source drops.
+   * - ``test-err-log``
+     - ``rvm_err_log`` with 32 sources under random, heavy-backpressure and
+       sparse traffic. Every record must arrive once, unchanged and in its
+       source's order, and ``lost`` must equal the source drops of three
+       cycles before. One source alone must deliver 1,000 records within
+       1,006 cycles, and all sources together 3,200 records within 3,206
+       cycles.
 
 Features
 --------
@@ -313,7 +363,7 @@ no test hit is marked as missed.
      - ``rvm_cover_l2_replay.cov_replay_not_empty``, ``cov_replay_full``,
        ``rvm_cover_l2_slice.cov_l2_replay_pass``
    * - L2 miss handling and write-back buffer
-     - ``partial_uncached``, ``write_order``, ``random``. ``cov_l2_waiters_full`` missed
+     - ``partial_uncached``, ``write_order``, ``random``, ``l2_waiters_all_sms``
      - ``rvm_cover_l2_mshr.cov_l2_mshr_full``, ``cov_l2_waiters_full``,
        ``rvm_cover_l2_slice.cov_l2_miss_mshr_full``, ``cov_read_wbuf_hit``,
        ``rvm_cover_l2_wbuf.cov_wbuf_full``, ``cov_wbuf_hit``
@@ -374,6 +424,10 @@ Corner cases
      - ``ecc_double``, ``random_faults_mixed``
      - ``rvm_cover_l2_slice.cov_ecc_double_dirty_victim``,
        ``rvm_cover_mss.cov_axi_w_poison``
+   * - a double-bit tag error between the read and the write of a partial
+       store merging into a valid sector, the entry rebuilt with that sector
+     - ``tag_merge_drop`` (once in its 48 rounds, seed 319)
+     - ``rvm_cover_l2_slice.cov_lock_rebuild``
    * - a DECERR on a fill with waiters from several SMs
      - ``fill_error``
      - ``rvm_cover_l2_mshr.cov_fill_decerr_several_sms``,
@@ -417,6 +471,11 @@ Corner cases
    * - a load of a line one stage, and two stages, behind the install that
        evicts it from its set
      - ``test-l1`` test 16, which fails if C does not see either tag write
+     - none
+   * - cache loads while the shared rows are zeroed after a carve-out
+       change, then byte stores that complete shared words with bad parity
+       before the change
+     - ``test-l1`` test 17
      - none
 
 Coverage measurement

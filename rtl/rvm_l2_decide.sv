@@ -128,6 +128,7 @@ module rvm_l2_decide
     output logic             [$clog2(CFG.l2_ways)-1:0] lock_alloc_way,
     output logic                                       lock_done,
     output logic                                       lock_retry,
+    output logic                                       lock_rebuild,
     output logic                                       install_done,
     output logic                                       install_retry,
     output logic                                       sysinv_start,
@@ -279,7 +280,6 @@ module rvm_l2_decide
     entry_t                 fresh;
     logic                   allocate_victim;
     logic                   write_back;
-    logic                   rebuild;
     rvm_sector_mask_t       fill_sectors;
 
     next_entry              = entry;
@@ -340,7 +340,7 @@ module rvm_l2_decide
     write_back              = 1'b0;
     maint_retry             = 1'b0;
     scrub_retry             = 1'b0;
-    rebuild                 = 1'b0;
+    lock_rebuild            = 1'b0;
     fill_sectors            = '1;
     fresh.tag               = tag_of(t_line);
     fresh.sys               = t_flit.sys_shared;
@@ -369,7 +369,7 @@ module rvm_l2_decide
               end else if (miss_sectors != '0 && !mshr_match && !mshr_free) begin
                 do_replay = 1'b1;
               end else if (miss_sectors != '0 && !mshr_match && allocating && !force_memory
-                           && !hit && !evict_ok) begin
+                           && !hit && victim_found && !evict_ok) begin
                 do_replay = 1'b1;
               end else begin
                 // hit part from the array
@@ -416,9 +416,11 @@ module rvm_l2_decide
                       t_next.forward_wb   = wb_match_index;
                       t_next.forward_mshr = mshr_free_index;
                     end
-                    mshr_cmd_install = allocating && !force_memory;
+                    // a miss whose set has every way held by pending misses, locks or atomics
+                    // is read without allocating, so it does not wait for one of them to finish
+                    mshr_cmd_install = allocating && !force_memory && (hit || victim_found);
                     mshr_cmd_way     = hit ? hit_way : victim;
-                    allocate_victim  = allocating && !force_memory && !hit;
+                    allocate_victim  = allocating && !force_memory && !hit && victim_found;
                   end
                 end
               end
@@ -649,13 +651,13 @@ module rvm_l2_decide
             // the write of a write lock has been acknowledged and must land even when an
             // uncorrectable tag error has dropped the entry. the entry is then rebuilt with this
             // sector alone
-            rebuild = lock_dirty &&
+            lock_rebuild = lock_dirty &&
                 (entry[lock_way].tag != tag_of(t_line) || entry[lock_way].valid == '0);
-            if (rebuild) begin
+            if (lock_rebuild) begin
               next_entry[lock_way]     = '0;
               next_entry[lock_way].tag = tag_of(t_line);
             end
-            if (rebuild || (entry[lock_way].tag == tag_of(
+            if (lock_rebuild || (entry[lock_way].tag == tag_of(
                     t_line
                 ) && (lock_allocate || entry[lock_way].valid[lock_sector]))) begin
               if (lock_fix) begin
