@@ -216,16 +216,16 @@ Pick
 
 Stage
    The stager reads the fill and merge buffers, places the line with its
-   written bytes in one of two line slots, reads the first waiter record and
-   requests the install pass. The slot of the last issued install stays
+   written bytes in one of two line slots and requests the install pass. The slot of the last issued install stays
    selected after the pass, because the result stage of an install that writes
    back failed bytes reads the line two cycles after the update stage.
 
 Walk
-   The walker reads the other waiter records up to four ahead and sends one
-   fill flit per cycle from its own slot. It frees the entry in the cycle the
-   last flit is taken and takes the next entry from the stager in the same
-   cycle, so lines of one four-sector waiter leave back to back.
+   The walker reads the first waiter record in the cycle it takes the entry
+   from the stager, the others up to four ahead, and sends one fill flit per
+   cycle from its own slot. It frees the entry in the cycle the last flit is
+   taken and can take the next entry in that cycle, so a line of one
+   four-sector waiter takes five cycles.
 
 No allocation in a held set
    A read miss whose set has every way held by a pending miss, a lock or an
