@@ -646,6 +646,23 @@ module rvm_l2_mshr
   assert property (@(posedge clk) disable iff (!rst_n) fill_valid && !fill_ready |=> fill_valid && $stable(
       fill_sector
   ));
+
+  // responder stages
+  assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> valid[pick_index] && owned[pick_index])
+  else $error("rvm_l2_mshr: picked entry not owned");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> !owned[cmd_index])
+  else $error("rvm_l2_mshr: merge into an entry the responder owns");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_state != STAGE_IDLE && walk_valid |-> stage_index != walk_index && stage_slot != walk_slot)
+  else $error("rvm_l2_mshr: stager and walker share an entry or a slot");
+  assert property (@(posedge clk) disable iff (!rst_n) !(fetch_first && fetch_next))
+  else $error("rvm_l2_mshr: two waiter reads in one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_pending |-> record_count < RecordCountW'(Records))
+  else $error("rvm_l2_mshr: waiter record queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) walk_valid |-> valid[walk_index] && installed[walk_index])
+  else $error("rvm_l2_mshr: walked entry not finished");
+  assert property (@(posedge clk) disable iff (!rst_n) record_count != '0 |-> record_head.sectors != '0)
+  else $error("rvm_l2_mshr: waiter without a sector");
 `endif
 
 endmodule
