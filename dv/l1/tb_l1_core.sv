@@ -501,6 +501,40 @@ module tb_l1_core;
     end
   end
   int hit_cycles;
+  int admitted_in_sweep, sweep_cycles;
+
+  // bad parity in every row of ways 2 and 3, which carve-out 2 gives to shared memory
+  event break_shared_parity;
+  for (genvar bank = 0; bank < CFG.l1_banks; bank++) begin : g_break
+    always @(break_shared_parity) begin
+      for (int row = CFG.l1_sets * 2; row < CFG.l1_sets * CFG.l1_ways; row++) begin
+        u_pipe.u_access.u_banks.g_bank[bank].u_ram.memory[row][32+row%2] ^= 1'b1;
+      end
+    end
+  end
+  always @(posedge clk) begin
+    if (rst_n && u_pipe.sweeping) begin
+      sweep_cycles++;
+      admitted_in_sweep += int'(u_pipe.admit_lreq);
+    end
+  end
+
+  // loads of a line that the pass in H evicts, in C (the tag write is forwarded in the same cycle)
+  // and in T (forwarded from the registered write)
+  localparam int unsigned SetW = $clog2(CFG.l1_sets);
+  localparam int unsigned TagW = RVM_LINE_W - SetW;
+  int behind_one, behind_two;
+  always @(posedge clk) begin
+    if (rst_n && u_pipe.tag_write && u_pipe.way_valid[u_pipe.tag_write_way] != '0) begin
+      automatic logic [32:0] evicted = {
+        u_pipe.u_tags.row[int'(u_pipe.tag_write_way)*(TagW+1)+:TagW], u_pipe.h_set
+      };
+      if (u_pipe.c_valid && u_pipe.c_pass.kind == rvm_l1_pipe_pkg::PASS_LOAD
+          && u_pipe.c_pass.line == evicted) behind_one++;
+      if (u_pipe.t_valid && u_pipe.t_pass.kind == rvm_l1_pipe_pkg::PASS_LOAD
+          && u_pipe.t_pass.line == evicted) behind_two++;
+    end
+  end
   int hits_before, misses_before;
   int hit_events, miss_events, parity_events, dropped_records;
   always @(posedge clk) begin
@@ -582,12 +616,7 @@ module tb_l1_core;
     bad_lines.delete();
 
     $display("test 7: shared memory");
-    @(negedge clk);
-    carve_ways = 3'd2;
-    shm.delete();
-    invalidate = 1;
-    @(negedge clk);
-    invalidate = 0;
+    set_carve(3'd2);
     for (int i = 0; i < 300; i++) begin
       automatic int c = $urandom_range(0, 3);
       automatic int conflict = c == 0 ? 0 : c == 1 ? 8 : c == 2 ? 64 : 4096;
@@ -624,12 +653,7 @@ module tb_l1_core;
     wait_idle();
 
     $display("test 8: hit throughput");
-    @(negedge clk);
-    carve_ways = 3'd4;
-    shm.delete();
-    invalidate = 1;
-    @(negedge clk);
-    invalidate = 0;
+    set_carve(3'd4);
     for (int i = 0; i < 16; i++) begin
       automatic rvm_l1_lreq_t r = base_req();
       automatic outstanding_t o;
@@ -687,12 +711,7 @@ module tb_l1_core;
         errors++;
       end
     end
-    @(negedge clk);
-    carve_ways = 3'd2;
-    shm.delete();
-    invalidate = 1;
-    @(negedge clk);
-    invalidate = 0;
+    set_carve(3'd2);
     for (int i = 0; i < 20; i++) do_shared(1, RVM_SIZE_4, 64);
     do_shared(1, RVM_SIZE_4, 0);
     wait_idle();
@@ -719,12 +738,7 @@ module tb_l1_core;
     $display("records: l1 parity %0d shared parity %0d", l1_parity_records, shm_parity_records);
 
     $display("test 11: system invalidates and slow credits");
-    @(negedge clk);
-    carve_ways = 3'd4;
-    shm.delete();
-    invalidate = 1;
-    @(negedge clk);
-    invalidate = 0;
+    set_carve(3'd4);
     credit_delay = 30;
     fork
       begin
@@ -804,7 +818,7 @@ module tb_l1_core;
     end
 
     $display("test 13: a load refetched after a parity error stays ahead of a same-line store");
-    for (int gap = 0; gap < 4; gap++) begin
+    for (int gap = 0; gap < 6; gap++) begin
       automatic logic [32:0] line = 33'h2340 + 33'(gap);
       automatic int retries_before;
       automatic logic [127:0] mask = '0;
@@ -866,7 +880,7 @@ module tb_l1_core;
         errors++;
       end
       do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h4);
-      repeat (5) @(posedge clk);
+      repeat (8) @(posedge clk);
       if (allocs - allocs_before != 2 || merges - merges_before != 4 * CFG.l1_waiters - 1) begin
         $display("ERROR test 15: the ninth waiter of a sector merged");
         errors++;
@@ -886,6 +900,55 @@ module tb_l1_core;
       wait_idle();
       if (reads_of_line[line] - reads_before != 1) begin
         $display("ERROR test 15: %0d reads after the fills, expected 1", reads_of_line[line] - reads_before);
+        errors++;
+      end
+    end
+
+    $display("test 16: loads of an evicted line one and two stages behind the install");
+    begin
+      automatic int rounds = 0;
+      automatic int one_before = behind_one;
+      automatic int two_before = behind_two;
+      $display("earlier tests loaded an evicted line one stage behind its install %0d times, two stages behind %0d times",
+               behind_one, behind_two);
+      slow_delay = 0;
+      while (rounds < 400 && (behind_one - one_before < 4 || behind_two - two_before < 4)) begin
+        automatic logic [7:0] set = 8'(rounds % 64 + 64);
+        automatic logic [32:0] resident[4];
+        for (int way = 0; way < 4; way++) begin
+          resident[way] = {25'(rounds * 8 + way + 1), set};
+          do_load(resident[way], RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+        end
+        wait_idle();
+        do_load({25'(rounds * 8 + 5), set}, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+        for (int i = 0; i < 96; i++) do_load(resident[i % 4], RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+        wait_idle();
+        rounds++;
+      end
+      $display("in %0d rounds an evicted line was loaded one stage behind its install %0d times, two stages behind %0d times",
+               rounds, behind_one - one_before, behind_two - two_before);
+      if (behind_one == one_before || behind_two == two_before) begin
+        $display("ERROR test 16: a load of the evicted line never followed its install closely");
+        errors++;
+      end
+    end
+
+    $display("test 17: cache passes go on while the shared rows are zeroed");
+    begin
+      automatic int admitted_before = admitted_in_sweep;
+      automatic int sweep_before = sweep_cycles;
+      -> break_shared_parity;
+      set_carve(3'd2);
+      for (int i = 0; i < 300; i++) do_load(pick_line(6));
+      for (int word = 0; word < 8; word++) begin
+        for (int b = 0; b < 4; b++) do_shared_one(1, RVM_SIZE_1, b, 4096 * word + 4 * word + b, 64'(8'h30 + word * 4 + b));
+      end
+      for (int word = 0; word < 8; word++) do_shared_one(0, RVM_SIZE_4, word, 4096 * word + 4 * word, 0);
+      wait_idle();
+      $display("%0d line requests admitted during %0d cycles of zeroing", admitted_in_sweep - admitted_before,
+               sweep_cycles - sweep_before);
+      if (admitted_in_sweep == admitted_before) begin
+        $display("ERROR test 17: no line request was admitted while the shared rows were zeroed");
         errors++;
       end
     end
@@ -945,6 +1008,16 @@ module tb_l1_core;
     for (int way = 0; way < CFG.l1_ways; way++) begin
       u_pipe.u_access.u_banks.g_bank[5].u_ram.memory[way*CFG.l1_sets+int'(line[7:0])][32] ^= 1'b1;
     end
+  endtask
+
+  // a carve-out change clears the valid bits, as the scope engine's apply does
+  task automatic set_carve(logic [2:0] ways);
+    @(negedge clk);
+    carve_ways = ways;
+    shm.delete();
+    invalidate = 1;
+    @(negedge clk);
+    invalidate = 0;
   endtask
 
   task automatic do_store_mask(logic [32:0] line, logic [127:0] mask, rvm_warp_t warp);
