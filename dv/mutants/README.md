@@ -19,3 +19,6 @@ Rows that left the table:
 | row | reason |
 |---|---|
 | M27 | its line is gone: the scope engine's completion arbiter, which it mutated, was replaced by the fence completion mask |
+| M02 | its line is gone: the replay queue's wake-up condition gained the terms for a replay leaving and an atomic leaving its line window |
+| M04 | its line is gone: the write-back buffer's release on the final response also checks that the entry is not held for a system-shared atomic |
+| M24 | its line is gone: the crossbar allocator's second pass was rewritten to run beside the first |
