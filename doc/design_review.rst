@@ -117,7 +117,7 @@ names the test or run that covers the case.
      - The forwarded word stays unpacked, the operand is unpacked one stage
        early, and a dual-path adder rounds by selection, within a 2.5 ns
        budget. Open until synthesis shows the path.
-     - open: ``make synth`` (before placement, slow corner) times the loop at 2,530 ps including setup, which meets the clock but misses the 2.5 ns budget by 30 ps
+     - ``make synth`` (before placement, slow corner) times the loop at 2,259 ps including setup, within the 2.5 ns budget, after the integer results were unpacked from the integer lane instead of the adder sum and the far path built its three sums in separate adders; ``make test-atomic``
    * - DR-14
      - The AXI write of a write-back fails and the data is only logged, so a
        later reader gets old memory data without an error.
@@ -295,3 +295,94 @@ design, and the fix is in the RTL and in the specification.
        is allocated. Every waiter is answered.
      - ``make test-l1`` case 15, top-level test ``l1_waiters``
 
+Fourth review
+-------------
+
+The fourth group covers the faults found while the scrubber, the write-through
+of system-shared atomics, the new pipeline stages and the streaming fix were
+built, and by the new top-level tests at 16 SMs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R4-1
+     - Sixteen SMs add to one 64-bit word. A replay queue head sent back
+       behind an atomic of its line is retried only by the 64-cycle wake
+       timer, and the next head is not woken when the one ahead leaves, so the
+       word takes one flit per 64 cycles and warps of three SMs reach the
+       20,000-cycle watchdog.
+     - hang
+     - The next head is woken when a replay leaves the queue and when an
+       atomic leaves the six-cycle line window, and an atomic to a present
+       sector follows an earlier one into the atomic unit, which forwards its
+       result.
+     - top-level tests ``atomics`` (full) and ``hot_atomics`` (small, listed
+       for its rate), assertion on the wake-up in ``rvm_l2_issue``
+   * - R4-2
+     - Five atomics enter the atomic unit between the push and the pop of its
+       write-through tag queue, which holds four, so the queue overflows.
+     - lost write
+     - The queue holds one entry for every slot of the unit.
+     - top-level test ``atomic_lock``, FIFO assertion
+   * - R4-3
+     - A malformed fence is left out of its warp's unsent mask, so a later
+       fence of that warp completes before the error beat leaves the
+       coalescer.
+     - ordering
+     - A malformed fence is ordered like any request of its warp.
+     - ``make test-coalescer`` seed 11
+   * - R4-4
+     - Streaming warps whose bases differ by a multiple of 256 KiB read lines
+       of one set at the same time. Every way of the set is held by a pending
+       install, so misses replay and a slice keeps only 16 lines in flight.
+     - target missed
+     - A read miss in a set whose every way is held reads memory without
+       allocating, as an uncached read does.
+     - top-level test ``perf_stream`` (full)
+   * - R4-5
+     - The slice answers finished misses one entry at a time, about one per
+       18 cycles, which bounds streaming reads near 44%.
+     - target missed
+     - A three-stage responder (pick, stage, walk) answers up to three
+       entries at once.
+     - top-level test ``perf_stream`` (full), ``make test-l2``
+   * - R4-6
+     - The memory port frees a read's sectors one beat at a time, while the
+       memory counts the whole burst until RLAST, so the port can admit reads
+       beyond ``rd_sectors``.
+     - protocol violation
+     - The sectors of a read are held until its last beat.
+     - proof ``rvm_mem_port:read_budget`` (two read IDs), ``make
+       formal-sva`` (four read IDs, outside CI)
+   * - R4-7
+     - A system-shared atomic whose write fails three times is answered with
+       ``RVM_ERR_WRITE`` on its lanes, and the warp's next release reports no
+       error.
+     - lost error
+     - The lanes keep their own status and the write error is held for the
+       warp's next DEV or SYS release, as for a system-shared store.
+     - top-level test ``sys_atomics``
+   * - R4-8
+     - With the tag update written one cycle after the update stage, an
+       install captured at issue is performed although a system invalidation
+       closed its entry in the issue cycle, so a stale system-shared line is
+       installed.
+     - stale data
+     - The captured install is dropped when its entry is closed in the issue
+       cycle.
+     - ``make test-l2`` (assertion on the staged install)
+   * - R4-9
+     - With a tag compare stage between the tag read and the hit decision, the
+       read misses the tag writes of the two passes ahead of it, and a line
+       can be resident in two ways.
+     - data corruption
+     - The compare stage takes the write of the pass that was in H during the
+       read from a register and the write of the pass in H in the same cycle
+       directly.
+     - ``make test-l1`` case 16, ``make model`` variant ``FORWARD_C``

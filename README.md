@@ -40,10 +40,12 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
   alignment, atomic, shared-range and malformed-request errors are answered
   per lane and logged. A fence enters the scope engine when the port takes it
   and waits only for its own warp's earlier requests, so it passes other
-  warps' stalled line requests.
-- L1: 4-way sectored cache with 128 B lines in 32 banks, hit under miss,
+  warps' stalled line requests and a waiting malformed fence.
+- L1: five-stage pipeline (tag read, compare, hit decision, data, result),
+  4-way sectored cache with 128 B lines in 32 banks, hit under miss,
   write-through no-allocate stores with byte-masked update, streaming
-  insertion, carve-out of 0 to 4 ways applied at drain, shared memory with
+  insertion, carve-out of 0 to 4 ways applied at drain (cache traffic goes on
+  while the shared rows are zeroed), shared memory with
   bank-conflict replay, parity with in-order refetch (cache) or per-lane
   errors (shared memory).
 - L1 miss handling: 32 MSHRs with epochs and the close/no-install rule, up to
@@ -55,16 +57,21 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
   completions leave as a warp mask in their own field of the SM response, so
   any number of warps complete in one transfer.
 - Crossbar: 16x16 request and 16x32 response networks, 16-entry virtual output
-  queues, two-pass age allocator, credit flow, stall output for the counters.
+  queues, age allocator with a second pass that runs beside the first on the
+  next heads of each input, credit flow, registered stall output for the
+  counters.
 - L2 slice: 16-way sets with sector valid, dirty and poison bits, tree
   pseudo-LRU, per-policy allocation, replay queue, SECDED on tags and data,
-  32 MSHRs with line buffers, 16-entry write-back buffer with byte-mask
-  forwarding, write merge before AW and retry of failed writes, system-shared
-  write-through, system-invalidate sweeps, maintenance sweeps of one set and
-  way per pass.
+  32 MSHRs with line buffers and a three-stage responder, 16-entry
+  write-back buffer with byte-mask forwarding, write merge before AW and retry
+  of failed writes, system-shared write-through of stores and atomics,
+  system-invalidate sweeps, maintenance sweeps of one set and way per pass, and
+  a patrol scrubber that reads every sector and tag at the lowest priority and
+  corrects, invalidates or poisons what it finds.
 - L2 atomic unit: 32- and 64-bit integer atomics and FP32 add with forwarding.
 - Memory port: AXI4 master per two slices, unique ARIDs, 160-sector read
-  admission, bursts of one to four beats, RRESP, RUSER and WUSER handling.
+  admission counted per burst until RLAST, bursts of one to four beats, RRESP,
+  RUSER and WUSER handling.
 - Maintenance: write back all, invalidate all and invalidate range from APB,
   ordered behind all earlier traffic (SM ports held, L1s drained, then the
   slice sweeps), with busy, done, an error count and an interrupt. A slice
@@ -72,7 +79,7 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
 - Control and status: carve-out, aperture and hash shadow registers, error
   record queue whose overflow count also takes every record a source could
   not hold, five interrupt sources, 15 event counters of 48 bits with freeze
-  and clear.
+  and clear, patrol scrub interval.
 - RAM wrappers tile the ASAP7 fakeram and fakeregfile macros in synthesis and
   keep their own behavioural models in simulation.
 
@@ -113,79 +120,77 @@ port, no wires). The units that finished:
 
 Missed targets and tests that fail:
 
-- Streaming reads reach 44.8% of the AXI read bandwidth against 90%
-  (`perf_stream`, full). A probe showed the L1 MSHRs full in 72 to 88% of
-  cycles while the L2 slices keep about half of their MSHRs free and the
-  ports about half of their 160 read sectors, so a miss spends about 275
-  cycles between the L1 and the slice. The slice takes a new miss only about
-  every 18 cycles. One analysis has been made and no fix yet.
-- With 16 SMs adding to one 64-bit word (`atomics`, full), requests of
-  SMs 0 to 2 wait from about cycle 160 until the 20,000-cycle watchdog while
-  SMs 3 to 15 finish and later requests of the same SMs are answered. It is
-  either a lost answer or a starvation at one hot word, and it breaks the
-  requirement that every warp is answered within 20,000 cycles; its cause is
-  not found. The two-SM run passes. It must be fixed before a release.
-- The cover point of sixteen waiters on one L2 miss is not reached
-  (`dv/coverage/known_misses.txt`).
-- Two mutants survive and are waived (`dv/mutants/waived.txt`): the L1
-  pseudo-LRU bit and a replay wake-up term change only replacement order or
-  latency. M20 and M24 are shown equivalent by netlist identity of the
-  elaborated mutant and design, because their eqy runs do not finish (about
-  four and eleven hours); they are not proved by eqy.
+- Atomics to one hot word reach about one lane per two cycles against one per
+  cycle (`hot_atomics`, small: 4,096 lane adds from two SMs in 8,523 cycles,
+  with every old value and the final count right). They wait in the L2 replay
+  queue, which has one replay in flight per slice, so the slice releases about
+  one two-lane flit per three to four cycles. Listed in
+  `dv/tests/known_failures.txt`.
+- `rvm_l2_slice` misses the clock by 722 ps and `rvm_xbar` by 810 ps in
+  `make synth` (tables in `doc/microarchitecture.rst`, Synthesis). In the
+  slice the update decision and the write-back buffer lookup still make a
+  round trip in one cycle. The crossbar figure was taken before its second
+  allocation pass moved beside the first, and the new allocator has not been
+  synthesized.
+- The proof of the memory port's read-sector budget runs with two read IDs,
+  because `abc pdr` did not finish it with four in 40 minutes. With four IDs
+  the budget is checked only in simulation, by `make formal-sva`, which is not
+  part of CI.
+- One mutant survives and is waived (`dv/mutants/waived.txt`): the L1
+  pseudo-LRU bit changes only the replacement order. M20 is shown equivalent
+  by netlist identity of the elaborated mutant and design, because its eqy
+  run does not finish; it is not proved by eqy.
 
 Not built:
 
-- Write-through of system-scope atomics to system-shared lines: they are
-  performed in the L2 and answered without an AXI write (`sys_atomics`
-  fails).
-- Patrol scrubber: `SCRUB_INTERVAL` reaches the slices and has no effect, so
-  the scrub counters stay at zero (`scrub_single`, `scrub_double` and
-  `scrub_traffic` fail).
-- `make pnr`, and `make synth` of `rvm_l2_slice` (stopped by the memory limit),
-  `rvm_l1` and `rvm_xbar` (not finished), so their paths are not measured.
+- `make pnr`.
 
-Timing, not yet fixed or measured:
+Weaknesses found by reasoning or by probes:
 
-- The FP32 atomic loop meets the clock but misses its 2.5 ns budget by
-  30 ps (design review DR-13).
-- The L2 update stage still does the ECC check, compare, MSHR, write-back
-  buffer, replay and lock lookups, victim choice and update in one cycle.
-- The L1 H stage still does the tag compare and the decision in one cycle
-  (the MSHR lookup moved to T, and the partial-word merge writes one cycle
-  after R).
-- Both crossbar allocation passes sit in one cycle.
-- `rvm_err_log` is combinational from `in_valid` to `in_ready`, and
-  `sm_req_ready` depends on `sm_req.op`.
-
-Weaknesses found by reasoning:
-
-- A store or atomic waits up to about four cycles behind a load of the same
+- The request-network saturation rate of `make test-xbar` fell from 0.821 to
+  0.809 flit per input per cycle with the new allocator (no target is set).
+  The random phase of that bench shows request head waits of 332 cycles
+  against the stated 287, in traffic where slices hold back credit, which
+  the bound excludes; the bench checks the bound only in its hotspot phase.
+- A store or atomic waits up to about five cycles behind a load of the same
   line in the L1 pipeline, which costs throughput for a load followed by a
   store to one line.
 - A ninth waiter on one L1 sector closes the open miss, so that line is not
   installed.
-- After a carve-out change the L1 zeroes the shared rows, one per cycle, which
-  holds the pipeline for up to 768 cycles.
+- After a carve-out change the L1 zeroes the shared rows in free bank cycles,
+  and shared-memory passes wait for it for up to 768 cycles.
+- `sm_req_ready` depends on `sm_req.op` and, for a fence, on its malformed
+  check, so that a fence passes stalled line requests. The SM must not derive
+  `sm_req_valid` or `sm_req` from it.
 - A partial write or atomic to a line in the write-back buffer waits for the
   write response instead of merging, and only one replay is in flight per
   slice.
+- The response of a system-shared atomic waits at the head of the slice's
+  atomic response queue for its AXI write, so atomics to other lines of that
+  slice wait behind it.
 - A system-invalidate sweep holds the slice input for about 128 cycles, and a
-  maintenance sweep for about 2,048 passes plus its write-backs.
+  maintenance sweep for about 2,048 passes plus its write-backs. A saturated
+  slice can hold the patrol scrubber off for any time, and an error whose
+  correction is refused because the line holds a lock is found again in the
+  next pass.
 - After a write-back-all a dirty sector that meets a new double-bit error
   becomes clean without its poison bit, and a later read refetches the
   poisoned copy from memory. A read with errors in several sectors starts a
   correction for the lowest sector only.
-- A LOST_WRITE record dropped at a full slice queue is counted in
-  `ERR_OVERFLOW` but does not raise FATAL.
-- A malformed fence waiting for the coalescer's first stage holds the port,
-  so a later good fence can miss the 12-cycle bound behind another warp's
-  stalled request.
-- An atomic that waits for a fill is counted as an L2 miss and again as a hit.
+- A second uncontained record that meets a full slice record queue while the
+  first waits in the holding register is counted in `ERR_OVERFLOW` but does
+  not raise FATAL.
+- Every L2 pipeline pass writes its tag set back, which costs tag RAM power.
+- `tag_merge_drop` reaches the lock-pass rebuild of an acknowledged write in
+  one of its 48 rounds, and `scrub_store_race` checks data only, so it does
+  not show a store meeting a correction made by the scrubber. The scrub tests
+  run on the two-SM model only.
 - `make elab` reads every unit at its product parameters, and the top-level
   glue only through the two-SM wrapper, because the flattened 16-SM top needs
   more than 6 GB in Yosys. Verilator lint and slang read the full top.
-- `make synth` flattens each unit and times unit ports against a quarter
-  period, so paths between units are not timed end to end.
+- `make synth` times each unit alone against a quarter period on its ports,
+  before placement and without wires or high-fanout buffering, so paths
+  between units are not timed end to end.
 
 ## Layout
 
@@ -196,7 +201,7 @@ Weaknesses found by reasoning:
 | `syn/` | the two-SM, two-slice wrapper, the Yosys elaboration script and the synthesis and timing scripts |
 | `include/` | register header |
 | `dv/tb/` | top-level testbench and reference model |
-| `dv/xbar/`, `dv/atomic/`, `dv/coalescer/`, `dv/l1/`, `dv/l2/`, `dv/csr/`, `dv/sram/` | unit testbenches |
+| `dv/xbar/`, `dv/atomic/`, `dv/coalescer/`, `dv/l1/`, `dv/l2/`, `dv/csr/`, `dv/err_log/`, `dv/sram/` | unit testbenches |
 | `dv/formal/` | SymbiYosys proofs and their Verilator twins |
 | `dv/coverage/` | coverage build, cover points and exclusions |
 | `dv/model/` | Murphi models of the scope protocol and the L1 pipeline |
