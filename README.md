@@ -186,8 +186,11 @@ Weaknesses found by reasoning or by probes:
   not show a store meeting a correction made by the scrubber. The scrub tests
   run on the two-SM model only.
 - `make elab` reads every unit at its product parameters, and the top-level
-  glue only through the two-SM wrapper, because the flattened 16-SM top needs
-  more than 6 GB in Yosys. Verilator lint and slang read the full top.
+  glue only through the two-SM wrapper. Yosys with `read_slang` makes a copy
+  of every one of the 16 L1s and slices, and an elaboration of the 16-SM top
+  with its hierarchy kept was stopped at 16.5 GB after 11 minutes in `proc`.
+  The units cannot be read as black boxes because they have type parameters.
+  Verilator lint and slang read the full top.
 - `make synth` times each unit alone against a quarter period on its ports,
   before placement and without wires or high-fanout buffering, so paths
   between units are not timed end to end.
