@@ -343,8 +343,7 @@ no test hit is marked as missed.
        ``cov_sys_shared_store``
    * - L1 miss handling
      - ``mp_dev``, ``sb_wg``, ``reset_mid``, and ``l1_waiters`` for
-       ``cov_l1_waiters_full`` (hit in an instrumented run of that test alone,
-       after the run under `Results`_)
+       ``cov_l1_waiters_full``
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``, ``cov_l1_waiters_full``,
        ``cov_l1_two_fills``
    * - fences, releases and acquires
@@ -374,8 +373,7 @@ no test hit is marked as missed.
        ``rvm_cover_l2_slice.cov_atomic_mshr_hit``
    * - memory port
      - ``write_order``, ``random``, and ``port_sector_limit`` for
-       ``cov_port_sector_limit`` (hit in an instrumented run of that test
-       alone, after the run under `Results`_)
+       ``cov_port_sector_limit``
      - ``rvm_cover_mss.cov_axi_ar_stall``, ``cov_axi_aw_stall``,
        ``cov_axi_w_stall``, ``rvm_cover_mem_port.cov_port_sector_limit``,
        ``cov_port_read_ids_busy``
@@ -515,16 +513,13 @@ annotated sources to ``build/coverage/annotated``.
 Results
 -------
 
-The figures below were measured by ``make coverage`` at 19:56 UTC on
-2026-12-20 on the design and tests as they stood at that time, and the
-summary was then recomputed from the same merged data after the stale
-exclusion of the slice-hash branch was removed. The run took 285 s to build
-and 438 s for the tests and merge on the shared eight-core machine.
+The figures below were measured by ``make coverage`` at 23:39 UTC on
+2026-12-20, within a ``.ci/run`` from a clean clone. The run took 130 s to
+build and 136 s for the tests and merge on the eight-core machine.
 
-Of the 60 small-configuration tests, 56 passed and were merged.
-``sys_atomics``, ``scrub_single``, ``scrub_double`` and ``scrub_traffic``
-failed as listed known failures (features not built), and their data was left
-out.
+Of the 67 small-configuration tests, 66 passed and were merged.
+``hot_atomics`` failed on its rate check as a listed known failure, and its
+data was left out.
 
 .. list-table::
    :header-rows: 1
@@ -534,35 +529,29 @@ out.
      - measured
      - target
    * - line coverage of ``rtl/``
-     - 98.5% (779 of 791)
+     - 99.3% (816 of 822)
      - 90%
    * - branch coverage of ``rtl/``
-     - 97.4% (1217 of 1249)
+     - 98.8% (1286 of 1301)
      - 90%
    * - line points, copies per parameter set counted apart, no exclusions
-     - 91.8% (946 of 1030)
+     - 96.7% (1014 of 1049)
      - none
    * - branch points, copies per parameter set counted apart, no exclusions
-     - 92.4% (1466 of 1586)
+     - 97.7% (1583 of 1620)
      - none
    * - cover points hit
-     - 85 of 86
-     - 86 of 86
+     - 87 of 87
+     - 87 of 87
    * - excluded points
-     - 13
+     - 12
      - none
 
-One cover point was missed: ``rvm_cover_l2_mshr.cov_l2_waiters_full``, no L2
-MSHR collected its 16th waiter. The eighth waiter on one L1 sector and the
-160 outstanding read sectors on one port are now reached by ``l1_waiters``
-and ``port_sector_limit``.
+Every cover point was hit. The sixteenth waiter on one L2 miss is reached by
+``l2_waiters_all_sms``.
 
-The 44 points that no test reached are listed in
-``build/coverage/uncovered.txt`` by the run. Most are in the RAM wrappers
-(the macro tiling path, which the simulation model does not take, and write
-enables of the 1R1W model), and the rest are single arms in the L2 decision
-logic, lock table and write-back buffer, the coalescer, the CSR block, the
-error log, the FP32 adder and the maintenance sequencer.
+The 21 points that no test reached are listed in
+``build/coverage/uncovered.txt`` by the run.
 
 The exclusions applied in this run are:
 
