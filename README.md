@@ -91,30 +91,36 @@ two-SM build (`small`).
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| response-network saturation throughput, 16x32, uniform traffic | 0.982 flit per input per cycle | 0.9 | `test-xbar` |
-| request-network saturation throughput, 16x16 | 0.821 flit per input per cycle | none | `test-xbar` |
-| longest head-of-queue wait under hotspot traffic, 16x16 | 31 cycles request, 37 response | stated bound 287 | `test-xbar` |
-| L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | 486.3 B per cycle, 95.0% of 512 B | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
-| streaming reads, memory latency 144 plus up to 32 cycles | 44.8% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
+| response-network saturation throughput, 16x32, uniform traffic | 0.972 flit per input per cycle | 0.9 | `test-xbar` |
+| request-network saturation throughput, 16x16 | 0.809 flit per input per cycle | none | `test-xbar` |
+| longest head-of-queue wait under hotspot traffic, 16x16 | 35 cycles request, 30 response | stated bound 287 | `test-xbar` |
+| L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | 483.4 B per cycle, 94.4% of 512 B | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
+| streaming reads, memory latency 144 plus up to 32 cycles | 92.3% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
 | device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | 2 cycles at most | 12 cycles | `test-top` (`release_burst`, full and small) |
-| top-level tests | 64 of 70 pass (60 two-SM, 10 full); `perf_stream` and `atomics` (full), `sys_atomics`, `scrub_single`, `scrub_double` and `scrub_traffic` fail | all | `test-top` |
-| RTL line and branch coverage, two-SM tests | 98.5% line, 97.4% branch, 85 of 86 cover points (one known miss) | 90%, every cover point | `coverage` |
-| proofs | 16 of 16 (12 unbounded, 4 bounded with stated depth) | all | `formal` |
-| mutants | 29 rows (M27 left with its line): 25 joined, 23 killed and 2 waived survivors; M26 and M30 proved equivalent by eqy, M20 and M24 equivalent by identical elaborated netlists | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
-| 16-SM testbench model build | 178 s during a `.ci/run` on 8 cores; 511 to 683 s with 2 compile jobs on a machine at load 25; peak 2.2 GB | about ten minutes on 2 cores | `build-full` |
-| FP32 atomic forwarding loop, slow corner, before placement | 2,530 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
-| `.ci/run` on 8 cores, clean clone, empty HOME | 1,464 s (24 minutes), passed | about 30 minutes | `check` |
+| top-level tests | 78 of 79 pass (67 two-SM, 12 full); `hot_atomics` (small) fails on its rate check | all | `test-top` |
+| RTL line and branch coverage, two-SM tests | 99.3% line, 98.8% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
+| proofs | 17 of 17 (13 unbounded, 4 bounded with stated depth) | all | `formal` |
+| mutants | 26 rows (M02, M04, M24 and M27 left with their lines): 23 joined, 22 killed and 1 waived survivor; M26 and M30 proved equivalent by eqy, M20 equivalent by identical elaborated netlists | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| 16-SM testbench model build | 228 s during a `.ci/run` on 8 cores; 511 to 683 s with 2 compile jobs on a loaded machine (earlier measurement); peak 2.2 GB | about ten minutes on 2 cores | `build-full` |
+| FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
+| `.ci/run` on 8 cores, clean clone, empty HOME | 1,610 s (27 minutes), passed | about 30 minutes | `check` |
 
-`make synth` maps each unit once at full size and times it with OpenSTA at the
-slow corner (RVT SS libraries, 2,778 ps, a quarter period of delay on every
-port, no wires). The units that finished:
+`make synth` maps each unit once at full size, keeps the hierarchy below it,
+takes the RAM macros as black boxes with their liberty timing, and times it
+with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
+of delay on every port, no wires). The figures come from three source trees
+of this development round, named in `doc/microarchitecture.rst` (Synthesis);
+the crossbar was measured before its allocator change.
 
-| unit | cells | worst setup slack | worst path |
-|---|---|---|---|
-| `rvm_err_log` | 2,787 | 463 ps | `in_valid[28]` to `in_ready[8]` |
-| `rvm_csr` | 11,456 | 803 ps | `paddr[7]` to `maint_start` |
-| `rvm_mem_port` | 11,122 | 1,392 ps | `rd_id_busy[62]` to `read_table[117]` |
-| `rvm_l2_atomic` | 19,393 | 246 ps | `x_operand_unpacked` to `x_fadd_base` |
+| unit | cells | macros | worst setup slack | worst path |
+|---|---|---|---|---|
+| `rvm_l1` | 851,761 | 144 | 325 ps | `u_coalescer/b_remaining[4]` to `u_rsp/count[165]` |
+| `rvm_l2_slice` | 415,266 | 136 | -722 ps | `u_issue/t_set[1]` to `u_wbuf/state[47]` |
+| `rvm_xbar` | 704,994 | 240 | -810 ps | `u_req_net/g_credit.credit_count[32]` to `stall` |
+| `rvm_mem_port` | 11,481 | 0 | 1,410 ps | `rd_id_busy[62]` to `read_table[427]` |
+| `rvm_csr` | 12,050 | 0 | 476 ps | `paddr[5]` to `u_counters/value[382]` |
+| `rvm_err_log` | 5,114 | 0 | 1,197 ps | `in_valid[22]` to `last_grant[3]` |
+| `rvm_l2_atomic` | 19,501 | 0 | 491 ps | `u_fadd.b[32]` to `r_result[236]` |
 
 ## Known issues
 
