@@ -187,9 +187,11 @@ Weaknesses found by reasoning or by probes:
   first waits in the holding register is counted in `ERR_OVERFLOW` but does
   not raise FATAL.
 - Every L2 pipeline pass writes its tag set back, which costs tag RAM power.
-- `tag_merge_drop` reaches the lock-pass rebuild of an acknowledged write in
-  one of its 48 rounds, and `scrub_store_race` checks data only, so it does
-  not show a store meeting a correction made by the scrubber. The scrub tests
+- `tag_merge_drop`, the directed test of an acknowledged write under a tag
+  error, reaches the lock-pass rebuild in one of its 48 rounds (the rebuild
+  is hit 168 times over the two-SM suite in `make coverage`), and
+  `scrub_store_race` checks data only, so it does not show a store meeting a
+  correction made by the scrubber. The scrub tests
   run on the two-SM model only.
 - `make elab` reads every unit at its product parameters, and the top-level
   glue only through the two-SM wrapper. Yosys with `read_slang` makes a copy
