@@ -966,12 +966,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
                env.cycle - start,
                shortest_pass()
                ));
-    env.csr_write(CSR_SCRUB_INTERVAL, 0);
-    env.wait_cycles(200);
-    drain_into_seen(0);
-    env.csr_read(CSR_ERR_OVERFLOW, v);
-    env.overflow_count = v[15:0];
-    read_counters(later);
+    stop_scrub(later);
     foreach (env.seen_records[i]) begin
       rvm_err_rec_t r = env.seen_records[i];
       if (r.event_type != want || r.unit != RVM_UNIT_SLICE || r.warp_valid || r.syndrome == 0 ||
@@ -1125,6 +1120,17 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
                ));
   endtask
 
+  // stop the scrubber and collect the records and counters its last pass left
+  task stop_scrub(output counter_values_t later);
+    logic [31:0] v;
+    env.csr_write(CSR_SCRUB_INTERVAL, 0);
+    env.wait_cycles(200);
+    drain_into_seen(0);
+    env.csr_read(CSR_ERR_OVERFLOW, v);
+    env.overflow_count = v[15:0];
+    read_counters(later);
+  endtask
+
   // a pass abandoned by writing 0 starts again at the first set
   task scrub_restart();
     longint unsigned first, later;
@@ -1180,15 +1186,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     end
     wait_scrub_passes(earlier[COUNT_SCRUB_PASS], 400000);
     while (env.busy()) drain_into_seen(100);
-    env.csr_write(CSR_SCRUB_INTERVAL, 0);
-    env.wait_cycles(200);
-    drain_into_seen(0);
-    begin
-      logic [31:0] v;
-      env.csr_read(CSR_ERR_OVERFLOW, v);
-      env.overflow_count = v[15:0];
-    end
-    read_counters(later);
+    stop_scrub(later);
     env.show_records();
     env.check_slice_records();
     if (later[COUNT_SCRUB_CORRECTED] == earlier[COUNT_SCRUB_CORRECTED])
@@ -1245,12 +1243,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     env.overflow_count = 0;
     env.csr_write(CSR_SCRUB_INTERVAL, 16);
     wait_scrub_passes(earlier[COUNT_SCRUB_PASS], 400000);
-    env.csr_write(CSR_SCRUB_INTERVAL, 0);
-    env.wait_cycles(200);
-    drain_into_seen(0);
-    env.csr_read(CSR_ERR_OVERFLOW, v);
-    env.overflow_count = v[15:0];
-    read_counters(later);
+    stop_scrub(later);
     env.check_slice_records();
     foreach (env.seen_records[i]) begin
       rvm_err_rec_t r = env.seen_records[i];
@@ -1380,12 +1373,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     read_counters(earlier);
     env.csr_write(CSR_SCRUB_INTERVAL, 16);
     wait_scrub_passes(earlier[COUNT_SCRUB_PASS], 400000);
-    env.csr_write(CSR_SCRUB_INTERVAL, 0);
-    env.wait_cycles(200);
-    drain_into_seen(0);
-    env.csr_read(CSR_ERR_OVERFLOW, v);
-    env.overflow_count = v[15:0];
-    read_counters(later);
+    stop_scrub(later);
     env.show_records();
 
     // every record is a tag record of a slice, with a set and way inside the array
