@@ -35,31 +35,39 @@ module rvm_xbar_alloc
     logic [AgeW-1:0]   age;
   } proposal_t;
 
-  // oldest eligible head of one input, by arrival order
-  function automatic proposal_t propose(
-      input logic [Depth-1:0] eligible, input logic [Depth-1:0][OutW-1:0] dest,
-      input logic [Depth-1:0][AgeW-1:0] age, input logic [Depth-1:0][Depth-1:0] older);
+  // fields of the head that a one-hot vector selects, as balanced or trees
+  function automatic proposal_t select_head(input logic [Depth-1:0] onehot,
+                                            input logic [Depth-1:0][OutW-1:0] dest,
+                                            input logic [Depth-1:0][AgeW-1:0] age);
     proposal_t                         result;
-    logic      [ Depth-1:0]            oldest;
     logic      [EntryW-1:0]            index;
     logic      [EntryW-1:0][Depth-1:0] entry_bits;
     logic      [  OutW-1:0][Depth-1:0] dest_bits;
     logic      [  AgeW-1:0][Depth-1:0] age_bits;
     for (int e = 0; e < Depth; e++) begin
-      oldest[e] = eligible[e] && (eligible & older[e]) == '0;
-    end
-
-    // one-hot select as balanced or trees
-    for (int e = 0; e < Depth; e++) begin
       index = EntryW'(e);
-      for (int b = 0; b < EntryW; b++) entry_bits[b][e] = oldest[e] && index[b];
-      for (int b = 0; b < OutW; b++) dest_bits[b][e] = oldest[e] && dest[e][b];
-      for (int b = 0; b < AgeW; b++) age_bits[b][e] = oldest[e] && age[e][b];
+      for (int b = 0; b < EntryW; b++) entry_bits[b][e] = onehot[e] && index[b];
+      for (int b = 0; b < OutW; b++) dest_bits[b][e] = onehot[e] && dest[e][b];
+      for (int b = 0; b < AgeW; b++) age_bits[b][e] = onehot[e] && age[e][b];
     end
-    result.valid = |eligible;
+    result.valid = onehot != '0;
     for (int b = 0; b < EntryW; b++) result.entry[b] = |entry_bits[b];
     for (int b = 0; b < OutW; b++) result.dest[b] = |dest_bits[b];
     for (int b = 0; b < AgeW; b++) result.age[b] = |age_bits[b];
+    return result;
+  endfunction
+
+  // oldest eligible head of one input, by arrival order
+  function automatic proposal_t propose(
+      input logic [Depth-1:0] eligible, input logic [Depth-1:0][OutW-1:0] dest,
+      input logic [Depth-1:0][AgeW-1:0] age, input logic [Depth-1:0][Depth-1:0] older);
+    proposal_t             result;
+    logic      [Depth-1:0] oldest;
+    for (int e = 0; e < Depth; e++) begin
+      oldest[e] = eligible[e] && (eligible & older[e]) == '0;
+    end
+    result       = select_head(oldest, dest, age);
+    result.valid = |eligible;
     return result;
   endfunction
 
@@ -86,29 +94,13 @@ module rvm_xbar_alloc
       input logic [Depth-1:0] eligible, input int unsigned rank,
       input logic [Depth-1:0][OutW-1:0] dest, input logic [Depth-1:0][AgeW-1:0] age,
       input logic [Depth-1:0][Depth-1:0] older);
-    proposal_t                         result;
-    logic      [ Depth-1:0]            chosen;
-    logic      [EntryW-1:0]            index;
-    logic      [EntryW-1:0][Depth-1:0] entry_bits;
-    logic      [  OutW-1:0][Depth-1:0] dest_bits;
-    logic      [  AgeW-1:0][Depth-1:0] age_bits;
+    logic [Depth-1:0] chosen;
     for (int e = 0; e < Depth; e++) begin
       logic [Later:0] ahead;
       ahead     = count_at_least(eligible & older[e]);
       chosen[e] = eligible[e] && ahead[rank-1] && !ahead[rank];
     end
-
-    for (int e = 0; e < Depth; e++) begin
-      index = EntryW'(e);
-      for (int b = 0; b < EntryW; b++) entry_bits[b][e] = chosen[e] && index[b];
-      for (int b = 0; b < OutW; b++) dest_bits[b][e] = chosen[e] && dest[e][b];
-      for (int b = 0; b < AgeW; b++) age_bits[b][e] = chosen[e] && age[e][b];
-    end
-    result.valid = chosen != '0;
-    for (int b = 0; b < EntryW; b++) result.entry[b] = |entry_bits[b];
-    for (int b = 0; b < OutW; b++) result.dest[b] = |dest_bits[b];
-    for (int b = 0; b < AgeW; b++) result.age[b] = |age_bits[b];
-    return result;
+    return select_head(chosen, dest, age);
   endfunction
 
   // one age comparison per input pair, shared by every output
