@@ -1,0 +1,24 @@
+PNR_BUILD  := $(abspath $(BUILD))/pnr
+PNR_BLOCKS ?= rvm_err_log_block rvm_csr_block rvm_mem_port_block rvm_l2_atomic_block
+PNR_CORES  ?= 4
+
+# The flow is a make of its own, so none of this make's flags or variables reach it.
+PNR_FLOW = env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+           DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_BUILD) NUM_CORES=$(PNR_CORES)
+
+.PHONY: pnr pnr-layout
+
+# blocks one after another, every one tried, then one summary that fails on any violation
+pnr: pnr-layout
+	python3 syn/pnr/check.py $(PNR_BUILD) $(PNR_BLOCKS)
+
+pnr-layout:
+	@mkdir -p $(PNR_BUILD)
+	@for block in $(PNR_BLOCKS); do \
+	  echo "pnr: $$block"; \
+	  rm -f $(PNR_BUILD)/reports/asap7/$$block/base/6_block.rpt; \
+	  $(PNR_FLOW) PNR_BLOCK=$$block > $(PNR_BUILD)/$$block.log 2>&1 && \
+	  $(PNR_FLOW) PNR_BLOCK=$$block RUN_SCRIPT=$(abspath syn/pnr/report.tcl) \
+	    RUN_LOG_NAME_STEM=6_block run >> $(PNR_BUILD)/$$block.log 2>&1 || \
+	    echo "pnr: $$block stopped, see $(PNR_BUILD)/$$block.log"; \
+	done

@@ -1,0 +1,120 @@
+#!/usr/bin/env python3
+"""Print the layout figures of every block and fail on any violation or missing figure."""
+
+import re
+import sys
+from pathlib import Path
+
+CORNERS = ("WC", "BC")
+FIGURES = ["cells", "macros", "area", "routed_nets", "unrouted_nets"] + [
+    f"{corner}_{check}_{kind}" for corner in CORNERS for check in ("setup", "hold")
+    for kind in ("slack", "tns")]
+
+# slack above this is the value that the timer gives when no path is constrained
+UNCONSTRAINED = 1e20
+
+
+def read_figures(path):
+    """Read the block report written by report.tcl, one name and number a line."""
+    if not path.is_file():
+        raise ValueError(f"missing report {path}")
+    figures = {}
+    for line in path.read_text().splitlines():
+        found = re.fullmatch(r"(\w+) (-?[0-9.]+(?:e[+-]?[0-9]+)?)", line.strip())
+        if not found:
+            raise ValueError(f"unparsed line '{line}' in {path}")
+        figures[found.group(1)] = float(found.group(2))
+    missing = [name for name in FIGURES if name not in figures]
+    if missing:
+        raise ValueError(f"no {', '.join(missing)} in {path}")
+    return figures
+
+
+def read_drc(log_path):
+    """Take the violation count of the router's last iteration from its log."""
+    if not log_path.is_file():
+        raise ValueError(f"missing log {log_path}")
+    counts = re.findall(r"Number of violations = ([0-9]+)", log_path.read_text())
+    if not counts:
+        raise ValueError(f"no violation count in {log_path}")
+    return int(counts[-1])
+
+
+def read_io_latency():
+    """Take the latency of the virtual port clock from the SDC."""
+    path = Path(__file__).with_name("constraint.sdc")
+    found = re.search(r"^set io_latency ([0-9.]+)$", path.read_text(), re.MULTILINE)
+    if not found:
+        raise ValueError(f"no io_latency in {path}")
+    return float(found.group(1))
+
+
+def read_latency(path):
+    """Take the earliest and latest clock arrival at a flop from a clock latency report."""
+    if not path.is_file():
+        raise ValueError(f"missing report {path}")
+    found = re.search(r"^\s*(-?[0-9.]+)\s+(-?[0-9.]+) latency$", path.read_text(), re.MULTILINE)
+    if not found:
+        raise ValueError(f"no latency line in {path}")
+    return float(found.group(1)), float(found.group(2))
+
+
+def block_row(build, block, io_latency):
+    base = Path("asap7") / block / "base"
+    figures = read_figures(build / "reports" / base / "6_block.rpt")
+    drc = read_drc(build / "logs" / base / "5_2_route.log")
+    earliest, _ = read_latency(build / "reports" / base / "6_BC_latency.rpt")
+    _, latest = read_latency(build / "reports" / base / "6_WC_latency.rpt")
+    faults = []
+    # the ports are timed against a neighbour whose clock arrives no later than this block's
+    if earliest < io_latency:
+        faults.append(f"earliest fast-corner clock arrival {earliest:.1f} ps is below the "
+                      f"{io_latency:.0f} ps of the port clock")
+    if figures["unrouted_nets"] > 0:
+        faults.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
+    if figures["routed_nets"] == 0:
+        faults.append("no routed net")
+    if drc > 0:
+        faults.append(f"{drc} router DRC violations")
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            slack = figures[f"{corner}_{check}_slack"]
+            if slack >= UNCONSTRAINED:
+                faults.append(f"no constrained {check} path at {corner}")
+            elif slack < 0:
+                faults.append(f"{check} slack {slack:.1f} ps at {corner}")
+    row = [block, f"{figures['cells']:.0f}", f"{figures['macros']:.0f}", f"{figures['area']:.0f}",
+           f"{figures['routed_nets']:.0f}", f"{figures['unrouted_nets']:.0f}", str(drc)]
+    row += [f"{figures[f'{corner}_{check}_slack']:.1f}" for corner in CORNERS
+            for check in ("setup", "hold")]
+    row += [f"{earliest:.1f}", f"{latest:.1f}"]
+    return row, faults
+
+
+def main():
+    if len(sys.argv) < 3:
+        print("usage: check.py BUILD BLOCK...", file=sys.stderr)
+        return 1
+    build = Path(sys.argv[1])
+    header = ["block", "cells", "macros", "area um2", "routed", "unrouted", "DRC",
+              "WC setup", "WC hold", "BC setup", "BC hold", "BC clock min", "WC clock max"]
+    rows = [header]
+    failed = False
+    for block in sys.argv[2:]:
+        try:
+            row, faults = block_row(build, block, read_io_latency())
+        except ValueError as error:
+            row, faults = [block] + ["-"] * (len(header) - 1), [str(error)]
+        rows.append(row)
+        for fault in faults:
+            print(f"pnr: {block}: {fault}", file=sys.stderr)
+            failed = True
+    widths = [max(len(row[column]) for row in rows) for column in range(len(header))]
+    for row in rows:
+        print("  ".join(cell.rjust(width) for cell, width in zip(row, widths)))
+    print("pnr: failed" if failed else "pnr: passed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

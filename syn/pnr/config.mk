@@ -1,0 +1,45 @@
+# One configuration for every block. The block is chosen by PNR_BLOCK, the name of its wrapper in
+# this folder or of a unit whose parameter defaults are those of the two-SM build, and every path
+# is taken from this file's own place in the repository.
+PNR_DIR   := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
+RVM_ROOT  := $(realpath $(PNR_DIR)/../..)
+PNR_BLOCK ?= rvm_err_log_block
+
+export PLATFORM         = asap7
+export DESIGN_NAME      = $(PNR_BLOCK)
+export DESIGN_NICKNAME  = $(PNR_BLOCK)
+export VERILOG_FILES    = $(addprefix $(RVM_ROOT)/,$(shell cat $(RVM_ROOT)/rtl/rvm_mss.f)) \
+                          $(wildcard $(PNR_DIR)/$(PNR_BLOCK).sv)
+export SDC_FILE         = $(PNR_DIR)/constraint.sdc
+
+# front end and mapping
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS   = --unroll-limit 100000
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# slow corner for synthesis and repair, fast corner timed beside it
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM macros that the RAM wrappers place, read by every block whether it uses them or not
+RVM_MACROS              = fakeram7_256x256 fakeram7_256x34 fakeram7_256x32 \
+                          fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS  = $(foreach macro,$(RVM_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS  = $(foreach macro,$(RVM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY  = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# floorplan
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# timing repair after the clock tree and after global routing
+export PRE_CTS_TCL          = $(PNR_DIR)/repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)/repair.tcl
+export HOLD_SLACK_MARGIN    = 0
+export SETUP_SLACK_MARGIN   = 0
