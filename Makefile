@@ -69,6 +69,7 @@ include dv/model/model.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 include syn/synth.mk
+include syn/gates.mk
 
 # each mutant build runs its own parallel compile, so half as many mutants as cores
 mutants:
