@@ -70,6 +70,7 @@ include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 include syn/synth.mk
 include syn/pnr.mk
+include syn/gates.mk
 
 # each mutant build runs its own parallel compile, so half as many mutants as cores
 mutants:
