@@ -645,3 +645,46 @@ the written word, which also carries the packed adder sum. The far path forms
 sum, sum+1 and sum+2 with three separate adders, the +2 through one carry-save
 row. The close path (leading-zero count and normalizing shift) is the longest
 part of the loop.
+
+Gate-level checks
+-----------------
+
+The netlists of the blocks taken through layout are simulated with the
+platform's Verilog models of the ASAP7 RVT cells. ``make pnr`` runs the checks
+after its layout runs, on the synthesized netlist (``1_2_yosys.v``) and on the
+routed netlist (``6_final.v``) of every block of ``PNR_BLOCKS``, and
+``make gates`` runs them on its own. Without netlists from the layout flow,
+``make gates`` maps the same wrappers to the RVT cells of the slow corner with
+Yosys, flattened as the layout flow maps them, and checks those netlists.
+
+Two checks are made on each block. The top-level check (``make gates-top``)
+builds the two-SM testbench with every listed block replaced by its netlist
+and runs the top-level tests that exercise those blocks. A shell module with
+the unit's name and ports stands in for the RTL module. It packs the unpacked
+struct ports into the flat vectors of the netlist, and it stops the
+elaboration at any parameters other than those the netlist was mapped at. The
+reset check (``make gates-reset``) simulates each netlist alone in Icarus
+Verilog from unknown state and fails when a control output is unknown in
+reset or in the 64 cycles after it. Its stimulus and the outputs it checks
+are listed in the test plan (Gate-level checks).
+
+.. list-table:: Netlists of the gate-level checks
+   :header-rows: 1
+
+   * - Block
+     - Netlist top
+     - Parameters
+   * - ``rvm_err_log``, ``rvm_csr``, ``rvm_mem_port``, ``rvm_l2_atomic``,
+       ``rvm_xbar``
+     - wrapper ``<unit>_block`` in ``syn/pnr``
+     - two-SM configuration (``rvm_l2_atomic`` with a forwarding window of
+       one, as in the slice)
+   * - ``rvm_l2_lock``, ``rvm_l2_replay``
+     - the unit, renamed to ``<unit>_block`` in the copy beside the model
+     - defaults, which the two-SM slice shares
+
+The RAM macros of ``rvm_xbar`` stay black boxes in its netlist and are
+simulated with the models in ``rtl/asap7``. The layout flow adds buffers on
+the inputs and outputs and on ``rst_n``, tie cells, and the clock tree to the
+routed netlist, and these are simulated as they are. The cell models carry
+no delays, so the checks show function and reset behaviour, not timing.

@@ -476,6 +476,77 @@ Corner cases
      - ``test-l1`` test 17
      - none
 
+Gate-level checks
+-----------------
+
+The blocks taken through layout are also simulated as netlists of ASAP7
+cells. ``make gates`` runs two checks on each block of ``GATES_BLOCKS``, and
+``make pnr`` runs them on the netlists it made, after synthesis
+(``1_2_yosys.v``) and after routing (``6_final.v``). Without the layout flow,
+``make gates`` maps the same block wrappers to the ASAP7 RVT cells with Yosys
+(``syn/gates/synth.tcl``) and checks those netlists. The cells are simulated
+with the platform's Verilog models of the RVT cells, and the RAM macros with
+the models in ``rtl/asap7``.
+
+The top-level check (``make gates-top``) builds the two-SM testbench once,
+with every block of the list replaced by its netlist, and runs the tests of
+those blocks with their list seeds. A shell module in ``syn/gates/shell`` takes
+the unit's name and ports, refuses to elaborate at any parameters other than
+those of the netlist, and packs its unpacked struct ports into the flat vectors
+of the netlist. The netlist is copied beside the model, and a netlist whose
+module carries the unit's own name is renamed to ``<unit>_block`` in the copy.
+
+The reset check (``make gates-reset``) runs each netlist alone in Icarus
+Verilog, with no initial value anywhere. ``rst_n`` is unknown for the first
+half cycle, low for 8 rising edges of a 2,778 ps clock and then high for 64
+cycles. Every valid input is held low, every ready input low for the first 32
+cycles after reset and high for the rest, and every payload input unknown. A
+control output that is unknown at any falling edge from the second cycle of
+reset to the end of the run fails the check. Payload outputs are not checked,
+nor is ``maint_op``, which carries the write data of a maintenance start.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 56
+
+   * - block
+     - top-level tests
+     - control outputs checked from reset
+   * - ``rvm_err_log``
+     - ``err_storm``
+     - ``in_ready``, ``out_valid``
+   * - ``rvm_csr``
+     - ``csr_regs``, ``irq_sources``
+     - ``pready``, ``pslverr``, ``irq``, ``mode_request``, ``maint_start``,
+       ``hash_request``, ``err_ready``, and the register outputs
+       ``carve_ways_shadow``, ``aperture_base_shadow``,
+       ``aperture_limit_shadow``, ``maint_range_base``,
+       ``maint_range_limit``, ``scrub_interval``
+   * - ``rvm_mem_port``
+     - ``random``, ``port_sector_limit``
+     - ``rd_req_ready``, ``rd_rsp_valid``, ``wr_req_ready``,
+       ``wr_data_ready``, ``wr_rsp_valid``, ``axi_aw_valid``,
+       ``axi_w_valid``, ``axi_b_ready``, ``axi_ar_valid``, ``axi_r_ready``
+   * - ``rvm_l2_atomic``
+     - ``atomics``, ``random_atomics``
+     - ``result_valid``, ``busy_valid``
+   * - ``rvm_xbar``
+     - ``random``
+     - ``req_in_credit``, ``req_out_valid``, ``rsp_in_credit``,
+       ``rsp_out_valid``, ``stall``
+   * - ``rvm_l2_lock``
+     - ``ecc_single``, ``atomic_lock``
+     - ``line_hit``, ``held_ways``, ``free_valid``, ``pick_valid``,
+       ``released``, ``idle``
+   * - ``rvm_l2_replay``
+     - ``write_order``
+     - ``head_valid``, ``count``, ``lookup_hit``
+
+The five blocks with a wrapper are the units at the two-SM parameters.
+``rvm_l2_lock`` and ``rvm_l2_replay`` are laid out at their default
+parameters, which the two-SM slice shares. A block whose netlist is missing
+fails both checks, and the other blocks are still checked.
+
 Coverage measurement
 --------------------
 

@@ -5,6 +5,7 @@ set wrapper $::env(GATES_WRAPPER)
 set out $::env(GATES_NETLIST)
 set libs [regexp -all -inline {\S+} $::env(GATES_CELL_LIBS)]
 set dff_lib $::env(GATES_DFF_LIB)
+set macros [regexp -all -inline {\S+} $::env(GATES_MACROS)]
 
 set dont_use {}
 foreach pattern {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} {
@@ -15,7 +16,13 @@ foreach lib $libs {
   lappend liberty -liberty $lib
 }
 
-read_slang -DSYNTHESIS --unroll-limit 100000 -f rtl/rvm_mss.f $wrapper --top $top
+# the RAM macros stay black boxes, and simulation takes their models from rtl/asap7
+set blackboxes {}
+foreach macro $macros {
+  lappend blackboxes --blackboxed-module $macro
+}
+
+read_slang -DSYNTHESIS --unroll-limit 100000 {*}$blackboxes -f rtl/rvm_mss.f {*}$wrapper --top $top
 hierarchy -check -top $top
 
 # cell ports come from the liberty files, so that check sees their directions
@@ -35,5 +42,5 @@ opt_clean -purge
 
 check -assert
 select -assert-none t:\$*
-tee -q -o [file rootname $out].stat stat {*}$liberty
+tee -q -o [file rootname $out].stat stat {*}$liberty -liberty $dff_lib
 write_verilog -noattr -noexpr -nohex -nodec $out

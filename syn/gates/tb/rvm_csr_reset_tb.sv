@@ -12,7 +12,7 @@ module rvm_csr_reset_tb;
   logic                      clk;
   logic                      rst_n;
   logic                      checking;
-  logic [        Checks-1:0] unknown;
+  logic [        Checks-1:0] failed;
   logic                      pready;
   logic                      pslverr;
   logic                      irq;
@@ -34,7 +34,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .ready   (),
-      .failed  (|unknown)
+      .failed  (|failed)
   );
 
   // No transfer, event or record, and their fields unknown. maint_op is the write data of the
@@ -86,7 +86,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (pready),
-      .unknown (unknown[0])
+      .failed  (failed[0])
   );
 
   rvm_gates_known #(
@@ -96,7 +96,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (pslverr),
-      .unknown (unknown[1])
+      .failed  (failed[1])
   );
 
   rvm_gates_known #(
@@ -106,7 +106,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (irq),
-      .unknown (unknown[2])
+      .failed  (failed[2])
   );
 
   rvm_gates_known #(
@@ -117,7 +117,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (mode_request),
-      .unknown (unknown[3])
+      .failed  (failed[3])
   );
 
   rvm_gates_known #(
@@ -127,7 +127,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (maint_start),
-      .unknown (unknown[4])
+      .failed  (failed[4])
   );
 
   rvm_gates_known #(
@@ -137,7 +137,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (hash_request),
-      .unknown (unknown[5])
+      .failed  (failed[5])
   );
 
   rvm_gates_known #(
@@ -147,7 +147,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (err_ready),
-      .unknown (unknown[6])
+      .failed  (failed[6])
   );
 
   // register values that steer the other units
@@ -159,7 +159,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (carve_ways_shadow),
-      .unknown (unknown[7])
+      .failed  (failed[7])
   );
 
   rvm_gates_known #(
@@ -170,7 +170,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (aperture_base_shadow),
-      .unknown (unknown[8])
+      .failed  (failed[8])
   );
 
   rvm_gates_known #(
@@ -181,7 +181,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (aperture_limit_shadow),
-      .unknown (unknown[9])
+      .failed  (failed[9])
   );
 
   rvm_gates_known #(
@@ -192,7 +192,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (maint_range_base),
-      .unknown (unknown[10])
+      .failed  (failed[10])
   );
 
   rvm_gates_known #(
@@ -203,7 +203,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (maint_range_limit),
-      .unknown (unknown[11])
+      .failed  (failed[11])
   );
 
   rvm_gates_known #(
@@ -214,7 +214,7 @@ module rvm_csr_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (scrub_interval),
-      .unknown (unknown[12])
+      .failed  (failed[12])
   );
 
 endmodule

@@ -9,7 +9,7 @@ module rvm_err_log_reset_tb;
   logic               rst_n;
   logic               checking;
   logic               ready;
-  logic [ Checks-1:0] unknown;
+  logic [ Checks-1:0] failed;
   logic [Sources-1:0] in_ready;
   logic               out_valid;
 
@@ -20,7 +20,7 @@ module rvm_err_log_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .ready   (ready),
-      .failed  (|unknown)
+      .failed  (|failed)
   );
 
   // records unknown, sources idle
@@ -45,7 +45,7 @@ module rvm_err_log_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (in_ready),
-      .unknown (unknown[0])
+      .failed  (failed[0])
   );
 
   rvm_gates_known #(
@@ -55,7 +55,7 @@ module rvm_err_log_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (out_valid),
-      .unknown (unknown[1])
+      .failed  (failed[1])
   );
 
 endmodule

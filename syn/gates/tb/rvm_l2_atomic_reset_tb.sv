@@ -8,7 +8,7 @@ module rvm_l2_atomic_reset_tb;
   logic              clk;
   logic              rst_n;
   logic              checking;
-  logic [Checks-1:0] unknown;
+  logic [Checks-1:0] failed;
   logic              result_valid;
   logic [ Slots-1:0] busy_valid;
 
@@ -19,7 +19,7 @@ module rvm_l2_atomic_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .ready   (),
-      .failed  (|unknown)
+      .failed  (|failed)
   );
 
   // no operation, its fields and sector data unknown
@@ -41,7 +41,7 @@ module rvm_l2_atomic_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (result_valid),
-      .unknown (unknown[0])
+      .failed  (failed[0])
   );
 
   rvm_gates_known #(
@@ -52,7 +52,7 @@ module rvm_l2_atomic_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (busy_valid),
-      .unknown (unknown[1])
+      .failed  (failed[1])
   );
 
 endmodule

@@ -9,7 +9,7 @@ module rvm_mem_port_reset_tb;
   logic              rst_n;
   logic              checking;
   logic              ready;
-  logic [Checks-1:0] unknown;
+  logic [Checks-1:0] failed;
   logic [Slices-1:0] rd_req_ready;
   logic [Slices-1:0] rd_rsp_valid;
   logic [Slices-1:0] wr_req_ready;
@@ -28,7 +28,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .ready   (ready),
-      .failed  (|unknown)
+      .failed  (|failed)
   );
 
   // slices and memory idle, payloads unknown
@@ -73,7 +73,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (rd_req_ready),
-      .unknown (unknown[0])
+      .failed  (failed[0])
   );
 
   rvm_gates_known #(
@@ -84,7 +84,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (rd_rsp_valid),
-      .unknown (unknown[1])
+      .failed  (failed[1])
   );
 
   rvm_gates_known #(
@@ -95,7 +95,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (wr_req_ready),
-      .unknown (unknown[2])
+      .failed  (failed[2])
   );
 
   rvm_gates_known #(
@@ -106,7 +106,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (wr_data_ready),
-      .unknown (unknown[3])
+      .failed  (failed[3])
   );
 
   rvm_gates_known #(
@@ -117,7 +117,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (wr_rsp_valid),
-      .unknown (unknown[4])
+      .failed  (failed[4])
   );
 
   rvm_gates_known #(
@@ -127,7 +127,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (axi_aw_valid),
-      .unknown (unknown[5])
+      .failed  (failed[5])
   );
 
   rvm_gates_known #(
@@ -137,7 +137,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (axi_w_valid),
-      .unknown (unknown[6])
+      .failed  (failed[6])
   );
 
   rvm_gates_known #(
@@ -147,7 +147,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (axi_b_ready),
-      .unknown (unknown[7])
+      .failed  (failed[7])
   );
 
   rvm_gates_known #(
@@ -157,7 +157,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (axi_ar_valid),
-      .unknown (unknown[8])
+      .failed  (failed[8])
   );
 
   rvm_gates_known #(
@@ -167,7 +167,7 @@ module rvm_mem_port_reset_tb;
       .rst_n   (rst_n),
       .checking(checking),
       .value   (axi_r_ready),
-      .unknown (unknown[9])
+      .failed  (failed[9])
   );
 
 endmodule
