@@ -547,6 +547,54 @@ The five blocks with a wrapper are the units at the two-SM parameters.
 parameters, which the two-SM slice shares. A block whose netlist is missing
 fails both checks, and the other blocks are still checked.
 
+The figures below were measured on 2026-12-21 on a loaded machine. The
+netlists of the layout flow came from ``make pnr`` runs of the same
+source, and the blocks it had not yet routed were not checked at that stage.
+The top-level models were compiled at ``-O0`` (``GATES_CFLAGS``), because the
+testbench classes at ``-O2`` were stopped three times by the kernel for lack
+of memory on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - netlists
+     - check
+     - result
+   * - Yosys, all seven blocks
+     - ``make gates-reset``
+     - 7 of 7 pass
+   * - ``1_2_yosys.v`` of ``rvm_err_log``, ``rvm_csr``, ``rvm_mem_port``
+     - ``make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys``
+     - 3 of 3 pass
+   * - ``6_final.v`` of ``rvm_err_log``
+     - ``make gates-reset GATES_FROM=pnr``
+     - pass
+   * - ``6_final.v`` of ``rvm_err_log``
+     - ``make gates-top GATES_FROM=pnr``
+     - ``err_storm`` passes (151 s of simulation at ``-O0``)
+   * - Yosys, ``rvm_err_log`` alone, earlier script
+     - ``make gates-top``
+     - ``err_storm`` passes
+   * - Yosys, ``rvm_csr`` alone, earlier script
+     - ``make gates-top``
+     - ``csr_regs`` and ``irq_sources`` pass
+
+The top-level tests of ``rvm_mem_port``, ``rvm_l2_atomic``, ``rvm_xbar``,
+``rvm_l2_lock`` and ``rvm_l2_replay`` have not been run on any of their
+netlists. A build with all seven Yosys netlists did not finish, because its
+compiler was stopped each time by the kernel. ``rvm_l1``, ``rvm_l2_slice`` as a
+whole, ``rvm_maint`` and the top-level glue have no netlist and so no
+gate-level check.
+
+Both checks were shown to fail on a scratch copy of the routed
+``rvm_err_log`` netlist with one cell changed. With the reset pin of the flop
+of bit 0 of the output buffer's fill count tied to its tie-high net, the reset
+check reports ``out_valid`` unknown in reset. With the AO21 cell that drives
+bit 63 of ``out_rec`` (bit 1 of the event type) replaced by an OA21 cell,
+``err_storm`` fails, because 7 of the 16 records it reads carry event types
+that the test did not cause.
+
 Coverage measurement
 --------------------
 

@@ -1,6 +1,9 @@
 GATES_BUILD  := $(BUILD)/gates
 GATES_BLOCKS ?= rvm_err_log rvm_csr rvm_mem_port rvm_l2_atomic rvm_xbar rvm_l2_lock rvm_l2_replay
 GATES_JOBS   ?= 2
+# The testbench classes take over 4 GB to compile at -O2, and the models are run for a few tests
+# only, so they are compiled without optimization.
+GATES_CFLAGS ?= -O0
 
 # Netlists come from the layout flow (GATES_FROM=pnr, GATES_STAGE=1_2_yosys or 6_final) or are
 # mapped here by Yosys in the same way (GATES_FROM=yosys). A unit of GATES_WRAPPED is laid out
@@ -69,7 +72,7 @@ gates-top: $(GATES_SIM_NETLISTS)
 	$(MAKE) --no-print-directory gates-missing || status=1; \
 	$(if $(GATES_PRESENT),echo "gates-top: $(GATES_PRESENT) from $(GATES_RUN)/netlist";) \
 	$(foreach test,$(GATES_TESTS), \
-	  $(MAKE) --no-print-directory run-top TEST=$(test) CFG=small TOP_JOBS=$(GATES_JOBS) \
+	  $(MAKE) --no-print-directory run-top TEST=$(test) CFG=small TOP_JOBS=$(GATES_JOBS) TOP_SMALL_CFLAGS=$(GATES_CFLAGS) \
 	    TOP_BUILD=$(GATES_RUN)/top TOP_RTL_SRC="$(GATES_TOP_SRC)" || status=1;) \
 	exit $$status
 
