@@ -13,6 +13,7 @@ module rvm_l2_replay
     output logic                                          head_valid,
     output req_flit_t                                     head_flit,
     output logic      [$clog2(CFG.l2_replay_depth+1)-1:0] count,
+    input  logic                                          head_issued,
 
     // an older request to the line is waiting
     input  rvm_line_t lookup_line,
@@ -29,6 +30,7 @@ module rvm_l2_replay
   logic      [CountW-1:0] fill;
   logic      [ Depth-1:0] occupied;
   rvm_line_t [ Depth-1:0] line;
+  logic      [  PtrW-1:0] read_addr;
   logic      [  PtrW-1:0] read_ptr;
   logic                   read_clean;
   logic      [ FlitW-1:0] read_data;
@@ -57,19 +59,23 @@ module rvm_l2_replay
         occupied[head] <= 1'b0;
       end
       fill       <= fill + CountW'(push) - CountW'(pop);
-      read_ptr   <= head;
-      read_clean <= !(push && tail == head);
+      read_ptr   <= read_addr;
+      read_clean <= !(push && tail == read_addr);
     end
   end
 
-  // payload in ram, read at the head every cycle
+  // payload in ram, read at the head every cycle. While the head is in the update stage the entry
+  // behind it is read instead, so that it can issue in the cycle after the head has left. If the
+  // head stays, the read does not match the head and the head is read again
+  assign read_addr = head_issued ? next_ptr(head) : head;
+
   rvm_sram_1r1w #(
       .DEPTH(Depth),
       .WIDTH(FlitW)
   ) u_ram (
       .clk         (clk),
       .read_enable (1'b1),
-      .read_addr   (head),
+      .read_addr   (read_addr),
       .read_data   (read_data),
       .write_enable(push),
       .write_addr  (tail),
@@ -92,6 +98,9 @@ module rvm_l2_replay
   else $error("rvm_l2_replay: push into a full queue");
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
   else $error("rvm_l2_replay: pop of an empty queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_valid |-> occupied[head] && head_flit.line == line[head])
+  else $error("rvm_l2_replay: head flit read from another entry than the head");
 `endif
 
 endmodule

@@ -952,6 +952,7 @@ module rvm_l2_slice
       .head_valid (replay_head_valid),
       .head_flit  (replay_head),
       .count      (replay_count),
+      .head_issued(t_valid && t_kind == PASS_REQ && t_replay),
       .lookup_line(t_flit.line),
       .lookup_hit (replay_hit)
   );
