@@ -221,11 +221,17 @@ System-shared atomics
    buffer. The entry holds the byte mask of the changed words and waits for its
    data, which the atomic unit writes one cycle after its result, when the
    atomic bubble has emptied the result stage. Until then a read that would
-   copy the entry replays. After the final write response the entry stays
-   allocated until the atomic response, which waits at the head of the
-   response queue, has been sent with the write's outcome. The line is not
-   marked dirty. Atomics to other lines queue behind such a response, so their
-   latency includes the AXI write.
+   copy the entry replays. The line is not marked dirty.
+
+   The response of such an atomic goes into a queue of its own, where it
+   waits for the final write response while the responses of other atomics
+   pass it. The two queues take turns when both have a response ready. The
+   entry stays allocated until the response has been sent with the write's
+   outcome. The queue holds eight responses in arrival order, so a response
+   whose write has finished can still wait for an older one. A system-shared
+   atomic is admitted only while fewer than eight are counted from their
+   issue to their response, and once its result is queued it no longer holds
+   one of the eight slots of the atomic unit.
 
 Patrol scrubber
    ``rvm_l2_scrub`` walks set, way and sector and asks for a pipeline pass at

@@ -219,6 +219,13 @@ Tests
        keeps the old value and status, reports ``RVM_ERR_WRITE`` at the next
        SYS release and leaves memory unchanged, while the L2 keeps the new
        value until a SYS acquire
+   * - ``sys_atomic_overtake``
+     - 320
+     - with write responses delayed by 500 to 600 cycles, a system-shared
+       atomic whose write is out and then eight adds from another SM to a
+       present line of the same slice. Every add must return a distinct count
+       before the system-shared atomic is answered, and that one must still
+       return after its write response with memory updated
    * - ``scrub_single``, ``scrub_double``
      - 307, 308
      - patrol scrubber with no traffic and a flip on every L2 data read: a

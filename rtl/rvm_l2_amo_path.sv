@@ -9,9 +9,11 @@ module rvm_l2_amo_path
 
     // admission and issue
     output logic admit_ok,
+    output logic admit_sys_ok,
     output logic bubble,
     input  logic issue,
     input  logic issue_pair,
+    input  logic issue_sys,
     input  logic dropped,
 
     // line and way hazards of the pass in the update stage
@@ -79,8 +81,10 @@ module rvm_l2_amo_path
   // unit forwards over a window of one cycle
   localparam int unsigned Window = 1;
   localparam int unsigned Slots = 8;
+  localparam int unsigned Held = 8;
   localparam int unsigned History = 6;
   localparam int unsigned CountW = $clog2(Slots + 1);
+  localparam int unsigned HeldW = $clog2(Held + 1);
 
   typedef struct packed {
     logic                   through;
@@ -88,14 +92,17 @@ module rvm_l2_amo_path
   } through_t;
 
   typedef struct packed {
-    logic                     through;
-    logic [RVM_L2_WB_W-1:0]   wb_index;
     logic [RVM_SM_W-1:0]      src;
     logic [RVM_FLIT_ID_W-1:0] id;
     rvm_warp_t                warp;
     logic [1:0][63:0]         old_value;
     logic                     poison;
   } response_t;
+
+  typedef struct packed {
+    logic [RVM_L2_WB_W-1:0] wb_index;
+    response_t              response;
+  } held_t;
 
   rvm_l2_amo_op_t                             op;
   rvm_l2_amo_result_t                         result;
@@ -106,16 +113,29 @@ module rvm_l2_amo_path
   logic               [        4:0]           bubbles;
   logic                                       pair_block;
   logic               [ CountW-1:0]           outstanding;
+  logic               [  HeldW-1:0]           held_count;
+  logic                                       issued_sys;
   logic                                       push_ready;
+  response_t                                  result_response;
   response_t                                  response;
   logic                                       response_valid;
+  logic                                       held_push_ready;
+  held_t                                      held;
+  logic                                       held_valid;
+  logic                                       held_ready;
+  logic                                       pick_held;
+  logic                                       prefer_held;
+  logic                                       rsp_sent;
   logic                                       through_push_ready;
   through_t                                   result_through;
 
   // the result of an atomic takes the data stage of the pass issued five cycles after it
-  assign bubble   = bubbles[0];
-  assign idle     = outstanding == '0 && !response_valid;
-  assign admit_ok = !pair_block && 32'(outstanding) < Slots;
+  // a system-shared atomic also holds one of the held slots from its issue until its response is
+  // sent, because that response waits for the write outside the unit's slots
+  assign bubble       = bubbles[0];
+  assign idle         = outstanding == '0 && !response_valid && held_count == '0;
+  assign admit_ok     = !pair_block && 32'(outstanding) < Slots;
+  assign admit_sys_ok = 32'(held_count) < Held;
 
   // a line stays busy from the update stage of its atomic until the result is in the array
   always_comb begin
@@ -136,6 +156,8 @@ module rvm_l2_amo_path
       bubbles     <= '0;
       pair_block  <= 1'b0;
       outstanding <= '0;
+      held_count  <= '0;
+      issued_sys  <= 1'b0;
     end else begin
       recent <= {recent[History-2:0], update_valid};
       recent_line <= {recent_line[History-2:0], lookup_line};
@@ -143,7 +165,11 @@ module rvm_l2_amo_path
       recent_way <= {recent_way[History-2:0], update_way};
       bubbles <= {issue, bubbles[4:1]};
       pair_block <= issue && issue_pair;
-      outstanding <= outstanding + CountW'(issue) - CountW'(dropped) - CountW'(rsp_valid && rsp_ready);
+      issued_sys <= issue && issue_sys;
+      outstanding <= outstanding + CountW'(issue) - CountW'(dropped)
+                   - CountW'(rsp_sent && !pick_held) - CountW'(result_valid && result_through.through);
+      held_count <= held_count + HeldW'(issue && issue_sys) - HeldW'(dropped && issued_sys)
+                  - HeldW'(rsp_sent && pick_held);
     end
   end
 
@@ -226,47 +252,89 @@ module rvm_l2_amo_path
     end
   end
 
-  // responses
+  // responses, a write-through one in its own queue until its write has its final response
+  always_comb begin
+    result_response.src          = result.src;
+    result_response.id           = result.id;
+    result_response.warp         = result.warp;
+    result_response.old_value[1] = result.old_value[1] & {64{result.lane_valid[1]}};
+    result_response.old_value[0] = result.old_value[0] & {64{result.lane_valid[0]}};
+    result_response.poison       = result.poison;
+  end
+
   rvm_fifo #(
       .T    (response_t),
       .DEPTH(Slots)
   ) u_response (
-      .clk(clk),
-      .rst_n(rst_n),
-      .push_valid(result_valid),
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(result_valid && !result_through.through),
       .push_ready(push_ready),
-      .push_data({
-        result_through.through,
-        result_through.wb_index,
-        result.src,
-        result.id,
-        result.warp,
-        result.old_value[1] & {64{result.lane_valid[1]}},
-        result.old_value[0] & {64{result.lane_valid[0]}},
-        result.poison
-      }),
-      .pop_valid(response_valid),
-      .pop_ready(rsp_valid && rsp_ready),
-      .pop_data(response),
+      .push_data (result_response),
+      .pop_valid (response_valid),
+      .pop_ready (rsp_sent && !pick_held),
+      .pop_data  (response),
       /* verilator lint_off PINCONNECTEMPTY */  // admission counts the queue with the ops in flight
-      .count()
+      .count     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // a system-shared atomic is answered once its write has its final response
-  assign rsp_valid = response_valid && (!response.through || through_done[response.wb_index]);
-  assign through_release = rsp_valid && rsp_ready && response.through;
-  assign through_release_index = response.wb_index;
-  assign rsp_write_error = response.through && through_failed[response.wb_index];
-  assign rsp_src = response.src;
-  assign rsp_id = response.id;
-  assign rsp_warp = response.warp;
-  assign rsp_old = response.old_value;
-  assign rsp_poison = response.poison;
+  rvm_fifo #(
+      .T    (held_t),
+      .DEPTH(Held)
+  ) u_held (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(result_valid && result_through.through),
+      .push_ready(held_push_ready),
+      .push_data ({result_through.wb_index, result_response}),
+      .pop_valid (held_valid),
+      .pop_ready (rsp_sent && pick_held),
+      .pop_data  (held),
+      /* verilator lint_off PINCONNECTEMPTY */  // the held slots count the queue from issue
+      .count     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // the two queues take turns when both have a response ready
+  assign held_ready = held_valid && through_done[held.wb_index];
+  assign pick_held  = held_ready && (!response_valid || prefer_held);
+  assign rsp_valid  = response_valid || held_ready;
+  assign rsp_sent   = rsp_valid && rsp_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prefer_held <= 1'b0;
+    end else if (rsp_sent) begin
+      prefer_held <= !pick_held;
+    end
+  end
+
+  assign through_release = rsp_sent && pick_held;
+  assign through_release_index = held.wb_index;
+  assign rsp_write_error = pick_held && through_failed[held.wb_index];
+  assign rsp_src = pick_held ? held.response.src : response.src;
+  assign rsp_id = pick_held ? held.response.id : response.id;
+  assign rsp_warp = pick_held ? held.response.warp : response.warp;
+  assign rsp_old = pick_held ? held.response.old_value : response.old_value;
+  assign rsp_poison = pick_held ? held.response.poison : response.poison;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> push_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && !result_through.through |-> push_ready)
   else $error("rvm_l2_amo_path: atomic response queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && result_through.through |-> held_push_ready)
+  else $error("rvm_l2_amo_path: write-through response queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) issue && issue_sys |-> admit_sys_ok);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      through_release |-> through_done[through_release_index])
+  else $error("rvm_l2_amo_path: system-shared atomic answered before its write response");
+  assert property (@(posedge clk) disable iff (!rst_n) dropped |-> $past(issue))
+  else $error("rvm_l2_amo_path: dropped atomic was not issued the cycle before");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_valid && result_through.through |-> held_count != '0)
+  else $error("rvm_l2_amo_path: write-through result without a held slot");
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> admit_ok);
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> through_push_ready)
   else $error("rvm_l2_amo_path: write-through tag queue overflow");

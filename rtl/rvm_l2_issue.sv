@@ -32,6 +32,7 @@ module rvm_l2_issue
     input req_flit_t                                     replay_flit,
     input logic      [$clog2(CFG.l2_replay_depth+1)-1:0] replay_count,
     input logic                                          amo_admit_ok,
+    input logic                                          amo_admit_sys_ok,
     input logic                                          scrub_valid,
     input logic      [          $clog2(CFG.l2_sets)-1:0] scrub_set,
 
@@ -52,6 +53,7 @@ module rvm_l2_issue
     output logic                           a_scrub,
     output logic                           amo_issue,
     output logic                           amo_issue_pair,
+    output logic                           amo_issue_sys,
     output logic                           tag_read,
     output logic [$clog2(CFG.l2_sets)-1:0] tag_read_set,
 
@@ -128,8 +130,10 @@ module rvm_l2_issue
                      < CFG.l2_replay_depth;
   assign replay_inflight = t_valid && t_kind == PASS_REQ && t_replay;
 
-  assign amo_new_ok = in_flit.kind != RVM_REQ_ATOMIC || amo_admit_ok;
-  assign amo_replay_ok = replay_flit.kind != RVM_REQ_ATOMIC || amo_admit_ok;
+  assign amo_new_ok = in_flit.kind != RVM_REQ_ATOMIC
+                    || (amo_admit_ok && (!in_flit.sys_shared || amo_admit_sys_ok));
+  assign amo_replay_ok = replay_flit.kind != RVM_REQ_ATOMIC
+                       || (amo_admit_ok && (!replay_flit.sys_shared || amo_admit_sys_ok));
   assign go = init_done && pipe_ready;
   assign a_lock = go && lock_valid;
   assign a_install = go && !a_lock && install_valid && !install_inflight;
@@ -145,6 +149,7 @@ module rvm_l2_issue
   assign amo_issue = (a_replay && replay_flit.kind == RVM_REQ_ATOMIC)
                    || (a_new && in_flit.kind == RVM_REQ_ATOMIC);
   assign amo_issue_pair = (a_replay ? replay_flit.amo_valid : in_flit.amo_valid) == 2'b11;
+  assign amo_issue_sys = a_replay ? replay_flit.sys_shared : in_flit.sys_shared;
 
   always_comb begin
     tag_read     = a_lock || a_install || a_sweep || a_maint || a_replay || a_new || a_scrub;

@@ -125,6 +125,7 @@ module rvm_l2_slice
   logic                                           a_sweep;
   logic                                           amo_issue;
   logic                                           amo_issue_pair;
+  logic                                           amo_issue_sys;
   logic             [RVM_SECTORS+2:0]             record_room;
 
 
@@ -315,6 +316,7 @@ module rvm_l2_slice
 
   // atomics
   logic                                        amo_admit_ok;
+  logic                                        amo_admit_sys_ok;
   logic                                        amo_bubble;
   logic                                        amo_line_hit;
   logic             [          Ways-1:0]       amo_ways;
@@ -413,6 +415,7 @@ module rvm_l2_slice
       .replay_flit   (replay_head),
       .replay_count  (replay_count),
       .amo_admit_ok  (amo_admit_ok),
+      .amo_admit_sys_ok(amo_admit_sys_ok),
       .scrub_valid   (scrub_valid),
       .scrub_set     (scrub_set),
       .job_count     (job_count),
@@ -429,6 +432,7 @@ module rvm_l2_slice
       .a_scrub       (a_scrub),
       .amo_issue     (amo_issue),
       .amo_issue_pair(amo_issue_pair),
+      .amo_issue_sys (amo_issue_sys),
       .tag_read      (tag_read),
       .tag_read_set  (tag_read_set),
       .t_valid       (t_valid),
@@ -867,9 +871,11 @@ module rvm_l2_slice
       .clk                  (clk),
       .rst_n                (rst_n),
       .admit_ok             (amo_admit_ok),
+      .admit_sys_ok         (amo_admit_sys_ok),
       .bubble               (amo_bubble),
       .issue                (amo_issue),
       .issue_pair           (amo_issue_pair),
+      .issue_sys            (amo_issue_sys),
       .dropped              (amo_dropped),
       .lookup_line          (t_line),
       .lookup_set           (t_set),

@@ -64,6 +64,7 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
       "maint_wb_error": maint_wb_error();
       "hash_change": hash_change();
       "sys_atomics": sys_atomics();
+      "sys_atomic_overtake": sys_atomic_overtake();
       "scrub_single": scrub_idle(0);
       "scrub_double": scrub_idle(1);
       "scrub_traffic": scrub_traffic();
@@ -1770,5 +1771,94 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
                      "traffic after a reset that stopped the scrubber");
       expect_counter(values, COUNT_SCRUB_CORRECTED, 0, "scrubber stopped by the reset");
     end
+  endtask
+  // Atomics to another line of the slice are answered while a system-shared atomic waits for its
+  // write response, and the system-shared one still returns only after that response.
+  task sys_atomic_overtake();
+    longint unsigned base = 40'h00_0079_0000;
+    longint unsigned held_word = line_in_slice(base, 0, 0) + 16;
+    longint unsigned other_word = line_in_slice(base, 0, 1) + 8;
+    longint unsigned held_line = held_word & ~longint'(127);
+    int unsigned adds = 8;
+    logic [63:0] held_start;
+    logic [63:0] other_start;
+    rvm_tb_op warm;
+    rvm_tb_op held;
+    rvm_tb_op other[$];
+    rvm_tb_prog p = new();
+    int unsigned writes_before;
+    logic [63:0] held_memory;
+    longint unsigned held_cycles;
+    longint unsigned other_cycles;
+
+    start_watch();
+
+    // each word has one warp at a time, so the scoreboard checks every old value exactly
+    env.private_words[held_word]  = 1;
+    env.private_words[other_word] = 1;
+    env.ref_model.track_word(held_word);
+    env.ref_model.track_word(other_word);
+
+    // both lines present in the L2, so neither atomic waits for a fill
+    warm = one_lane(RVM_OP_ATOMIC, held_word, 3, RVM_SCOPE_DEV, RVM_POL_NORMAL, 64'd0);
+    warm.req.sys_shared = 1;
+    env.run_op(0, 5, warm);
+    warm = one_lane(RVM_OP_ATOMIC, other_word, 3, RVM_SCOPE_DEV, RVM_POL_NORMAL, 64'd0);
+    env.run_op(1, 5, warm);
+    env.expect_lane(warm, 0, RVM_ERR_NONE, warm.result[0], 0, "atomic that warms the other line");
+    other_start = warm.result[0];
+    env.wait_idle();
+
+    foreach (env.axis[i]) begin
+      env.axis[i].b_latency_min = 500;
+      env.axis[i].b_latency_max = 600;
+    end
+    held_start = memory_word(held_word, 8);
+    writes_before = watch.writes(held_line);
+    held = one_lane(RVM_OP_ATOMIC, held_word, 3, RVM_SCOPE_DEV, RVM_POL_NORMAL, 64'd3);
+    held.req.sys_shared = 1;
+    env.start_prog(0, 6, one_item(held));
+    for (int waited = 0; watch.writes(held_line) == writes_before; waited++) begin
+      if (waited == 2000) begin
+        env.fail("system-shared atomic made no AXI write within 2000 cycles");
+        return;
+      end
+      env.wait_cycles(1);
+    end
+
+    // the write of the held atomic is out, now other atomics of its slice
+    for (int n = 0; n < adds; n++) begin
+      rvm_tb_op at = one_lane(RVM_OP_ATOMIC, other_word, 3, RVM_SCOPE_DEV, RVM_POL_NORMAL, 64'd1);
+      other.push_back(at);
+      p.add(at);
+    end
+    env.start_prog(1, 6, p);
+    env.wait_idle();
+    foreach (env.axis[i]) begin
+      env.axis[i].b_latency_min = 10;
+      env.axis[i].b_latency_max = 60;
+    end
+
+    env.expect_lane(held, 0, RVM_ERR_NONE, held_start, 1, "system-shared atomic old value");
+    held_memory = memory_word(held_word, 8);
+    if (held_memory != held_start + 64'd3)
+      env.fail($sformatf("system-shared word %h in memory after its atomic", held_memory));
+    if (!watch.last_write_response.exists(held_line)) begin
+      env.fail("no write response for the system-shared atomic");
+    end else if (watch.last_write_response[held_line] > held.done_cycle) begin
+      env.fail("system-shared atomic answered before its AXI write response");
+    end
+    held_cycles = held.done_cycle - held.accept_cycle;
+    if (held_cycles < 500)
+      env.fail($sformatf("system-shared atomic answered after %0d cycles", held_cycles));
+    foreach (other[k]) begin
+      string what = $sformatf("add %0d to the other line", k);
+      env.expect_lane(other[k], 0, RVM_ERR_NONE, other_start + 64'(k), 1, what);
+      if (other[k].done_cycle >= held.done_cycle)
+        env.fail($sformatf("%s answered after the system-shared atomic", what));
+    end
+    other_cycles = other[adds-1].done_cycle - other[0].accept_cycle;
+    $display("sys atomic overtake: held atomic %0d cycles, other adds %0d cycles", held_cycles,
+             other_cycles);
   endtask
 endclass
