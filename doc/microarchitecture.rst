@@ -183,7 +183,8 @@ Replay rate
    The queue keeps its payload in a RAM read at the head. While the head is
    in the update stage the RAM reads the entry behind it, so when the head
    leaves, the next entry issues two cycles after it. A head that stays is
-   read again one cycle later. A queue of two-lane atomics to one word thus
+   read again and can retry three cycles after its previous issue at the
+   earliest. A queue of two-lane atomics to one word thus
    drains at one lane per cycle. The cycle between two such replays is closed
    to atomics, so new atomics wait in the input queue meanwhile instead of
    passing the pipeline once only to be queued.
