@@ -49,9 +49,9 @@ module rvm_l2_decide
     input  logic             [   RVM_L2_WB_W-1:0] wb_free_index,
     input  logic             [RVM_LINE_BYTES-1:0] wb_match_mask,
     input  rvm_sector_mask_t                      wb_match_poison,
-    input  logic                                  wb_victim_match,
     input  logic                                  wb_match_awaiting,
-    output rvm_line_t                             victim_line,
+    output rvm_line_t        [   CFG.l2_ways-1:0] way_line,
+    input  logic             [   CFG.l2_ways-1:0] wb_way_match,
 
     // lock of a lock pass, and a free lock for a new read-modify-write
     input logic                                       lock_free_valid,
@@ -199,6 +199,13 @@ module rvm_l2_decide
   logic             [WayW-1:0] victim;
   rvm_sector_mask_t            victim_dirty;
   logic                        evict_ok;
+  rvm_line_t                   victim_line;
+  logic                        wb_victim_match;
+
+  // every way is looked up in the write-back buffer before the victim is known
+  always_comb begin
+    for (int w = 0; w < Ways; w++) way_line[w] = line_of(entry[w].tag, t_set);
+  end
 
   // hit
   always_comb begin
@@ -248,7 +255,8 @@ module rvm_l2_decide
     // a maintenance pass names its way
     if (t_kind == PASS_MAINT) victim = maint_way;
     victim_dirty = entry[victim].dirty & entry[victim].valid;
-    victim_line  = line_of(entry[victim].tag, t_set);
+    victim_line = way_line[victim];
+    wb_victim_match = wb_way_match[victim];
   end
 
   assign evict_ok = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));

@@ -245,8 +245,8 @@ module rvm_l2_slice
   logic                                        wb_match;
   logic             [   RVM_L2_WB_W-1:0]       wb_match_index;
   logic                                        wb_match_open;
-  rvm_line_t                                   victim_line;
-  logic                                        wb_victim_match;
+  rvm_line_t        [          Ways-1:0]       way_line;
+  logic             [          Ways-1:0]       wb_way_match;
   logic                                        wb_match_awaiting;
   logic             [RVM_LINE_BYTES-1:0]       wb_match_mask;
   rvm_sector_mask_t                            wb_match_poison;
@@ -548,9 +548,9 @@ module rvm_l2_slice
       .wb_free_index          (wb_free_index),
       .wb_match_mask          (wb_match_mask),
       .wb_match_poison        (wb_match_poison),
-      .wb_victim_match        (wb_victim_match),
       .wb_match_awaiting      (wb_match_awaiting),
-      .victim_line            (victim_line),
+      .way_line               (way_line),
+      .wb_way_match           (wb_way_match),
       .lock_free_valid        (lock_free_valid),
       .lock_free_index        (lock_free_index),
       .lock_reading           (lock_pass_reading),
@@ -1043,8 +1043,8 @@ module rvm_l2_slice
       .match_open        (wb_match_open),
       .match_mask        (wb_match_mask),
       .match_poison      (wb_match_poison),
-      .victim_line       (victim_line),
-      .victim_match      (wb_victim_match),
+      .way_line          (way_line),
+      .way_match         (wb_way_match),
       .match_awaiting    (wb_match_awaiting),
       .free_valid        (wb_free),
       .free_index        (wb_free_index),

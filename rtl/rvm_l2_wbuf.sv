@@ -15,8 +15,8 @@ module rvm_l2_wbuf
     output logic                                  match_open,
     output logic             [RVM_LINE_BYTES-1:0] match_mask,
     output rvm_sector_mask_t                      match_poison,
-    input  rvm_line_t                             victim_line,
-    output logic                                  victim_match,
+    input  rvm_line_t        [   CFG.l2_ways-1:0] way_line,
+    output logic             [   CFG.l2_ways-1:0] way_match,
     output logic                                  match_awaiting,
     output logic                                  free_valid,
     output logic             [   RVM_L2_WB_W-1:0] free_index,
@@ -98,46 +98,118 @@ module rvm_l2_wbuf
     SEND_DATA
   } send_state_e;
 
-  entry_state_e     [Entries-1:0]                                   state;
-  rvm_line_t        [Entries-1:0]                                   line;
-  logic             [Entries-1:0][RVM_LINE_BYTES-1:0]               mask;
-  rvm_sector_mask_t [Entries-1:0]                                   poison;
-  logic             [Entries-1:0]                                   queued;
-  logic             [Entries-1:0]                                   issued_once;
-  logic             [Entries-1:0][               1:0]               pending;
-  logic             [Entries-1:0][               1:0]               attempts;
-  logic             [Entries-1:0][          AckW-1:0]               ack_count;
-  logic             [Entries-1:0][          AckW-1:0]               ack_next;
-  logic             [Entries-1:0]                                   ack_failed;
-  logic             [Entries-1:0]                                   awaiting;
-  logic             [Entries-1:0]                                   held;
-  logic             [Entries-1:0][     ACK_SLOTS-1:0][RVM_SM_W-1:0] ack_src;
-  rvm_warp_t        [Entries-1:0][     ACK_SLOTS-1:0]               ack_warp_slot;
-  logic             [Entries-1:0][     ACK_SLOTS-1:0]               ack_error;
+  entry_state_e     [       Entries-1:0]                                   state;
+  rvm_line_t        [       Entries-1:0]                                   line;
+  logic             [       Entries-1:0][RVM_LINE_BYTES-1:0]               mask;
+  rvm_sector_mask_t [       Entries-1:0]                                   poison;
+  logic             [       Entries-1:0]                                   queued;
+  logic             [       Entries-1:0]                                   issued_once;
+  logic             [       Entries-1:0][               1:0]               pending;
+  logic             [       Entries-1:0][               1:0]               attempts;
+  logic             [       Entries-1:0][          AckW-1:0]               ack_count;
+  logic             [       Entries-1:0][          AckW-1:0]               ack_next;
+  logic             [       Entries-1:0]                                   ack_failed;
+  logic             [       Entries-1:0]                                   awaiting;
+  logic             [       Entries-1:0]                                   held;
+  logic             [       Entries-1:0][     ACK_SLOTS-1:0][RVM_SM_W-1:0] ack_src;
+  rvm_warp_t        [       Entries-1:0][     ACK_SLOTS-1:0]               ack_warp_slot;
+  logic             [       Entries-1:0][     ACK_SLOTS-1:0]               ack_error;
+
+  // commands from the update stage are applied a cycle late, which keeps the entry registers off
+  // the decision path. The lookups and the free search see a waiting command through a bypass
+  logic                                                                    q_valid;
+  logic                                                                    q_alloc;
+  logic             [        IndexW-1:0]                                   q_index;
+  rvm_line_t                                                               q_line;
+  logic             [RVM_LINE_BYTES-1:0]                                   q_line_mask;
+  logic                                                                    q_write_valid;
+  logic             [               1:0]                                   q_write_sector;
+  rvm_sector_be_t                                                          q_write_mask;
+  logic                                                                    q_write_poison;
+  logic                                                                    q_ack_valid;
+  logic             [      RVM_SM_W-1:0]                                   q_ack_src;
+  rvm_warp_t                                                               q_ack_warp;
+  logic                                                                    q_ack_error;
+  logic                                                                    q_atomic;
+  logic             [       Entries-1:0]                                   q_here;
+  logic             [RVM_LINE_BYTES-1:0]                                   q_mask;
+  rvm_sector_mask_t                                                        q_poison;
+  logic                                                                    q_lookup_match;
+  logic             [   CFG.l2_ways-1:0]                                   q_way_match;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      q_valid <= 1'b0;
+    end else begin
+      q_valid <= cmd_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid) begin
+      q_alloc        <= cmd_alloc;
+      q_index        <= cmd_index;
+      q_line         <= cmd_line;
+      q_line_mask    <= cmd_line_mask;
+      q_write_valid  <= cmd_write_valid;
+      q_write_sector <= cmd_write_sector;
+      q_write_mask   <= cmd_write_mask;
+      q_write_poison <= cmd_write_poison;
+      q_ack_valid    <= cmd_ack_valid;
+      q_ack_src      <= cmd_ack_src;
+      q_ack_warp     <= cmd_ack_warp;
+      q_ack_error    <= cmd_ack_error;
+      q_atomic       <= cmd_atomic;
+    end
+  end
+
+  // byte mask and poison of the entry once the waiting command has been applied
+  always_comb begin
+    q_here = '0;
+    if (q_valid) q_here[q_index] = 1'b1;
+    q_mask   = q_alloc ? q_line_mask : mask[q_index];
+    q_poison = q_alloc ? '0 : poison[q_index];
+    if (q_write_valid) begin
+      q_mask[RVM_SECTOR_BYTES*q_write_sector+:RVM_SECTOR_BYTES] =
+          q_mask[RVM_SECTOR_BYTES*q_write_sector+:RVM_SECTOR_BYTES] | q_write_mask;
+      if (q_write_poison) q_poison[q_write_sector] = 1'b1;
+    end
+    q_lookup_match = q_valid && q_alloc && q_line == lookup_line;
+    for (int w = 0; w < CFG.l2_ways; w++) begin
+      q_way_match[w] = q_valid && q_alloc && q_line == way_line[w];
+    end
+  end
 
   // lookup
   always_comb begin
-    match        = 1'b0;
-    match_index  = '0;
-    victim_match = 1'b0;
-    free_valid   = 1'b0;
-    free_index   = '0;
+    match       = 1'b0;
+    match_index = '0;
+    way_match   = '0;
+    free_valid  = 1'b0;
+    free_index  = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      if (state[e] != WB_FREE && line[e] == lookup_line) begin
+      if ((state[e] != WB_FREE && line[e] == lookup_line) || (q_here[e] && q_lookup_match)) begin
         match       = 1'b1;
         match_index = IndexW'(e);
       end
-      if (state[e] != WB_FREE && line[e] == victim_line) victim_match = 1'b1;
-      if (state[e] == WB_FREE) begin
+      for (int w = 0; w < CFG.l2_ways; w++) begin
+        if ((state[e] != WB_FREE && line[e] == way_line[w]) || (q_here[e] && q_way_match[w])) begin
+          way_match[w] = 1'b1;
+        end
+      end
+      if (state[e] == WB_FREE && !(q_here[e] && q_alloc)) begin
         free_valid = 1'b1;
         free_index = IndexW'(e);
       end
     end
-    match_mask = mask[match_index];
-    match_awaiting = awaiting[match_index];
-    match_poison = poison[match_index];
+
+    // every command queues its entry, so an entry with a waiting command is not open
+    match_mask = q_here[match_index] ? q_mask : mask[match_index];
+    match_awaiting = q_here[match_index] && q_alloc ? q_atomic : awaiting[match_index];
+    match_poison = q_here[match_index] ? q_poison : poison[match_index];
     match_open = state[match_index] == WB_OPEN && !issued_once[match_index]
-        && !queued[match_index] && ack_count[match_index] != AckW'(ACK_SLOTS);
+        && !queued[match_index] && ack_count[match_index] != AckW'(ACK_SLOTS)
+        && !q_here[match_index];
   end
 
   // data, one ram per sector with a read-modify-write path for single-sector merges
@@ -188,7 +260,7 @@ module rvm_l2_wbuf
     send_pick_valid = 1'b0;
     send_pick       = '0;
     for (int e = Entries - 1; e >= 0; e--) begin
-      if (queued[e] && pending[e] == '0 && !awaiting[e] && !(cmd_valid && cmd_index == IndexW'(e))) begin
+      if (queued[e] && pending[e] == '0 && !awaiting[e] && !q_here[e]) begin
         send_pick_valid = 1'b1;
         send_pick       = IndexW'(e);
       end
@@ -310,34 +382,27 @@ module rvm_l2_wbuf
       for (int e = 0; e < Entries; e++) begin
         if (pending[e] != '0) pending[e] <= pending[e] - 1'b1;
       end
-      if (cmd_valid) begin
-        pending[cmd_index] <= 2'd3;
-        queued[cmd_index]  <= 1'b1;
-        if (cmd_alloc) begin
-          state[cmd_index]       <= WB_OPEN;
-          line[cmd_index]        <= cmd_line;
-          mask[cmd_index]        <= cmd_line_mask;
-          poison[cmd_index]      <= '0;
-          issued_once[cmd_index] <= 1'b0;
-          attempts[cmd_index]    <= '0;
-          ack_count[cmd_index]   <= '0;
-          ack_next[cmd_index]    <= '0;
-          ack_failed[cmd_index]  <= 1'b0;
-          awaiting[cmd_index]    <= cmd_atomic;
-          held[cmd_index]        <= cmd_atomic;
+      if (q_valid) begin
+        pending[q_index] <= 2'd2;
+        queued[q_index]  <= 1'b1;
+        mask[q_index]    <= q_mask;
+        poison[q_index]  <= q_poison;
+        if (q_alloc) begin
+          state[q_index]       <= WB_OPEN;
+          line[q_index]        <= q_line;
+          issued_once[q_index] <= 1'b0;
+          attempts[q_index]    <= '0;
+          ack_count[q_index]   <= '0;
+          ack_next[q_index]    <= '0;
+          ack_failed[q_index]  <= 1'b0;
+          awaiting[q_index]    <= q_atomic;
+          held[q_index]        <= q_atomic;
         end
-        if (cmd_write_valid) begin
-          mask[cmd_index][RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES] <=
-              (cmd_alloc ? cmd_line_mask[RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES]
-                         : mask[cmd_index][RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES])
-              | cmd_write_mask;
-          if (cmd_write_poison) poison[cmd_index][cmd_write_sector] <= 1'b1;
-        end
-        if (cmd_ack_valid) begin
-          ack_src[cmd_index][(cmd_alloc?'0 : ack_count[cmd_index][AckW-2:0])] <= cmd_ack_src;
-          ack_warp_slot[cmd_index][(cmd_alloc?'0 : ack_count[cmd_index][AckW-2:0])] <= cmd_ack_warp;
-          ack_error[cmd_index][(cmd_alloc?'0 : ack_count[cmd_index][AckW-2:0])] <= cmd_ack_error;
-          ack_count[cmd_index] <= (cmd_alloc ? '0 : ack_count[cmd_index]) + 1'b1;
+        if (q_ack_valid) begin
+          ack_src[q_index][(q_alloc?'0 : ack_count[q_index][AckW-2:0])] <= q_ack_src;
+          ack_warp_slot[q_index][(q_alloc?'0 : ack_count[q_index][AckW-2:0])] <= q_ack_warp;
+          ack_error[q_index][(q_alloc?'0 : ack_count[q_index][AckW-2:0])] <= q_ack_error;
+          ack_count[q_index] <= (q_alloc ? '0 : ack_count[q_index]) + 1'b1;
         end
       end
       if (line_valid) begin
@@ -442,8 +507,34 @@ module rvm_l2_wbuf
   else $error("rvm_l2_wbuf: forward read and merge read in one cycle");
   assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> state[wr_rsp.entry] == WB_WAIT)
   else $error("rvm_l2_wbuf: write response for an entry without a write");
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_alloc |-> state[cmd_index] == WB_FREE)
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_alloc |-> state[cmd_index] == WB_FREE
+                   && !q_here[cmd_index])
   else $error("rvm_l2_wbuf: entry allocated twice");
+
+  // a waiting command meets its entry as it was looked up, and nothing else changes that entry
+  // in the cycle it is applied
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid |-> (q_alloc ? state[q_index] == WB_FREE
+                   : state[q_index] == WB_OPEN && !queued[q_index] && !issued_once[q_index]))
+  else $error("rvm_l2_wbuf: entry changed between its lookup and its command");
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid |-> !(line_valid && line_index == q_index)
+                   && !(wr_rsp_valid && wr_rsp.entry == q_index)
+                   && !(hold_release && hold_release_index == q_index)
+                   && !(send_state == SEND_IDLE && send_pick_valid && send_pick == q_index))
+  else $error("rvm_l2_wbuf: entry updated in the cycle its command is applied");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && q_valid |-> cmd_index != q_index)
+  else $error("rvm_l2_wbuf: two commands in a row to one entry");
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid |=> mask[$past(
+      q_index
+  )] == $past(
+      q_mask
+  ) && poison[$past(
+      q_index
+  )] == $past(
+      q_poison
+  ) && queued[$past(
+      q_index
+  )])
+  else $error("rvm_l2_wbuf: bypassed mask or poison differs from the applied entry");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> match_open && cmd_index == match_index);
   assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
       wr_req
@@ -464,6 +555,9 @@ module rvm_l2_wbuf
           !(state[a] != WB_FREE && state[b] != WB_FREE && line[a] == line[b]))
       else $error("rvm_l2_wbuf: two entries hold one line");
     end
+    assert property (@(posedge clk) disable iff (!rst_n)
+        q_valid && q_alloc |-> !(state[a] != WB_FREE && line[a] == q_line))
+    else $error("rvm_l2_wbuf: a waiting allocation repeats the line of an entry");
   end
 `endif
 

@@ -1386,6 +1386,111 @@ module rvm_l2_tb;
     drain();
   endtask
 
+  // write-back buffer commands take effect a cycle after the decision, so the pass right behind
+  // sees them through the buffer's bypass. Each case counts the cycles in which it met that bypass
+  int unsigned bypass_lookup;
+  int unsigned bypass_forward;
+  int unsigned bypass_replay;
+  int unsigned bypass_alloc_pair;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.t_valid && dut.wb_match && dut.u_wbuf.q_here[dut.wb_match_index]) begin
+      bypass_lookup++;
+      if (dut.mshr_cmd && dut.mshr_cmd_forward) bypass_forward++;
+      if (dut.do_replay) bypass_replay++;
+    end
+    if (rst_n && dut.t_valid && dut.wb_cmd && dut.wb_cmd_alloc && dut.u_wbuf.q_valid
+        && dut.u_wbuf.q_alloc) begin
+      bypass_alloc_pair++;
+    end
+  end
+
+  task automatic expect_bypass(input string what, input int unsigned count_start, input int unsigned count_now);
+    if (count_now == count_start) begin
+      $display("error: %s did not meet the write-back buffer bypass", what);
+      errors++;
+    end
+  endtask
+
+  task automatic wbuf_bypass_phase();
+    localparam int unsigned Set = 44;
+    rvm_line_t                   line;
+    rvm_line_t                   resident[CFG.l2_ways];
+    logic      [CFG.l2_ways-2:0] tree;
+    int unsigned                 count_start;
+    int unsigned                 pairs_before;
+    int                          victim;
+
+    // a load right behind an uncached store of its line copies the bytes of the waiting command
+    for (int n = 0; n < 4; n++) begin
+      count_start = bypass_forward;
+      line   = line_in_set(Set - 1, 1 + n);
+      issue_write(line, 2'(n), random_mask(), random_data(), RVM_POL_UNCACHED);
+      issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+      drain();
+      expect_bypass("load behind an uncached store", count_start, bypass_forward);
+    end
+
+    // a miss that evicts a dirty line, then a load of that line: the load forwards from the entry
+    // that the eviction has just allocated, and its own miss evicts a second dirty line into
+    // another entry in the next cycle
+    tree = '0;
+    for (int w = 0; w < CFG.l2_ways; w++) begin
+      resident[w] = line_in_set(Set, w + 1);
+      issue_write(resident[w], 2'(w % 4), '1, random_data(), RVM_POL_NORMAL);
+      drain();
+      tree = model_touch(tree, w, 1'b0);
+    end
+    victim       = model_victim(tree);
+    count_start       = bypass_forward;
+    pairs_before = bypass_alloc_pair;
+    issue_read(line_in_set(Set, 40), 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    issue_read(resident[victim], 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    drain();
+    expect_bypass("load of a line evicted by the pass ahead", count_start, bypass_forward);
+    expect_bypass("two evictions in a row", pairs_before, bypass_alloc_pair);
+    foreach (resident[w]) issue_read(resident[w], 4'hf, RVM_POL_NORMAL);
+    drain();
+
+    // misses that evict dirty lines in consecutive passes take different entries
+    pairs_before = bypass_alloc_pair;
+    for (int n = 0; n < CFG.l2_ways; n++) begin
+      issue_write(line_in_set(Set, 50 + n), 2'(n % 4), 32'h0000_00ff, random_data(),
+                  RVM_POL_NORMAL);
+    end
+    drain();
+    expect_bypass("partial-write misses in a row", pairs_before, bypass_alloc_pair);
+
+    // a second write-through right behind the first meets its waiting entry and replays until
+    // the write response, and back-to-back uncached stores to several lines are sent while
+    // new commands wait
+    line   = line_in_set(Set - 2, 1);
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1);
+    drain();
+    count_start = bypass_replay;
+    for (int n = 0; n < 4; n++) begin
+      issue_write(line, 2'(n), random_mask(), random_data(), RVM_POL_NORMAL, RVM_ERR_NONE, 1'b1);
+    end
+    drain();
+    expect_bypass("write-through behind a write-through", count_start, bypass_replay);
+    if (memory_line(line) != reference.get(line)) begin
+      $display("error: write-throughs in a row not in memory");
+      errors++;
+    end
+    write_latency = 2;
+    for (int n = 0; n < 24; n++) begin
+      issue_write(line_in_set(Set - 3, 1 + n % 6), 2'($urandom_range(0, 3)), random_mask(),
+                  random_data(), RVM_POL_UNCACHED);
+    end
+    drain();
+    write_latency = 20;
+    for (int n = 0; n < 6; n++) begin
+      issue_read(line_in_set(Set - 3, 1 + n), 4'hf, RVM_POL_NORMAL);
+      issue_read(line_in_set(Set - 1, 1 + n % 4), 4'hf, RVM_POL_NORMAL);
+    end
+    drain();
+  endtask
+
   // fill beats with SLVERR or poison, write responses with errors
   task automatic memory_fault_phase();
     int unsigned start;
@@ -1680,6 +1785,8 @@ module rvm_l2_tb;
     $display("victim phase done: %0d checks, %0d errors", checks, errors);
     memory_fault_phase();
     $display("memory fault phase done: %0d checks, %0d errors", checks, errors);
+    wbuf_bypass_phase();
+    $display("write-back buffer bypass phase done: %0d checks, %0d errors", checks, errors);
     system_phase();
     $display("system phase done: %0d checks, %0d errors", checks, errors);
     scrub_phase();
