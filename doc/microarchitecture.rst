@@ -201,10 +201,46 @@ Update stage timing
      that a system invalidation in the issue cycle closes a system-shared
      entry to installing, which the register takes into account.
    * The hit, miss and replay events leave the slice through a register.
+   * The write-back buffer registers the command of the update stage and
+     applies it to its entry one cycle later (see Write-back buffer command).
+   * The line of every way is looked up in the write-back buffer while the
+     victim is chosen, and the victim's result is then selected by the victim,
+     so the buffer compare does not follow the victim choice.
 
    The update stage still checks the tag code, compares, looks up the MSHRs,
    the write-back buffer, the replay queue and the locks, chooses the victim
    and decides in one cycle.
+
+Write-back buffer command
+   A command from the update stage (an allocation, a write merge, an
+   acknowledgment slot) waits one cycle in a register of the write-back buffer
+   and is applied to its entry at the end of the next cycle, when the next pass
+   is in the update stage. The line data is not delayed. A merge still enters
+   the line buffer in the cycle of its decision, and the data stage writes an
+   evicted or failed line two cycles after it. The buffer shows the waiting
+   command to every reader through a bypass, which covers the following
+   hazards:
+
+   * A pass to the line of an entry that the pass ahead has just allocated
+     finds the entry, with the line, byte mask, poison and atomic flag of the
+     waiting command. A read miss therefore forwards the new bytes into its
+     MSHR, and a write or atomic replays.
+   * The free search skips an entry whose allocation waits, so two allocations
+     in a row take different entries, and the per-way lookup that decides
+     whether a dirty victim may be evicted also sees the waiting line.
+   * Every command queues its entry for sending, so an entry with a waiting
+     command is not open, and no second command can reach it in the next
+     cycle.
+   * The sender never picks an entry whose command waits. Once the command is
+     applied, the entry waits two cycles instead of three before it can be
+     picked, so its first burst starts in the same cycle as before and still
+     reads the line after the data stage has written it.
+   * A write response, an acknowledgment or the release of a held entry never
+     meets an entry whose command waits, because a command goes only to a free
+     entry or to an open entry that has not been sent.
+
+   Assertions in ``rvm_l2_wbuf`` check each of these rules, and that the
+   bypassed mask and poison equal the entry after the command is applied.
 
 System-shared atomics
    An atomic to a system-shared line takes a free write-back buffer entry in the
@@ -597,12 +633,12 @@ input delay.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 415,266
-     - 165,983
+     - 425,920
+     - 167,256
      - 136
-     - -722
-     - 3,488
-     - ``u_issue/t_set[1]`` to ``u_wbuf/state[47]``
+     - -166
+     - 2,894
+     - ``u_mshr/pick_index[0]`` to the read enable of ``u_mshr/u_merge``
    * - ``rvm_l1``
      - 851,761
      - 165,844
@@ -621,9 +657,11 @@ The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - issue set, MSHR lookup, update decision, write-back buffer lookup,
-       decision again, write-back buffer state and byte masks
-     - -722
+     - MSHR pick index, merge buffer read select, merge RAM read enable
+     - -166
+   * - ``rvm_l2_slice``
+     - MSHR waiter lists
+     - -110
    * - ``rvm_xbar``
      - request credit count, both allocator passes, input grant, ``stall``
        output
@@ -633,9 +671,14 @@ The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
        update
      - -693
 
-In the slice the update decision and the write-back buffer make a round trip
-in one cycle: the decision uses the buffer's lookup, and the buffer's state
-and mask update uses the decision.
+In the slice every failing end point lies in the miss handler. On both paths
+most of the delay is taken by two inverters that drive 31 and 34 loads without
+a buffer tree (about 815 ps each). Outside the miss handler the worst end point
+of the slice meets the clock by 26 ps. The update decision and the
+write-back buffer no longer make a round trip in one cycle, because the buffer
+applies the decision's command a cycle later (L2 slice, Write-back buffer
+command). Before that change the slice missed by 521 ps, from the tag RAM
+through the victim's write-back buffer lookup to ``u_wbuf/state[47]``.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
