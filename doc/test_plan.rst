@@ -310,6 +310,16 @@ bench, written from this specification.
        1,006 cycles, and all sources together 3,200 records within 3,206
        cycles.
 
+The slice bench under ``dv/l2`` (``test-l2``, three seeds) runs one
+``rvm_l2_slice`` at product size against a reference image of every line and a
+memory model with random latency, and checks every fill, acknowledgment,
+atomic old value and error record. Its write-back buffer phase covers the
+commands that the buffer applies a cycle late. It sends a load right behind an
+uncached store of its line and right behind the eviction of its line, misses
+that evict dirty lines in consecutive passes, write-throughs in a row to one
+line, and uncached stores in a row at a write latency of two cycles. Each case
+fails unless its pass met a command still waiting in the buffer.
+
 Features
 --------
 
