@@ -227,49 +227,36 @@ module rvm_l2_decide
     hit_poison = entry[hit_way].poison;
   end
 
-  // lowest set bit, one-hot
-  function automatic logic [Ways-1:0] lowest_one(input logic [Ways-1:0] bits);
-    return bits & (~bits + Ways'(1));
-  endfunction
-
-  // victim: a free way, else the pseudo-lru choice, else the lowest way not held. The choice is
-  // one-hot, so the victim's dirty mask and buffer lookup are an and-or rather than a mux behind
-  // an encoder. Way 0 stands in when every way is held, as nothing is evicted then
-  logic [Ways-1:0] choice;
-
+  // victim: a free way, else the pseudo-lru choice, else the lowest way not held
   always_comb begin
     logic [Ways-1:0] empty;
-    logic [Ways-1:0] lru_select;
-    for (int w = 0; w < Ways; w++) begin
+    logic [WayW-1:0] lru_way;
+    victim_found = 1'b0;
+    victim       = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
       empty[w] = !held_ways[w] && entry[w].valid == '0;
     end
-    lru_select   = Ways'(1) << plru_victim(lru);
-    victim_found = empty != '0 || (lru_select & ~held_ways) != '0;
+    lru_way = plru_victim(lru);
+    victim_found = empty != '0 || !held_ways[lru_way];
     if (empty != '0) begin
-      choice = lowest_one(empty);
-    end else if ((lru_select & ~held_ways) != '0) begin
-      choice = lru_select;
-    end else if (held_ways != '1) begin
-      victim_found = 1'b1;
-      choice = lowest_one(~held_ways);
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (empty[w]) victim = WayW'(w);
+      end
+    end else if (!held_ways[lru_way]) begin
+      victim = lru_way;
     end else begin
-      choice = Ways'(1);
-    end
-    // a maintenance pass names its way
-    if (t_kind == PASS_MAINT) choice = Ways'(1) << maint_way;
-
-    victim          = '0;
-    victim_dirty    = '0;
-    victim_line     = '0;
-    wb_victim_match = 1'b0;
-    for (int w = 0; w < Ways; w++) begin
-      if (choice[w]) begin
-        victim          = victim | WayW'(w);
-        victim_dirty    = victim_dirty | (entry[w].dirty & entry[w].valid);
-        victim_line     = victim_line | way_line[w];
-        wb_victim_match = wb_victim_match | wb_way_match[w];
+      for (int w = Ways - 1; w >= 0; w--) begin
+        if (!held_ways[w]) begin
+          victim_found = 1'b1;
+          victim       = WayW'(w);
+        end
       end
     end
+    // a maintenance pass names its way
+    if (t_kind == PASS_MAINT) victim = maint_way;
+    victim_dirty = entry[victim].dirty & entry[victim].valid;
+    victim_line = way_line[victim];
+    wb_victim_match = wb_way_match[victim];
   end
 
   assign evict_ok = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));

@@ -98,44 +98,26 @@ module rvm_l2_wbuf
     SEND_DATA
   } send_state_e;
 
-  entry_state_e     [       Entries-1:0]                                   state;
-  rvm_line_t        [       Entries-1:0]                                   line;
-  logic             [       Entries-1:0][RVM_LINE_BYTES-1:0]               mask;
-  rvm_sector_mask_t [       Entries-1:0]                                   poison;
-  logic             [       Entries-1:0]                                   queued;
-  logic             [       Entries-1:0]                                   issued_once;
-  logic             [       Entries-1:0][               1:0]               pending;
-  logic             [       Entries-1:0][               1:0]               attempts;
-  logic             [       Entries-1:0][          AckW-1:0]               ack_count;
-  logic             [       Entries-1:0][          AckW-1:0]               ack_next;
-  logic             [       Entries-1:0]                                   ack_failed;
-  logic             [       Entries-1:0]                                   awaiting;
-  logic             [       Entries-1:0]                                   held;
-  logic             [       Entries-1:0][     ACK_SLOTS-1:0][RVM_SM_W-1:0] ack_src;
-  rvm_warp_t        [       Entries-1:0][     ACK_SLOTS-1:0]               ack_warp_slot;
-  logic             [       Entries-1:0][     ACK_SLOTS-1:0]               ack_error;
+  entry_state_e     [Entries-1:0]                                   state;
+  rvm_line_t        [Entries-1:0]                                   line;
+  logic             [Entries-1:0][RVM_LINE_BYTES-1:0]               mask;
+  rvm_sector_mask_t [Entries-1:0]                                   poison;
+  logic             [Entries-1:0]                                   queued;
+  logic             [Entries-1:0]                                   issued_once;
+  logic             [Entries-1:0][               1:0]               pending;
+  logic             [Entries-1:0][               1:0]               attempts;
+  logic             [Entries-1:0][          AckW-1:0]               ack_count;
+  logic             [Entries-1:0][          AckW-1:0]               ack_next;
+  logic             [Entries-1:0]                                   ack_failed;
+  logic             [Entries-1:0]                                   awaiting;
+  logic             [Entries-1:0]                                   held;
+  logic             [Entries-1:0][     ACK_SLOTS-1:0][RVM_SM_W-1:0] ack_src;
+  rvm_warp_t        [Entries-1:0][     ACK_SLOTS-1:0]               ack_warp_slot;
+  logic             [Entries-1:0][     ACK_SLOTS-1:0]               ack_error;
 
   // commands from the update stage are applied a cycle late, which keeps the entry registers off
   // the decision path. The lookups and the free search see a waiting command through a bypass
-  logic                                                                    q_valid;
-  logic                                                                    q_alloc;
-  logic             [        IndexW-1:0]                                   q_index;
-  rvm_line_t                                                               q_line;
-  logic             [RVM_LINE_BYTES-1:0]                                   q_line_mask;
-  logic                                                                    q_write_valid;
-  logic             [               1:0]                                   q_write_sector;
-  rvm_sector_be_t                                                          q_write_mask;
-  logic                                                                    q_write_poison;
-  logic                                                                    q_ack_valid;
-  logic             [      RVM_SM_W-1:0]                                   q_ack_src;
-  rvm_warp_t                                                               q_ack_warp;
-  logic                                                                    q_ack_error;
-  logic                                                                    q_atomic;
-  logic             [       Entries-1:0]                                   q_here;
-  logic             [RVM_LINE_BYTES-1:0]                                   q_mask;
-  rvm_sector_mask_t                                                        q_poison;
-  logic                                                                    q_lookup_match;
-  logic             [   CFG.l2_ways-1:0]                                   q_way_match;
+  logic                                                             q_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -144,6 +126,25 @@ module rvm_l2_wbuf
       q_valid <= cmd_valid;
     end
   end
+
+  logic                                  q_alloc;
+  logic             [        IndexW-1:0] q_index;
+  rvm_line_t                             q_line;
+  logic             [RVM_LINE_BYTES-1:0] q_line_mask;
+  logic                                  q_write_valid;
+  logic             [               1:0] q_write_sector;
+  rvm_sector_be_t                        q_write_mask;
+  logic                                  q_write_poison;
+  logic                                  q_ack_valid;
+  logic             [      RVM_SM_W-1:0] q_ack_src;
+  rvm_warp_t                             q_ack_warp;
+  logic                                  q_ack_error;
+  logic                                  q_atomic;
+  logic             [       Entries-1:0] q_here;
+  logic             [RVM_LINE_BYTES-1:0] q_mask;
+  rvm_sector_mask_t                      q_poison;
+  logic                                  q_lookup_match;
+  logic             [   CFG.l2_ways-1:0] q_way_match;
 
   always_ff @(posedge clk) begin
     if (cmd_valid) begin
