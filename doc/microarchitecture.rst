@@ -216,7 +216,7 @@ Write-back buffer command
    acknowledgment slot) waits one cycle in a register of the write-back buffer
    and is applied to its entry at the end of the next cycle, when the next pass
    is in the update stage. The line data is not delayed. A merge still enters
-   the line buffer in the cycle of its decision, and the data stage writes an
+   the line buffer in the cycle of its decision, and the result stage writes an
    evicted or failed line two cycles after it. The buffer shows the waiting
    command to every reader through a bypass, which covers the following
    hazards:
@@ -232,9 +232,8 @@ Write-back buffer command
      command is not open, and no second command can reach it in the next
      cycle.
    * The sender never picks an entry whose command waits. Once the command is
-     applied, the entry waits two cycles instead of three before it can be
-     picked, so its first burst starts in the same cycle as before and still
-     reads the line after the data stage has written it.
+     applied, the entry waits two more cycles before it can be picked, so its
+     first burst reads the line after the result stage has written it.
    * A write response, an acknowledgment or the release of a held entry never
      meets an entry whose command waits, because a command goes only to a free
      entry or to an open entry that has not been sent.
@@ -660,7 +659,7 @@ The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
      - MSHR pick index, merge buffer read select, merge RAM read enable
      - -166
    * - ``rvm_l2_slice``
-     - MSHR waiter lists
+     - issue set, MSHR lookup, update decision, MSHR waiter lists
      - -110
    * - ``rvm_xbar``
      - request credit count, both allocator passes, input grant, ``stall``
@@ -671,14 +670,17 @@ The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
        update
      - -693
 
-In the slice every failing end point lies in the miss handler. On both paths
-most of the delay is taken by two inverters that drive 31 and 34 loads without
-a buffer tree (about 815 ps each). Outside the miss handler the worst end point
-of the slice meets the clock by 26 ps. The update decision and the
-write-back buffer no longer make a round trip in one cycle, because the buffer
-applies the decision's command a cycle later (L2 slice, Write-back buffer
-command). Before that change the slice missed by 521 ps, from the tag RAM
-through the victim's write-back buffer lookup to ``u_wbuf/state[47]``.
+In the slice every failing end point lies in the miss handler. On the first
+path most of the delay is taken by two inverters that drive 31 and 34 loads
+without a buffer tree (about 815 ps each). The second path spends about
+1,200 ps in the update decision between the MSHR lookup and the MSHR command.
+Outside the miss handler the worst end point of the slice
+(``u_sweep/set_has_sys``) meets the clock by 26 ps. The second path and this
+figure were read from further OpenSTA reports on the netlist of ``make synth``,
+with its constraints, because its end-point report lists only the worst 20. The update decision and
+the write-back buffer do not make a round trip in one cycle, because the
+buffer applies the decision's command a cycle later (L2 slice, Write-back
+buffer command).
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
