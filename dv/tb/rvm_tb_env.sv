@@ -79,6 +79,9 @@ class rvm_tb_env;
   longint unsigned read_beats_total;
   longint unsigned requests_accepted;
 
+  // response flits into each L1, from the probe nets
+  int unsigned l1_flits[];
+
   int unsigned knowledge[];
   longint unsigned knowledge_cycle;
   bit knowledge_valid;
@@ -107,6 +110,7 @@ class rvm_tb_env;
     foreach (axis[i]) axis[i] = new(this, i, mem, seed * 1000 + 31 * i + 500);
     probe_valid = new[2 * num_sms];
     probe_flit = new[2 * num_sms];
+    l1_flits = new[num_sms];
     last_ack = new[num_sms];
     foreach (last_ack[s, w]) last_ack[s][w] = 0;
     last_read = new[num_sms];
@@ -467,6 +471,7 @@ class rvm_tb_env;
     end
     since_reset++;
     foreach (probe_valid[i]) begin
+      if (probe_valid[i]) l1_flits[i/2]++;
       if (probe_valid[i] && probe_flit[i].kind == RVM_RSP_ACK) begin
         last_ack[i/2][probe_flit[i].warp] = cycle;
         acks_seen++;

@@ -166,6 +166,7 @@ package rvm_tb_pkg;
   `include "dv/tb/rvm_tb_prog_lock.sv"
   `include "dv/tb/rvm_tb_suite.sv"
   `include "dv/tb/rvm_tb_corner_tests.sv"
+  `include "dv/tb/rvm_tb_hazard_tests.sv"
   `include "dv/tb/rvm_tb_tests.sv"
   `include "dv/tb/rvm_tb_axi_watch.sv"
   `include "dv/tb/rvm_tb_feature_tests.sv"

@@ -3,9 +3,12 @@ class rvm_tb_tests extends rvm_tb_suite;
 
   function new(rvm_tb_env env);
     rvm_tb_corner_tests corner;
+    rvm_tb_hazard_tests hazard;
     super.new(env, env.seed * 7 + 3);
     corner = new(env);
+    hazard = new(env);
     suites.push_back(corner);
+    suites.push_back(hazard);
   endfunction
 
   task run(string name);
