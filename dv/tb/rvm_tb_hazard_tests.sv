@@ -9,6 +9,10 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
   rvm_tb_op counter_ops[longint unsigned][$];
   longint unsigned counter_adds[longint unsigned];
 
+  // lines with a write outstanding on AXI, per cycle
+  bit write_open_at[longint unsigned];
+  bit watching;
+
   function new(rvm_tb_env env);
     super.new(env, env.seed * 13 + 3);
   endfunction
@@ -38,6 +42,13 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
         lines.push_back(a);
     end
   endfunction
+
+  task watch_writes();
+    while (watching) begin
+      foreach (env.write_open[line]) write_open_at[(line<<24)|(env.cycle&24'hFF_FFFF)] = 1;
+      env.wait_cycles(1);
+    end
+  endtask
 
   function void write_timing(int unsigned aw_pct, int unsigned b_min, int unsigned b_max);
     foreach (env.axis[p]) begin
@@ -79,6 +90,11 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
     for (int i = 0; i < words; i++)
     set_lane(o, first_word + i, line + 4 * (first_word + i), 64'(seed_value + 32'h0101_0101 * i));
     return o;
+  endfunction
+
+  function int first_lane(rvm_tb_op o);
+    for (int i = 0; i < RVM_LANES; i++) if (o.req.lane_mask[i]) return i;
+    return 0;
   endfunction
 
   // expected lane values of a load at this point of the stores noted so far
@@ -197,6 +213,8 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
     longint unsigned lines[$];
     longint unsigned fillers[$];
     longint unsigned writes_before[int];
+    rvm_tb_op sent[$];
+    int met = 0;
 
     env.set_backpressure(5, 90, 100);
     write_timing(60, 300, 800);
@@ -260,8 +278,14 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
         end
       end
       p.add(make_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV));
+      foreach (p.items[k]) sent.push_back(p.items[k]);
       env.start_prog(sm, warp, p);
     end
+
+    watching = 1;
+    fork
+      watch_writes();
+    join_none
 
     // writes held for a while, so the buffer fills and the slices must wait for it
     foreach (env.axis[p]) writes_before[p] = env.axis[p].write_bursts;
@@ -270,6 +294,19 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
     env.wait_cycles(2500);
     write_timing(60, 300, 800);
     env.wait_idle();
+    watching = 0;
+    foreach (sent[k]) begin
+      longint unsigned line;
+      if (sent[k].req.op == RVM_OP_FENCE) continue;
+      line = longint'(sent[k].req.lane[first_lane(sent[k])].addr) >> 7;
+      if (write_open_at.exists((line << 24) | (sent[k].accept_cycle & 24'hFF_FFFF))) met++;
+    end
+    env.note($sformatf(
+             "%0d of %0d requests were accepted while a write of their line was outstanding",
+             met,
+             sent.size()
+             ));
+    if (met == 0) env.fail("no request met a write of its line in flight");
     foreach (env.axis[p]) begin
       if (env.axis[p].write_bursts == writes_before[p])
         env.fail($sformatf("axi%0d wrote nothing back during the traffic", p));

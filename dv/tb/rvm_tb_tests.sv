@@ -47,7 +47,8 @@ class rvm_tb_tests extends rvm_tb_suite;
       "write_error": write_error();
       "sys_acquire_fill": sys_acquire_fill();
       "atomics": atomics();
-      "hot_atomics": hot_atomics();
+      "hot_atomics": hot_atomics(32);
+      "hot_atomics_all_sms": hot_atomics(16);
       "reset_mid": reset_mid();
       "release_latency": release_latency();
       "random", "random_seed2", "random_seed3", "random_hash1": random_traffic(0, 60, 0);
@@ -1006,9 +1007,8 @@ class rvm_tb_tests extends rvm_tb_suite;
   // Every lane of every request adds one to one 64-bit word. The old values must be the counts
   // start .. start + lanes - 1, each once, and the word is served at the atomic unit's rate of one
   // lane per cycle plus a fixed allowance for the network and the first miss.
-  task hot_atomics();
+  task hot_atomics(int warps);
     longint unsigned counter = 40'h00_0022_8000;
-    int warps = 32;
     int requests = (4 + env.num_sms - 1) / env.num_sms;
     rvm_tb_op ops[$];
     bit seen[longint unsigned];
