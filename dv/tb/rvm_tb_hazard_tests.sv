@@ -24,6 +24,7 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
       "wbuf_forward": wbuf_forward();
       "l1_load_store": l1_load_store();
       "l1_waiters_ten": l1_waiters_ten();
+      "l1_parity_stores": l1_parity_stores();
       default: found = 1'b0;
     endcase
   endtask
@@ -524,6 +525,7 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
   task l1_load_store();
     longint unsigned line = 40'h00_0390_0000;
     int count = 128;
+    real per_request[5];
     string names[5] = '{
         "loads only",
         "stores only",
@@ -590,33 +592,50 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
           end
         end
       end
+      per_request[mode] = real'(last_accept - first_accept) / real'(all.size() - 1);
       $display(
           "one L1 line, %s: %0d requests accepted over %0d cycles, %0.2f cycles each, last answer after %0d",
           names[mode], all.size(), last_accept - first_accept,
           real'(last_accept - first_accept) / real'(all.size() - 1), last_done - first_accept);
     end
     env.sms[0].max_outstanding = 6;
+
+    // a store is admitted right behind a load of its line, so a pair costs one port cycle more
+    // than a store alone, with half a cycle for measurement
+    for (int mode = 2; mode < 5; mode++)
+      if (2.0 * per_request[mode] > per_request[1] + 1.5)
+        env.fail($sformatf(
+                 "%s: %0.2f cycles per pair, a store alone takes %0.2f",
+                 names[mode],
+                 2.0 * per_request[mode],
+                 per_request[1]
+                 ));
   endtask
 
-  // Eight, ten and twelve warps of one SM miss on one L1 sector while memory reads are held. Every
-  // waiter must be answered, and a later WG load of the sector shows whether the fill was
-  // installed, which the eight-waiter round checks as a control.
+  // Eight warps of one SM miss on sector 0 of a line and three more on sectors 1 to 3, then
+  // further warps on sector 0 while memory reads are held. A full miss takes no more waiters but
+  // still installs, so sectors 1 to 3 must hit afterwards, and each further eight waiters on
+  // sector 0 cost one more miss of that sector. The eight-waiter round is the control.
   task l1_waiters_ten();
-    int counts[3] = '{8, 10, 12};
+    int counts[4] = '{8, 10, 16, 17};
     env.set_backpressure(0, 100, 100);
     foreach (counts[c]) begin
       longint unsigned line = 40'h00_03A0_0000 + 40'h1_0000 * c;
+      int extra_misses = (counts[c] - 8 + 7) / 8;
       rvm_tb_op loads[$];
       rvm_tb_op again;
       int unsigned flits_before;
       foreach (env.axis[p]) env.axis[p].ar_ready_pct = 0;
-      for (int w = 0; w < counts[c]; w++) begin
+      for (int w = 0; w < counts[c] + 3; w++) begin
+        int sector = (w < 8) ? 0 : (w < 11) ? w - 7 : 0;
         rvm_tb_op ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
         rvm_tb_prog p = new();
-        for (int i = 0; i < 8; i++) if ((i + w) % 3 != 0) set_lane(ld, i, line + 4 * ((i + w) % 8));
+        for (int i = 0; i < 8; i++)
+        if ((i + w) % 3 != 0) set_lane(ld, 8 * sector + i, line + 32 * sector + 4 * ((i + w) % 8));
         p.add(ld);
         env.start_prog(0, w, p);
         loads.push_back(ld);
+        if (w == 10) env.wait_cycles(60);
       end
       env.wait_cycles(400);
       foreach (loads[w])
@@ -625,33 +644,97 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
       flits_before = env.l1_flits[0];
       foreach (env.axis[p]) env.axis[p].ar_ready_pct = 100;
       env.wait_idle();
+      foreach (loads[w]) check_load(loads[w], $sformatf("%0d waiters, waiter %0d", counts[c], w));
       env.note($sformatf(
-               "%0d waiters: %0d response flits into the L1 after the reads were let go",
+               "%0d waiters on sector 0: %0d response flits into the L1 after the reads were let go",
                counts[c],
                env.l1_flits[0] - flits_before
                ));
-      foreach (loads[w]) check_load(loads[w], $sformatf("%0d waiters, waiter %0d", counts[c], w));
-      if (env.l1_flits[0] == 0) begin
+      if (env.l1_flits[0] == flits_before) begin
         env.fail("no response flit seen on the L1 probe nets, so an L1 hit cannot be told");
         return;
       end
+      if (env.l1_flits[0] - flits_before != 4 + extra_misses)
+        env.fail($sformatf(
+                 "%0d waiters on sector 0: %0d fill flits, %0d expected from one miss of four sectors and %0d of sector 0",
+                 counts[c],
+                 env.l1_flits[0] - flits_before,
+                 4 + extra_misses,
+                 extra_misses
+                 ));
 
-      again = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
-      for (int i = 0; i < 8; i++) set_lane(again, i, line + 4 * i);
+      again = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
       flits_before = env.l1_flits[0];
-      env.run_op(0, 20, again);
+      env.run_op(0, 40, again);
       check_load(again, $sformatf("%0d waiters, load after the fill", counts[c]));
       env.note($sformatf(
-               "%0d waiters: load after the fill answered in %0d cycles with %0d flits into the L1",
+               "%0d waiters: load of the line after the fills answered in %0d cycles with %0d flits into the L1",
                counts[c],
                again.done_cycle - again.accept_cycle,
                env.l1_flits[0] - flits_before
                ));
       if (env.l1_flits[0] != flits_before)
-        env.fail(
-            $sformatf(
-            "a WG load after %0d waiters missed in the L1, so the fill was not installed", counts[c]
-            ));
+        env.fail($sformatf(
+                 "a WG load after %0d waiters on sector 0 missed in the L1, so the first fill was not installed",
+                 counts[c]
+                 ));
     end
+  endtask
+
+  // Loads that meet L1 parity errors with five stores of the same warp and bytes right behind
+  // them. Each load returns the value from before the stores.
+  task l1_parity_stores();
+    int warps = 12;
+    int rounds = 16;
+    int stores = 5;
+    rvm_tb_op loads[$];
+    logic [63:0] expect_value[$];
+    require_flips(34);
+    env.set_backpressure(0, 100, 100);
+    foreach (env.sms[s]) env.sms[s].sticky = 1;
+    env.start_collector();
+    for (int s = 0; s < env.num_sms; s++) begin
+      for (int w = 0; w < warps; w++) begin
+        rvm_tb_prog p = new();
+        longint unsigned line = 40'h00_03C0_0000 + 40'h1000 * (s * warps + w);
+        logic [63:0] value = 64'h10_0000 * (s * warps + w + 1);
+        p.add(line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, value));
+        for (int r = 0; r < rounds; r++) begin
+          rvm_tb_op fill = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
+          rvm_tb_op ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
+          p.add(make_item(ITEM_DRAIN, 0));
+          p.add(fill);
+          p.add(make_item(ITEM_DRAIN, 0));
+          p.add(ld);
+          for (int k = 1; k <= stores; k++)
+          p.add(line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, value + 64'h100 * (stores * r + k)));
+          loads.push_back(fill);
+          loads.push_back(ld);
+          expect_value.push_back(value + 64'h100 * (stores * r));
+          expect_value.push_back(value + 64'h100 * (stores * r));
+        end
+        env.start_prog(s, w, p);
+      end
+    end
+    env.wait_idle();
+    env.stop_collector();
+    env.show_records();
+    foreach (loads[k]) begin
+      for (int i = 0; i < RVM_LANES; i++) begin
+        logic [63:0] want = (expect_value[k] + 64'(i)) & 64'hFFFF_FFFF;
+        if (loads[k].result_err[i] != RVM_ERR_NONE || loads[k].result[i] != want) begin
+          env.fail($sformatf(
+                   "%s: lane %0d err %0d data %h, expected %h from before the stores behind it",
+                   loads[k].describe(),
+                   i,
+                   loads[k].result_err[i],
+                   loads[k].result[i],
+                   want
+                   ));
+          break;
+        end
+      end
+    end
+    if (env.count_records(RVM_EV_L1_PARITY) == 0) env.fail("no L1_PARITY record");
   endtask
 endclass
