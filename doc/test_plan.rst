@@ -164,6 +164,41 @@ Tests
      - 148
      - a load of a line whose poisoned dirty sector waits in the write-back
        buffer
+   * - ``wbuf_churn``
+     - 160
+     - sixteen warps store their own words, add to a counter in each line and
+       load whole lines of two L2 sets that hold 24 lines each, while write
+       responses take 300 to 800 cycles and AW is held for 2,500 cycles. At
+       least one request must meet a write of its line in flight. Every line is
+       read after a DEV acquire from both SMs, the counters' old values must
+       each come back once, and memory must match every byte after a
+       write-back-all
+   * - ``wbuf_forward``
+     - 161
+     - a dirty line pushed into the write-back buffer while its write waits for
+       AW (even rounds) or for B (odd rounds), then loaded by both SMs, stored
+       in part, added to twice and loaded back to back. Every load value and
+       old value is exact, and memory must match after a write-back-all
+   * - ``l1_load_store``
+     - 162
+     - back-to-back loads and stores of one resident L1 line from one warp and
+       two warps, with loads alone and stores alone as references. A load and
+       store pair must take at most 1.5 cycles more at the SM port than a store
+       alone, and every load returns the value that program order gives
+   * - ``l1_waiters_ten``
+     - 163
+     - eight loads on sector 0 of a missing L1 line, one on each other sector,
+       then 2, 8 and 9 more on sector 0 while reads are held. The fill flits
+       into the L1 must number four plus one per further eight sector-0
+       waiters, and a later WG load of the line must hit
+   * - ``l1_parity_stores``
+     - 164
+     - loads that read the L1 banks under parity flips, each followed by five
+       stores of the same warp to the same bytes. Every load returns the value
+       from before its stores
+   * - ``hot_atomics_all_sms``
+     - 220 (full)
+     - ``hot_atomics`` with 16 warps of each of the 16 SMs
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
@@ -416,7 +451,8 @@ Corner cases
        ``cov_l1_fill_after_invalidate``,
        ``rvm_cover_l2_mshr.cov_fill_after_sys_acquire``
    * - an atomic to a line in the write-back buffer
-     - ``atomic_lock``, ``atomic_victim``, ``random_atomics``
+     - ``atomic_lock``, ``atomic_victim``, ``random_atomics``, ``wbuf_forward``,
+       ``wbuf_churn``
      - ``rvm_cover_l2_slice.cov_atomic_wbuf_hit``
    * - a double-bit error on a dirty victim, written back with WUSER poison
      - ``ecc_double``, ``random_faults_mixed``
