@@ -460,6 +460,12 @@ Corner cases
        five cycles by a store to the same word
      - ``test-l1`` test 13, ``l1_parity``
      - none
+   * - a store of the same warp in the cycle after each load of its line,
+       256 pairs at no more than three cycles a pair, then again with a
+       parity error under every fourth line so that refetches pass held
+       stores
+     - ``test-l1`` test 18
+     - none
    * - a parity retry while every L1 MSHR is busy
      - ``test-l1`` test 14
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``

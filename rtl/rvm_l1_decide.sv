@@ -76,24 +76,8 @@ module rvm_l1_decide
     input  rvm_sector_mask_t                     mshr_read_sectors,
 
     // request flit
-    output logic                                       send_valid,
-    output rvm_req_kind_e                              send_kind,
-    output logic             [ RVM_FLIT_ID_W-1:0]      send_id,
-    output rvm_sector_mask_t                           send_sectors,
-    output rvm_line_t                                  send_line,
-    output rvm_warp_t                                  send_warp,
-    output rvm_scope_e                                 send_scope,
-    output rvm_policy_e                                send_policy,
-    output logic                                       send_sys_shared,
-    output rvm_amo_e                                   send_amo,
-    output logic                                       send_wide,
-    output logic             [               1:0]      send_amo_valid,
-    output logic             [               1:0][2:0] send_amo_word,
-    output logic             [               1:0][4:0] send_amo_lane,
-    output logic             [     RVM_PRT_W-1:0]      send_prt,
-    output rvm_lane_mask_t                             send_lanes,
-    output logic             [RVM_LINE_BYTES-1:0]      send_byte_mask,
-    output logic             [ RVM_LINE_BITS-1:0]      send_data
+    output logic         send_valid,
+    output rvm_l1_send_t send
 );
 
   localparam int unsigned Banks = CFG.l1_banks;
@@ -171,7 +155,7 @@ module rvm_l1_decide
   // miss handling
   always_comb begin
     mshr_alloc = 1'b0;
-    mshr_alloc_closed = !cacheable;
+    mshr_alloc_closed = !cacheable || h_pass.retry;
     mshr_alloc_stream = h_pass.policy == RVM_POL_STREAM;
     mshr_alloc_sectors = h_pass.sectors;
     mshr_merge = 1'b0;
@@ -180,20 +164,34 @@ module rvm_l1_decide
     mshr_close_open = 1'b0;
     mshr_release = 1'b0;
     send_valid = 1'b0;
-    send_kind = RVM_REQ_READ;
-    send_id = RVM_FLIT_ID_W'(mshr_free_index);
-    send_sectors = h_pass.sectors;
+    send.line = h_pass.line;
+    send.warp = h_pass.warp;
+    send.scope = h_pass.scope;
+    send.policy = h_pass.policy;
+    send.sys_shared = h_pass.sys_shared;
+    send.amo = h_pass.amo;
+    send.wide = h_pass.size == RVM_SIZE_8;
+    send.amo_valid = h_pass.amo_valid;
+    send.amo_word = h_pass.amo_word;
+    send.amo_lane = h_pass.amo_lane;
+    send.prt = h_pass.prt;
+    send.lanes = h_pass.lanes;
+    send.byte_mask = h_mask;
+    send.data = h_data;
+    send.kind = RVM_REQ_READ;
+    send.id = RVM_FLIT_ID_W'(mshr_free_index);
+    send.sectors = h_pass.sectors;
     if (h_valid) begin
       case (h_pass.kind)
         PASS_LOAD: begin
           if (!hit) begin
-            if (cacheable && mshr_open_valid && !mshr_open_full) begin
+            if (cacheable && !h_pass.retry && mshr_open_valid && !mshr_open_full) begin
               mshr_merge = 1'b1;
               send_valid = extend != '0;
-              send_id = RVM_FLIT_ID_W'(mshr_open_index);
-              send_sectors = extend;
+              send.id = RVM_FLIT_ID_W'(mshr_open_index);
+              send.sectors = extend;
             end else begin
-              mshr_close_open = cacheable && mshr_open_valid;
+              mshr_close_open = cacheable && !h_pass.retry && mshr_open_valid;
               mshr_alloc = 1'b1;
               send_valid = 1'b1;
             end
@@ -202,7 +200,7 @@ module rvm_l1_decide
         PASS_STORE, PASS_ATOMIC: begin
           mshr_close_line = 1'b1;
           send_valid = 1'b1;
-          send_kind = h_pass.kind == PASS_STORE ? RVM_REQ_WRITE : RVM_REQ_ATOMIC;
+          send.kind = h_pass.kind == PASS_STORE ? RVM_REQ_WRITE : RVM_REQ_ATOMIC;
         end
         PASS_FILL: mshr_release = h_pass.last;
         default:   ;
@@ -215,21 +213,6 @@ module rvm_l1_decide
   assign mshr_waiter_prt = h_pass.prt;
   assign mshr_waiter_lanes = h_pass.lanes;
   assign mshr_waiter_sectors = h_pass.sectors;
-
-  assign send_line = h_pass.line;
-  assign send_warp = h_pass.warp;
-  assign send_scope = h_pass.scope;
-  assign send_policy = h_pass.policy;
-  assign send_sys_shared = h_pass.sys_shared;
-  assign send_amo = h_pass.amo;
-  assign send_wide = h_pass.size == RVM_SIZE_8;
-  assign send_amo_valid = h_pass.amo_valid;
-  assign send_amo_word = h_pass.amo_word;
-  assign send_amo_lane = h_pass.amo_lane;
-  assign send_prt = h_pass.prt;
-  assign send_lanes = h_pass.lanes;
-  assign send_byte_mask = h_mask;
-  assign send_data = h_data;
 
   // bank plan for D
   always_comb begin

@@ -127,7 +127,6 @@ module rvm_l1_pipe
   logic                                                   lreq_global;
   logic                                                   room;
   logic                                                   slot_free;
-  logic                                                   unchecked_load;
   logic                                                   mshr_room;
   logic                                                   send_room;
   logic             [         FreeW-1:0]                  loads_ahead;
@@ -142,6 +141,17 @@ module rvm_l1_pipe
   logic             [ RVM_LINE_BITS-1:0]                  next_data;
   logic             [RVM_LINE_BYTES-1:0]                  next_mask;
   logic                                                   partial_word;
+
+  // flits held behind a load hit that is not yet checked
+  logic                                                   decided_valid;
+  rvm_l1_send_t                                           decided;
+  logic                                                   guarded;
+  logic                                                   refetch;
+  rvm_l1_send_t                                           send_flit;
+  logic             [     SendFreeW-1:0]                  hold_count;
+  logic                                                   refetch_owed;
+  logic                                                   refetch_clear;
+  logic                                                   retry_ahead;
 
   // retry queue
   logic                                                   retry_push;
@@ -312,7 +322,7 @@ module rvm_l1_pipe
       h_valid, h_pass.kind
   ));
   assign mshr_room = mshr_free_count > loads_ahead;
-  assign send_room = send_free > pushes_ahead;
+  assign send_room = send_free - hold_count > pushes_ahead;
 
   // a read-modify-write pass writes its banks in the cycle after R, so the two slots behind it
   // stay empty. Shared passes wait for the zeroing sweep of the shared rows, and while one waits
@@ -323,14 +333,10 @@ module rvm_l1_pipe
 
   assign lreq_global = lreq.space == RVM_SPACE_GLOBAL;
 
-  // a load hit is checked for parity only in R, and its refetch must reach the L2 ahead of any
-  // later write to the line, so a store or atomic waits while such a load is in T to R
-  assign unchecked_load = (t_valid && t_pass.kind == PASS_LOAD && !t_pass.retry
-                           && t_pass.line == lreq.line)
-      || (c_valid && c_pass.kind == PASS_LOAD && !c_pass.retry && c_pass.line == lreq.line)
-      || (h_valid && h_pass.kind == PASS_LOAD && !h_pass.retry && h_pass.line == lreq.line)
-      || (d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.line == lreq.line)
-      || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.line == lreq.line);
+  // one retry at a time goes from the queue to H, and only once no held flit older than its load
+  // is left to pass
+  assign retry_ahead = (t_valid && t_pass.retry) || (c_valid && c_pass.retry)
+      || (h_valid && h_pass.retry);
 
   // a retry moves a counted pass back into T, so it needs no beat room, and a retry that waits
   // for a free MSHR lets the replays through, because only they free one
@@ -339,7 +345,7 @@ module rvm_l1_pipe
     admit_replay = 1'b0;
     admit_shared = 1'b0;
     admit_lreq   = 1'b0;
-    if (slot_free && retry_valid && mshr_room && send_room) begin
+    if (slot_free && retry_valid && mshr_room && send_room && refetch_clear && !retry_ahead) begin
       admit_retry = 1'b1;
     end else if (room) begin
       if (replay_valid) begin
@@ -349,7 +355,7 @@ module rvm_l1_pipe
       end else if (lreq_valid && lreq_global) begin
         case (lreq_pass.kind)
           PASS_LOAD: admit_lreq = mshr_room && send_room && !retry_valid;
-          default:   admit_lreq = send_room && !retry_valid && !unchecked_load;
+          default:   admit_lreq = send_room && !retry_valid;
         endcase
       end
     end
@@ -527,25 +533,54 @@ module rvm_l1_pipe
       .mshr_read_prt      (mshr_read_prt),
       .mshr_read_lanes    (mshr_read_lanes),
       .mshr_read_sectors  (mshr_read_sectors),
-      .send_valid         (send_valid),
-      .send_kind          (send_kind),
-      .send_id            (send_id),
-      .send_sectors       (send_sectors),
-      .send_line          (send_line),
-      .send_warp          (send_warp),
-      .send_scope         (send_scope),
-      .send_policy        (send_policy),
-      .send_sys_shared    (send_sys_shared),
-      .send_amo           (send_amo),
-      .send_wide          (send_wide),
-      .send_amo_valid     (send_amo_valid),
-      .send_amo_word      (send_amo_word),
-      .send_amo_lane      (send_amo_lane),
-      .send_prt           (send_prt),
-      .send_lanes         (send_lanes),
-      .send_byte_mask     (send_byte_mask),
-      .send_data          (send_data)
+      .send_valid         (decided_valid),
+      .send               (decided)
   );
+
+  // a store or atomic decided while a load hit of its line waits for its parity check in D or R, or
+  // while a failed load waits for its refetch, is held until that refetch has left, so the refetch
+  // reads the line as it was before the write. Every later flit stays behind the held one.
+  assign guarded = (h_pass.kind == PASS_STORE || h_pass.kind == PASS_ATOMIC)
+      && ((d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.line == h_pass.line)
+          || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.line == h_pass.line)
+          || refetch_owed);
+  assign refetch = h_pass.kind == PASS_LOAD && h_pass.retry;
+
+  rvm_l1_hold #(
+      .T    (rvm_l1_send_t),
+      .DEPTH(SEND_DEPTH)
+  ) u_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (decided_valid),
+      .in_guarded   (guarded),
+      .in_refetch   (refetch),
+      .in_flit      (decided),
+      .fail         (retry_push),
+      .out_valid    (send_valid),
+      .out_flit     (send_flit),
+      .count        (hold_count),
+      .owed         (refetch_owed),
+      .refetch_clear(refetch_clear)
+  );
+
+  assign send_kind = send_flit.kind;
+  assign send_id = send_flit.id;
+  assign send_sectors = send_flit.sectors;
+  assign send_line = send_flit.line;
+  assign send_warp = send_flit.warp;
+  assign send_scope = send_flit.scope;
+  assign send_policy = send_flit.policy;
+  assign send_sys_shared = send_flit.sys_shared;
+  assign send_amo = send_flit.amo;
+  assign send_wide = send_flit.wide;
+  assign send_amo_valid = send_flit.amo_valid;
+  assign send_amo_word = send_flit.amo_word;
+  assign send_amo_lane = send_flit.amo_lane;
+  assign send_prt = send_flit.prt;
+  assign send_lanes = send_flit.lanes;
+  assign send_byte_mask = send_flit.byte_mask;
+  assign send_data = send_flit.data;
 
   assign h_set = h_pass.line[SetW-1:0];
   assign h_tag = h_pass.line[RVM_LINE_W-1:SetW];
@@ -668,7 +703,7 @@ module rvm_l1_pipe
   assign events.parity = parity_event;
 
   assign idle = !t_valid && !c_valid && !h_valid && !d_valid && !r_valid && !merge_pending && beat_count == '0
-      && retry_count == '0 && !shared_busy && records_idle && !sweeping;
+      && retry_count == '0 && hold_count == '0 && !shared_busy && records_idle && !sweeping;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) retry_push |-> retry_room)
@@ -679,6 +714,26 @@ module rvm_l1_pipe
   else $error("rvm_l1_pipe: flit queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) lreq_valid && !lreq_ready |=> lreq_valid)
   else $error("rvm_l1_pipe: line request withdrawn");
+
+  // a failed load hit's refetch must reach the L2 ahead of every later write to its line, so no
+  // write of that line may have gone straight to the sender in the two cycles since the load left H
+  logic      direct_write;
+  logic      last_direct_write;
+  rvm_line_t last_direct_line;
+  assign direct_write = decided_valid && decided.kind != RVM_REQ_READ && hold_count == '0 && !guarded;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_direct_write <= 1'b0;
+      last_direct_line  <= '0;
+    end else begin
+      last_direct_write <= direct_write;
+      last_direct_line  <= decided.line;
+    end
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retry_push |-> !(direct_write && decided.line == r_pass.line)
+                                  && !(last_direct_write && last_direct_line == r_pass.line))
+  else $error("rvm_l1_pipe: a write of a line passed the parity refetch of an older load");
 `endif
 
 endmodule

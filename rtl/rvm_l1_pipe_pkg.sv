@@ -10,6 +10,27 @@ package rvm_l1_pipe_pkg;
     PASS_SHARED
   } rvm_l1_pass_e;
 
+  // request flit decided in H, on its way to the sender
+  typedef struct packed {
+    rvm_req_kind_e             kind;
+    logic [RVM_FLIT_ID_W-1:0]  id;
+    rvm_sector_mask_t          sectors;
+    rvm_line_t                 line;
+    rvm_warp_t                 warp;
+    rvm_scope_e                scope;
+    rvm_policy_e               policy;
+    logic                      sys_shared;
+    rvm_amo_e                  amo;
+    logic                      wide;
+    logic [1:0]                amo_valid;
+    logic [1:0][2:0]           amo_word;
+    logic [1:0][4:0]           amo_lane;
+    logic [RVM_PRT_W-1:0]      prt;
+    rvm_lane_mask_t            lanes;
+    logic [RVM_LINE_BYTES-1:0] byte_mask;
+    logic [RVM_LINE_BITS-1:0]  data;
+  } rvm_l1_send_t;
+
   // pass and bank plan of the pipeline, sized by the configuration. The class only scopes these
   // types inside the package, so its name need not match the file.
   // verilator lint_off DECLFILENAME

@@ -13,6 +13,7 @@ rtl/rvm_l1.sv
 rtl/rvm_l1_access.sv
 rtl/rvm_l1_banks.sv
 rtl/rvm_l1_decide.sv
+rtl/rvm_l1_hold.sv
 rtl/rvm_l1_mshr.sv
 rtl/rvm_l1_pipe.sv
 rtl/rvm_l1_rsp.sv

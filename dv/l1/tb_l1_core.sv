@@ -500,6 +500,13 @@ module tb_l1_core;
       installs += int'(u_pipe.u_decide.install);
     end
   end
+  int held_flits, refetches_past_held;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      held_flits += int'(u_pipe.u_hold.push);
+      refetches_past_held += int'(u_pipe.u_hold.refetch && u_pipe.u_hold.fill != 0);
+    end
+  end
   int hit_cycles;
   int admitted_in_sweep, sweep_cycles;
 
@@ -949,6 +956,40 @@ module tb_l1_core;
                sweep_cycles - sweep_before);
       if (admitted_in_sweep == admitted_before) begin
         $display("ERROR test 17: no line request was admitted while the shared rows were zeroed");
+        errors++;
+      end
+    end
+
+    $display("test 18: a store of the same warp right behind each load of its line");
+    set_carve(3'd4);
+    for (int round = 0; round < 2; round++) begin
+      automatic int start;
+      automatic int pairs = 256;
+      automatic int held_before = held_flits;
+      automatic int past_before = refetches_past_held;
+      for (int i = 0; i < 16; i++) do_load(33'h5000 + 33'(i), RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      wait_idle();
+      // the second round flips a parity bit under every fourth line, so those loads refetch
+      if (round == 1) for (int i = 0; i < 16; i += 4) flip_line_word(33'h5000 + 33'(i));
+      start = cycle;
+      for (int i = 0; i < pairs; i++) begin
+        automatic logic [32:0] line = 33'h5000 + 33'(i % 16);
+        automatic logic [127:0] mask = '0;
+        mask[20+4*(i%3)+:4] = 4'hf;
+        do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
+        do_store_mask(line, mask, table_[last_prt].req.warp);
+      end
+      $display("load and store pairs, round %0d: %0d pairs admitted in %0d cycles", round, pairs,
+               cycle - start);
+      if (round == 0 && cycle - start > 3 * pairs) begin
+        $display("ERROR test 18: %0d cycles for %0d pairs, more than three a pair", cycle - start, pairs);
+        errors++;
+      end
+      wait_idle();
+      $display("%0d flits held, %0d refetches passed a held flit", held_flits - held_before,
+               refetches_past_held - past_before);
+      if (held_flits == held_before || (round == 1 && refetches_past_held == past_before)) begin
+        $display("ERROR test 18: no store was held behind a load, or no refetch passed a held store");
         errors++;
       end
     end
