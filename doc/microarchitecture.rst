@@ -19,13 +19,20 @@ Stages
 
 Misses
    An L1 MSHR is open when it carries no no-install mark and its epoch equals
-   the L1 epoch. Only an open MSHR takes new waiters and only an open MSHR
-   installs its line. A closed MSHR still answers its own waiters from the
-   fill buffer. A line can therefore have one open and several closed MSHRs.
-   An MSHR takes up to eight waiters per sector, so its waiter list, kept in
-   RAM and replayed in arrival order, holds up to 32. A load that would be the
-   ninth waiter of any of its sectors closes the open MSHR and allocates a new
-   one, because H cannot stall.
+   the L1 epoch. Only an open MSHR installs its line, and only an open MSHR
+   that is not sealed takes new waiters. A closed MSHR still answers its own
+   waiters from the fill buffer. An MSHR takes up to eight waiters per
+   sector, so its waiter list, kept in RAM and replayed in arrival order,
+   holds up to 32. A load that would be the ninth waiter of any of its
+   sectors seals the open MSHR and allocates a new open one, because H cannot
+   stall. Later loads join the new MSHR. A line therefore has at most one open
+   MSHR that takes waiters, and it can have sealed MSHRs that still install
+   and closed ones that do not.
+
+   The fill of a sealed MSHR can install after the newer fill of the MSHR
+   that replaced it, and so put back an older copy. Only racy loads can see
+   that, because a store or atomic of the L1 closes every MSHR of its line and
+   an acquire closes every MSHR by the epoch.
 
 Stores and atomics
    A store or atomic marks every MSHR of its line no-install, because their

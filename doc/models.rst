@@ -203,8 +203,10 @@ The protocol that both models implement, and that the design must follow, is:
   valid bits and increments the epoch only after the last slice
   acknowledgment, just before its response.
 * An L1 MSHR is open when it has no no-install mark and carries the L1's
-  current epoch. Only an open MSHR takes new waiters and only an open MSHR
-  installs. A closed one still answers its waiters.
+  current epoch. Only an open MSHR installs. A load that finds the open MSHR
+  of its line full seals it and allocates a new one, and only an open MSHR
+  that is not sealed takes new waiters. A closed one still answers its
+  waiters.
 * A store or atomic marks every MSHR of its line no-install. An atomic also
   invalidates the resident line, and a store updates it.
 * A device-scope or system-scope load takes an MSHR that is closed from the

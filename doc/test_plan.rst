@@ -469,7 +469,9 @@ Corner cases
    * - a parity retry while every L1 MSHR is busy
      - ``test-l1`` test 14
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``
-   * - eight waiters on each sector of one L1 miss, then a ninth on one sector
+   * - eight waiters on each sector of one L1 miss, then a ninth and a tenth
+       that share a new MSHR, and loads of every sector after the fills,
+       which must hit because the sealed MSHR installed its line
      - ``test-l1`` test 15
      - ``rvm_cover_l1_mshr.cov_l1_waiters_full``
    * - a load of a line one stage, and two stages, behind the install that

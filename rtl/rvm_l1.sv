@@ -133,7 +133,7 @@ module rvm_l1
   rvm_lane_mask_t                                 mshr_waiter_lanes;
   rvm_sector_mask_t                               mshr_waiter_sectors;
   logic                                           mshr_close_line;
-  logic                                           mshr_close_open;
+  logic                                           mshr_seal_open;
   logic                                           mshr_release;
   logic             [            IndexW-1:0]      mshr_release_index;
   logic             [            IndexW-1:0]      mshr_query_index;
@@ -294,7 +294,7 @@ module rvm_l1
       .mshr_waiter_lanes  (mshr_waiter_lanes),
       .mshr_waiter_sectors(mshr_waiter_sectors),
       .mshr_close_line    (mshr_close_line),
-      .mshr_close_open    (mshr_close_open),
+      .mshr_seal_open     (mshr_seal_open),
       .mshr_release       (mshr_release),
       .mshr_release_index (mshr_release_index),
       .mshr_query_index   (mshr_query_index),
@@ -368,7 +368,7 @@ module rvm_l1
       .waiter_lanes  (mshr_waiter_lanes),
       .waiter_sectors(mshr_waiter_sectors),
       .close_line    (mshr_close_line),
-      .close_open    (mshr_close_open),
+      .seal_open     (mshr_seal_open),
       .release_valid (mshr_release),
       .release_index (mshr_release_index),
       .query_index   (mshr_query_index),

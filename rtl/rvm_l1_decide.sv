@@ -62,7 +62,7 @@ module rvm_l1_decide
     output rvm_lane_mask_t                       mshr_waiter_lanes,
     output rvm_sector_mask_t                     mshr_waiter_sectors,
     output logic                                 mshr_close_line,
-    output logic                                 mshr_close_open,
+    output logic                                 mshr_seal_open,
     output logic                                 mshr_release,
     output logic             [       IndexW-1:0] mshr_release_index,
     output logic             [       IndexW-1:0] mshr_query_index,
@@ -161,7 +161,7 @@ module rvm_l1_decide
     mshr_merge = 1'b0;
     mshr_merge_sectors = extend;
     mshr_close_line = 1'b0;
-    mshr_close_open = 1'b0;
+    mshr_seal_open = 1'b0;
     mshr_release = 1'b0;
     send_valid = 1'b0;
     send.line = h_pass.line;
@@ -191,7 +191,7 @@ module rvm_l1_decide
               send.id = RVM_FLIT_ID_W'(mshr_open_index);
               send.sectors = extend;
             end else begin
-              mshr_close_open = cacheable && !h_pass.retry && mshr_open_valid;
+              mshr_seal_open = cacheable && !h_pass.retry && mshr_open_valid;
               mshr_alloc = 1'b1;
               send_valid = 1'b1;
             end

@@ -34,7 +34,7 @@ module rvm_l1_mshr
     input rvm_lane_mask_t                   waiter_lanes,
     input rvm_sector_mask_t                 waiter_sectors,
     input logic                             close_line,
-    input logic                             close_open,
+    input logic                             seal_open,
     input logic                             release_valid,
     input logic             [   IndexW-1:0] release_index,
 
@@ -88,6 +88,7 @@ module rvm_l1_mshr
 
   logic             [  Mshrs-1:0]                                       valid;
   logic             [  Mshrs-1:0]                                       closed;
+  logic             [  Mshrs-1:0]                                       sealed;
   logic             [  Mshrs-1:0]                                       done;
   logic             [  Mshrs-1:0]                                       taken;
   logic             [  Mshrs-1:0]                                       stream;
@@ -129,7 +130,8 @@ module rvm_l1_mshr
     assign complete[entry] = valid[entry] && !done[entry]
         && (requested[entry] & ~arrived[entry]) == '0;
     assign match[entry] = valid[entry] && line_hit[entry];
-    assign open_match[entry] = match[entry] && !closed[entry] && !done[entry] && !complete[entry];
+    assign open_match[entry] = match[entry] && !closed[entry] && !sealed[entry] && !done[entry]
+        && !complete[entry];
     assign pending[entry] = done[entry] && !taken[entry];
     for (genvar sector = 0; sector < RVM_SECTORS; sector++) begin : g_sector
       assign sector_full[entry][sector] = sector_waiters[entry][sector] == SectorCountW'(Waiters);
@@ -212,6 +214,7 @@ module rvm_l1_mshr
     if (!rst_n) begin
       valid          <= '0;
       closed         <= '0;
+      sealed         <= '0;
       done           <= '0;
       taken          <= '0;
       stream         <= '0;
@@ -232,7 +235,8 @@ module rvm_l1_mshr
       end
 
       if (close_line) closed <= closed | match;
-      if (close_open) closed[open_index] <= 1'b1;
+      // a sealed entry takes no more waiters and still installs its line
+      if (seal_open) sealed[open_index] <= 1'b1;
       if (invalidate) closed <= closed | valid;
 
       if (merge) begin
@@ -249,6 +253,7 @@ module rvm_l1_mshr
       if (alloc) begin
         valid[alloc_index]     <= 1'b1;
         closed[alloc_index]    <= alloc_closed;
+        sealed[alloc_index]    <= 1'b0;
         done[alloc_index]      <= 1'b0;
         taken[alloc_index]     <= 1'b0;
         stream[alloc_index]    <= alloc_stream;
@@ -369,6 +374,8 @@ module rvm_l1_mshr
   else $error("rvm_l1_mshr: waiter list overflow");
   assert property (@(posedge clk) disable iff (!rst_n) alloc || merge |-> waiter_sectors != '0)
   else $error("rvm_l1_mshr: waiter without a sector");
+  assert property (@(posedge clk) disable iff (!rst_n) seal_open |-> open_valid && open_full && alloc)
+  else $error("rvm_l1_mshr: open entry sealed without a full sector and a new entry");
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(open_match))
   else $error("rvm_l1_mshr: two open entries for one line");
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> valid[release_index])

@@ -866,7 +866,7 @@ module tb_l1_core;
       slow_delay = 0;
     end
 
-    $display("test 15: eight waiters on every sector of one miss, then a ninth on one sector");
+    $display("test 15: eight waiters on every sector of one miss, then a ninth and a tenth");
     begin
       automatic logic [32:0] line = 33'h2500;
       automatic int merges_before = merges;
@@ -892,21 +892,28 @@ module tb_l1_core;
         $display("ERROR test 15: the ninth waiter of a sector merged");
         errors++;
       end
-      if (reads_of_line[line] - reads_before != 5) begin
-        $display("ERROR test 15: %0d reads of the line, expected 5", reads_of_line[line] - reads_before);
+      // the tenth takes the ninth's entry, which has room
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h6);
+      repeat (8) @(posedge clk);
+      if (allocs - allocs_before != 2 || merges - merges_before != 4 * CFG.l1_waiters) begin
+        $display("ERROR test 15: the tenth waiter did not join the ninth's entry");
+        errors++;
+      end
+      if (reads_of_line[line] - reads_before != 6) begin
+        $display("ERROR test 15: %0d reads of the line, expected 6", reads_of_line[line] - reads_before);
         errors++;
       end
       wait_idle();
       slow_delay = 0;
 
-      // the full entry was closed, so only the ninth waiter's sector is installed
+      // the full entry was sealed, not closed, so it installed every sector
       reads_before = reads_of_line[line];
-      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h4);
-      wait_idle();
-      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
-      wait_idle();
-      if (reads_of_line[line] - reads_before != 1) begin
-        $display("ERROR test 15: %0d reads after the fills, expected 1", reads_of_line[line] - reads_before);
+      for (int sector = 0; sector < 4; sector++) begin
+        do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'(1 << sector));
+        wait_idle();
+      end
+      if (reads_of_line[line] - reads_before != 0) begin
+        $display("ERROR test 15: %0d reads after the fills, expected none", reads_of_line[line] - reads_before);
         errors++;
       end
     end

@@ -59,6 +59,7 @@ type
     busy: boolean;
     epoch: epoch_t;
     noinst: boolean;
+    sealed: boolean;
     arrived: boolean;
     fill: val_t;
     nwait: 0..NWAIT;
@@ -175,10 +176,11 @@ begin
   return EPOCH_CHECK = 0 | mshr[k].epoch = epoch;
 end;
 
+-- a sealed MSHR has its last waiter and takes no more, but still installs
 function open_mshr(): mshr_opt_t;
 begin
   for k: mshr_t do
-    if is_open(k) then return k; end;
+    if is_open(k) & !mshr[k].sealed then return k; end;
   end;
   return NMSHR;
 end;
@@ -315,6 +317,9 @@ begin
         mshr[k].wait[mshr[k].nwait].floor := floor;
         mshr[k].nwait := mshr[k].nwait + 1;
       else
+        if k != NMSHR then
+          mshr[k].sealed := true;
+        end;
         k := first_free();
         if k = NMSHR then
           error "load miss with no MSHR";
@@ -322,6 +327,7 @@ begin
         mshr[k].busy := true;
         mshr[k].epoch := epoch;
         mshr[k].noinst := false;
+        mshr[k].sealed := false;
         mshr[k].arrived := false;
         mshr[k].nwait := 1;
         mshr[k].wait[0].warp := h_stage.warp;
@@ -713,6 +719,10 @@ cover "fill arrives for an MSHR of an older epoch"
 
 cover "H uses a valid bit forwarded past the T snapshot"
   forwarded();
+
+cover "a sealed MSHR and a newer one wait for one line"
+  exists k: mshr_t do mshr[k].busy & mshr[k].sealed & is_open(k) end
+  & exists k: mshr_t do is_open(k) & !mshr[k].sealed end;
 
 cover "C compares with a tag written after its T read"
   c_stage.op = OP_LD & c_stage.tag_snap != tag;
