@@ -203,15 +203,15 @@ module rvm_l1_access
   always_comb begin
     r_parity = 1'b0;
     for (int bank = 0; bank < Banks; bank++) begin
-      if (r_pass.sectors[bank/WordsPerSector] && bank_read_error[bank] != '0) r_parity = 1'b1;
+      if (r_pass.req.sectors[bank/WordsPerSector] && bank_read_error[bank] != '0) r_parity = 1'b1;
     end
   end
 
   always_comb begin
     r_beat = 1'b0;
     r_beat_data = '0;
-    r_beat_data.prt = r_pass.prt;
-    r_beat_data.lanes = r_pass.lanes;
+    r_beat_data.prt = r_pass.req.prt;
+    r_beat_data.lanes = r_pass.req.lanes;
     r_beat_data.kind = RVM_BEAT_LINE;
     if (r_valid) begin
       case (r_pass.kind)
@@ -263,8 +263,8 @@ module rvm_l1_access
     tag_err.unit = RVM_UNIT_L1;
     tag_err.index = sm_id;
     tag_err.warp_valid = h_pass.kind != PASS_FILL;
-    tag_err.warp = h_pass.warp;
-    tag_err.addr = {h_pass.line, 7'd0};
+    tag_err.warp = h_pass.req.warp;
+    tag_err.addr = {h_pass.req.line, 7'd0};
     tag_err.syndrome = 8'(tag_bad);
   end
 
@@ -276,14 +276,14 @@ module rvm_l1_access
     data_err.unit = RVM_UNIT_L1;
     data_err.index = sm_id;
     data_err.warp_valid = 1'b1;
-    data_err.warp = r_pass.warp;
+    data_err.warp = r_pass.req.warp;
     if (r_pass.kind == PASS_SHARED) begin
       data_err.event_type = RVM_EV_SHM_PARITY;
       data_err.addr = '0;
       data_err.syndrome = 8'(r_plan.row[0]);
     end else begin
       data_err.event_type = RVM_EV_L1_PARITY;
-      data_err.addr = {r_pass.line, 7'd0};
+      data_err.addr = {r_pass.req.line, 7'd0};
       data_err.syndrome = 8'(r_plan.row[0] >> SetW) | 8'h80;
     end
   end

@@ -15,11 +15,9 @@ module rvm_l1_decide
     input logic [2:0] carve_ways,
 
     // pass in H
-    input logic                       h_valid,
-    input pass_t                      h_pass,
-    input logic  [ RVM_LINE_BITS-1:0] h_data,
-    input logic  [RVM_LINE_BYTES-1:0] h_mask,
-    input plan_t                      shared_plan,
+    input logic  h_valid,
+    input pass_t h_pass,
+    input plan_t shared_plan,
 
     // tag compare registered in C, and the state of the set
     input logic [Ways-1:0]                  way_tag_equal,
@@ -100,7 +98,7 @@ module rvm_l1_decide
   // match
   assign h_tags = h_pass.kind != PASS_SHARED;
   assign valid_write = h_valid && h_tags && new_valid != way_valid;
-  assign h_set = h_pass.line[SetW-1:0];
+  assign h_set = h_pass.req.line[SetW-1:0];
 
   for (genvar way = 0; way < Ways; way++) begin : g_way
     assign usable[way] = 3'(way) < carve_ways;
@@ -119,12 +117,12 @@ module rvm_l1_decide
   assign tag_bad = h_valid && h_tags ? bad : '0;
   assign matched = match != '0;
   assign match_valid = matched ? way_valid[match_way] : '0;
-  assign cacheable = carve_ways != '0 && h_pass.scope == RVM_SCOPE_WG
-      && h_pass.policy != RVM_POL_UNCACHED;
+  assign cacheable = carve_ways != '0 && h_pass.req.scope == RVM_SCOPE_WG
+      && h_pass.req.policy != RVM_POL_UNCACHED;
   assign hit = h_valid && h_pass.kind == PASS_LOAD && cacheable && !h_pass.retry && matched
-      && (match_valid & h_pass.sectors) == h_pass.sectors;
-  assign resident = match_valid & h_pass.sectors;
-  assign extend = h_pass.sectors & ~mshr_open_sectors;
+      && (match_valid & h_pass.req.sectors) == h_pass.req.sectors;
+  assign resident = match_valid & h_pass.req.sectors;
+  assign extend = h_pass.req.sectors & ~mshr_open_sectors;
 
   // fill install
   assign install = h_valid && h_pass.kind == PASS_FILL && h_pass.first && !mshr_query_closed
@@ -140,7 +138,7 @@ module rvm_l1_decide
     end
     case (h_pass.kind)
       PASS_LOAD: if (h_pass.retry && matched) new_valid[match_way] = '0;
-      PASS_ATOMIC: if (matched) new_valid[match_way] = match_valid & ~h_pass.sectors;
+      PASS_ATOMIC: if (matched) new_valid[match_way] = match_valid & ~h_pass.req.sectors;
       PASS_FILL: if (install) new_valid[install_way] = match_valid | mshr_query_sectors;
       default: ;
     endcase
@@ -148,7 +146,7 @@ module rvm_l1_decide
 
   assign tag_write = install && !matched;
   assign tag_write_way = install_way;
-  assign touch = install || (hit && h_pass.policy == RVM_POL_NORMAL);
+  assign touch = install || (hit && h_pass.req.policy == RVM_POL_NORMAL);
   assign touch_way = install ? install_way : match_way;
   assign touch_last = install && mshr_query_stream;
 
@@ -156,31 +154,31 @@ module rvm_l1_decide
   always_comb begin
     mshr_alloc = 1'b0;
     mshr_alloc_closed = !cacheable || h_pass.retry;
-    mshr_alloc_stream = h_pass.policy == RVM_POL_STREAM;
-    mshr_alloc_sectors = h_pass.sectors;
+    mshr_alloc_stream = h_pass.req.policy == RVM_POL_STREAM;
+    mshr_alloc_sectors = h_pass.req.sectors;
     mshr_merge = 1'b0;
     mshr_merge_sectors = extend;
     mshr_close_line = 1'b0;
     mshr_seal_open = 1'b0;
     mshr_release = 1'b0;
     send_valid = 1'b0;
-    send.line = h_pass.line;
-    send.warp = h_pass.warp;
-    send.scope = h_pass.scope;
-    send.policy = h_pass.policy;
-    send.sys_shared = h_pass.sys_shared;
-    send.amo = h_pass.amo;
-    send.wide = h_pass.size == RVM_SIZE_8;
-    send.amo_valid = h_pass.amo_valid;
+    send.line = h_pass.req.line;
+    send.warp = h_pass.req.warp;
+    send.scope = h_pass.req.scope;
+    send.policy = h_pass.req.policy;
+    send.sys_shared = h_pass.req.sys_shared;
+    send.amo = h_pass.req.amo;
+    send.wide = h_pass.req.size == RVM_SIZE_8;
+    send.amo_valid = h_pass.req.amo_valid;
     send.amo_word = h_pass.amo_word;
-    send.amo_lane = h_pass.amo_lane;
-    send.prt = h_pass.prt;
-    send.lanes = h_pass.lanes;
-    send.byte_mask = h_mask;
-    send.data = h_data;
+    send.amo_lane = h_pass.req.amo_lane;
+    send.prt = h_pass.req.prt;
+    send.lanes = h_pass.req.lanes;
+    send.byte_mask = h_pass.req.byte_mask;
+    send.data = h_pass.req.data[RVM_LINE_BITS-1:0];
     send.kind = RVM_REQ_READ;
     send.id = RVM_FLIT_ID_W'(mshr_free_index);
-    send.sectors = h_pass.sectors;
+    send.sectors = h_pass.req.sectors;
     if (h_valid) begin
       case (h_pass.kind)
         PASS_LOAD: begin
@@ -208,20 +206,20 @@ module rvm_l1_decide
     end
   end
 
-  assign mshr_lookup_line = h_pass.line;
+  assign mshr_lookup_line = h_pass.req.line;
   assign mshr_release_index = h_pass.mshr;
-  assign mshr_waiter_prt = h_pass.prt;
-  assign mshr_waiter_lanes = h_pass.lanes;
-  assign mshr_waiter_sectors = h_pass.sectors;
+  assign mshr_waiter_prt = h_pass.req.prt;
+  assign mshr_waiter_lanes = h_pass.req.lanes;
+  assign mshr_waiter_sectors = h_pass.req.sectors;
 
   // bank plan for D
   always_comb begin
     h_out = h_pass;
-    h_out_data = h_data;
+    h_out_data = h_pass.req.data[RVM_LINE_BITS-1:0];
     if (h_pass.kind == PASS_FILL) begin
-      h_out.prt = mshr_read_prt;
-      h_out.lanes = mshr_read_lanes;
-      h_out.sectors = mshr_read_sectors;
+      h_out.req.prt = mshr_read_prt;
+      h_out.req.lanes = mshr_read_lanes;
+      h_out.req.sectors = mshr_read_sectors;
       h_out_data = mshr_read_line;
     end
   end
@@ -238,8 +236,8 @@ module rvm_l1_decide
         PASS_LOAD: h_plan.enable = hit ? '1 : '0;
         PASS_STORE: begin
           for (int bank = 0; bank < Banks; bank++) begin
-            h_plan.byte_enable[bank] = h_mask[4*bank+:4];
-            h_plan.enable[bank] = resident[bank/WordsPerSector] && h_mask[4*bank+:4] != '0;
+            h_plan.byte_enable[bank] = h_pass.req.byte_mask[4*bank+:4];
+            h_plan.enable[bank] = resident[bank/WordsPerSector] && h_pass.req.byte_mask[4*bank+:4] != '0;
             h_plan.write[bank] = h_plan.enable[bank] && !h_pass.rmw;
           end
         end

@@ -119,127 +119,119 @@ module rvm_l1_pipe
   typedef rvm_l1_pipe_types#(CFG)::plan_t plan_t;
 
   // admission
-  logic                                                   admit;
-  logic                                                   admit_retry;
-  logic                                                   admit_replay;
-  logic                                                   admit_shared;
-  logic                                                   admit_lreq;
-  logic                                                   lreq_global;
-  logic                                                   room;
-  logic                                                   slot_free;
-  logic                                                   mshr_room;
-  logic                                                   send_room;
-  logic             [         FreeW-1:0]                  loads_ahead;
-  logic             [     SendFreeW-1:0]                  pushes_ahead;
-  logic             [    BeatCountW-1:0]                  beats_ahead;
-  logic             [    BeatCountW-1:0]                  beat_count;
-  logic             [    BeatCountW-1:0]                  retry_count;
-  pass_t                                                  lreq_pass;
-  pass_t                                                  replay_pass;
-  pass_t                                                  shared_pass;
-  pass_t                                                  next_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  next_data;
-  logic             [RVM_LINE_BYTES-1:0]                  next_mask;
-  logic                                                   partial_word;
+  logic                                                  admit;
+  logic                                                  admit_retry;
+  logic                                                  admit_replay;
+  logic                                                  admit_shared;
+  logic                                                  admit_lreq;
+  logic                                                  lreq_global;
+  logic                                                  room;
+  logic                                                  slot_free;
+  logic                                                  mshr_room;
+  logic                                                  send_room;
+  logic             [        FreeW-1:0]                  loads_ahead;
+  logic             [    SendFreeW-1:0]                  pushes_ahead;
+  logic             [   BeatCountW-1:0]                  beats_ahead;
+  logic             [   BeatCountW-1:0]                  beat_count;
+  logic             [   BeatCountW-1:0]                  retry_count;
+  pass_t                                                 lreq_pass;
+  pass_t                                                 replay_pass;
+  pass_t                                                 shared_pass;
+  pass_t                                                 next_pass;
+  logic                                                  partial_word;
 
   // flits held behind a load hit that is not yet checked
-  logic                                                   decided_valid;
-  rvm_l1_send_t                                           decided;
-  logic                                                   guarded;
-  logic                                                   refetch;
-  rvm_l1_send_t                                           send_flit;
-  logic             [     SendFreeW-1:0]                  hold_count;
-  logic                                                   refetch_owed;
-  logic                                                   refetch_clear;
-  logic                                                   retry_ahead;
+  logic                                                  decided_valid;
+  rvm_l1_send_t                                          decided;
+  logic                                                  guarded;
+  logic                                                  refetch;
+  rvm_l1_send_t                                          send_flit;
+  logic             [    SendFreeW-1:0]                  hold_count;
+  logic                                                  refetch_owed;
+  logic                                                  refetch_clear;
+  logic                                                  retry_ahead;
 
   // retry queue
-  logic                                                   retry_push;
-  logic                                                   retry_valid;
-  pass_t                                                  retry_head;
-  pass_t                                                  retry_pass;
+  logic                                                  retry_push;
+  logic                                                  retry_valid;
+  pass_t                                                 retry_head;
+  pass_t                                                 retry_pass;
 
   // shared memory
-  logic                                                   shared_accept;
-  logic                                                   shared_ready;
-  logic                                                   shared_busy;
-  logic             [     RVM_PRT_W-1:0]                  shared_prt;
-  rvm_lane_mask_t                                         shared_lanes;
-  rvm_warp_t                                              shared_warp;
-  logic                                                   shared_store;
-  logic                                                   shared_pass_valid;
-  rvm_lane_mask_t                                         shared_served;
-  logic                                                   shared_last;
-  logic                                                   shared_rmw;
-  plan_t                                                  shared_plan;
-  logic             [     RVM_LANES-1:0][           63:0] shared_data;
-  rvm_err_e         [     RVM_LANES-1:0]                  shared_err;
-  logic                                                   shared_parity;
+  logic                                                  shared_accept;
+  logic                                                  shared_ready;
+  logic                                                  shared_busy;
+  logic             [    RVM_PRT_W-1:0]                  shared_prt;
+  rvm_lane_mask_t                                        shared_lanes;
+  rvm_warp_t                                             shared_warp;
+  logic                                                  shared_store;
+  logic                                                  shared_pass_valid;
+  rvm_lane_mask_t                                        shared_served;
+  logic                                                  shared_last;
+  logic                                                  shared_rmw;
+  plan_t                                                 shared_plan;
+  logic             [    RVM_LANES-1:0][           63:0] shared_data;
+  rvm_err_e         [    RVM_LANES-1:0]                  shared_err;
+  logic                                                  shared_parity;
 
   // stages
-  logic                                                   t_valid;
-  pass_t                                                  t_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  t_data;
-  logic             [RVM_LINE_BYTES-1:0]                  t_mask;
-  logic                                                   c_valid;
-  pass_t                                                  c_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  c_data;
-  logic             [RVM_LINE_BYTES-1:0]                  c_mask;
-  logic                                                   h_valid;
-  pass_t                                                  h_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  h_data;
-  logic             [RVM_LINE_BYTES-1:0]                  h_mask;
-  logic                                                   d_valid;
-  pass_t                                                  d_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  d_data;
-  logic                                                   d_hit;
-  rvm_sector_mask_t                                       d_failed;
-  plan_t                                                  d_plan;
-  logic                                                   r_valid;
-  pass_t                                                  r_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  r_data;
-  logic                                                   r_hit;
-  rvm_sector_mask_t                                       r_failed;
-  plan_t                                                  r_plan;
+  logic                                                  t_valid;
+  pass_t                                                 t_pass;
+  logic                                                  c_valid;
+  pass_t                                                 c_pass;
+  logic                                                  h_valid;
+  pass_t                                                 h_pass;
+  logic                                                  d_valid;
+  pass_t                                                 d_pass;
+  logic             [RVM_LINE_BITS-1:0]                  d_data;
+  logic                                                  d_hit;
+  rvm_sector_mask_t                                      d_failed;
+  plan_t                                                 d_plan;
+  logic                                                  r_valid;
+  pass_t                                                 r_pass;
+  logic             [RVM_LINE_BITS-1:0]                  r_data;
+  logic                                                  r_hit;
+  rvm_sector_mask_t                                      r_failed;
+  plan_t                                                 r_plan;
 
   // tags in H
-  logic             [          SetW-1:0]                  h_set;
-  logic             [          TagW-1:0]                  h_tag;
-  logic             [          Ways-1:0]                  way_tag_equal;
-  logic             [          Ways-1:0]                  way_tag_error;
-  logic             [          Ways-1:0][RVM_SECTORS-1:0] way_valid;
-  logic             [          Ways-1:0][RVM_SECTORS-1:0] new_valid;
-  logic             [          WayW-1:0]                  victim;
-  logic                                                   tags_used;
-  logic                                                   valid_write;
-  logic                                                   retry_room;
-  logic             [         Banks-1:0]                  shared_enable;
-  logic             [         Banks-1:0][       RowW-1:0] shared_row;
-  logic             [         Banks-1:0][           31:0] shared_write_data;
-  logic             [         Banks-1:0][            3:0] shared_byte_enable;
-  logic                                                   tag_write;
-  logic             [          WayW-1:0]                  tag_write_way;
-  logic                                                   touch;
-  logic             [          WayW-1:0]                  touch_way;
-  logic                                                   touch_last;
+  logic             [         SetW-1:0]                  h_set;
+  logic             [         TagW-1:0]                  h_tag;
+  logic             [         Ways-1:0]                  way_tag_equal;
+  logic             [         Ways-1:0]                  way_tag_error;
+  logic             [         Ways-1:0][RVM_SECTORS-1:0] way_valid;
+  logic             [         Ways-1:0][RVM_SECTORS-1:0] new_valid;
+  logic             [         WayW-1:0]                  victim;
+  logic                                                  tags_used;
+  logic                                                  valid_write;
+  logic                                                  retry_room;
+  logic             [        Banks-1:0]                  shared_enable;
+  logic             [        Banks-1:0][       RowW-1:0] shared_row;
+  logic             [        Banks-1:0][           31:0] shared_write_data;
+  logic             [        Banks-1:0][            3:0] shared_byte_enable;
+  logic                                                  tag_write;
+  logic             [         WayW-1:0]                  tag_write_way;
+  logic                                                  touch;
+  logic             [         WayW-1:0]                  touch_way;
+  logic                                                  touch_last;
 
   // decisions in H
-  logic                                                   cacheable;
-  logic                                                   hit;
-  rvm_sector_mask_t                                       fill_failed;
-  pass_t                                                  h_out;
-  logic             [ RVM_LINE_BITS-1:0]                  h_out_data;
-  plan_t                                                  h_plan;
+  logic                                                  cacheable;
+  logic                                                  hit;
+  rvm_sector_mask_t                                      fill_failed;
+  pass_t                                                 h_out;
+  logic             [RVM_LINE_BITS-1:0]                  h_out_data;
+  plan_t                                                 h_plan;
 
   // banks
-  logic             [         Banks-1:0][           31:0] bank_read_data;
-  logic             [         Banks-1:0][            1:0] bank_read_error;
-  logic                                                   sweeping;
-  logic                                                   sweep_first;
-  logic                                                   merge_pending;
-  logic             [          Ways-1:0]                  tag_bad;
-  logic                                                   parity_event;
-  logic                                                   records_idle;
+  logic             [        Banks-1:0][           31:0] bank_read_data;
+  logic             [        Banks-1:0][            1:0] bank_read_error;
+  logic                                                  sweeping;
+  logic                                                  sweep_first;
+  logic                                                  merge_pending;
+  logic             [         Ways-1:0]                  tag_bad;
+  logic                                                  parity_event;
+  logic                                                  records_idle;
 
   function automatic logic takes_mshr(input logic valid, input rvm_l1_pass_e kind);
     return valid && kind == PASS_LOAD;
@@ -265,27 +257,16 @@ module rvm_l1_pipe
       default:       lreq_pass.kind = PASS_LOAD;
     endcase
     lreq_pass.rmw = lreq.op == RVM_OP_STORE && partial_word;
-    lreq_pass.prt = lreq.prt;
-    lreq_pass.warp = lreq.warp;
-    lreq_pass.size = lreq.size;
-    lreq_pass.scope = lreq.scope;
-    lreq_pass.policy = lreq.policy;
-    lreq_pass.sys_shared = lreq.sys_shared;
-    lreq_pass.amo = lreq.amo;
-    lreq_pass.lanes = lreq.lanes;
-    lreq_pass.line = lreq.line;
-    lreq_pass.sectors = lreq.sectors;
-    lreq_pass.amo_lane = lreq.amo_lane;
-    lreq_pass.amo_valid = lreq.amo_valid;
     for (int slot = 0; slot < 2; slot++) begin
       lreq_pass.amo_word[slot] = lreq.shared_offset[lreq.amo_lane[slot]][4:2];
     end
+    lreq_pass.req = lreq;
   end
 
   always_comb begin
     replay_pass = '0;
     replay_pass.kind = PASS_FILL;
-    replay_pass.line = replay_line;
+    replay_pass.req.line = replay_line;
     replay_pass.mshr = replay_index;
     replay_pass.waiter = replay_waiter;
     replay_pass.first = replay_first;
@@ -296,9 +277,9 @@ module rvm_l1_pipe
     shared_pass = '0;
     shared_pass.kind = PASS_SHARED;
     shared_pass.rmw = shared_rmw;
-    shared_pass.prt = shared_prt;
-    shared_pass.warp = shared_warp;
-    shared_pass.lanes = shared_served;
+    shared_pass.req.prt = shared_prt;
+    shared_pass.req.warp = shared_warp;
+    shared_pass.req.lanes = shared_served;
     shared_pass.last = shared_last;
   end
 
@@ -373,9 +354,6 @@ module rvm_l1_pipe
     else if (admit_shared) next_pass = shared_pass;
   end
 
-  assign next_data = admit_lreq ? lreq.data[RVM_LINE_BITS-1:0] : '0;
-  assign next_mask = admit_lreq ? lreq.byte_mask : '0;
-
   // stage registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -389,12 +367,6 @@ module rvm_l1_pipe
       h_pass <= '0;
       d_pass <= '0;
       r_pass <= '0;
-      t_data <= '0;
-      t_mask <= '0;
-      c_data <= '0;
-      c_mask <= '0;
-      h_data <= '0;
-      h_mask <= '0;
       d_data <= '0;
       r_data <= '0;
       d_hit <= 1'b0;
@@ -411,18 +383,12 @@ module rvm_l1_pipe
       r_valid <= d_valid;
       if (admit) begin
         t_pass <= next_pass;
-        t_data <= next_data;
-        t_mask <= next_mask;
       end
       if (t_valid) begin
         c_pass <= t_pass;
-        c_data <= t_data;
-        c_mask <= t_mask;
       end
       if (c_valid) begin
         h_pass <= c_pass;
-        h_data <= c_data;
-        h_mask <= c_mask;
       end
       if (h_valid) begin
         d_pass <= h_out;
@@ -447,7 +413,7 @@ module rvm_l1_pipe
   assign mshr_read_valid = c_valid && c_pass.kind == PASS_FILL;
   assign mshr_read_index = c_pass.mshr;
   assign mshr_read_waiter = c_pass.waiter;
-  assign mshr_early_line = c_pass.line;
+  assign mshr_early_line = c_pass.req.line;
 
   rvm_l1_tags #(
       .CFG(CFG)
@@ -457,9 +423,9 @@ module rvm_l1_pipe
       .carve_ways      (carve_ways),
       .invalidate      (invalidate),
       .read_valid      (tags_used),
-      .read_set        (t_pass.line[SetW-1:0]),
+      .read_set        (t_pass.req.line[SetW-1:0]),
       .compare_valid   (c_valid && c_pass.kind != PASS_SHARED),
-      .compare_line    (c_pass.line),
+      .compare_line    (c_pass.req.line),
       .tag_equal       (way_tag_equal),
       .tag_error       (way_tag_error),
       .set             (h_set),
@@ -484,8 +450,6 @@ module rvm_l1_pipe
       .carve_ways         (carve_ways),
       .h_valid            (h_valid),
       .h_pass             (h_pass),
-      .h_data             (h_data),
-      .h_mask             (h_mask),
       .shared_plan        (shared_plan),
       .way_tag_equal      (way_tag_equal),
       .way_tag_error      (way_tag_error),
@@ -541,8 +505,8 @@ module rvm_l1_pipe
   // while a failed load waits for its refetch, is held until that refetch has left, so the refetch
   // reads the line as it was before the write. Every later flit stays behind the held one.
   assign guarded = (h_pass.kind == PASS_STORE || h_pass.kind == PASS_ATOMIC)
-      && ((d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.line == h_pass.line)
-          || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.line == h_pass.line)
+      && ((d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.req.line == h_pass.req.line)
+          || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.req.line == h_pass.req.line)
           || refetch_owed);
   assign refetch = h_pass.kind == PASS_LOAD && h_pass.retry;
 
@@ -582,8 +546,8 @@ module rvm_l1_pipe
   assign send_byte_mask = send_flit.byte_mask;
   assign send_data = send_flit.data;
 
-  assign h_set = h_pass.line[SetW-1:0];
-  assign h_tag = h_pass.line[RVM_LINE_W-1:SetW];
+  assign h_set = h_pass.req.line[SetW-1:0];
+  assign h_tag = h_pass.req.line[RVM_LINE_W-1:SetW];
 
   // d and r: banks, beats and parity records
   rvm_l1_access #(
@@ -653,13 +617,13 @@ module rvm_l1_pipe
       .pass_served     (shared_served),
       .pass_last       (shared_last),
       .pass_rmw        (shared_rmw),
-      .plan_served     (h_pass.lanes),
+      .plan_served     (h_pass.req.lanes),
       .plan_enable     (shared_enable),
       .plan_row        (shared_row),
       .plan_data       (shared_write_data),
       .plan_byte_enable(shared_byte_enable),
       .gather_valid    (r_valid && r_pass.kind == PASS_SHARED),
-      .gather_served   (r_pass.lanes),
+      .gather_served   (r_pass.req.lanes),
       .gather_data     (bank_read_data),
       .gather_error    (bank_read_error),
       .result_data     (shared_data),
@@ -677,9 +641,13 @@ module rvm_l1_pipe
   end
 
   // retry of a hit that read a bad word
+  // a retry is a load, so it leaves its request's data behind
   always_comb begin
     retry_pass = r_pass;
     retry_pass.retry = 1'b1;
+    retry_pass.req.byte_mask = '0;
+    retry_pass.req.shared_offset = '0;
+    retry_pass.req.data = '0;
   end
 
   rvm_fifo #(
@@ -731,8 +699,8 @@ module rvm_l1_pipe
     end
   end
   assert property (@(posedge clk) disable iff (!rst_n)
-                   retry_push |-> !(direct_write && decided.line == r_pass.line)
-                                  && !(last_direct_write && last_direct_line == r_pass.line))
+                   retry_push |-> !(direct_write && decided.line == r_pass.req.line)
+                                  && !(last_direct_write && last_direct_line == r_pass.req.line))
   else $error("rvm_l1_pipe: a write of a line passed the parity refetch of an older load");
 `endif
 

@@ -43,26 +43,15 @@ package rvm_l1_pipe_pkg;
     localparam int unsigned RowW = $clog2(CFG.l1_ways * CFG.l1_sets);
 
     typedef struct packed {
-      rvm_l1_pass_e         kind;
-      logic                 retry;
-      logic                 rmw;
-      logic [RVM_PRT_W-1:0] prt;
-      rvm_warp_t            warp;
-      rvm_size_e            size;
-      rvm_scope_e           scope;
-      rvm_policy_e          policy;
-      logic                 sys_shared;
-      rvm_amo_e             amo;
-      rvm_lane_mask_t       lanes;
-      rvm_line_t            line;
-      rvm_sector_mask_t     sectors;
-      logic [1:0][4:0]      amo_lane;
-      logic [1:0]           amo_valid;
-      logic [1:0][2:0]      amo_word;
-      logic [IndexW-1:0]    mshr;
-      logic [WaiterW-1:0]   waiter;
-      logic                 first;
-      logic                 last;
+      rvm_l1_pass_e       kind;
+      logic               retry;
+      logic               rmw;
+      logic [1:0][2:0]    amo_word;
+      logic [IndexW-1:0]  mshr;
+      logic [WaiterW-1:0] waiter;
+      logic               first;
+      logic               last;
+      rvm_l1_lreq_t       req;
     } pass_t;
 
     typedef struct packed {

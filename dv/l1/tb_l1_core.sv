@@ -537,9 +537,9 @@ module tb_l1_core;
         u_pipe.u_tags.row[int'(u_pipe.tag_write_way)*(TagW+1)+:TagW], u_pipe.h_set
       };
       if (u_pipe.c_valid && u_pipe.c_pass.kind == rvm_l1_pipe_pkg::PASS_LOAD
-          && u_pipe.c_pass.line == evicted) behind_one++;
+          && u_pipe.c_pass.req.line == evicted) behind_one++;
       if (u_pipe.t_valid && u_pipe.t_pass.kind == rvm_l1_pipe_pkg::PASS_LOAD
-          && u_pipe.t_pass.line == evicted) behind_two++;
+          && u_pipe.t_pass.req.line == evicted) behind_two++;
     end
   end
   int hits_before, misses_before;
