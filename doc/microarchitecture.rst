@@ -93,23 +93,25 @@ Parity refetch
    A load hit learns of a data parity error only in R. It is then queued for a
    retry, which enters at T like any pass, misses in H, invalidates the line
    and reads it from the L2 into an MSHR of its own that is closed from the
-   start. The refetch must reach the L2 ahead of every later write to the
-   line, yet a store or atomic may enter T in the cycle after the load and is
-   decided in H before the load is checked. Such a write is held. A store or
-   atomic decided while a load hit of its line is in D or R, or while a failed
-   load still waits for its refetch, goes into a hold queue in front of the
-   sender, and every later flit queues behind it. A held flit moves on once
-   the refetch of every load that failed up to one cycle after its decision
-   has gone to the sender, because a load in D is checked one cycle later.
-   The refetch itself goes straight to the sender, past the held flits. A
-   retry is admitted only when no held flit older than its load is left and
-   no other retry is between T and H, so a refetch never passes an older
-   write. The hold queue and the sender share the sender's entries in the
-   admission count. The refetch is not installed, because a held write has
-   already updated the resident line and the refetch reads the line from
-   before it. No new line request is admitted while a retry waits, and a
-   retry that waits for a free MSHR lets completed MSHRs replay, because only
-   a replay frees one.
+   start. The refetch must reach the L2 ahead of every later write to the line,
+   yet a store or atomic may enter T in the cycle after the load and is decided
+   in H before the load is checked. Such a write is held. A store or atomic
+   decided while a load hit of its line is in D or R, or while a failed load
+   still waits for its refetch, goes into a hold queue in front of the sender,
+   and every later flit queues behind it. A held flit moves on once the refetch
+   of every load that failed up to one cycle after its decision has gone to the
+   sender, because a load in D is checked one cycle later. The refetch itself
+   goes straight to the sender, past the held flits. A retry is admitted only
+   when no held flit older than its load is left and no other retry is between
+   T and H, so a refetch never passes an older write. Line requests are
+   admitted against the four entries of the sender and the hold queue together.
+   The sender has a fifth entry that only a retry may count on, because the
+   flits held behind a failed load can fill the other four, and they move on
+   only after its refetch. The refetch is not installed, because a held write
+   has already updated the resident line and the refetch reads the line from
+   before it. No new line request is admitted while a retry waits, and a retry
+   that waits for a free MSHR lets completed MSHRs replay, because only a
+   replay frees one.
 
 Counting
    The per-warp write counter is incremented when the coalescer emits a write

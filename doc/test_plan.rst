@@ -466,6 +466,11 @@ Corner cases
        stores
      - ``test-l1`` test 18
      - none
+   * - four to six stores of the same warp right behind a load that fails
+       its parity check, so the held stores fill the hold queue before the
+       refetch passes them
+     - ``test-l1`` test 19
+     - none
    * - a parity retry while every L1 MSHR is busy
      - ``test-l1`` test 14
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``

@@ -56,7 +56,7 @@ module rvm_l1
   localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
   localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
   localparam int unsigned SendDepth = 4;
-  localparam int unsigned SendFreeW = $clog2(SendDepth + 1);
+  localparam int unsigned SendFreeW = $clog2(SendDepth + 2);
   localparam int unsigned ErrDepth = 4;
 
   // modes and scope state
@@ -400,7 +400,7 @@ module rvm_l1
 
   rvm_l1_sender #(
       .CFG  (CFG),
-      .DEPTH(SendDepth)
+      .DEPTH(SendDepth + 1)
   ) u_sender (
       .clk            (clk),
       .rst_n          (rst_n),

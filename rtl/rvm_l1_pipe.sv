@@ -7,7 +7,7 @@ module rvm_l1_pipe
     localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
     localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters),
     localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1),
-    localparam int unsigned SendFreeW = $clog2(SEND_DEPTH + 1)
+    localparam int unsigned SendFreeW = $clog2(SEND_DEPTH + 2)
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -129,6 +129,8 @@ module rvm_l1_pipe
   logic                                                  slot_free;
   logic                                                  mshr_room;
   logic                                                  send_room;
+  logic                                                  refetch_room;
+  logic             [    SendFreeW-1:0]                  send_budget;
   logic             [        FreeW-1:0]                  loads_ahead;
   logic             [    SendFreeW-1:0]                  pushes_ahead;
   logic             [   BeatCountW-1:0]                  beats_ahead;
@@ -303,7 +305,12 @@ module rvm_l1_pipe
       h_valid, h_pass.kind
   ));
   assign mshr_room = mshr_free_count > loads_ahead;
-  assign send_room = send_free - hold_count > pushes_ahead;
+
+  // the sender has one entry more than the count of line requests uses. A refetch may take it, so
+  // it can pass held flits even when they fill the count, as it must for them to move on.
+  assign send_budget = send_free - SendFreeW'(hold_count);
+  assign send_room = send_budget > pushes_ahead + 1'b1;
+  assign refetch_room = send_budget > pushes_ahead;
 
   // a read-modify-write pass writes its banks in the cycle after R, so the two slots behind it
   // stay empty. Shared passes wait for the zeroing sweep of the shared rows, and while one waits
@@ -326,7 +333,7 @@ module rvm_l1_pipe
     admit_replay = 1'b0;
     admit_shared = 1'b0;
     admit_lreq   = 1'b0;
-    if (slot_free && retry_valid && mshr_room && send_room && refetch_clear && !retry_ahead) begin
+    if (slot_free && retry_valid && mshr_room && refetch_room && refetch_clear && !retry_ahead) begin
       admit_retry = 1'b1;
     end else if (room) begin
       if (replay_valid) begin

@@ -7,7 +7,7 @@ module tb_l1_core;
   localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
   localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
   localparam int unsigned SendDepth = 4;
-  localparam int unsigned SendFreeW = $clog2(SendDepth + 1);
+  localparam int unsigned SendFreeW = $clog2(SendDepth + 2);
 
   logic clk = 0;
   logic rst_n = 0;
@@ -500,9 +500,10 @@ module tb_l1_core;
       installs += int'(u_pipe.u_decide.install);
     end
   end
-  int held_flits, refetches_past_held;
+  int held_flits, refetches_past_held, hold_full_owed;
   always @(posedge clk) begin
     if (rst_n) begin
+      hold_full_owed += int'(u_pipe.u_hold.fill == SendDepth && u_pipe.refetch_owed);
       held_flits += int'(u_pipe.u_hold.push);
       refetches_past_held += int'(u_pipe.u_hold.refetch && u_pipe.u_hold.fill != 0);
     end
@@ -999,6 +1000,32 @@ module tb_l1_core;
         $display("ERROR test 18: no store was held behind a load, or no refetch passed a held store");
         errors++;
       end
+    end
+
+    $display("test 19: four stores of the same warp right behind a load that fails its parity check");
+    for (int round = 0; round < 8; round++) begin
+      automatic logic [32:0] line = 33'h5100 + 33'(round);
+      automatic int retries_before = retries;
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      wait_idle();
+      flip_line_word(line);
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
+      for (int i = 0; i < 4 + round % 3; i++) begin
+        automatic logic [127:0] mask = '0;
+        mask[20+4*(i%3)+:4] = 4'hf;
+        if (round >= 4) mask[64+4*i+:4] = 4'hf;
+        do_store_mask(line, mask, table_[last_prt].req.warp);
+      end
+      wait_idle();
+      if (retries != retries_before + 1) begin
+        $display("ERROR test 19 round %0d: %0d parity retries, expected 1", round, retries - retries_before);
+        errors++;
+      end
+    end
+    $display("%0d cycles with every hold entry waiting for a refetch", hold_full_owed);
+    if (hold_full_owed == 0) begin
+      $display("ERROR test 19: the held flits never filled the hold queue");
+      errors++;
     end
 
     if (parity_events != l1_parity_records + shm_parity_records + dropped_records) begin

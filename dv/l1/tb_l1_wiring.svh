@@ -222,7 +222,7 @@
 
   rvm_l1_sender #(
       .CFG  (CFG),
-      .DEPTH(SendDepth)
+      .DEPTH(SendDepth + 1)
   ) u_sender (
       .clk            (clk),
       .rst_n          (rst_n),
