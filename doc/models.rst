@@ -108,9 +108,10 @@ local store or atomic that passed H, raised to the L2 value when an acquire
 passes H. Every load hit and every waiter answered by a fill is checked
 against it, as is the resident copy. A release that completes while a write
 of its warp is still inside the L1 is an error. Cover properties confirm that
-fills arrive for MSHRs closed by a write and for MSHRs of an older epoch, and
-that H uses a forwarded valid bit that differs from its T-stage read, and
-that C compares with a tag written after its T-stage read.
+fills arrive for MSHRs closed by a write and for MSHRs of an older epoch,
+that a sealed MSHR and the newer MSHR that replaced it wait for the line
+together, that H uses a forwarded valid bit that differs from its T-stage
+read, and that C compares with a tag written after its T-stage read.
 
 Results
 -------
@@ -130,9 +131,9 @@ Results
      - 1 s
      - no error, no deadlock
    * - pipeline model
-     - 10,631,526
-     - 34,569,101
-     - 106 s
+     - 10,652,902
+     - 34,620,615
+     - 173 s
      - no error, no deadlock
 
 Times are those the verifiers report, on eight threads of a machine shared

@@ -46,7 +46,7 @@ module rvm_l1_hold #(
 
   // a held flit waits for the refetch of every load hit that failed up to one cycle after its push,
   // because a guarding load in D is checked one cycle later; all other flits follow it in order
-  assign refetch = in_valid && in_refetch;
+  assign refetch = in_refetch;
   assign push = in_valid && !in_refetch && (fill != '0 || in_guarded);
   assign direct = in_valid && (in_refetch || (fill == '0 && !in_guarded));
   assign pop = fill != '0 && wait_count[head] == '0 && !(fresh && fresh_index == head) && !refetch;
@@ -105,6 +105,8 @@ module rvm_l1_hold #(
   else $error("rvm_l1_hold: two flits toward the sender");
   assert property (@(posedge clk) disable iff (!rst_n) refetch |-> fill == '0 || wait_count[head] != '0)
   else $error("rvm_l1_hold: refetch passed an older held flit");
+  assert property (@(posedge clk) disable iff (!rst_n) in_refetch |-> in_valid)
+  else $error("rvm_l1_hold: refetch without a flit");
   assert property (@(posedge clk) disable iff (!rst_n) refetch |-> owed_count != '0)
   else $error("rvm_l1_hold: refetch without a failure");
   assert property (@(posedge clk) disable iff (!rst_n) owed_count != '1)

@@ -515,7 +515,7 @@ module rvm_l1_pipe
       && ((d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.req.line == h_pass.req.line)
           || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.req.line == h_pass.req.line)
           || refetch_owed);
-  assign refetch = h_pass.kind == PASS_LOAD && h_pass.retry;
+  assign refetch = h_valid && h_pass.kind == PASS_LOAD && h_pass.retry;
 
   rvm_l1_hold #(
       .T    (rvm_l1_send_t),
