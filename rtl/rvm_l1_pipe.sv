@@ -114,6 +114,7 @@ module rvm_l1_pipe
   // constant at seven
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
+  localparam int unsigned HoldCountW = $clog2(SEND_DEPTH + 1);
 
   typedef rvm_l1_pipe_types#(CFG)::pass_t pass_t;
   typedef rvm_l1_pipe_types#(CFG)::plan_t plan_t;
@@ -148,7 +149,7 @@ module rvm_l1_pipe
   logic                                                  guarded;
   logic                                                  refetch;
   rvm_l1_send_t                                          send_flit;
-  logic             [    SendFreeW-1:0]                  hold_count;
+  logic             [   HoldCountW-1:0]                  hold_count;
   logic                                                  refetch_owed;
   logic                                                  refetch_clear;
   logic                                                  retry_ahead;
