@@ -60,156 +60,140 @@ module rvm_l1
   localparam int unsigned ErrDepth = 4;
 
   // modes and scope state
-  logic             [                   2:0]      carve_ways;
-  rvm_addr_t                                      aperture_base;
-  rvm_addr_t                                      aperture_limit;
-  logic                                           hold;
-  logic                                           port_hold;
-  logic                                           writes_idle;
-  logic             [     CFG.num_warps-1:0]      fence_open;
-  logic                                           invalidate;
-  logic                                           l1_idle;
+  logic                          [                   2:0] carve_ways;
+  rvm_addr_t                                              aperture_base;
+  rvm_addr_t                                              aperture_limit;
+  logic                                                   hold;
+  logic                                                   port_hold;
+  logic                                                   writes_idle;
+  logic                          [     CFG.num_warps-1:0] fence_open;
+  logic                                                   invalidate;
+  logic                                                   l1_idle;
 
   // coalescer outputs
-  logic                                           coalescer_req_ready;
-  logic                                           coalescer_idle;
-  logic                                           prt_alloc_valid;
-  logic                                           prt_alloc_ready;
-  logic             [         RVM_PRT_W-1:0]      prt_alloc_index;
-  rvm_prt_entry_t                                 prt_alloc_entry;
-  logic                                           prt_line_valid;
-  logic             [         RVM_PRT_W-1:0]      prt_line_index;
-  logic                                           prt_line_last;
-  logic                                           err_beat_valid;
-  logic                                           err_beat_ready;
-  rvm_l1_beat_t                                   err_beat;
-  logic                                           lreq_valid;
-  logic                                           lreq_ready;
-  rvm_l1_lreq_t                                   lreq;
-  logic                                           count_valid;
-  rvm_warp_t                                      count_warp;
-  logic             [                   5:0]      count_writes;
-  logic                                           count_read;
-  logic                                           fence_valid;
-  rvm_warp_t                                      fence_warp;
-  rvm_scope_e                                     fence_scope;
-  rvm_sem_e                                       fence_sem;
-  logic             [     CFG.num_warps-1:0]      unsent;
-  logic                                           coalescer_err_valid;
-  logic                                           coalescer_err_ready;
-  rvm_err_rec_t                                   coalescer_err;
+  logic                                                   coalescer_req_ready;
+  logic                                                   coalescer_idle;
+  logic                                                   prt_alloc_valid;
+  logic                                                   prt_alloc_ready;
+  logic                          [         RVM_PRT_W-1:0] prt_alloc_index;
+  rvm_prt_entry_t                                         prt_alloc_entry;
+  logic                                                   prt_line_valid;
+  logic                          [         RVM_PRT_W-1:0] prt_line_index;
+  logic                                                   prt_line_last;
+  logic                                                   err_beat_valid;
+  logic                                                   err_beat_ready;
+  rvm_l1_beat_t                                           err_beat;
+  logic                                                   lreq_valid;
+  logic                                                   lreq_ready;
+  rvm_l1_lreq_t                                           lreq;
+  logic                                                   count_valid;
+  rvm_warp_t                                              count_warp;
+  logic                          [                   5:0] count_writes;
+  logic                                                   count_read;
+  logic                                                   fence_valid;
+  rvm_warp_t                                              fence_warp;
+  rvm_scope_e                                             fence_scope;
+  rvm_sem_e                                               fence_sem;
+  logic                          [     CFG.num_warps-1:0] unsent;
+  logic                                                   coalescer_err_valid;
+  logic                                                   coalescer_err_ready;
+  rvm_err_rec_t                                           coalescer_err;
 
   // response assembly
-  logic                                           beat_valid;
-  logic                                           beat_ready;
-  rvm_l1_beat_t                                   beat;
-  logic             [     CFG.num_warps-1:0]      fence_done;
-  logic             [     CFG.num_warps-1:0]      fence_error;
-  logic             [     CFG.num_warps-1:0]      fence_taken;
-  logic                                           read_done_valid;
-  rvm_warp_t                                      read_done_warp;
-  logic                                           rsp_idle;
+  logic                                                   beat_valid;
+  logic                                                   beat_ready;
+  rvm_l1_beat_t                                           beat;
+  logic                          [     CFG.num_warps-1:0] fence_done;
+  logic                          [     CFG.num_warps-1:0] fence_error;
+  logic                          [     CFG.num_warps-1:0] fence_taken;
+  logic                                                   read_done_valid;
+  rvm_warp_t                                              read_done_warp;
+  logic                                                   rsp_idle;
 
   // pipeline and miss handling
-  logic                                           pipe_beat_valid;
-  logic                                           pipe_beat_ready;
-  rvm_l1_beat_t                                   pipe_beat;
-  rvm_line_t                                      mshr_early_line;
-  rvm_line_t                                      mshr_lookup_line;
-  logic                                           mshr_open_valid;
-  logic             [            IndexW-1:0]      mshr_open_index;
-  logic                                           mshr_open_full;
-  rvm_sector_mask_t                               mshr_open_sectors;
-  logic                                           mshr_free_valid;
-  logic             [            IndexW-1:0]      mshr_free_index;
-  logic             [             FreeW-1:0]      mshr_free_count;
-  logic                                           mshr_alloc;
-  rvm_sector_mask_t                               mshr_alloc_sectors;
-  logic                                           mshr_alloc_closed;
-  logic                                           mshr_alloc_stream;
-  logic                                           mshr_merge;
-  rvm_sector_mask_t                               mshr_merge_sectors;
-  logic             [         RVM_PRT_W-1:0]      mshr_waiter_prt;
-  rvm_lane_mask_t                                 mshr_waiter_lanes;
-  rvm_sector_mask_t                               mshr_waiter_sectors;
-  logic                                           mshr_close_line;
-  logic                                           mshr_seal_open;
-  logic                                           mshr_release;
-  logic             [            IndexW-1:0]      mshr_release_index;
-  logic             [            IndexW-1:0]      mshr_query_index;
-  logic                                           mshr_query_closed;
-  logic                                           mshr_query_stream;
-  rvm_sector_mask_t                               mshr_query_sectors;
-  rvm_sector_mask_t                               mshr_query_failed;
-  logic                                           replay_valid;
-  logic                                           replay_ready;
-  logic             [            IndexW-1:0]      replay_index;
-  rvm_line_t                                      replay_line;
-  logic             [           WaiterW-1:0]      replay_waiter;
-  logic                                           replay_first;
-  logic                                           replay_last;
-  logic                                           mshr_read_valid;
-  logic             [            IndexW-1:0]      mshr_read_index;
-  logic             [           WaiterW-1:0]      mshr_read_waiter;
-  logic             [     RVM_LINE_BITS-1:0]      mshr_read_line;
-  logic             [         RVM_PRT_W-1:0]      mshr_read_prt;
-  rvm_lane_mask_t                                 mshr_read_lanes;
-  rvm_sector_mask_t                               mshr_read_sectors;
-  logic                                           pipe_err_valid;
-  logic                                           pipe_err_ready;
-  rvm_err_rec_t                                   pipe_err;
-  logic                                           pipe_idle;
-  logic                                           mshr_idle;
+  logic                                                   pipe_beat_valid;
+  logic                                                   pipe_beat_ready;
+  rvm_l1_beat_t                                           pipe_beat;
+  rvm_line_t                                              mshr_early_line;
+  rvm_line_t                                              mshr_lookup_line;
+  logic                                                   mshr_open_valid;
+  logic                          [            IndexW-1:0] mshr_open_index;
+  logic                                                   mshr_open_full;
+  rvm_sector_mask_t                                       mshr_open_sectors;
+  logic                                                   mshr_free_valid;
+  logic                          [            IndexW-1:0] mshr_free_index;
+  logic                          [             FreeW-1:0] mshr_free_count;
+  logic                                                   mshr_alloc;
+  rvm_sector_mask_t                                       mshr_alloc_sectors;
+  logic                                                   mshr_alloc_closed;
+  logic                                                   mshr_alloc_stream;
+  logic                                                   mshr_merge;
+  rvm_sector_mask_t                                       mshr_merge_sectors;
+  logic                          [         RVM_PRT_W-1:0] mshr_waiter_prt;
+  rvm_lane_mask_t                                         mshr_waiter_lanes;
+  rvm_sector_mask_t                                       mshr_waiter_sectors;
+  logic                                                   mshr_close_line;
+  logic                                                   mshr_seal_open;
+  logic                                                   mshr_release;
+  logic                          [            IndexW-1:0] mshr_release_index;
+  logic                          [            IndexW-1:0] mshr_query_index;
+  logic                                                   mshr_query_closed;
+  logic                                                   mshr_query_stream;
+  rvm_sector_mask_t                                       mshr_query_sectors;
+  rvm_sector_mask_t                                       mshr_query_failed;
+  logic                                                   replay_valid;
+  logic                                                   replay_ready;
+  logic                          [            IndexW-1:0] replay_index;
+  rvm_line_t                                              replay_line;
+  logic                          [           WaiterW-1:0] replay_waiter;
+  logic                                                   replay_first;
+  logic                                                   replay_last;
+  logic                                                   mshr_read_valid;
+  logic                          [            IndexW-1:0] mshr_read_index;
+  logic                          [           WaiterW-1:0] mshr_read_waiter;
+  logic                          [     RVM_LINE_BITS-1:0] mshr_read_line;
+  logic                          [         RVM_PRT_W-1:0] mshr_read_prt;
+  rvm_lane_mask_t                                         mshr_read_lanes;
+  rvm_sector_mask_t                                       mshr_read_sectors;
+  logic                                                   pipe_err_valid;
+  logic                                                   pipe_err_ready;
+  rvm_err_rec_t                                           pipe_err;
+  logic                                                   pipe_idle;
+  logic                                                   mshr_idle;
 
   // sender
-  logic                                           send_valid;
-  logic             [         SendFreeW-1:0]      send_free;
-  rvm_req_kind_e                                  send_kind;
-  logic             [     RVM_FLIT_ID_W-1:0]      send_id;
-  rvm_sector_mask_t                               send_sectors;
-  rvm_line_t                                      send_line;
-  rvm_warp_t                                      send_warp;
-  rvm_scope_e                                     send_scope;
-  rvm_policy_e                                    send_policy;
-  logic                                           send_sys_shared;
-  rvm_amo_e                                       send_amo;
-  logic                                           send_wide;
-  logic             [                   1:0]      send_amo_valid;
-  logic             [                   1:0][2:0] send_amo_word;
-  logic             [                   1:0][4:0] send_amo_lane;
-  logic             [         RVM_PRT_W-1:0]      send_prt;
-  rvm_lane_mask_t                                 send_lanes;
-  logic             [    RVM_LINE_BYTES-1:0]      send_byte_mask;
-  logic             [     RVM_LINE_BITS-1:0]      send_data;
-  logic                                           sysinv_valid;
-  logic                                           sysinv_ready;
-  logic             [       RVM_SLICE_W-1:0]      sysinv_slice;
-  rvm_req_flit_t                                  flit;
-  logic                                           sender_idle;
+  logic                                                   send_valid;
+  logic                          [         SendFreeW-1:0] send_free;
+  rvm_l1_pipe_pkg::rvm_l1_send_t                          send_flit;
+  logic                                                   sysinv_valid;
+  logic                                                   sysinv_ready;
+  logic                          [       RVM_SLICE_W-1:0] sysinv_slice;
+  rvm_req_flit_t                                          flit;
+  logic                                                   sender_idle;
 
   // response ports
-  logic             [                   1:0]      fill_valid;
-  logic             [            IndexW-1:0]      fill_index          [2];
-  logic             [                   1:0]      fill_sector         [2];
-  logic             [                   1:0]      fill_error;
-  rvm_sector_data_t                               fill_data           [2];
-  logic             [                   1:0]      ack_valid;
-  rvm_warp_t                                      ack_warp            [2];
-  logic             [                   1:0]      ack_error;
-  logic             [                   1:0]      amo_rsp_valid;
-  logic             [             SlotW-1:0]      amo_rsp_slot        [2];
-  rvm_err_e                                       amo_rsp_status      [2];
-  logic             [                 127:0]      amo_rsp_data        [2];
-  rvm_warp_t                                      amo_rsp_warp        [2];
-  logic             [                   1:0]      sysinv_ack;
+  logic                          [                   1:0] fill_valid;
+  logic                          [            IndexW-1:0] fill_index          [2];
+  logic                          [                   1:0] fill_sector         [2];
+  logic                          [                   1:0] fill_error;
+  rvm_sector_data_t                                       fill_data           [2];
+  logic                          [                   1:0] ack_valid;
+  rvm_warp_t                                              ack_warp            [2];
+  logic                          [                   1:0] ack_error;
+  logic                          [                   1:0] amo_rsp_valid;
+  logic                          [             SlotW-1:0] amo_rsp_slot        [2];
+  rvm_err_e                                               amo_rsp_status      [2];
+  logic                          [                 127:0] amo_rsp_data        [2];
+  rvm_warp_t                                              amo_rsp_warp        [2];
+  logic                          [                   1:0] sysinv_ack;
 
   // error record merge
-  logic                                           err_push_valid;
-  logic                                           err_push_ready;
-  rvm_err_rec_t                                   err_push;
-  logic                                           err_turn;
-  logic                                           take_pipe_err;
-  logic             [$clog2(ErrDepth+1)-1:0]      err_count;
+  logic                                                   err_push_valid;
+  logic                                                   err_push_ready;
+  rvm_err_rec_t                                           err_push;
+  logic                                                   err_turn;
+  logic                                                   take_pipe_err;
+  logic                          [$clog2(ErrDepth+1)-1:0] err_count;
 
   rvm_coalescer #(
       .CFG     (CFG),
@@ -318,23 +302,7 @@ module rvm_l1
       .mshr_read_sectors  (mshr_read_sectors),
       .send_valid         (send_valid),
       .send_free          (send_free),
-      .send_kind          (send_kind),
-      .send_id            (send_id),
-      .send_sectors       (send_sectors),
-      .send_line          (send_line),
-      .send_warp          (send_warp),
-      .send_scope         (send_scope),
-      .send_policy        (send_policy),
-      .send_sys_shared    (send_sys_shared),
-      .send_amo           (send_amo),
-      .send_wide          (send_wide),
-      .send_amo_valid     (send_amo_valid),
-      .send_amo_word      (send_amo_word),
-      .send_amo_lane      (send_amo_lane),
-      .send_prt           (send_prt),
-      .send_lanes         (send_lanes),
-      .send_byte_mask     (send_byte_mask),
-      .send_data          (send_data),
+      .send_flit          (send_flit),
       .err_valid          (pipe_err_valid),
       .err_ready          (pipe_err_ready),
       .err                (pipe_err),
@@ -408,23 +376,7 @@ module rvm_l1
       .hash_select    (hash_select),
       .push_valid     (send_valid),
       .free_count     (send_free),
-      .push_kind      (send_kind),
-      .push_id        (send_id),
-      .push_sectors   (send_sectors),
-      .push_line      (send_line),
-      .push_warp      (send_warp),
-      .push_scope     (send_scope),
-      .push_policy    (send_policy),
-      .push_sys_shared(send_sys_shared),
-      .push_amo       (send_amo),
-      .push_wide      (send_wide),
-      .push_amo_valid (send_amo_valid),
-      .push_amo_word  (send_amo_word),
-      .push_amo_lane  (send_amo_lane),
-      .push_prt       (send_prt),
-      .push_lanes     (send_lanes),
-      .push_byte_mask (send_byte_mask),
-      .push_data      (send_data),
+      .push_flit      (send_flit),
       .sysinv_valid   (sysinv_valid),
       .sysinv_ready   (sysinv_ready),
       .sysinv_slice   (sysinv_slice),

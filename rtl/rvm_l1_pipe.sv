@@ -73,25 +73,9 @@ module rvm_l1_pipe
     input  rvm_sector_mask_t                     mshr_read_sectors,
 
     // request flits toward the sender
-    output logic                                       send_valid,
-    input  logic             [     SendFreeW-1:0]      send_free,
-    output rvm_req_kind_e                              send_kind,
-    output logic             [ RVM_FLIT_ID_W-1:0]      send_id,
-    output rvm_sector_mask_t                           send_sectors,
-    output rvm_line_t                                  send_line,
-    output rvm_warp_t                                  send_warp,
-    output rvm_scope_e                                 send_scope,
-    output rvm_policy_e                                send_policy,
-    output logic                                       send_sys_shared,
-    output rvm_amo_e                                   send_amo,
-    output logic                                       send_wide,
-    output logic             [               1:0]      send_amo_valid,
-    output logic             [               1:0][2:0] send_amo_word,
-    output logic             [               1:0][4:0] send_amo_lane,
-    output logic             [     RVM_PRT_W-1:0]      send_prt,
-    output rvm_lane_mask_t                             send_lanes,
-    output logic             [RVM_LINE_BYTES-1:0]      send_byte_mask,
-    output logic             [ RVM_LINE_BITS-1:0]      send_data,
+    output logic                         send_valid,
+    input  logic         [SendFreeW-1:0] send_free,
+    output rvm_l1_send_t                 send_flit,
 
     // parity records
     output logic         err_valid,
@@ -148,7 +132,6 @@ module rvm_l1_pipe
   rvm_l1_send_t                                          decided;
   logic                                                  guarded;
   logic                                                  refetch;
-  rvm_l1_send_t                                          send_flit;
   logic             [   HoldCountW-1:0]                  hold_count;
   logic                                                  refetch_owed;
   logic                                                  refetch_clear;
@@ -536,23 +519,6 @@ module rvm_l1_pipe
       .refetch_clear(refetch_clear)
   );
 
-  assign send_kind = send_flit.kind;
-  assign send_id = send_flit.id;
-  assign send_sectors = send_flit.sectors;
-  assign send_line = send_flit.line;
-  assign send_warp = send_flit.warp;
-  assign send_scope = send_flit.scope;
-  assign send_policy = send_flit.policy;
-  assign send_sys_shared = send_flit.sys_shared;
-  assign send_amo = send_flit.amo;
-  assign send_wide = send_flit.wide;
-  assign send_amo_valid = send_flit.amo_valid;
-  assign send_amo_word = send_flit.amo_word;
-  assign send_amo_lane = send_flit.amo_lane;
-  assign send_prt = send_flit.prt;
-  assign send_lanes = send_flit.lanes;
-  assign send_byte_mask = send_flit.byte_mask;
-  assign send_data = send_flit.data;
 
   assign h_set = h_pass.req.line[SetW-1:0];
   assign h_tag = h_pass.req.line[RVM_LINE_W-1:SetW];

@@ -12,25 +12,9 @@ module rvm_l1_sender
     input logic                hash_select,
 
     // flits decided in H
-    input  logic                                       push_valid,
-    output logic             [         FreeW-1:0]      free_count,
-    input  rvm_req_kind_e                              push_kind,
-    input  logic             [ RVM_FLIT_ID_W-1:0]      push_id,
-    input  rvm_sector_mask_t                           push_sectors,
-    input  rvm_line_t                                  push_line,
-    input  rvm_warp_t                                  push_warp,
-    input  rvm_scope_e                                 push_scope,
-    input  rvm_policy_e                                push_policy,
-    input  logic                                       push_sys_shared,
-    input  rvm_amo_e                                   push_amo,
-    input  logic                                       push_wide,
-    input  logic             [               1:0]      push_amo_valid,
-    input  logic             [               1:0][2:0] push_amo_word,
-    input  logic             [               1:0][4:0] push_amo_lane,
-    input  logic             [     RVM_PRT_W-1:0]      push_prt,
-    input  rvm_lane_mask_t                             push_lanes,
-    input  logic             [RVM_LINE_BYTES-1:0]      push_byte_mask,
-    input  logic             [ RVM_LINE_BITS-1:0]      push_data,
+    input  logic                                      push_valid,
+    output logic                          [FreeW-1:0] free_count,
+    input  rvm_l1_pipe_pkg::rvm_l1_send_t             push_flit,
 
     // system invalidates from the scope engine
     input  logic                   sysinv_valid,
@@ -66,32 +50,13 @@ module rvm_l1_sender
   localparam int unsigned SetBits = $clog2(CFG.l2_sets);
   localparam logic [RVM_FLIT_ID_W-1:0] SlotBase = RVM_FLIT_ID_W'(32);
 
-  typedef struct packed {
-    rvm_req_kind_e             kind;
-    logic [RVM_FLIT_ID_W-1:0]  id;
-    rvm_sector_mask_t          sectors;
-    rvm_line_t                 line;
-    rvm_warp_t                 warp;
-    rvm_scope_e                scope;
-    rvm_policy_e               policy;
-    logic                      sys_shared;
-    rvm_amo_e                  amo;
-    logic                      wide;
-    logic [1:0]                amo_valid;
-    logic [1:0][2:0]           amo_word;
-    logic [1:0][4:0]           amo_lane;
-    logic [RVM_PRT_W-1:0]      prt;
-    rvm_lane_mask_t            lanes;
-    logic [RVM_LINE_BYTES-1:0] byte_mask;
-    logic [RVM_LINE_BITS-1:0]  data;
-  } entry_t;
+  typedef rvm_l1_pipe_pkg::rvm_l1_send_t entry_t;
 
   typedef struct packed {
     logic [RVM_PRT_W-1:0] prt;
     rvm_lane_mask_t       lanes;
   } store_done_t;
 
-  entry_t                                                     push_entry;
   entry_t                                                     head;
   logic                                                       head_valid;
   logic                                                       head_pop;
@@ -143,26 +108,6 @@ module rvm_l1_sender
   logic             [          SlotW-1:0]                     returned_slot;
 
   // queue of flits decided in H
-  assign push_entry = '{
-          kind: push_kind,
-          id: push_id,
-          sectors: push_sectors,
-          line: push_line,
-          warp: push_warp,
-          scope: push_scope,
-          policy: push_policy,
-          sys_shared: push_sys_shared,
-          amo: push_amo,
-          wide: push_wide,
-          amo_valid: push_amo_valid,
-          amo_word: push_amo_word,
-          amo_lane: push_amo_lane,
-          prt: push_prt,
-          lanes: push_lanes,
-          byte_mask: push_byte_mask,
-          data: push_data
-      };
-
   rvm_fifo #(
       .T    (entry_t),
       .DEPTH(DEPTH)
@@ -171,7 +116,7 @@ module rvm_l1_sender
       .rst_n     (rst_n),
       .push_valid(push_valid),
       .push_ready(queue_ready),
-      .push_data (push_entry),
+      .push_data (push_flit),
       .pop_valid (head_valid),
       .pop_ready (head_pop),
       .pop_data  (head),

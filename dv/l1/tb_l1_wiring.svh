@@ -46,23 +46,7 @@
   // sender
   logic                     send_valid;
   logic [SendFreeW-1:0]     send_free;
-  rvm_req_kind_e            send_kind;
-  logic [RVM_FLIT_ID_W-1:0] send_id;
-  rvm_sector_mask_t         send_sectors;
-  rvm_line_t                send_line;
-  rvm_warp_t                send_warp;
-  rvm_scope_e               send_scope;
-  rvm_policy_e              send_policy;
-  logic                     send_sys_shared;
-  rvm_amo_e                 send_amo;
-  logic                     send_wide;
-  logic [1:0]               send_amo_valid;
-  logic [1:0][2:0]          send_amo_word;
-  logic [1:0][4:0]          send_amo_lane;
-  logic [RVM_PRT_W-1:0]     send_prt;
-  rvm_lane_mask_t           send_lanes;
-  logic [RVM_LINE_BYTES-1:0] send_byte_mask;
-  logic [RVM_LINE_BITS-1:0] send_data;
+  rvm_l1_pipe_pkg::rvm_l1_send_t send_flit;
   rvm_req_flit_t            flit;
 
   // response ports
@@ -140,23 +124,7 @@
       .mshr_read_sectors  (mshr_read_sectors),
       .send_valid         (send_valid),
       .send_free          (send_free),
-      .send_kind          (send_kind),
-      .send_id            (send_id),
-      .send_sectors       (send_sectors),
-      .send_line          (send_line),
-      .send_warp          (send_warp),
-      .send_scope         (send_scope),
-      .send_policy        (send_policy),
-      .send_sys_shared    (send_sys_shared),
-      .send_amo           (send_amo),
-      .send_wide          (send_wide),
-      .send_amo_valid     (send_amo_valid),
-      .send_amo_word      (send_amo_word),
-      .send_amo_lane      (send_amo_lane),
-      .send_prt           (send_prt),
-      .send_lanes         (send_lanes),
-      .send_byte_mask     (send_byte_mask),
-      .send_data          (send_data),
+      .send_flit          (send_flit),
       .err_valid          (err_valid),
       .err_ready          (err_ready),
       .err                (err),
@@ -230,23 +198,7 @@
       .hash_select    (hash_select),
       .push_valid     (send_valid),
       .free_count     (send_free),
-      .push_kind      (send_kind),
-      .push_id        (send_id),
-      .push_sectors   (send_sectors),
-      .push_line      (send_line),
-      .push_warp      (send_warp),
-      .push_scope     (send_scope),
-      .push_policy    (send_policy),
-      .push_sys_shared(send_sys_shared),
-      .push_amo       (send_amo),
-      .push_wide      (send_wide),
-      .push_amo_valid (send_amo_valid),
-      .push_amo_word  (send_amo_word),
-      .push_amo_lane  (send_amo_lane),
-      .push_prt       (send_prt),
-      .push_lanes     (send_lanes),
-      .push_byte_mask (send_byte_mask),
-      .push_data      (send_data),
+      .push_flit      (send_flit),
       .sysinv_valid   (sysinv_valid),
       .sysinv_ready   (sysinv_ready),
       .sysinv_slice   (sysinv_slice),
