@@ -461,14 +461,15 @@ Corner cases
      - ``test-l1`` test 13, ``l1_parity``
      - none
    * - a store of the same warp in the cycle after each load of its line,
-       256 pairs at no more than three cycles a pair, then again with a
+       256 pairs at no more than three cycles a pair (two are measured), then again with a
        parity error under every fourth line so that refetches pass held
        stores
      - ``test-l1`` test 18
      - none
-   * - four to six stores of the same warp right behind a load that fails
-       its parity check, so the held stores fill the hold queue before the
-       refetch passes them
+   * - twelve stores to another line while credits are slow, then four to
+       six stores of the same warp right behind a load that fails its parity
+       check, so that held and waiting flits fill the flit count while the
+       refetch is owed
      - ``test-l1`` test 19
      - none
    * - a parity retry while every L1 MSHR is busy

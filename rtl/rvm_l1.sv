@@ -55,7 +55,7 @@ module rvm_l1
   localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters);
   localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
   localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
-  localparam int unsigned SendDepth = 4;
+  localparam int unsigned SendDepth = 6;
   localparam int unsigned SendFreeW = $clog2(SendDepth + 2);
   localparam int unsigned ErrDepth = 4;
 

@@ -6,7 +6,7 @@ module tb_l1_core;
   localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters);
   localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
   localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
-  localparam int unsigned SendDepth = 4;
+  localparam int unsigned SendDepth = 6;
   localparam int unsigned SendFreeW = $clog2(SendDepth + 2);
 
   logic clk = 0;
@@ -503,7 +503,8 @@ module tb_l1_core;
   int held_flits, refetches_past_held, hold_full_owed;
   always @(posedge clk) begin
     if (rst_n) begin
-      hold_full_owed += int'(u_pipe.u_hold.fill == SendDepth && u_pipe.refetch_owed);
+      hold_full_owed += int'(int'(u_pipe.u_hold.fill) + int'(u_sender.used) >= SendDepth
+                             && u_pipe.refetch_owed);
       held_flits += int'(u_pipe.u_hold.push);
       refetches_past_held += int'(u_pipe.u_hold.refetch && u_pipe.u_hold.fill != 0);
     end
@@ -1002,13 +1003,18 @@ module tb_l1_core;
       end
     end
 
-    $display("test 19: four stores of the same warp right behind a load that fails its parity check");
+    $display("test 19: stores of the same warp right behind a load that fails its parity check, slow credits");
     for (int round = 0; round < 8; round++) begin
       automatic logic [32:0] line = 33'h5100 + 33'(round);
       automatic int retries_before = retries;
       do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
       wait_idle();
       flip_line_word(line);
+      // slow credits keep older flits in the sender, so the held ones and they fill the count
+      credit_delay = round % 2 == 0 ? 30 : 0;
+      for (int i = 0; i < 12; i++) begin
+        do_store_mask(line + 33'h40, {4{32'h0000_000f << (4 * (i % 8))}}, table_[last_prt].req.warp);
+      end
       do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
       for (int i = 0; i < 4 + round % 3; i++) begin
         automatic logic [127:0] mask = '0;
@@ -1022,9 +1028,10 @@ module tb_l1_core;
         errors++;
       end
     end
-    $display("%0d cycles with every hold entry waiting for a refetch", hold_full_owed);
+    credit_delay = 0;
+    $display("%0d cycles with the flit count full while a refetch was owed", hold_full_owed);
     if (hold_full_owed == 0) begin
-      $display("ERROR test 19: the held flits never filled the hold queue");
+      $display("ERROR test 19: the flit count never filled while a refetch was owed");
       errors++;
     end
 
