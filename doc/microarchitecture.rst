@@ -104,14 +104,16 @@ Parity refetch
    goes straight to the sender, past the held flits. A retry is admitted only
    when no held flit older than its load is left and no other retry is between
    T and H, so a refetch never passes an older write. Line requests are
-   admitted against the four entries of the sender and the hold queue together.
-   The sender has a fifth entry that only a retry may count on, because the
-   flits held behind a failed load can fill the other four, and they move on
-   only after its refetch. The refetch is not installed, because a held write
-   has already updated the resident line and the refetch reads the line from
-   before it. No new line request is admitted while a retry waits, and a retry
-   that waits for a free MSHR lets completed MSHRs replay, because only a
-   replay frees one.
+   admitted against six entries, counted over the sender and the hold queue
+   together, so that a stream of loads, each followed by a store of its line,
+   keeps enough flits in flight while each store is held for two cycles. The
+   sender has a seventh entry that only a retry may count on, because the flits
+   held behind a failed load and the older flits that wait for credit can fill
+   the other six, and the held ones move on only after its refetch. The refetch
+   is not installed, because a held write has already updated the resident line
+   and the refetch reads the line from before it. No new line request is
+   admitted while a retry waits, and a retry that waits for a free MSHR lets
+   completed MSHRs replay, because only a replay frees one.
 
 Counting
    The per-warp write counter is incremented when the coalescer emits a write
