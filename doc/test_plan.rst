@@ -461,7 +461,7 @@ Corner cases
      - ``test-l1`` test 13, ``l1_parity``
      - none
    * - a store of the same warp in the cycle after each load of its line,
-       256 pairs at no more than three cycles a pair (two are measured), then again with a
+       256 pairs at no more than 2.5 cycles a pair, then again with a
        parity error under every fourth line so that refetches pass held
        stores
      - ``test-l1`` test 18

@@ -990,8 +990,8 @@ module tb_l1_core;
       end
       $display("load and store pairs, round %0d: %0d pairs admitted in %0d cycles", round, pairs,
                cycle - start);
-      if (round == 0 && cycle - start > 3 * pairs) begin
-        $display("ERROR test 18: %0d cycles for %0d pairs, more than three a pair", cycle - start, pairs);
+      if (round == 0 && 2 * (cycle - start) > 5 * pairs) begin
+        $display("ERROR test 18: %0d cycles for %0d pairs, more than 2.5 a pair", cycle - start, pairs);
         errors++;
       end
       wait_idle();
