@@ -627,14 +627,19 @@ input delay.
      - 3,488
      - ``u_issue/t_set[1]`` to ``u_wbuf/state[47]``
    * - ``rvm_l1``
-     - 851,761
-     - 165,844
+     - 1,039,073
+     - 195,442
      - 144
-     - 325
-     - 2,436
-     - ``u_coalescer/b_remaining[4]`` to ``u_rsp/count[165]``
+     - 400
+     - 2,366
+     - ``u_coalescer/b_remaining[2]`` to ``u_rsp/count[265]``
 
-The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
+The area includes the macros. ``rvm_l1`` meets the clock. Its figures were
+taken with a hold queue of four entries and a sender of five, before both grew
+to six and seven. The L1 grew by 187,312 cells over the previous figures,
+mostly in the retry queue (97,419 cells). That queue holds the whole pass,
+which carries the line request with its data, and because the hierarchy is
+kept the data bits that a retry clears are not removed from it. ``rvm_l2_slice`` and
 ``rvm_xbar`` do not, and their failing paths are the following:
 
 .. list-table:: Failing paths of ``make synth``
