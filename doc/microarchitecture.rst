@@ -636,10 +636,11 @@ input delay.
 
 The area includes the macros. ``rvm_l1`` meets the clock. Its figures were
 taken with a hold queue of four entries and a sender of five, before both grew
-to six and seven. The L1 grew by 187,312 cells over the previous figures,
-mostly in the retry queue (97,419 cells). That queue holds the whole pass,
-which carries the line request with its data, and because the hierarchy is
-kept the data bits that a retry clears are not removed from it. ``rvm_l2_slice`` and
+to six and seven. The L1 grew by 187,312 cells over the previous figures. Of
+the new count the retry queue takes 97,419 cells and the hold queue 25,351.
+The retry queue holds the whole pass, which carries the line request with its
+data, and because the hierarchy is kept the data bits that a retry clears are
+not removed from it. ``rvm_l2_slice`` and
 ``rvm_xbar`` do not, and their failing paths are the following:
 
 .. list-table:: Failing paths of ``make synth``
