@@ -19,13 +19,20 @@ Stages
 
 Misses
    An L1 MSHR is open when it carries no no-install mark and its epoch equals
-   the L1 epoch. Only an open MSHR takes new waiters and only an open MSHR
-   installs its line. A closed MSHR still answers its own waiters from the
-   fill buffer. A line can therefore have one open and several closed MSHRs.
-   An MSHR takes up to eight waiters per sector, so its waiter list, kept in
-   RAM and replayed in arrival order, holds up to 32. A load that would be the
-   ninth waiter of any of its sectors closes the open MSHR and allocates a new
-   one, because H cannot stall.
+   the L1 epoch. Only an open MSHR installs its line, and only an open MSHR
+   that is not sealed takes new waiters. A closed MSHR still answers its own
+   waiters from the fill buffer. An MSHR takes up to eight waiters per
+   sector, so its waiter list, kept in RAM and replayed in arrival order,
+   holds up to 32. A load that would be the ninth waiter of any of its
+   sectors seals the open MSHR and allocates a new open one, because H cannot
+   stall. Later loads join the new MSHR. A line therefore has at most one open
+   MSHR that takes waiters, and it can have sealed MSHRs that still install
+   and closed ones that do not.
+
+   The fill of a sealed MSHR can install after the newer fill of the MSHR
+   that replaced it, and so put back an older copy. Only racy loads can see
+   that, because a store or atomic of the L1 closes every MSHR of its line and
+   an acquire closes every MSHR by the epoch.
 
 Stores and atomics
    A store or atomic marks every MSHR of its line no-install, because their
@@ -85,12 +92,28 @@ Install
 Parity refetch
    A load hit learns of a data parity error only in R. It is then queued for a
    retry, which enters at T like any pass, misses in H, invalidates the line
-   and reads it from the L2. Stores and atomics are not admitted while a load
-   of their line is between T and H, or a load hit of their line is in D or R,
-   and no new line request is admitted while a retry waits,
-   so the refetch reaches the L2 ahead of every later write to the line. A
-   retry that waits for a free MSHR lets completed MSHRs replay, because only
-   a replay frees one.
+   and reads it from the L2 into an MSHR of its own that is closed from the
+   start. The refetch must reach the L2 ahead of every later write to the line,
+   yet a store or atomic may enter T in the cycle after the load and is decided
+   in H before the load is checked. Such a write is held. A store or atomic
+   decided while a load hit of its line is in D or R, or while a failed load
+   still waits for its refetch, goes into a hold queue in front of the sender,
+   and every later flit queues behind it. A held flit moves on once the refetch
+   of every load that failed up to one cycle after its decision has gone to the
+   sender, because a load in D is checked one cycle later. The refetch itself
+   goes straight to the sender, past the held flits. A retry is admitted only
+   when no held flit older than its load is left and no other retry is between
+   T and H, so a refetch never passes an older write. Line requests are
+   admitted against six entries, counted over the sender and the hold queue
+   together, so that a stream of loads, each followed by a store of its line,
+   keeps enough flits in flight while each store is held for two cycles. The
+   sender has a seventh entry that only a retry may count on, because the flits
+   held behind a failed load and the older flits that wait for credit can fill
+   the other six, and the held ones move on only after its refetch. The refetch
+   is not installed, because a held write has already updated the resident line
+   and the refetch reads the line from before it. No new line request is
+   admitted while a retry waits, and a retry that waits for a free MSHR lets
+   completed MSHRs replay, because only a replay frees one.
 
 Counting
    The per-warp write counter is incremented when the coalescer emits a write
@@ -655,14 +678,20 @@ input delay.
      - 2,894
      - ``u_mshr/pick_index[0]`` to the read enable of ``u_mshr/u_merge``
    * - ``rvm_l1``
-     - 851,761
-     - 165,844
+     - 1,039,073
+     - 195,442
      - 144
-     - 325
-     - 2,436
-     - ``u_coalescer/b_remaining[4]`` to ``u_rsp/count[165]``
+     - 400
+     - 2,366
+     - ``u_coalescer/b_remaining[2]`` to ``u_rsp/count[265]``
 
-The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
+The area includes the macros. ``rvm_l1`` meets the clock. Its figures were
+taken with a hold queue of four entries and a sender of five, before both grew
+to six and seven. The L1 grew by 187,312 cells over the previous figures. Of
+the new count the retry queue takes 97,419 cells and the hold queue 25,351.
+The retry queue holds the whole pass, which carries the line request with its
+data, and because the hierarchy is kept the data bits that a retry clears are
+not removed from it. ``rvm_l2_slice`` and
 ``rvm_xbar`` do not, and their failing paths are the following:
 
 .. list-table:: Failing paths of ``make synth``

@@ -513,10 +513,24 @@ Corner cases
        five cycles by a store to the same word
      - ``test-l1`` test 13, ``l1_parity``
      - none
+   * - a store of the same warp in the cycle after each load of its line,
+       256 pairs at no more than 2.5 cycles a pair, then again with a
+       parity error under every fourth line so that refetches pass held
+       stores
+     - ``test-l1`` test 18
+     - none
+   * - twelve stores to another line while credits are slow, then four to
+       six stores of the same warp right behind a load that fails its parity
+       check, so that held and waiting flits fill the flit count while the
+       refetch is owed
+     - ``test-l1`` test 19
+     - none
    * - a parity retry while every L1 MSHR is busy
      - ``test-l1`` test 14
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``
-   * - eight waiters on each sector of one L1 miss, then a ninth on one sector
+   * - eight waiters on each sector of one L1 miss, then a ninth and a tenth
+       that share a new MSHR, and loads of every sector after the fills,
+       which must hit because the sealed MSHR installed its line
      - ``test-l1`` test 15
      - ``rvm_cover_l1_mshr.cov_l1_waiters_full``
    * - a load of a line one stage, and two stages, behind the install that

@@ -6,8 +6,8 @@ module tb_l1_core;
   localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters);
   localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
   localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
-  localparam int unsigned SendDepth = 4;
-  localparam int unsigned SendFreeW = $clog2(SendDepth + 1);
+  localparam int unsigned SendDepth = 6;
+  localparam int unsigned SendFreeW = $clog2(SendDepth + 2);
 
   logic clk = 0;
   logic rst_n = 0;
@@ -500,6 +500,15 @@ module tb_l1_core;
       installs += int'(u_pipe.u_decide.install);
     end
   end
+  int held_flits, refetches_past_held, hold_full_owed;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      hold_full_owed += int'(int'(u_pipe.u_hold.fill) + int'(u_sender.used) >= SendDepth
+                             && u_pipe.refetch_owed);
+      held_flits += int'(u_pipe.u_hold.push);
+      refetches_past_held += int'(u_pipe.u_hold.refetch && u_pipe.u_hold.fill != 0);
+    end
+  end
   int hit_cycles;
   int admitted_in_sweep, sweep_cycles;
 
@@ -530,9 +539,9 @@ module tb_l1_core;
         u_pipe.u_tags.row[int'(u_pipe.tag_write_way)*(TagW+1)+:TagW], u_pipe.h_set
       };
       if (u_pipe.c_valid && u_pipe.c_pass.kind == rvm_l1_pipe_pkg::PASS_LOAD
-          && u_pipe.c_pass.line == evicted) behind_one++;
+          && u_pipe.c_pass.req.line == evicted) behind_one++;
       if (u_pipe.t_valid && u_pipe.t_pass.kind == rvm_l1_pipe_pkg::PASS_LOAD
-          && u_pipe.t_pass.line == evicted) behind_two++;
+          && u_pipe.t_pass.req.line == evicted) behind_two++;
     end
   end
   int hits_before, misses_before;
@@ -859,7 +868,7 @@ module tb_l1_core;
       slow_delay = 0;
     end
 
-    $display("test 15: eight waiters on every sector of one miss, then a ninth on one sector");
+    $display("test 15: eight waiters on every sector of one miss, then a ninth and a tenth");
     begin
       automatic logic [32:0] line = 33'h2500;
       automatic int merges_before = merges;
@@ -885,21 +894,28 @@ module tb_l1_core;
         $display("ERROR test 15: the ninth waiter of a sector merged");
         errors++;
       end
-      if (reads_of_line[line] - reads_before != 5) begin
-        $display("ERROR test 15: %0d reads of the line, expected 5", reads_of_line[line] - reads_before);
+      // the tenth takes the ninth's entry, which has room
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h6);
+      repeat (8) @(posedge clk);
+      if (allocs - allocs_before != 2 || merges - merges_before != 4 * CFG.l1_waiters) begin
+        $display("ERROR test 15: the tenth waiter did not join the ninth's entry");
+        errors++;
+      end
+      if (reads_of_line[line] - reads_before != 6) begin
+        $display("ERROR test 15: %0d reads of the line, expected 6", reads_of_line[line] - reads_before);
         errors++;
       end
       wait_idle();
       slow_delay = 0;
 
-      // the full entry was closed, so only the ninth waiter's sector is installed
+      // the full entry was sealed, not closed, so it installed every sector
       reads_before = reads_of_line[line];
-      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h4);
-      wait_idle();
-      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
-      wait_idle();
-      if (reads_of_line[line] - reads_before != 1) begin
-        $display("ERROR test 15: %0d reads after the fills, expected 1", reads_of_line[line] - reads_before);
+      for (int sector = 0; sector < 4; sector++) begin
+        do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'(1 << sector));
+        wait_idle();
+      end
+      if (reads_of_line[line] - reads_before != 0) begin
+        $display("ERROR test 15: %0d reads after the fills, expected none", reads_of_line[line] - reads_before);
         errors++;
       end
     end
@@ -951,6 +967,72 @@ module tb_l1_core;
         $display("ERROR test 17: no line request was admitted while the shared rows were zeroed");
         errors++;
       end
+    end
+
+    $display("test 18: a store of the same warp right behind each load of its line");
+    set_carve(3'd4);
+    for (int round = 0; round < 2; round++) begin
+      automatic int start;
+      automatic int pairs = 256;
+      automatic int held_before = held_flits;
+      automatic int past_before = refetches_past_held;
+      for (int i = 0; i < 16; i++) do_load(33'h5000 + 33'(i), RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      wait_idle();
+      // the second round flips a parity bit under every fourth line, so those loads refetch
+      if (round == 1) for (int i = 0; i < 16; i += 4) flip_line_word(33'h5000 + 33'(i));
+      start = cycle;
+      for (int i = 0; i < pairs; i++) begin
+        automatic logic [32:0] line = 33'h5000 + 33'(i % 16);
+        automatic logic [127:0] mask = '0;
+        mask[20+4*(i%3)+:4] = 4'hf;
+        do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
+        do_store_mask(line, mask, table_[last_prt].req.warp);
+      end
+      $display("load and store pairs, round %0d: %0d pairs admitted in %0d cycles", round, pairs,
+               cycle - start);
+      if (round == 0 && 2 * (cycle - start) > 5 * pairs) begin
+        $display("ERROR test 18: %0d cycles for %0d pairs, more than 2.5 a pair", cycle - start, pairs);
+        errors++;
+      end
+      wait_idle();
+      $display("%0d flits held, %0d refetches passed a held flit", held_flits - held_before,
+               refetches_past_held - past_before);
+      if (held_flits == held_before || (round == 1 && refetches_past_held == past_before)) begin
+        $display("ERROR test 18: no store was held behind a load, or no refetch passed a held store");
+        errors++;
+      end
+    end
+
+    $display("test 19: stores of the same warp right behind a load that fails its parity check, slow credits");
+    for (int round = 0; round < 8; round++) begin
+      automatic logic [32:0] line = 33'h5100 + 33'(round);
+      automatic int retries_before = retries;
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      wait_idle();
+      flip_line_word(line);
+      // slow credits keep older flits in the sender, so the held ones and they fill the count
+      credit_delay = round % 2 == 0 ? 30 : 0;
+      for (int i = 0; i < 12; i++) begin
+        do_store_mask(line + 33'h40, {4{32'h0000_000f << (4 * (i % 8))}}, table_[last_prt].req.warp);
+      end
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
+      for (int i = 0; i < 4 + round % 3; i++) begin
+        automatic logic [127:0] mask = '0;
+        mask[20+4*(i%3)+:4] = 4'hf;
+        if (round >= 4) mask[64+4*i+:4] = 4'hf;
+        do_store_mask(line, mask, table_[last_prt].req.warp);
+      end
+      wait_idle();
+      if (retries != retries_before + 1) begin
+        $display("ERROR test 19 round %0d: %0d parity retries, expected 1", round, retries - retries_before);
+        errors++;
+      end
+    end
+    credit_delay = 0;
+    $display("%0d cycles with the flit count full while a refetch was owed", hold_full_owed);
+    if (hold_full_owed == 0) begin
+      $display("ERROR test 19: the flit count never filled while a refetch was owed");
+      errors++;
     end
 
     if (parity_events != l1_parity_records + shm_parity_records + dropped_records) begin
