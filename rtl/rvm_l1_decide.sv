@@ -15,11 +15,9 @@ module rvm_l1_decide
     input logic [2:0] carve_ways,
 
     // pass in H
-    input logic                       h_valid,
-    input pass_t                      h_pass,
-    input logic  [ RVM_LINE_BITS-1:0] h_data,
-    input logic  [RVM_LINE_BYTES-1:0] h_mask,
-    input plan_t                      shared_plan,
+    input logic  h_valid,
+    input pass_t h_pass,
+    input plan_t shared_plan,
 
     // tag compare registered in C, and the state of the set
     input logic [Ways-1:0]                  way_tag_equal,
@@ -62,7 +60,7 @@ module rvm_l1_decide
     output rvm_lane_mask_t                       mshr_waiter_lanes,
     output rvm_sector_mask_t                     mshr_waiter_sectors,
     output logic                                 mshr_close_line,
-    output logic                                 mshr_close_open,
+    output logic                                 mshr_seal_open,
     output logic                                 mshr_release,
     output logic             [       IndexW-1:0] mshr_release_index,
     output logic             [       IndexW-1:0] mshr_query_index,
@@ -76,24 +74,8 @@ module rvm_l1_decide
     input  rvm_sector_mask_t                     mshr_read_sectors,
 
     // request flit
-    output logic                                       send_valid,
-    output rvm_req_kind_e                              send_kind,
-    output logic             [ RVM_FLIT_ID_W-1:0]      send_id,
-    output rvm_sector_mask_t                           send_sectors,
-    output rvm_line_t                                  send_line,
-    output rvm_warp_t                                  send_warp,
-    output rvm_scope_e                                 send_scope,
-    output rvm_policy_e                                send_policy,
-    output logic                                       send_sys_shared,
-    output rvm_amo_e                                   send_amo,
-    output logic                                       send_wide,
-    output logic             [               1:0]      send_amo_valid,
-    output logic             [               1:0][2:0] send_amo_word,
-    output logic             [               1:0][4:0] send_amo_lane,
-    output logic             [     RVM_PRT_W-1:0]      send_prt,
-    output rvm_lane_mask_t                             send_lanes,
-    output logic             [RVM_LINE_BYTES-1:0]      send_byte_mask,
-    output logic             [ RVM_LINE_BITS-1:0]      send_data
+    output logic         send_valid,
+    output rvm_l1_send_t send
 );
 
   localparam int unsigned Banks = CFG.l1_banks;
@@ -116,7 +98,7 @@ module rvm_l1_decide
   // match
   assign h_tags = h_pass.kind != PASS_SHARED;
   assign valid_write = h_valid && h_tags && new_valid != way_valid;
-  assign h_set = h_pass.line[SetW-1:0];
+  assign h_set = h_pass.req.line[SetW-1:0];
 
   for (genvar way = 0; way < Ways; way++) begin : g_way
     assign usable[way] = 3'(way) < carve_ways;
@@ -135,12 +117,12 @@ module rvm_l1_decide
   assign tag_bad = h_valid && h_tags ? bad : '0;
   assign matched = match != '0;
   assign match_valid = matched ? way_valid[match_way] : '0;
-  assign cacheable = carve_ways != '0 && h_pass.scope == RVM_SCOPE_WG
-      && h_pass.policy != RVM_POL_UNCACHED;
+  assign cacheable = carve_ways != '0 && h_pass.req.scope == RVM_SCOPE_WG
+      && h_pass.req.policy != RVM_POL_UNCACHED;
   assign hit = h_valid && h_pass.kind == PASS_LOAD && cacheable && !h_pass.retry && matched
-      && (match_valid & h_pass.sectors) == h_pass.sectors;
-  assign resident = match_valid & h_pass.sectors;
-  assign extend = h_pass.sectors & ~mshr_open_sectors;
+      && (match_valid & h_pass.req.sectors) == h_pass.req.sectors;
+  assign resident = match_valid & h_pass.req.sectors;
+  assign extend = h_pass.req.sectors & ~mshr_open_sectors;
 
   // fill install
   assign install = h_valid && h_pass.kind == PASS_FILL && h_pass.first && !mshr_query_closed
@@ -156,7 +138,7 @@ module rvm_l1_decide
     end
     case (h_pass.kind)
       PASS_LOAD: if (h_pass.retry && matched) new_valid[match_way] = '0;
-      PASS_ATOMIC: if (matched) new_valid[match_way] = match_valid & ~h_pass.sectors;
+      PASS_ATOMIC: if (matched) new_valid[match_way] = match_valid & ~h_pass.req.sectors;
       PASS_FILL: if (install) new_valid[install_way] = match_valid | mshr_query_sectors;
       default: ;
     endcase
@@ -164,36 +146,50 @@ module rvm_l1_decide
 
   assign tag_write = install && !matched;
   assign tag_write_way = install_way;
-  assign touch = install || (hit && h_pass.policy == RVM_POL_NORMAL);
+  assign touch = install || (hit && h_pass.req.policy == RVM_POL_NORMAL);
   assign touch_way = install ? install_way : match_way;
   assign touch_last = install && mshr_query_stream;
 
   // miss handling
   always_comb begin
     mshr_alloc = 1'b0;
-    mshr_alloc_closed = !cacheable;
-    mshr_alloc_stream = h_pass.policy == RVM_POL_STREAM;
-    mshr_alloc_sectors = h_pass.sectors;
+    mshr_alloc_closed = !cacheable || h_pass.retry;
+    mshr_alloc_stream = h_pass.req.policy == RVM_POL_STREAM;
+    mshr_alloc_sectors = h_pass.req.sectors;
     mshr_merge = 1'b0;
     mshr_merge_sectors = extend;
     mshr_close_line = 1'b0;
-    mshr_close_open = 1'b0;
+    mshr_seal_open = 1'b0;
     mshr_release = 1'b0;
     send_valid = 1'b0;
-    send_kind = RVM_REQ_READ;
-    send_id = RVM_FLIT_ID_W'(mshr_free_index);
-    send_sectors = h_pass.sectors;
+    send.line = h_pass.req.line;
+    send.warp = h_pass.req.warp;
+    send.scope = h_pass.req.scope;
+    send.policy = h_pass.req.policy;
+    send.sys_shared = h_pass.req.sys_shared;
+    send.amo = h_pass.req.amo;
+    send.wide = h_pass.req.size == RVM_SIZE_8;
+    send.amo_valid = h_pass.req.amo_valid;
+    send.amo_word = h_pass.amo_word;
+    send.amo_lane = h_pass.req.amo_lane;
+    send.prt = h_pass.req.prt;
+    send.lanes = h_pass.req.lanes;
+    send.byte_mask = h_pass.req.byte_mask;
+    send.data = h_pass.req.data[RVM_LINE_BITS-1:0];
+    send.kind = RVM_REQ_READ;
+    send.id = RVM_FLIT_ID_W'(mshr_free_index);
+    send.sectors = h_pass.req.sectors;
     if (h_valid) begin
       case (h_pass.kind)
         PASS_LOAD: begin
           if (!hit) begin
-            if (cacheable && mshr_open_valid && !mshr_open_full) begin
+            if (cacheable && !h_pass.retry && mshr_open_valid && !mshr_open_full) begin
               mshr_merge = 1'b1;
               send_valid = extend != '0;
-              send_id = RVM_FLIT_ID_W'(mshr_open_index);
-              send_sectors = extend;
+              send.id = RVM_FLIT_ID_W'(mshr_open_index);
+              send.sectors = extend;
             end else begin
-              mshr_close_open = cacheable && mshr_open_valid;
+              mshr_seal_open = cacheable && !h_pass.retry && mshr_open_valid;
               mshr_alloc = 1'b1;
               send_valid = 1'b1;
             end
@@ -202,7 +198,7 @@ module rvm_l1_decide
         PASS_STORE, PASS_ATOMIC: begin
           mshr_close_line = 1'b1;
           send_valid = 1'b1;
-          send_kind = h_pass.kind == PASS_STORE ? RVM_REQ_WRITE : RVM_REQ_ATOMIC;
+          send.kind = h_pass.kind == PASS_STORE ? RVM_REQ_WRITE : RVM_REQ_ATOMIC;
         end
         PASS_FILL: mshr_release = h_pass.last;
         default:   ;
@@ -210,35 +206,20 @@ module rvm_l1_decide
     end
   end
 
-  assign mshr_lookup_line = h_pass.line;
+  assign mshr_lookup_line = h_pass.req.line;
   assign mshr_release_index = h_pass.mshr;
-  assign mshr_waiter_prt = h_pass.prt;
-  assign mshr_waiter_lanes = h_pass.lanes;
-  assign mshr_waiter_sectors = h_pass.sectors;
-
-  assign send_line = h_pass.line;
-  assign send_warp = h_pass.warp;
-  assign send_scope = h_pass.scope;
-  assign send_policy = h_pass.policy;
-  assign send_sys_shared = h_pass.sys_shared;
-  assign send_amo = h_pass.amo;
-  assign send_wide = h_pass.size == RVM_SIZE_8;
-  assign send_amo_valid = h_pass.amo_valid;
-  assign send_amo_word = h_pass.amo_word;
-  assign send_amo_lane = h_pass.amo_lane;
-  assign send_prt = h_pass.prt;
-  assign send_lanes = h_pass.lanes;
-  assign send_byte_mask = h_mask;
-  assign send_data = h_data;
+  assign mshr_waiter_prt = h_pass.req.prt;
+  assign mshr_waiter_lanes = h_pass.req.lanes;
+  assign mshr_waiter_sectors = h_pass.req.sectors;
 
   // bank plan for D
   always_comb begin
     h_out = h_pass;
-    h_out_data = h_data;
+    h_out_data = h_pass.req.data[RVM_LINE_BITS-1:0];
     if (h_pass.kind == PASS_FILL) begin
-      h_out.prt = mshr_read_prt;
-      h_out.lanes = mshr_read_lanes;
-      h_out.sectors = mshr_read_sectors;
+      h_out.req.prt = mshr_read_prt;
+      h_out.req.lanes = mshr_read_lanes;
+      h_out.req.sectors = mshr_read_sectors;
       h_out_data = mshr_read_line;
     end
   end
@@ -255,8 +236,8 @@ module rvm_l1_decide
         PASS_LOAD: h_plan.enable = hit ? '1 : '0;
         PASS_STORE: begin
           for (int bank = 0; bank < Banks; bank++) begin
-            h_plan.byte_enable[bank] = h_mask[4*bank+:4];
-            h_plan.enable[bank] = resident[bank/WordsPerSector] && h_mask[4*bank+:4] != '0;
+            h_plan.byte_enable[bank] = h_pass.req.byte_mask[4*bank+:4];
+            h_plan.enable[bank] = resident[bank/WordsPerSector] && h_pass.req.byte_mask[4*bank+:4] != '0;
             h_plan.write[bank] = h_plan.enable[bank] && !h_pass.rmw;
           end
         end

@@ -7,7 +7,7 @@ module rvm_l1_pipe
     localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
     localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters),
     localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1),
-    localparam int unsigned SendFreeW = $clog2(SEND_DEPTH + 1)
+    localparam int unsigned SendFreeW = $clog2(SEND_DEPTH + 2)
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -45,7 +45,7 @@ module rvm_l1_pipe
     output rvm_lane_mask_t                   mshr_waiter_lanes,
     output rvm_sector_mask_t                 mshr_waiter_sectors,
     output logic                             mshr_close_line,
-    output logic                             mshr_close_open,
+    output logic                             mshr_seal_open,
     output logic                             mshr_release,
     output logic             [   IndexW-1:0] mshr_release_index,
     output logic             [   IndexW-1:0] mshr_query_index,
@@ -73,25 +73,9 @@ module rvm_l1_pipe
     input  rvm_sector_mask_t                     mshr_read_sectors,
 
     // request flits toward the sender
-    output logic                                       send_valid,
-    input  logic             [     SendFreeW-1:0]      send_free,
-    output rvm_req_kind_e                              send_kind,
-    output logic             [ RVM_FLIT_ID_W-1:0]      send_id,
-    output rvm_sector_mask_t                           send_sectors,
-    output rvm_line_t                                  send_line,
-    output rvm_warp_t                                  send_warp,
-    output rvm_scope_e                                 send_scope,
-    output rvm_policy_e                                send_policy,
-    output logic                                       send_sys_shared,
-    output rvm_amo_e                                   send_amo,
-    output logic                                       send_wide,
-    output logic             [               1:0]      send_amo_valid,
-    output logic             [               1:0][2:0] send_amo_word,
-    output logic             [               1:0][4:0] send_amo_lane,
-    output logic             [     RVM_PRT_W-1:0]      send_prt,
-    output rvm_lane_mask_t                             send_lanes,
-    output logic             [RVM_LINE_BYTES-1:0]      send_byte_mask,
-    output logic             [ RVM_LINE_BITS-1:0]      send_data,
+    output logic                         send_valid,
+    input  logic         [SendFreeW-1:0] send_free,
+    output rvm_l1_send_t                 send_flit,
 
     // parity records
     output logic         err_valid,
@@ -114,122 +98,126 @@ module rvm_l1_pipe
   // constant at seven
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
+  localparam int unsigned HoldCountW = $clog2(SEND_DEPTH + 1);
 
   typedef rvm_l1_pipe_types#(CFG)::pass_t pass_t;
   typedef rvm_l1_pipe_types#(CFG)::plan_t plan_t;
 
   // admission
-  logic                                                   admit;
-  logic                                                   admit_retry;
-  logic                                                   admit_replay;
-  logic                                                   admit_shared;
-  logic                                                   admit_lreq;
-  logic                                                   lreq_global;
-  logic                                                   room;
-  logic                                                   slot_free;
-  logic                                                   unchecked_load;
-  logic                                                   mshr_room;
-  logic                                                   send_room;
-  logic             [         FreeW-1:0]                  loads_ahead;
-  logic             [     SendFreeW-1:0]                  pushes_ahead;
-  logic             [    BeatCountW-1:0]                  beats_ahead;
-  logic             [    BeatCountW-1:0]                  beat_count;
-  logic             [    BeatCountW-1:0]                  retry_count;
-  pass_t                                                  lreq_pass;
-  pass_t                                                  replay_pass;
-  pass_t                                                  shared_pass;
-  pass_t                                                  next_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  next_data;
-  logic             [RVM_LINE_BYTES-1:0]                  next_mask;
-  logic                                                   partial_word;
+  logic                                                  admit;
+  logic                                                  admit_retry;
+  logic                                                  admit_replay;
+  logic                                                  admit_shared;
+  logic                                                  admit_lreq;
+  logic                                                  lreq_global;
+  logic                                                  room;
+  logic                                                  slot_free;
+  logic                                                  mshr_room;
+  logic                                                  send_room;
+  logic                                                  refetch_room;
+  logic             [    SendFreeW-1:0]                  send_budget;
+  logic             [        FreeW-1:0]                  loads_ahead;
+  logic             [    SendFreeW-1:0]                  pushes_ahead;
+  logic             [   BeatCountW-1:0]                  beats_ahead;
+  logic             [   BeatCountW-1:0]                  beat_count;
+  logic             [   BeatCountW-1:0]                  retry_count;
+  pass_t                                                 lreq_pass;
+  pass_t                                                 replay_pass;
+  pass_t                                                 shared_pass;
+  pass_t                                                 next_pass;
+  logic                                                  partial_word;
+
+  // flits held behind a load hit that is not yet checked
+  logic                                                  decided_valid;
+  rvm_l1_send_t                                          decided;
+  logic                                                  guarded;
+  logic                                                  refetch;
+  logic             [   HoldCountW-1:0]                  hold_count;
+  logic                                                  refetch_owed;
+  logic                                                  refetch_clear;
+  logic                                                  retry_ahead;
 
   // retry queue
-  logic                                                   retry_push;
-  logic                                                   retry_valid;
-  pass_t                                                  retry_head;
-  pass_t                                                  retry_pass;
+  logic                                                  retry_push;
+  logic                                                  retry_valid;
+  pass_t                                                 retry_head;
+  pass_t                                                 retry_pass;
 
   // shared memory
-  logic                                                   shared_accept;
-  logic                                                   shared_ready;
-  logic                                                   shared_busy;
-  logic             [     RVM_PRT_W-1:0]                  shared_prt;
-  rvm_lane_mask_t                                         shared_lanes;
-  rvm_warp_t                                              shared_warp;
-  logic                                                   shared_store;
-  logic                                                   shared_pass_valid;
-  rvm_lane_mask_t                                         shared_served;
-  logic                                                   shared_last;
-  logic                                                   shared_rmw;
-  plan_t                                                  shared_plan;
-  logic             [     RVM_LANES-1:0][           63:0] shared_data;
-  rvm_err_e         [     RVM_LANES-1:0]                  shared_err;
-  logic                                                   shared_parity;
+  logic                                                  shared_accept;
+  logic                                                  shared_ready;
+  logic                                                  shared_busy;
+  logic             [    RVM_PRT_W-1:0]                  shared_prt;
+  rvm_lane_mask_t                                        shared_lanes;
+  rvm_warp_t                                             shared_warp;
+  logic                                                  shared_store;
+  logic                                                  shared_pass_valid;
+  rvm_lane_mask_t                                        shared_served;
+  logic                                                  shared_last;
+  logic                                                  shared_rmw;
+  plan_t                                                 shared_plan;
+  logic             [    RVM_LANES-1:0][           63:0] shared_data;
+  rvm_err_e         [    RVM_LANES-1:0]                  shared_err;
+  logic                                                  shared_parity;
 
   // stages
-  logic                                                   t_valid;
-  pass_t                                                  t_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  t_data;
-  logic             [RVM_LINE_BYTES-1:0]                  t_mask;
-  logic                                                   c_valid;
-  pass_t                                                  c_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  c_data;
-  logic             [RVM_LINE_BYTES-1:0]                  c_mask;
-  logic                                                   h_valid;
-  pass_t                                                  h_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  h_data;
-  logic             [RVM_LINE_BYTES-1:0]                  h_mask;
-  logic                                                   d_valid;
-  pass_t                                                  d_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  d_data;
-  logic                                                   d_hit;
-  rvm_sector_mask_t                                       d_failed;
-  plan_t                                                  d_plan;
-  logic                                                   r_valid;
-  pass_t                                                  r_pass;
-  logic             [ RVM_LINE_BITS-1:0]                  r_data;
-  logic                                                   r_hit;
-  rvm_sector_mask_t                                       r_failed;
-  plan_t                                                  r_plan;
+  logic                                                  t_valid;
+  pass_t                                                 t_pass;
+  logic                                                  c_valid;
+  pass_t                                                 c_pass;
+  logic                                                  h_valid;
+  pass_t                                                 h_pass;
+  logic                                                  d_valid;
+  pass_t                                                 d_pass;
+  logic             [RVM_LINE_BITS-1:0]                  d_data;
+  logic                                                  d_hit;
+  rvm_sector_mask_t                                      d_failed;
+  plan_t                                                 d_plan;
+  logic                                                  r_valid;
+  pass_t                                                 r_pass;
+  logic             [RVM_LINE_BITS-1:0]                  r_data;
+  logic                                                  r_hit;
+  rvm_sector_mask_t                                      r_failed;
+  plan_t                                                 r_plan;
 
   // tags in H
-  logic             [          SetW-1:0]                  h_set;
-  logic             [          TagW-1:0]                  h_tag;
-  logic             [          Ways-1:0]                  way_tag_equal;
-  logic             [          Ways-1:0]                  way_tag_error;
-  logic             [          Ways-1:0][RVM_SECTORS-1:0] way_valid;
-  logic             [          Ways-1:0][RVM_SECTORS-1:0] new_valid;
-  logic             [          WayW-1:0]                  victim;
-  logic                                                   tags_used;
-  logic                                                   valid_write;
-  logic                                                   retry_room;
-  logic             [         Banks-1:0]                  shared_enable;
-  logic             [         Banks-1:0][       RowW-1:0] shared_row;
-  logic             [         Banks-1:0][           31:0] shared_write_data;
-  logic             [         Banks-1:0][            3:0] shared_byte_enable;
-  logic                                                   tag_write;
-  logic             [          WayW-1:0]                  tag_write_way;
-  logic                                                   touch;
-  logic             [          WayW-1:0]                  touch_way;
-  logic                                                   touch_last;
+  logic             [         SetW-1:0]                  h_set;
+  logic             [         TagW-1:0]                  h_tag;
+  logic             [         Ways-1:0]                  way_tag_equal;
+  logic             [         Ways-1:0]                  way_tag_error;
+  logic             [         Ways-1:0][RVM_SECTORS-1:0] way_valid;
+  logic             [         Ways-1:0][RVM_SECTORS-1:0] new_valid;
+  logic             [         WayW-1:0]                  victim;
+  logic                                                  tags_used;
+  logic                                                  valid_write;
+  logic                                                  retry_room;
+  logic             [        Banks-1:0]                  shared_enable;
+  logic             [        Banks-1:0][       RowW-1:0] shared_row;
+  logic             [        Banks-1:0][           31:0] shared_write_data;
+  logic             [        Banks-1:0][            3:0] shared_byte_enable;
+  logic                                                  tag_write;
+  logic             [         WayW-1:0]                  tag_write_way;
+  logic                                                  touch;
+  logic             [         WayW-1:0]                  touch_way;
+  logic                                                  touch_last;
 
   // decisions in H
-  logic                                                   cacheable;
-  logic                                                   hit;
-  rvm_sector_mask_t                                       fill_failed;
-  pass_t                                                  h_out;
-  logic             [ RVM_LINE_BITS-1:0]                  h_out_data;
-  plan_t                                                  h_plan;
+  logic                                                  cacheable;
+  logic                                                  hit;
+  rvm_sector_mask_t                                      fill_failed;
+  pass_t                                                 h_out;
+  logic             [RVM_LINE_BITS-1:0]                  h_out_data;
+  plan_t                                                 h_plan;
 
   // banks
-  logic             [         Banks-1:0][           31:0] bank_read_data;
-  logic             [         Banks-1:0][            1:0] bank_read_error;
-  logic                                                   sweeping;
-  logic                                                   sweep_first;
-  logic                                                   merge_pending;
-  logic             [          Ways-1:0]                  tag_bad;
-  logic                                                   parity_event;
-  logic                                                   records_idle;
+  logic             [        Banks-1:0][           31:0] bank_read_data;
+  logic             [        Banks-1:0][            1:0] bank_read_error;
+  logic                                                  sweeping;
+  logic                                                  sweep_first;
+  logic                                                  merge_pending;
+  logic             [         Ways-1:0]                  tag_bad;
+  logic                                                  parity_event;
+  logic                                                  records_idle;
 
   function automatic logic takes_mshr(input logic valid, input rvm_l1_pass_e kind);
     return valid && kind == PASS_LOAD;
@@ -255,27 +243,16 @@ module rvm_l1_pipe
       default:       lreq_pass.kind = PASS_LOAD;
     endcase
     lreq_pass.rmw = lreq.op == RVM_OP_STORE && partial_word;
-    lreq_pass.prt = lreq.prt;
-    lreq_pass.warp = lreq.warp;
-    lreq_pass.size = lreq.size;
-    lreq_pass.scope = lreq.scope;
-    lreq_pass.policy = lreq.policy;
-    lreq_pass.sys_shared = lreq.sys_shared;
-    lreq_pass.amo = lreq.amo;
-    lreq_pass.lanes = lreq.lanes;
-    lreq_pass.line = lreq.line;
-    lreq_pass.sectors = lreq.sectors;
-    lreq_pass.amo_lane = lreq.amo_lane;
-    lreq_pass.amo_valid = lreq.amo_valid;
     for (int slot = 0; slot < 2; slot++) begin
       lreq_pass.amo_word[slot] = lreq.shared_offset[lreq.amo_lane[slot]][4:2];
     end
+    lreq_pass.req = lreq;
   end
 
   always_comb begin
     replay_pass = '0;
     replay_pass.kind = PASS_FILL;
-    replay_pass.line = replay_line;
+    replay_pass.req.line = replay_line;
     replay_pass.mshr = replay_index;
     replay_pass.waiter = replay_waiter;
     replay_pass.first = replay_first;
@@ -286,9 +263,9 @@ module rvm_l1_pipe
     shared_pass = '0;
     shared_pass.kind = PASS_SHARED;
     shared_pass.rmw = shared_rmw;
-    shared_pass.prt = shared_prt;
-    shared_pass.warp = shared_warp;
-    shared_pass.lanes = shared_served;
+    shared_pass.req.prt = shared_prt;
+    shared_pass.req.warp = shared_warp;
+    shared_pass.req.lanes = shared_served;
     shared_pass.last = shared_last;
   end
 
@@ -312,7 +289,12 @@ module rvm_l1_pipe
       h_valid, h_pass.kind
   ));
   assign mshr_room = mshr_free_count > loads_ahead;
-  assign send_room = send_free > pushes_ahead;
+
+  // the sender has one entry more than the count of line requests uses. A refetch may take it, so
+  // it can pass held flits even when they fill the count, as it must for them to move on.
+  assign send_budget = send_free - SendFreeW'(hold_count);
+  assign send_room = send_budget > pushes_ahead + 1'b1;
+  assign refetch_room = send_budget > pushes_ahead;
 
   // a read-modify-write pass writes its banks in the cycle after R, so the two slots behind it
   // stay empty. Shared passes wait for the zeroing sweep of the shared rows, and while one waits
@@ -323,14 +305,10 @@ module rvm_l1_pipe
 
   assign lreq_global = lreq.space == RVM_SPACE_GLOBAL;
 
-  // a load hit is checked for parity only in R, and its refetch must reach the L2 ahead of any
-  // later write to the line, so a store or atomic waits while such a load is in T to R
-  assign unchecked_load = (t_valid && t_pass.kind == PASS_LOAD && !t_pass.retry
-                           && t_pass.line == lreq.line)
-      || (c_valid && c_pass.kind == PASS_LOAD && !c_pass.retry && c_pass.line == lreq.line)
-      || (h_valid && h_pass.kind == PASS_LOAD && !h_pass.retry && h_pass.line == lreq.line)
-      || (d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.line == lreq.line)
-      || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.line == lreq.line);
+  // one retry at a time goes from the queue to H, and only once no held flit older than its load
+  // is left to pass
+  assign retry_ahead = (t_valid && t_pass.retry) || (c_valid && c_pass.retry)
+      || (h_valid && h_pass.retry);
 
   // a retry moves a counted pass back into T, so it needs no beat room, and a retry that waits
   // for a free MSHR lets the replays through, because only they free one
@@ -339,7 +317,7 @@ module rvm_l1_pipe
     admit_replay = 1'b0;
     admit_shared = 1'b0;
     admit_lreq   = 1'b0;
-    if (slot_free && retry_valid && mshr_room && send_room) begin
+    if (slot_free && retry_valid && mshr_room && refetch_room && refetch_clear && !retry_ahead) begin
       admit_retry = 1'b1;
     end else if (room) begin
       if (replay_valid) begin
@@ -349,7 +327,7 @@ module rvm_l1_pipe
       end else if (lreq_valid && lreq_global) begin
         case (lreq_pass.kind)
           PASS_LOAD: admit_lreq = mshr_room && send_room && !retry_valid;
-          default:   admit_lreq = send_room && !retry_valid && !unchecked_load;
+          default:   admit_lreq = send_room && !retry_valid;
         endcase
       end
     end
@@ -367,9 +345,6 @@ module rvm_l1_pipe
     else if (admit_shared) next_pass = shared_pass;
   end
 
-  assign next_data = admit_lreq ? lreq.data[RVM_LINE_BITS-1:0] : '0;
-  assign next_mask = admit_lreq ? lreq.byte_mask : '0;
-
   // stage registers
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -383,12 +358,6 @@ module rvm_l1_pipe
       h_pass <= '0;
       d_pass <= '0;
       r_pass <= '0;
-      t_data <= '0;
-      t_mask <= '0;
-      c_data <= '0;
-      c_mask <= '0;
-      h_data <= '0;
-      h_mask <= '0;
       d_data <= '0;
       r_data <= '0;
       d_hit <= 1'b0;
@@ -405,18 +374,12 @@ module rvm_l1_pipe
       r_valid <= d_valid;
       if (admit) begin
         t_pass <= next_pass;
-        t_data <= next_data;
-        t_mask <= next_mask;
       end
       if (t_valid) begin
         c_pass <= t_pass;
-        c_data <= t_data;
-        c_mask <= t_mask;
       end
       if (c_valid) begin
         h_pass <= c_pass;
-        h_data <= c_data;
-        h_mask <= c_mask;
       end
       if (h_valid) begin
         d_pass <= h_out;
@@ -441,7 +404,7 @@ module rvm_l1_pipe
   assign mshr_read_valid = c_valid && c_pass.kind == PASS_FILL;
   assign mshr_read_index = c_pass.mshr;
   assign mshr_read_waiter = c_pass.waiter;
-  assign mshr_early_line = c_pass.line;
+  assign mshr_early_line = c_pass.req.line;
 
   rvm_l1_tags #(
       .CFG(CFG)
@@ -451,9 +414,9 @@ module rvm_l1_pipe
       .carve_ways      (carve_ways),
       .invalidate      (invalidate),
       .read_valid      (tags_used),
-      .read_set        (t_pass.line[SetW-1:0]),
+      .read_set        (t_pass.req.line[SetW-1:0]),
       .compare_valid   (c_valid && c_pass.kind != PASS_SHARED),
-      .compare_line    (c_pass.line),
+      .compare_line    (c_pass.req.line),
       .tag_equal       (way_tag_equal),
       .tag_error       (way_tag_error),
       .set             (h_set),
@@ -478,8 +441,6 @@ module rvm_l1_pipe
       .carve_ways         (carve_ways),
       .h_valid            (h_valid),
       .h_pass             (h_pass),
-      .h_data             (h_data),
-      .h_mask             (h_mask),
       .shared_plan        (shared_plan),
       .way_tag_equal      (way_tag_equal),
       .way_tag_error      (way_tag_error),
@@ -515,7 +476,7 @@ module rvm_l1_pipe
       .mshr_waiter_lanes  (mshr_waiter_lanes),
       .mshr_waiter_sectors(mshr_waiter_sectors),
       .mshr_close_line    (mshr_close_line),
-      .mshr_close_open    (mshr_close_open),
+      .mshr_seal_open     (mshr_seal_open),
       .mshr_release       (mshr_release),
       .mshr_release_index (mshr_release_index),
       .mshr_query_index   (mshr_query_index),
@@ -527,28 +488,40 @@ module rvm_l1_pipe
       .mshr_read_prt      (mshr_read_prt),
       .mshr_read_lanes    (mshr_read_lanes),
       .mshr_read_sectors  (mshr_read_sectors),
-      .send_valid         (send_valid),
-      .send_kind          (send_kind),
-      .send_id            (send_id),
-      .send_sectors       (send_sectors),
-      .send_line          (send_line),
-      .send_warp          (send_warp),
-      .send_scope         (send_scope),
-      .send_policy        (send_policy),
-      .send_sys_shared    (send_sys_shared),
-      .send_amo           (send_amo),
-      .send_wide          (send_wide),
-      .send_amo_valid     (send_amo_valid),
-      .send_amo_word      (send_amo_word),
-      .send_amo_lane      (send_amo_lane),
-      .send_prt           (send_prt),
-      .send_lanes         (send_lanes),
-      .send_byte_mask     (send_byte_mask),
-      .send_data          (send_data)
+      .send_valid         (decided_valid),
+      .send               (decided)
   );
 
-  assign h_set = h_pass.line[SetW-1:0];
-  assign h_tag = h_pass.line[RVM_LINE_W-1:SetW];
+  // a store or atomic decided while a load hit of its line waits for its parity check in D or R, or
+  // while a failed load waits for its refetch, is held until that refetch has left, so the refetch
+  // reads the line as it was before the write. Every later flit stays behind the held one.
+  assign guarded = (h_pass.kind == PASS_STORE || h_pass.kind == PASS_ATOMIC)
+      && ((d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.req.line == h_pass.req.line)
+          || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.req.line == h_pass.req.line)
+          || refetch_owed);
+  assign refetch = h_valid && h_pass.kind == PASS_LOAD && h_pass.retry;
+
+  rvm_l1_hold #(
+      .T    (rvm_l1_send_t),
+      .DEPTH(SEND_DEPTH)
+  ) u_hold (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .in_valid     (decided_valid),
+      .in_guarded   (guarded),
+      .in_refetch   (refetch),
+      .in_flit      (decided),
+      .fail         (retry_push),
+      .out_valid    (send_valid),
+      .out_flit     (send_flit),
+      .count        (hold_count),
+      .owed         (refetch_owed),
+      .refetch_clear(refetch_clear)
+  );
+
+
+  assign h_set = h_pass.req.line[SetW-1:0];
+  assign h_tag = h_pass.req.line[RVM_LINE_W-1:SetW];
 
   // d and r: banks, beats and parity records
   rvm_l1_access #(
@@ -618,13 +591,13 @@ module rvm_l1_pipe
       .pass_served     (shared_served),
       .pass_last       (shared_last),
       .pass_rmw        (shared_rmw),
-      .plan_served     (h_pass.lanes),
+      .plan_served     (h_pass.req.lanes),
       .plan_enable     (shared_enable),
       .plan_row        (shared_row),
       .plan_data       (shared_write_data),
       .plan_byte_enable(shared_byte_enable),
       .gather_valid    (r_valid && r_pass.kind == PASS_SHARED),
-      .gather_served   (r_pass.lanes),
+      .gather_served   (r_pass.req.lanes),
       .gather_data     (bank_read_data),
       .gather_error    (bank_read_error),
       .result_data     (shared_data),
@@ -642,9 +615,13 @@ module rvm_l1_pipe
   end
 
   // retry of a hit that read a bad word
+  // a retry is a load, so it leaves its request's data behind
   always_comb begin
     retry_pass = r_pass;
     retry_pass.retry = 1'b1;
+    retry_pass.req.byte_mask = '0;
+    retry_pass.req.shared_offset = '0;
+    retry_pass.req.data = '0;
   end
 
   rvm_fifo #(
@@ -668,7 +645,7 @@ module rvm_l1_pipe
   assign events.parity = parity_event;
 
   assign idle = !t_valid && !c_valid && !h_valid && !d_valid && !r_valid && !merge_pending && beat_count == '0
-      && retry_count == '0 && !shared_busy && records_idle && !sweeping;
+      && retry_count == '0 && hold_count == '0 && !shared_busy && records_idle && !sweeping;
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) retry_push |-> retry_room)
@@ -679,6 +656,26 @@ module rvm_l1_pipe
   else $error("rvm_l1_pipe: flit queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) lreq_valid && !lreq_ready |=> lreq_valid)
   else $error("rvm_l1_pipe: line request withdrawn");
+
+  // a failed load hit's refetch must reach the L2 ahead of every later write to its line, so no
+  // write of that line may have gone straight to the sender in the two cycles since the load left H
+  logic      direct_write;
+  logic      last_direct_write;
+  rvm_line_t last_direct_line;
+  assign direct_write = decided_valid && decided.kind != RVM_REQ_READ && hold_count == '0 && !guarded;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_direct_write <= 1'b0;
+      last_direct_line  <= '0;
+    end else begin
+      last_direct_write <= direct_write;
+      last_direct_line  <= decided.line;
+    end
+  end
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   retry_push |-> !(direct_write && decided.line == r_pass.req.line)
+                                  && !(last_direct_write && last_direct_line == r_pass.req.line))
+  else $error("rvm_l1_pipe: a write of a line passed the parity refetch of an older load");
 `endif
 
 endmodule

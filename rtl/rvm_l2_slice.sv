@@ -125,6 +125,7 @@ module rvm_l2_slice
   logic                                           a_sweep;
   logic                                           amo_issue;
   logic                                           amo_issue_pair;
+  logic                                           amo_issue_sys;
   logic             [RVM_SECTORS+2:0]             record_room;
 
 
@@ -245,8 +246,8 @@ module rvm_l2_slice
   logic                                        wb_match;
   logic             [   RVM_L2_WB_W-1:0]       wb_match_index;
   logic                                        wb_match_open;
-  rvm_line_t                                   victim_line;
-  logic                                        wb_victim_match;
+  rvm_line_t        [          Ways-1:0]       way_line;
+  logic             [          Ways-1:0]       wb_way_match;
   logic                                        wb_match_awaiting;
   logic             [RVM_LINE_BYTES-1:0]       wb_match_mask;
   rvm_sector_mask_t                            wb_match_poison;
@@ -315,6 +316,7 @@ module rvm_l2_slice
 
   // atomics
   logic                                        amo_admit_ok;
+  logic                                        amo_admit_sys_ok;
   logic                                        amo_bubble;
   logic                                        amo_line_hit;
   logic             [          Ways-1:0]       amo_ways;
@@ -413,6 +415,7 @@ module rvm_l2_slice
       .replay_flit   (replay_head),
       .replay_count  (replay_count),
       .amo_admit_ok  (amo_admit_ok),
+      .amo_admit_sys_ok(amo_admit_sys_ok),
       .scrub_valid   (scrub_valid),
       .scrub_set     (scrub_set),
       .job_count     (job_count),
@@ -429,6 +432,7 @@ module rvm_l2_slice
       .a_scrub       (a_scrub),
       .amo_issue     (amo_issue),
       .amo_issue_pair(amo_issue_pair),
+      .amo_issue_sys (amo_issue_sys),
       .tag_read      (tag_read),
       .tag_read_set  (tag_read_set),
       .t_valid       (t_valid),
@@ -548,9 +552,9 @@ module rvm_l2_slice
       .wb_free_index          (wb_free_index),
       .wb_match_mask          (wb_match_mask),
       .wb_match_poison        (wb_match_poison),
-      .wb_victim_match        (wb_victim_match),
       .wb_match_awaiting      (wb_match_awaiting),
-      .victim_line            (victim_line),
+      .way_line               (way_line),
+      .wb_way_match           (wb_way_match),
       .lock_free_valid        (lock_free_valid),
       .lock_free_index        (lock_free_index),
       .lock_reading           (lock_pass_reading),
@@ -867,9 +871,11 @@ module rvm_l2_slice
       .clk                  (clk),
       .rst_n                (rst_n),
       .admit_ok             (amo_admit_ok),
+      .admit_sys_ok         (amo_admit_sys_ok),
       .bubble               (amo_bubble),
       .issue                (amo_issue),
       .issue_pair           (amo_issue_pair),
+      .issue_sys            (amo_issue_sys),
       .dropped              (amo_dropped),
       .lookup_line          (t_line),
       .lookup_set           (t_set),
@@ -952,6 +958,7 @@ module rvm_l2_slice
       .head_valid (replay_head_valid),
       .head_flit  (replay_head),
       .count      (replay_count),
+      .head_issued(t_valid && t_kind == PASS_REQ && t_replay),
       .lookup_line(t_flit.line),
       .lookup_hit (replay_hit)
   );
@@ -1043,8 +1050,8 @@ module rvm_l2_slice
       .match_open        (wb_match_open),
       .match_mask        (wb_match_mask),
       .match_poison      (wb_match_poison),
-      .victim_line       (victim_line),
-      .victim_match      (wb_victim_match),
+      .way_line          (way_line),
+      .way_match         (wb_way_match),
       .match_awaiting    (wb_match_awaiting),
       .free_valid        (wb_free),
       .free_index        (wb_free_index),
