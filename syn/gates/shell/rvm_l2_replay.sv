@@ -13,6 +13,7 @@ module rvm_l2_replay
     output logic                                          head_valid,
     output req_flit_t                                     head_flit,
     output logic      [$clog2(CFG.l2_replay_depth+1)-1:0] count,
+    input  logic                                          head_issued,
 
     // an older request to the line is waiting
     input  rvm_line_t lookup_line,
@@ -34,6 +35,7 @@ module rvm_l2_replay
       .push       (push),
       .push_flit  (push_flit),
       .pop        (pop),
+      .head_issued(head_issued),
       .head_valid (head_valid),
       .head_flit  (head_flit),
       .count      (count),

@@ -23,13 +23,14 @@ module rvm_l2_replay_reset_tb;
       .failed  (|failed)
   );
 
-  // no push or pop, the flit and the looked-up line unknown
+  // no push, pop or issue, the flit and the looked-up line unknown
   rvm_l2_replay_block u_block (
       .clk        (clk),
       .rst_n      (rst_n),
       .push       ('0),
       .push_flit  ('x),
       .pop        ('0),
+      .head_issued('0),
       .head_valid (head_valid),
       .head_flit  (),
       .count      (count),
