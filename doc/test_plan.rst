@@ -640,6 +640,11 @@ of memory on the shared machine.
    * - ``6_final.v`` of ``rvm_err_log``
      - ``make gates-top GATES_FROM=pnr``
      - ``err_storm`` passes (151 s of simulation at ``-O0``)
+   * - ``1_2_yosys.v`` of ``rvm_csr`` and ``rvm_mem_port`` in one model
+     - ``make gates-top GATES_FROM=pnr GATES_STAGE=1_2_yosys``, one test
+       each
+     - ``csr_regs`` passes, ``random`` passes (543 s of simulation at
+       ``-O0``)
    * - Yosys, ``rvm_err_log`` alone, earlier script
      - ``make gates-top``
      - ``err_storm`` passes
@@ -647,9 +652,9 @@ of memory on the shared machine.
      - ``make gates-top``
      - ``csr_regs`` and ``irq_sources`` pass
 
-The top-level tests of ``rvm_mem_port``, ``rvm_l2_atomic``, ``rvm_xbar``,
-``rvm_l2_lock`` and ``rvm_l2_replay`` have not been run on any of their
-netlists. A build with all seven Yosys netlists did not finish, because its
+The top-level tests of ``rvm_l2_atomic``, ``rvm_xbar``, ``rvm_l2_lock`` and
+``rvm_l2_replay`` have not been run on any of their netlists, nor
+``port_sector_limit`` and ``irq_sources`` on the netlists of the layout flow. A build with all seven Yosys netlists did not finish, because its
 compiler was stopped each time by the kernel. ``rvm_l1``, ``rvm_l2_slice`` as a
 whole, ``rvm_maint`` and the top-level glue have no netlist and so no
 gate-level check.
