@@ -86,6 +86,10 @@ module rvm_xbar_bench
   longint unsigned rsp_delivered;
   int unsigned     other_errors;
 
+  // credit count of each slice output, a cycle at a time as the grants become known
+  int unsigned     credit_model   [NumSlices];
+  logic            credit_returned[NumSlices] [Latency-1];
+
   function automatic int unsigned total_errors();
     int unsigned count = req_board.errors + rsp_board.errors + other_errors;
     foreach (req_source[i]) count += req_source[i].errors;
@@ -137,6 +141,7 @@ module rvm_xbar_bench
     cycle++;
 
     if (rst_n) begin
+      logic [NumSlices-1:0] blocked;
       for (int o = 0; o < NumSlices; o++) begin
         if (req_out_valid[o]) begin
           if (int'(req_out[o].dst) != o || int'(req_out[o].data[47:40]) != o) begin
@@ -162,6 +167,17 @@ module rvm_xbar_bench
           rsp_delivered++;
         end
       end
+      // a flit leaving now was granted latency - 1 cycles ago, with a credit
+      for (int o = 0; o < NumSlices; o++) begin
+        blocked[o] = credit_model[o] == 0;
+        if (req_out_valid[o] && blocked[o]) begin
+          error($sformatf("request output %0d: flit granted without a credit", o));
+        end
+        credit_model[o] = credit_model[o] - int'(req_out_valid[o] && !blocked[o])
+            + int'(credit_returned[o][Latency-2]);
+      end
+      req_board.add_history(blocked);
+      rsp_board.add_history('0);
       if (req_stall && req_board.outstanding() == 0) begin
         error("stall asserted with no request flit in the network");
       end
@@ -172,10 +188,18 @@ module rvm_xbar_bench
       begin
         error("valid or credit output asserted in reset");
       end
+      foreach (credit_model[o]) credit_model[o] = CFG.l2_in_depth;
+      foreach (credit_returned[o, k]) credit_returned[o][k] = 1'b0;
+      req_board.restart_history(cycle + 1);
+      rsp_board.restart_history(cycle + 1);
     end
 
     // slice credits
-    for (int o = 0; o < NumSlices; o++) req_out_credit[o] = rst_n && req_sink[o].step();
+    for (int o = 0; o < NumSlices; o++) begin
+      req_out_credit[o] = rst_n && req_sink[o].step();
+      for (int k = Latency - 2; k > 0; k--) credit_returned[o][k] = credit_returned[o][k-1];
+      credit_returned[o][0] = req_out_credit[o];
+    end
 
     // injection
     for (int i = 0; i < NumSms; i++) begin
@@ -265,14 +289,18 @@ module rvm_xbar_bench
   function automatic void phase_start(string phase);
     phase_errors = total_errors();
     req_board.max_head_wait = 0;
+    req_board.max_raw_wait = 0;
     rsp_board.max_head_wait = 0;
     $display("%s: %s", NAME, phase);
   endfunction
 
-  function automatic void check_bounds(bit check_request);
+  // a request flit is charged only the cycles in which its slice output held a credit
+  function automatic void check_bounds();
     $display("%s: longest head-of-queue wait %0d cycles request, %0d response (bounds %0d and %0d)",
              NAME, req_board.max_head_wait, rsp_board.max_head_wait, ReqBound, RspBound);
-    if (check_request && req_board.max_head_wait > longint'(ReqBound)) begin
+    $display("%s: longest request wait including cycles without credit %0d", NAME,
+             req_board.max_raw_wait);
+    if (req_board.max_head_wait > longint'(ReqBound)) begin
       error($sformatf(
             "request flit waited %0d cycles at a queue head, bound %0d",
             req_board.max_head_wait,
@@ -311,7 +339,7 @@ module rvm_xbar_bench
     end
     hot_percent = 0;
     drain();
-    check_bounds(0);
+    check_bounds();
     phase_end("random");
   endtask
 
@@ -344,6 +372,7 @@ module rvm_xbar_bench
       drain();
     end
     forced_out = -1;
+    check_bounds();
     phase_end("credits");
   endtask
 
@@ -374,7 +403,7 @@ module rvm_xbar_bench
       error($sformatf("response throughput %.3f below %.2f", rsp_throughput, ThroughputTarget));
     end
     drain();
-    check_bounds(1);
+    check_bounds();
     phase_end("saturation");
   endtask
 
@@ -391,7 +420,7 @@ module rvm_xbar_bench
     run(3000);
     hot_percent = 0;
     drain();
-    check_bounds(1);
+    check_bounds();
     phase_end("hotspot");
   endtask
 
@@ -414,7 +443,7 @@ module rvm_xbar_bench
     rsp_rate = 70;
     run(1000);
     drain();
-    check_bounds(0);
+    check_bounds();
     phase_end("reset");
   endtask
 

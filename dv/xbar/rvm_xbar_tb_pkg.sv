@@ -21,7 +21,20 @@ package rvm_xbar_tb_pkg;
     longint unsigned sent_count;
     longint unsigned received_count;
     longint unsigned max_head_wait;
+    longint unsigned max_raw_wait;
     int unsigned     errors;
+
+    // Cycles in which an output had no credit, as running sums over a window of cycles. A cycle
+    // is filed under the cycle in which a flit granted in it would leave.
+    localparam int unsigned SlotW = 12;
+    localparam longint unsigned HistoryCycles = 1 << SlotW;
+    longint unsigned blocked_before [NUM_OUT][HistoryCycles];
+    longint unsigned history_start;
+    longint unsigned history_end;
+
+    function logic [SlotW-1:0] slot(longint unsigned cycle);
+      return cycle[SlotW-1:0];
+    endfunction
 
     function new(string board_name, int unsigned board_latency);
       name    = board_name;
@@ -43,6 +56,38 @@ package rvm_xbar_tb_pkg;
       sent_count     = 0;
       received_count = 0;
       max_head_wait  = 0;
+      max_raw_wait   = 0;
+      history_start  = 0;
+      history_end    = 0;
+      for (int o = 0; o < NUM_OUT; o++) blocked_before[o][0] = 0;
+    endfunction
+
+    // history restarts at a cycle, before which nothing waits
+    function void restart_history(longint unsigned cycle);
+      history_start = cycle;
+      history_end   = cycle;
+      for (int o = 0; o < NUM_OUT; o++) blocked_before[o][slot(cycle)] = 0;
+    endfunction
+
+    // credit state of every output in the next cycle of the history
+    function void add_history(logic [NUM_OUT-1:0] blocked);
+      for (int o = 0; o < NUM_OUT; o++) begin
+        blocked_before[o][slot(history_end+1)] =
+            blocked_before[o][slot(history_end)] + longint'(blocked[o]);
+      end
+      history_end++;
+    endfunction
+
+    // cycles without credit at an output in [first, last)
+    function longint unsigned blocked_cycles(int out, longint unsigned first, longint unsigned last);
+      if (first < history_start) first = history_start;
+      if (last <= first) return 0;
+      if (last > history_end || history_end - first >= HistoryCycles) begin
+        error($sformatf("output %0d: credit history does not cover cycles %0d to %0d", out, first,
+                        last));
+        return 0;
+      end
+      return blocked_before[out][slot(last)] - blocked_before[out][slot(first)];
     endfunction
 
     function void error(string text);
@@ -102,8 +147,12 @@ package rvm_xbar_tb_pkg;
               cycle - record.cycle,
               latency
               ));
-      end else if (cycle - head_start > max_head_wait) begin
-        max_head_wait = cycle - head_start;
+      end else begin
+        longint unsigned wait_cycles;
+        wait_cycles = cycle - head_start;
+        if (wait_cycles > max_raw_wait) max_raw_wait = wait_cycles;
+        wait_cycles -= blocked_cycles(out, head_start, cycle);
+        if (wait_cycles > max_head_wait) max_head_wait = wait_cycles;
       end
       last_out[src][out] = cycle;
       seen_out[src][out] = 1;
