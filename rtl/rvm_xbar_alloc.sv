@@ -5,7 +5,6 @@ module rvm_xbar_alloc
     parameter  int unsigned NUM_IN  = 16,
     parameter  int unsigned NUM_OUT = 16,
     localparam int unsigned Depth   = CFG.xbar_buf_depth,
-    localparam int unsigned EntryW  = $clog2(Depth),
     localparam int unsigned InW     = (NUM_IN > 1) ? $clog2(NUM_IN) : 1,
     localparam int unsigned OutW    = (NUM_OUT > 1) ? $clog2(NUM_OUT) : 1,
     localparam int unsigned AgeW    = $clog2(CFG.xbar_starve_limit)
@@ -19,67 +18,33 @@ module rvm_xbar_alloc
     input logic [ NUM_IN-1:0][Depth-1:0][Depth-1:0] entry_older,
     input logic [NUM_OUT-1:0]                       out_ready,
 
-    output logic [ NUM_IN-1:0]             in_grant,
-    output logic [ NUM_IN-1:0][EntryW-1:0] in_entry,
-    output logic [NUM_OUT-1:0]             out_grant,
-    output logic [NUM_OUT-1:0][   InW-1:0] out_source
+    output logic [ NUM_IN-1:0]            in_grant,
+    output logic [ NUM_IN-1:0][Depth-1:0] in_pop,
+    output logic [NUM_OUT-1:0]            out_grant,
+    output logic [NUM_OUT-1:0][  InW-1:0] out_source
 );
 
-  // heads after the oldest that the second pass looks at
-  localparam int unsigned Later = 4;
+  // eligible heads of an input ranked by arrival, the oldest and the four after it
+  localparam int unsigned Ranks = 5;
+
+  // the ranked heads and one head that is new in the grant cycle
+  localparam int unsigned Slots = Ranks + 1;
 
   typedef struct packed {
-    logic              valid;
-    logic [EntryW-1:0] entry;
-    logic [OutW-1:0]   dest;
-    logic [AgeW-1:0]   age;
-  } proposal_t;
+    logic             valid;
+    logic [Depth-1:0] entry;
+    logic [OutW-1:0]  dest;
+  } candidate_t;
 
-  // fields of the head that a one-hot vector selects, as balanced or trees
-  function automatic proposal_t select_head(input logic [Depth-1:0] onehot,
-                                            input logic [Depth-1:0][OutW-1:0] dest,
-                                            input logic [Depth-1:0][AgeW-1:0] age);
-    proposal_t                         result;
-    logic      [EntryW-1:0]            index;
-    logic      [EntryW-1:0][Depth-1:0] entry_bits;
-    logic      [  OutW-1:0][Depth-1:0] dest_bits;
-    logic      [  AgeW-1:0][Depth-1:0] age_bits;
-    for (int e = 0; e < Depth; e++) begin
-      index = EntryW'(e);
-      for (int b = 0; b < EntryW; b++) entry_bits[b][e] = onehot[e] && index[b];
-      for (int b = 0; b < OutW; b++) dest_bits[b][e] = onehot[e] && dest[e][b];
-      for (int b = 0; b < AgeW; b++) age_bits[b][e] = onehot[e] && age[e][b];
-    end
-    result.valid = onehot != '0;
-    for (int b = 0; b < EntryW; b++) result.entry[b] = |entry_bits[b];
-    for (int b = 0; b < OutW; b++) result.dest[b] = |dest_bits[b];
-    for (int b = 0; b < AgeW; b++) result.age[b] = |age_bits[b];
-    return result;
-  endfunction
-
-  // oldest eligible head of one input, by arrival order
-  function automatic proposal_t propose(
-      input logic [Depth-1:0] eligible, input logic [Depth-1:0][OutW-1:0] dest,
-      input logic [Depth-1:0][AgeW-1:0] age, input logic [Depth-1:0][Depth-1:0] older);
-    proposal_t             result;
-    logic      [Depth-1:0] oldest;
-    for (int e = 0; e < Depth; e++) begin
-      oldest[e] = eligible[e] && (eligible & older[e]) == '0;
-    end
-    result       = select_head(oldest, dest, age);
-    result.valid = |eligible;
-    return result;
-  endfunction
-
-  // count of set bits as a thermometer code saturating at Later + 1, added in a balanced tree so
-  // that its depth grows with the log of the queue depth and not with a carry chain
-  function automatic logic [Later:0] count_at_least(input logic [Depth-1:0] bits);
-    logic [Depth-1:0][Later:0] node;
-    logic [  Later:0]          sum;
-    for (int e = 0; e < Depth; e++) node[e] = (Later + 1)'(bits[e]);
+  // count of set bits as a thermometer code saturating at Ranks, added in a balanced tree so that
+  // its depth grows with the log of the queue depth and not with a carry chain
+  function automatic logic [Ranks-1:0] count_at_least(input logic [Depth-1:0] bits);
+    logic [Depth-1:0][Ranks-1:0] node;
+    logic [Ranks-1:0]            sum;
+    for (int e = 0; e < Depth; e++) node[e] = Ranks'(bits[e]);
     for (int width = 1; width < Depth; width *= 2) begin
       for (int e = 0; e + width < Depth; e += 2 * width) begin
-        for (int k = 0; k <= Later; k++) begin
+        for (int k = 0; k < Ranks; k++) begin
           sum[k] = node[e][k] || node[e+width][k];
           for (int j = 0; j < k; j++) sum[k] = sum[k] || (node[e][j] && node[e+width][k-1-j]);
         end
@@ -89,27 +54,42 @@ module rvm_xbar_alloc
     return node[0];
   endfunction
 
-  // eligible head with exactly rank eligible heads older than it, for a rank of 1 to Later
-  function automatic proposal_t propose_rank(
-      input logic [Depth-1:0] eligible, input int unsigned rank,
-      input logic [Depth-1:0][OutW-1:0] dest, input logic [Depth-1:0][AgeW-1:0] age,
-      input logic [Depth-1:0][Depth-1:0] older);
-    logic [Depth-1:0] chosen;
+  // fields of the entry that a one-hot vector selects, as balanced or trees
+  function automatic logic [OutW-1:0] select_dest(input logic [Depth-1:0] onehot,
+                                                  input logic [Depth-1:0][OutW-1:0] dest);
+    logic [OutW-1:0][Depth-1:0] bits;
+    logic [OutW-1:0]            result;
     for (int e = 0; e < Depth; e++) begin
-      logic [Later:0] ahead;
-      ahead     = count_at_least(eligible & older[e]);
-      chosen[e] = eligible[e] && ahead[rank-1] && !ahead[rank];
+      for (int b = 0; b < OutW; b++) bits[b][e] = onehot[e] && dest[e][b];
     end
-    return select_head(chosen, dest, age);
+    for (int b = 0; b < OutW; b++) result[b] = |bits[b];
+    return result;
   endfunction
 
-  // one age comparison per input pair, shared by every output
-  function automatic logic [NUM_IN-1:0][NUM_IN-1:0] compare_ages(input proposal_t [NUM_IN-1:0] bid);
-    logic [NUM_IN-1:0][NUM_IN-1:0] older;
-    for (int i = 0; i < NUM_IN; i++) begin
-      for (int j = 0; j < NUM_IN; j++) older[i][j] = bid[i].age > bid[j].age;
+  function automatic logic [AgeW-1:0] select_age(input logic [Depth-1:0] onehot,
+                                                 input logic [Depth-1:0][AgeW-1:0] age);
+    logic [AgeW-1:0][Depth-1:0] bits;
+    logic [AgeW-1:0]            result;
+    for (int e = 0; e < Depth; e++) begin
+      for (int b = 0; b < AgeW; b++) bits[b][e] = onehot[e] && age[e][b];
     end
-    return older;
+    for (int b = 0; b < AgeW; b++) result[b] = |bits[b];
+    return result;
+  endfunction
+
+  // lowest set bit, through a prefix or and not an adder
+  function automatic logic [Depth-1:0] lowest(input logic [Depth-1:0] bits);
+    logic [Depth-1:0] below;
+    below[0] = 1'b0;
+    for (int e = 1; e < Depth; e++) below[e] = below[e-1] || bits[e-1];
+    return bits & ~below;
+  endfunction
+
+  function automatic logic [Slots-1:0] lowest_slot(input logic [Slots-1:0] bits);
+    logic [Slots-1:0] below;
+    below[0] = 1'b0;
+    for (int k = 1; k < Slots; k++) below[k] = below[k-1] || bits[k-1];
+    return bits & ~below;
   endfunction
 
   function automatic logic [InW-1:0] encode_input(input logic [NUM_IN-1:0] onehot);
@@ -124,104 +104,215 @@ module rvm_xbar_alloc
     return index;
   endfunction
 
-  proposal_t [ NUM_IN-1:0]             first;
-  proposal_t [ NUM_IN-1:0]             second;
-  proposal_t [ NUM_IN-1:0][ Later-1:0] later;
-  logic      [ NUM_IN-1:0][NUM_IN-1:0] first_older;
-  logic      [ NUM_IN-1:0][NUM_IN-1:0] second_older;
-  logic      [NUM_OUT-1:0][NUM_IN-1:0] first_request;
-  logic      [NUM_OUT-1:0][NUM_IN-1:0] second_request;
-  logic      [NUM_OUT-1:0][NUM_IN-1:0] first_grant;
-  logic      [NUM_OUT-1:0][NUM_IN-1:0] second_grant;
-  logic      [NUM_OUT-1:0]             first_taken;
-  logic      [NUM_OUT-1:0]             second_taken;
-  logic      [ NUM_IN-1:0]             first_won;
-  logic      [NUM_OUT-1:0]             first_alone;
-  logic      [ NUM_IN-1:0]             first_sure;
-  logic      [ NUM_IN-1:0]             first_beaten;
-  logic      [ NUM_IN-1:0]             second_won;
+  // select stage, from the queue and credit state of this cycle
+  candidate_t [ NUM_IN-1:0][ Ranks-1:0] ranked;
+  logic       [ NUM_IN-1:0][  AgeW-1:0] oldest_age;
+  logic       [ NUM_IN-1:0][NUM_IN-1:0] older;
+  logic       [NUM_OUT-1:0]             named;
 
-  // first pass over outputs with credit
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_first
-    logic [Depth-1:0] eligible;
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_rank
+    logic [Depth-1:0]            eligible;
+    logic [Depth-1:0][Ranks-1:0] ahead;
+    logic [Ranks-1:0][Depth-1:0] chosen;
+
     always_comb begin
-      for (int e = 0; e < Depth; e++) begin
-        eligible[e] = head_valid[i][e] && out_ready[entry_dest[i][e]];
+      for (int e = 0; e < Depth; e++) eligible[e] = head_valid[i][e] && out_ready[entry_dest[i][e]];
+      for (int e = 0; e < Depth; e++) ahead[e] = count_at_least(eligible & entry_older[i][e]);
+      for (int k = 0; k < Ranks; k++) begin
+        for (int e = 0; e < Depth; e++) begin
+          chosen[k][e] = eligible[e] && (k == 0 ? !ahead[e][0] : ahead[e][k-1] && !ahead[e][k]);
+        end
+        ranked[i][k].valid = chosen[k] != '0;
+        ranked[i][k].entry = chosen[k];
+        ranked[i][k].dest  = select_dest(chosen[k], entry_dest[i]);
       end
     end
-    assign first[i] = propose(eligible, entry_dest[i], entry_age[i], entry_older[i]);
-    for (genvar k = 0; k < Later; k++) begin : g_later
-      assign later[i][k] = propose_rank(
-          eligible, k + 1, entry_dest[i], entry_age[i], entry_older[i]
-      );
+
+    assign oldest_age[i] = select_age(chosen[0], entry_age[i]);
+  end
+
+  // inputs are ordered by their oldest eligible head, and an input with none has age zero
+  always_comb begin
+    for (int i = 0; i < NUM_IN; i++) begin
+      for (int j = 0; j < NUM_IN; j++) older[i][j] = oldest_age[i] > oldest_age[j];
     end
   end
 
-  assign first_older = compare_ages(first);
+  // The head granted in this cycle leaves the ranks and the later ranks move up. The outputs
+  // that the oldest remaining head of some input names go to the first pass.
+  candidate_t [NUM_IN-1:0][  Ranks-1:0] ranked_next;
+  logic       [NUM_IN-1:0][NUM_OUT-1:0] named_by;
 
-  for (genvar o = 0; o < NUM_OUT; o++) begin : g_first_arb
-    for (genvar i = 0; i < NUM_IN; i++) begin : g_request
-      assign first_request[o][i] = first[i].valid && first[i].dest == OutW'(o);
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_next
+    logic [Ranks-1:0] hit;
+    logic [Ranks-1:0] gone;
+
+    for (genvar k = 0; k < Ranks; k++) begin : g_hit
+      assign hit[k] = (ranked[i][k].entry & in_pop[i]) != '0;
     end
 
+    assign gone[0] = hit[0];
+    for (genvar k = 1; k < Ranks; k++) begin : g_gone
+      assign gone[k] = gone[k-1] || hit[k];
+    end
+
+    always_comb begin
+      for (int k = 0; k < Ranks - 1; k++) begin
+        ranked_next[i][k] = gone[k] ? ranked[i][k+1] : ranked[i][k];
+      end
+      ranked_next[i][Ranks-1] = gone[Ranks-1] ? '0 : ranked[i][Ranks-1];
+      for (int o = 0; o < NUM_OUT; o++) begin
+        named_by[i][o] = gone[0] ? ranked[i][1].valid && ranked[i][1].dest == OutW'(o)
+                                 : ranked[i][0].valid && ranked[i][0].dest == OutW'(o);
+      end
+    end
+  end
+
+  // outputs named by two inputs or more, from a tree of any and many pairs
+  logic [NUM_OUT-1:0] crowded;
+
+  for (genvar o = 0; o < NUM_OUT; o++) begin : g_crowd
+    always_comb begin
+      logic [NUM_IN-1:0] any;
+      logic [NUM_IN-1:0] many;
+      for (int i = 0; i < NUM_IN; i++) begin
+        any[i]  = named_by[i][o];
+        many[i] = 1'b0;
+      end
+      for (int width = 1; width < NUM_IN; width *= 2) begin
+        for (int i = 0; i + width < NUM_IN; i += 2 * width) begin
+          many[i] = many[i] || many[i+width] || (any[i] && any[i+width]);
+          any[i]  = any[i] || any[i+width];
+        end
+      end
+      named[o]   = any[0];
+      crowded[o] = many[0];
+    end
+  end
+
+  candidate_t [ NUM_IN-1:0][ Ranks-1:0] ranked_q;
+  logic       [ NUM_IN-1:0][NUM_IN-1:0] older_q;
+  logic       [NUM_OUT-1:0]             named_q;
+  logic       [NUM_OUT-1:0]             crowded_q;
+  logic       [ NUM_IN-1:0][ Depth-1:0] head_seen_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ranked_q    <= '0;
+      older_q     <= '0;
+      named_q     <= '0;
+      crowded_q   <= '0;
+      head_seen_q <= '0;
+    end else begin
+      ranked_q    <= ranked_next;
+      older_q     <= older;
+      named_q     <= named;
+      crowded_q   <= crowded;
+      head_seen_q <= head_valid;
+    end
+  end
+
+  // Grant stage. The ranked heads were chosen a cycle ago, so a head granted then is dropped
+  // here, and a head that has come up since (the next flit of a granted queue or an arrival at an
+  // empty one) takes the last slot. Each output belongs to exactly one of two passes, so the
+  // passes run side by side from registers and never grant one output twice.
+  candidate_t [NUM_IN-1:0][ Slots-1:0] slot;
+  logic       [NUM_IN-1:0][ Slots-1:0] live;
+  logic       [NUM_IN-1:0][ Slots-1:0] first_pass;
+  logic       [NUM_IN-1:0][ Slots-1:0] first_choice;
+  logic       [NUM_IN-1:0][ Slots-1:0] second_choice;
+  logic       [NUM_IN-1:0][ Slots-1:0] oldest_live;
+  logic       [NUM_IN-1:0]             second_only;
+  logic       [NUM_IN-1:0]             first_alone;
+  logic       [NUM_IN-1:0]             second_ahead;
+  logic       [NUM_IN-1:0][NUM_IN-1:0] second_older;
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_slot
+    logic [Depth-1:0] fresh;
+    logic [Depth-1:0] fresh_ready;
+    logic [Depth-1:0] fresh_pick;
+
+    always_comb begin
+      fresh = head_valid[i] & ~head_seen_q[i];
+      for (int e = 0; e < Depth; e++) begin
+        fresh_ready[e] = fresh[e] && out_ready[entry_dest[i][e]];
+      end
+      fresh_pick = lowest(fresh_ready);
+    end
+
+    always_comb begin
+      for (int k = 0; k < Ranks; k++) begin
+        slot[i][k] = ranked_q[i][k];
+        live[i][k] = ranked_q[i][k].valid && (ranked_q[i][k].entry & head_valid[i]) != '0
+            && out_ready[ranked_q[i][k].dest];
+      end
+      slot[i][Ranks].valid = fresh_pick != '0;
+      slot[i][Ranks].entry = fresh_pick;
+      slot[i][Ranks].dest  = select_dest(fresh_pick, entry_dest[i]);
+      live[i][Ranks]       = slot[i][Ranks].valid;
+      for (int k = 0; k < Slots; k++) first_pass[i][k] = named_q[slot[i][k].dest];
+    end
+
+    assign first_choice[i]  = lowest_slot(live[i] & first_pass[i]);
+    assign second_choice[i] = lowest_slot(live[i] & ~first_pass[i]);
+    assign oldest_live[i]   = lowest_slot(live[i]);
+    assign second_only[i]   = (live[i] & first_pass[i]) == '0;
+
+    // an input alone at its first-pass output wins there, so it stays out of the second pass
+    always_comb begin
+      first_alone[i] = 1'b0;
+      for (int k = 0; k < Slots; k++) begin
+        if (first_choice[i][k] && !crowded_q[slot[i][k].dest]) first_alone[i] = 1'b1;
+      end
+    end
+    assign second_ahead[i] = (oldest_live[i] & ~first_pass[i]) != '0;
+  end
+
+  // inputs with no first-pass offer go first at the second-pass outputs
+  always_comb begin
+    for (int i = 0; i < NUM_IN; i++) begin
+      for (int j = 0; j < NUM_IN; j++) begin
+        second_older[i][j] = (second_only[i] && !second_only[j])
+            || (second_only[i] == second_only[j] && older_q[i][j]);
+      end
+    end
+  end
+
+  logic [NUM_OUT-1:0][NUM_IN-1:0] first_request;
+  logic [NUM_OUT-1:0][NUM_IN-1:0] second_request;
+  logic [NUM_OUT-1:0][NUM_IN-1:0] first_grant;
+  logic [NUM_OUT-1:0][NUM_IN-1:0] second_grant;
+  logic [ NUM_IN-1:0]             first_won;
+  logic [ NUM_IN-1:0]             second_won;
+  logic [ NUM_IN-1:0]             take_first;
+  logic [ NUM_IN-1:0]             take_second;
+
+  always_comb begin
+    first_request  = '0;
+    second_request = '0;
+    for (int i = 0; i < NUM_IN; i++) begin
+      for (int k = 0; k < Slots; k++) begin
+        if (first_choice[i][k]) first_request[slot[i][k].dest][i] = 1'b1;
+        if (second_choice[i][k] && !first_alone[i]) second_request[slot[i][k].dest][i] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar o = 0; o < NUM_OUT; o++) begin : g_arb
     rvm_age_arb #(
         .N(NUM_IN)
-    ) u_arb (
+    ) u_first (
         .clk    (clk),
         .rst_n  (rst_n),
         .request(first_request[o]),
-        .older  (first_older),
+        .older  (older_q),
         .advance(1'b1),
         .grant  (first_grant[o])
     );
 
-    assign first_taken[o] = |first_request[o];
-    assign first_alone[o] = first_taken[o] && (first_request[o] & (first_request[o] - 1'b1)) == '0;
-  end
-
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_first_won
-    assign first_won[i] = first[i].valid && first_grant[first[i].dest][i];
-  end
-
-  // The second pass runs beside the first. Each input offers the oldest of its next four heads
-  // whose output has no first-pass offer, and an input alone at its first-pass output stays out.
-  // The pass needs the first-pass offers and age comparisons but not the first-pass grants, and a
-  // second-pass grant to an input that wins the first pass is dropped after both arbiters.
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_sure
-    assign first_sure[i] = first[i].valid && first_alone[first[i].dest];
-    always_comb begin
-      first_beaten[i] = 1'b0;
-      for (int j = 0; j < NUM_IN; j++) begin
-        if (first_request[first[i].dest][j] && first_older[j][i]) first_beaten[i] = 1'b1;
-      end
-    end
-    always_comb begin
-      second[i] = later[i][Later-1];
-      for (int k = Later - 2; k >= 0; k--) begin
-        if (!(later[i][k].valid && first_taken[later[i][k].dest])) second[i] = later[i][k];
-      end
-    end
-  end
-
-  // inputs that an older first-pass offer beats go first, because their grants are never dropped
-  always_comb begin
-    for (int i = 0; i < NUM_IN; i++) begin
-      for (int j = 0; j < NUM_IN; j++) begin
-        second_older[i][j] = (first_beaten[i] && !first_beaten[j])
-            || (first_beaten[i] == first_beaten[j] && second[i].age > second[j].age);
-      end
-    end
-  end
-
-  for (genvar o = 0; o < NUM_OUT; o++) begin : g_second_arb
-    for (genvar i = 0; i < NUM_IN; i++) begin : g_request
-      assign second_request[o][i] = second[i].valid && second[i].dest == OutW'(o)
-          && !first_taken[o] && !first_sure[i];
-    end
-
     rvm_age_arb #(
         .N(NUM_IN)
-    ) u_arb (
+    ) u_second (
         .clk    (clk),
         .rst_n  (rst_n),
         .request(second_request[o]),
@@ -229,47 +320,62 @@ module rvm_xbar_alloc
         .advance(1'b1),
         .grant  (second_grant[o])
     );
-
-    assign second_taken[o] = |(second_grant[o] & ~first_won);
   end
 
-  for (genvar i = 0; i < NUM_IN; i++) begin : g_result
-    assign second_won[i] = second[i].valid && second_grant[second[i].dest][i] && !first_won[i];
-    assign in_grant[i]   = first_won[i] || second_won[i];
-    assign in_entry[i]   = first_won[i] ? first[i].entry : second[i].entry;
+  // an input that wins both passes keeps the grant of its older head
+  always_comb begin
+    for (int i = 0; i < NUM_IN; i++) begin
+      first_won[i]  = 1'b0;
+      second_won[i] = 1'b0;
+      for (int o = 0; o < NUM_OUT; o++) begin
+        first_won[i]  = first_won[i] || first_grant[o][i];
+        second_won[i] = second_won[i] || second_grant[o][i];
+      end
+      take_second[i] = second_won[i] && (!first_won[i] || second_ahead[i]);
+      take_first[i]  = first_won[i] && !take_second[i];
+      in_grant[i]    = first_won[i] || second_won[i];
+      in_pop[i]      = '0;
+      for (int k = 0; k < Slots; k++) begin
+        if ((take_first[i] && first_choice[i][k]) || (take_second[i] && second_choice[i][k])) begin
+          in_pop[i] = in_pop[i] | slot[i][k].entry;
+        end
+      end
+    end
   end
 
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
-    assign out_grant[o]  = first_taken[o] || second_taken[o];
-    assign out_source[o] = encode_input(first_taken[o] ? first_grant[o] : second_grant[o]);
+    logic [NUM_IN-1:0] taken;
+
+    assign taken         = (first_grant[o] & take_first) | (second_grant[o] & take_second);
+    assign out_grant[o]  = taken != '0;
+    assign out_source[o] = encode_input(taken);
   end
 
 `ifndef SYNTHESIS
-  logic [NUM_OUT-1:0][NUM_IN-1:0] second_kept;
-  logic [NUM_OUT-1:0]             out_single;
-  logic [ NUM_IN-1:0]             in_single;
+  logic [NUM_OUT-1:0] out_single;
+  logic [ NUM_IN-1:0] in_single;
 
   always_comb begin
     for (int o = 0; o < NUM_OUT; o++) begin
-      second_kept[o] = second_taken[o] ? second_grant[o] & ~first_won : '0;
-      out_single[o] = $onehot0(first_grant[o] | second_kept[o]) &&
-          (first_grant[o] & second_kept[o]) == '0;
+      out_single[o] = $onehot0(first_grant[o] | second_grant[o]) &&
+          (first_request[o] == '0 || second_request[o] == '0);
     end
     for (int i = 0; i < NUM_IN; i++) begin
       logic [NUM_OUT-1:0] column;
-      for (int o = 0; o < NUM_OUT; o++) column[o] = first_grant[o][i] || second_kept[o][i];
-      in_single[i] = $onehot0(column) && (column != '0) == in_grant[i];
+      for (int o = 0; o < NUM_OUT; o++) begin
+        column[o] = (first_grant[o][i] && take_first[i]) || (second_grant[o][i] && take_second[i]);
+      end
+      in_single[i] = $onehot0(column) && (column != '0) == in_grant[i] && $onehot0(in_pop[i]) &&
+          (in_pop[i] != '0) == in_grant[i] && (in_pop[i] & ~head_valid[i]) == '0;
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) &out_single)
-  else $error("rvm_xbar_alloc: more than one grant at an output");
+  else $error("rvm_xbar_alloc: output in both passes or granted twice");
   assert property (@(posedge clk) disable iff (!rst_n) &in_single)
-  else $error("rvm_xbar_alloc: input granted more than once or grant lost");
+  else $error("rvm_xbar_alloc: input granted more than once, grant lost or pop of no head");
   assert property (@(posedge clk) disable iff (!rst_n) (out_grant & ~out_ready) == '0)
   else $error("rvm_xbar_alloc: grant to an output without credit");
-  assert property (@(posedge clk) disable iff (!rst_n) (second_taken & first_taken) == '0)
-  else $error("rvm_xbar_alloc: second pass reuses a first-pass output");
 `endif
 
 endmodule

@@ -24,30 +24,29 @@ module rvm_xbar_net
 );
 
   localparam int unsigned Depth = CFG.xbar_buf_depth;
-  localparam int unsigned EntryW = $clog2(Depth);
   localparam int unsigned InW = (NUM_IN > 1) ? $clog2(NUM_IN) : 1;
   localparam int unsigned AgeW = $clog2(CFG.xbar_starve_limit);
   localparam int unsigned CreditW = (OUT_CREDITS > 0) ? $clog2(OUT_CREDITS + 1) : 1;
 
-  logic  [ NUM_IN-1:0][ Depth-1:0]            head_valid;
-  logic  [ NUM_IN-1:0][ Depth-1:0][ OutW-1:0] entry_dest;
-  logic  [ NUM_IN-1:0][ Depth-1:0][ AgeW-1:0] entry_age;
-  logic  [ NUM_IN-1:0][ Depth-1:0][Depth-1:0] entry_older;
-  logic  [ NUM_IN-1:0]                        in_grant;
-  logic  [ NUM_IN-1:0][EntryW-1:0]            in_entry;
-  flit_t                                      read_flit     [ NUM_IN];
+  logic  [ NUM_IN-1:0][Depth-1:0]            head_valid;
+  logic  [ NUM_IN-1:0][Depth-1:0][ OutW-1:0] entry_dest;
+  logic  [ NUM_IN-1:0][Depth-1:0][ AgeW-1:0] entry_age;
+  logic  [ NUM_IN-1:0][Depth-1:0][Depth-1:0] entry_older;
+  logic  [ NUM_IN-1:0]                       in_grant;
+  logic  [ NUM_IN-1:0][Depth-1:0]            in_pop;
+  flit_t                                     read_flit     [ NUM_IN];
 
-  logic  [NUM_OUT-1:0]                        out_ready;
-  logic  [NUM_OUT-1:0]                        out_grant;
-  logic  [NUM_OUT-1:0][   InW-1:0]            out_source;
+  logic  [NUM_OUT-1:0]                       out_ready;
+  logic  [NUM_OUT-1:0]                       out_grant;
+  logic  [NUM_OUT-1:0][  InW-1:0]            out_source;
 
   // traversal pipeline, read then switch
-  logic  [NUM_OUT-1:0]                        read_fire;
-  logic  [NUM_OUT-1:0][   InW-1:0]            read_source;
-  logic  [NUM_OUT-1:0]                        switch_fire;
-  logic  [NUM_OUT-1:0][   InW-1:0]            switch_source;
-  logic  [NUM_OUT-1:0]                        out_valid_q;
-  flit_t                                      out_flit_q    [NUM_OUT];
+  logic  [NUM_OUT-1:0]                       read_fire;
+  logic  [NUM_OUT-1:0][  InW-1:0]            read_source;
+  logic  [NUM_OUT-1:0]                       switch_fire;
+  logic  [NUM_OUT-1:0][  InW-1:0]            switch_source;
+  logic  [NUM_OUT-1:0]                       out_valid_q;
+  flit_t                                     out_flit_q    [NUM_OUT];
 
   // input buffers
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in
@@ -67,7 +66,7 @@ module rvm_xbar_net
         .entry_age  (entry_age[i]),
         .entry_older(entry_older[i]),
         .pop_valid  (in_grant[i]),
-        .pop_entry  (in_entry[i]),
+        .pop        (in_pop[i]),
         .read_flit  (read_flit[i])
     );
   end
@@ -85,7 +84,7 @@ module rvm_xbar_net
       .entry_older(entry_older),
       .out_ready  (out_ready),
       .in_grant   (in_grant),
-      .in_entry   (in_entry),
+      .in_pop     (in_pop),
       .out_grant  (out_grant),
       .out_source (out_source)
   );

@@ -22,9 +22,9 @@ module rvm_xbar_voq
     output logic [Depth-1:0][ AgeW-1:0] entry_age,
     output logic [Depth-1:0][Depth-1:0] entry_older,
 
-    input  logic               pop_valid,
-    input  logic  [EntryW-1:0] pop_entry,
-    output flit_t              read_flit
+    input  logic              pop_valid,
+    input  logic  [Depth-1:0] pop,
+    output flit_t             read_flit
 );
 
   localparam int unsigned FlitW = $bits(flit_t);
@@ -53,6 +53,7 @@ module rvm_xbar_voq
   logic [ EntryW-1:0]             write_entry;
   logic                           pop_last;
   logic                           write_head;
+  logic [ EntryW-1:0]             pop_entry;
 
   assign free = ~valid;
 
@@ -63,6 +64,13 @@ module rvm_xbar_voq
     write_entry = '0;
     for (int e = 0; e < Depth; e++) begin
       write_entry = write_entry | ({EntryW{free_first[e]}} & EntryW'(e));
+    end
+  end
+
+  always_comb begin
+    pop_entry = '0;
+    for (int e = 0; e < Depth; e++) begin
+      pop_entry = pop_entry | ({EntryW{pop[e]}} & EntryW'(e));
     end
   end
 
@@ -90,13 +98,15 @@ module rvm_xbar_voq
         if (valid[e] && age[e] != '1) age[e] <= age[e] + 1'b1;
       end
 
-      // granted head leaves its queue
-      if (pop_valid) begin
-        is_head[pop_entry] <= 1'b0;
-        if (has_next[pop_entry]) begin
-          is_head[next_entry[pop_entry]] <= 1'b1;
-        end else begin
-          voq_busy[dest[pop_entry]] <= 1'b0;
+      // granted head leaves its queue, selected one-hot because the grant comes late
+      for (int e = 0; e < Depth; e++) begin
+        if (pop[e]) begin
+          is_head[e] <= 1'b0;
+          if (has_next[e]) begin
+            is_head[next_entry[e]] <= 1'b1;
+          end else begin
+            voq_busy[dest[e]] <= 1'b0;
+          end
         end
       end
 
@@ -176,6 +186,8 @@ module rvm_xbar_voq
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> free != '0)
   else $error("rvm_xbar_voq: flit into a full buffer");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(pop) && pop_valid == (pop != '0))
+  else $error("rvm_xbar_voq: pop of more than one entry");
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> is_head[pop_entry])
   else $error("rvm_xbar_voq: pop of an entry that is not a queue head");
   assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> !order_broken)

@@ -71,9 +71,9 @@ module rvm_xbar_bench
   // models
   req_board_t      req_board;
   rsp_board_t      rsp_board;
-  xbar_source      req_source    [   NumSms];
-  xbar_source      rsp_source    [NumSlices];
-  xbar_credit_sink req_sink      [NumSlices];
+  xbar_source      req_source     [   NumSms];
+  xbar_source      rsp_source     [NumSlices];
+  xbar_credit_sink req_sink       [NumSlices];
 
   // traffic of the running phase
   int unsigned     req_rate;
@@ -358,8 +358,11 @@ module rvm_xbar_bench
       traffic_on = 0;
       run(32);
       if (req_board.outstanding() > req_sink[out].occupancy && !req_stall) begin
-        error($sformatf("stall low while %0d flits wait for stopped slice %0d",
-                        req_board.outstanding() - req_sink[out].occupancy, out));
+        error($sformatf(
+              "stall low while %0d flits wait for stopped slice %0d",
+              req_board.outstanding() - req_sink[out].occupancy,
+              out
+              ));
       end
       if (req_sink[out].occupancy != CFG.l2_in_depth) begin
         error($sformatf(

@@ -28,7 +28,7 @@ package rvm_xbar_tb_pkg;
     // is filed under the cycle in which a flit granted in it would leave.
     localparam int unsigned SlotW = 12;
     localparam longint unsigned HistoryCycles = 1 << SlotW;
-    longint unsigned blocked_before [NUM_OUT][HistoryCycles];
+    longint unsigned blocked_before[NUM_OUT][HistoryCycles];
     longint unsigned history_start;
     longint unsigned history_end;
 
@@ -72,19 +72,20 @@ package rvm_xbar_tb_pkg;
     // credit state of every output in the next cycle of the history
     function void add_history(logic [NUM_OUT-1:0] blocked);
       for (int o = 0; o < NUM_OUT; o++) begin
-        blocked_before[o][slot(history_end+1)] =
-            blocked_before[o][slot(history_end)] + longint'(blocked[o]);
+        blocked_before[o][slot(history_end+1)] = blocked_before[o][slot(history_end)] +
+            longint'(blocked[o]);
       end
       history_end++;
     endfunction
 
     // cycles without credit at an output in [first, last)
-    function longint unsigned blocked_cycles(int out, longint unsigned first, longint unsigned last);
+    function longint unsigned blocked_cycles(int out, longint unsigned first,
+                                             longint unsigned last);
       if (first < history_start) first = history_start;
       if (last <= first) return 0;
       if (last > history_end || history_end - first >= HistoryCycles) begin
-        error($sformatf("output %0d: credit history does not cover cycles %0d to %0d", out, first,
-                        last));
+        error($sformatf(
+              "output %0d: credit history does not cover cycles %0d to %0d", out, first, last));
         return 0;
       end
       return blocked_before[out][slot(last)] - blocked_before[out][slot(first)];
