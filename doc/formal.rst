@@ -212,9 +212,9 @@ its queue from the later of two cycles: four cycles after it was presented
 and destination left. The bound on the number of cycles it then waits for a
 grant is ``(2^clog2(xbar_starve_limit) - 1) +
 xbar_buf_depth * inputs``, which is 3 + 2 * 2 = 7 at the proved size. The
-bound is checked only on a network whose outputs always sink. On the request
-network a slice that withholds credits delays its own flits without limit, so
-no bound is claimed there.
+bound is proved only on a network whose outputs always sink. On the request
+network it counts only the cycles in which the output holds a credit, and that
+form is checked by ``make test-xbar`` and not by a proof.
 
 Environment
 -----------

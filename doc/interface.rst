@@ -1797,8 +1797,10 @@ The crossbar keeps flits from one L1 to one slice in order, which the ordering
 rules of one SM rely on. It gives a flit at the head of its queue a grant
 within ``2**clog2(xbar_starve_limit) - 1 + xbar_buf_depth * inputs`` cycles
 (287 on either network at the default sizes, 63 at two SMs and two slices).
-On the request network this holds while the destination slice returns input
-credit, so a slice that stops taking flits delays only the flits sent to it.
+On the request network only the cycles in which the flit's slice holds input
+buffer space for it (the crossbar holds a credit of that slice) are counted,
+so a slice that stops taking flits delays only the flits sent to it, and for
+as long as it holds them.
 The two response ports of one L1 are separate crossbar outputs with no order
 between them, which is not visible at the SM port.
 

@@ -141,18 +141,47 @@ Crossbar
 --------
 
 Allocation
-   Both networks allocate in one cycle with two passes that run side by side.
-   In the first pass every input offers its oldest queue head whose output has
-   credit, and every output grants its oldest offer, ties going round-robin.
-   In the second pass an input offers the oldest of its next four heads whose
-   output has no first-pass offer, and an input that is alone at its
-   first-pass output stays out. Inputs that an older first-pass offer beats
-   go first at the second-pass outputs, and a second-pass grant to an input
-   that also wins the first pass is dropped. The second pass thus uses the
-   first-pass offers and age comparisons but never the first-pass grants, so
-   no path holds two arbiters in series. The first pass alone gives the wait
-   bound of a queue head, because the second pass only takes outputs that no
-   first-pass offer names.
+   Both networks allocate in two stages. The select stage ranks the eligible
+   queue heads of every input by arrival and registers the oldest five with
+   their outputs. A head is eligible when its output holds a credit. The
+   grant stage works from these registers in the next cycle. It drops a
+   ranked head that has left or whose output has lost its credit, and it adds
+   at most one head that has come up since the ranking (the next flit of a
+   queue granted in the cycle before, or an arrival at an empty queue) after
+   the ranked ones, so that one queue alone can still send a flit every
+   cycle. A head whose output regains a credit is ranked one cycle later.
+
+   The ranking splits the outputs into two passes. An output that the oldest
+   ranked head of some input names belongs to the first pass, and every other
+   output to the second. Each input offers its oldest live head of each pass,
+   and every output grants its oldest offer, ties going round-robin. An input
+   takes the age of its oldest ranked head. At the second-pass outputs the
+   inputs without a first-pass offer go first, and an input that alone names
+   its first-pass output stays out of the second pass. An input granted in
+   both passes keeps the grant of its older head, and the other output stays
+   idle for the cycle. Every output belongs to exactly one pass, and every
+   offer and age comes from a register, so the grant path holds one arbiter
+   and no ranking.
+
+   The head granted in a cycle leaves the registered ranks at the end of that
+   cycle and the later ranks move up, so the next grant stage sees the ranking
+   of the heads that remain. The first-pass outputs, and whether two inputs
+   name one of them, are taken after this correction.
+
+Head wait
+   On the request network the wait bound of the specification counts only
+   the cycles in which the flit's output holds a credit. A slice that
+   returns no credit holds the flits sent to it for as long as it likes, so
+   no bound in plain cycles exists there. While the output of a head has no
+   credit, no input offers that output, so its arbiters and their
+   round-robin pointers keep their state, the heads that arrived before it at
+   its own input can only leave, and its age and those of its rivals go on
+   saturating. The cycles with a credit then follow the same argument as a
+   network whose outputs always sink. This is an argument and not a proof.
+   The bound is checked by a bounded formal run at 2x4 on the response
+   network and by ``make test-xbar`` in every phase, where the
+   testbench models the credit count of every slice output from the flits it
+   receives and the credits it returns.
 
 Stall output
    ``stall`` of the request network is registered and reports the allocation

@@ -25,7 +25,7 @@ module rvm_xbar_alloc
 );
 
   // eligible heads of an input ranked by arrival, the oldest and the four after it
-  localparam int unsigned Ranks = 5;
+  localparam int unsigned Ranks = (Depth < 5) ? Depth : 5;
 
   // the ranked heads and one head that is new in the grant cycle
   localparam int unsigned Slots = Ranks + 1;
