@@ -183,6 +183,15 @@ Head wait
    testbench models the credit count of every slice output from the flits it
    receives and the credits it returns.
 
+Timing
+   The crossbar misses the clock by 437 ps in ``make synth``, against 720 ps
+   for the one-cycle allocator that it replaces. The failing paths run
+   through the grant stage of the response network: the head that is new
+   to the grant stage (its destination is read from the queue state in that
+   cycle), its pass, the second-pass arbiter, the choice between the two
+   grants of an input, and the pop, which ends in the queue's link of an
+   arrival to a queue whose last flit leaves in the same cycle.
+
 Stall output
    ``stall`` of the request network is registered and reports the allocation
    of the cycle before, so the late grants do not reach the event counters in
@@ -612,12 +621,12 @@ input delay.
      - 1,334
      - ``rd_id_busy[62]`` to ``read_table[427]``
    * - ``rvm_xbar``
-     - 704,994
-     - 95,420
+     - 782,940
+     - 105,354
      - 240
-     - -810
-     - 2,894
-     - ``u_req_net/g_credit.credit_count[32]`` to ``stall``
+     - -437
+     - 3,180
+     - ``u_rsp_net/g_in[12].u_voq/entry_dest[2]`` to ``u_rsp_net/g_in[0].u_voq/next_entry[60]``
    * - ``rvm_l2_atomic``
      - 19,501
      - 2,794
@@ -654,13 +663,10 @@ The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
        decision again, write-back buffer state and byte masks
      - -722
    * - ``rvm_xbar``
-     - request credit count, both allocator passes, input grant, ``stall``
-       output
-     - -810
-   * - ``rvm_xbar``
-     - response queue head, both allocator passes, input grant, queue pointer
-       update
-     - -693
+     - destination of a head new to the grant stage, choice of its pass,
+       second-pass arbiter, choice between the two grants of an input, pop,
+       and the link of an arrival to a queue whose last flit leaves
+     - -437
 
 In the slice the update decision and the write-back buffer make a round trip
 in one cycle: the decision uses the buffer's lookup, and the buffer's state
