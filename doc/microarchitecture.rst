@@ -265,8 +265,10 @@ Patrol scrubber
 
 Path to memory
    Every write toward memory passes through the write-back buffer. A second
-   write to a line merges into its entry before the AW, or waits in the replay
-   queue for the entry's write response. A miss that hits the buffer copies the
+   write to a line in the buffer waits in the replay queue for the entry's
+   write response. The merge into an open entry before its AW is never taken,
+   because every command queues its entry for sending, and a queued or sent
+   entry is not open. A miss that hits the buffer copies the
    buffered bytes, under their byte mask, into its MSHR line buffer. Fully
    buffered sectors are not read, partial ones are read and merged under the
    buffered bytes.
