@@ -1462,21 +1462,25 @@ module rvm_l2_tb;
     expect_bypass("partial-write misses in a row", pairs_before, bypass_alloc_pair);
 
     // a second write-through right behind the first meets its waiting entry and replays until
-    // the write response, and back-to-back uncached stores to several lines are sent while
-    // new commands wait
-    line   = line_in_set(Set - 2, 1);
-    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1);
-    drain();
+    // the write response. Replays ahead of it can shift its issue cycle, so up to eight lines
+    // are tried. Then back-to-back uncached stores to several lines are sent while new
+    // commands wait
     count_start = bypass_replay;
-    for (int n = 0; n < 4; n++) begin
-      issue_write(line, 2'(n), random_mask(), random_data(), RVM_POL_NORMAL, RVM_ERR_NONE, 1'b1);
+    for (int round = 0; round < 8 && bypass_replay == count_start; round++) begin
+      line = line_in_set(Set - 2, 1 + round);
+      issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1);
+      drain();
+      for (int n = 0; n < 4; n++) begin
+        issue_write(line, 2'(n), random_mask(), random_data(), RVM_POL_NORMAL, RVM_ERR_NONE,
+                    1'b1);
+      end
+      drain();
+      if (memory_line(line) != reference.get(line)) begin
+        $display("error: write-throughs in a row not in memory");
+        errors++;
+      end
     end
-    drain();
     expect_bypass("write-through behind a write-through", count_start, bypass_replay);
-    if (memory_line(line) != reference.get(line)) begin
-      $display("error: write-throughs in a row not in memory");
-      errors++;
-    end
     write_latency = 2;
     for (int n = 0; n < 24; n++) begin
       issue_write(line_in_set(Set - 3, 1 + n % 6), 2'($urandom_range(0, 3)), random_mask(),
