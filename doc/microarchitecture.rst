@@ -179,6 +179,16 @@ Replay wake-up
    window of the update stage, six cycles after its own update. A timer
    retries the head after 63 cycles without such an event.
 
+Replay rate
+   The queue keeps its payload in a RAM read at the head. While the head is
+   in the update stage the RAM reads the entry behind it, so when the head
+   leaves, the next entry issues two cycles after it. A head that stays is
+   read again and can retry three cycles after its previous issue at the
+   earliest. A queue of two-lane atomics to one word thus
+   drains at one lane per cycle. The cycle between two such replays is closed
+   to atomics, so new atomics wait in the input queue meanwhile instead of
+   passing the pipeline once only to be queued.
+
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
    and writes every result back to the array.
@@ -201,10 +211,45 @@ Update stage timing
      that a system invalidation in the issue cycle closes a system-shared
      entry to installing, which the register takes into account.
    * The hit, miss and replay events leave the slice through a register.
+   * The write-back buffer registers the command of the update stage and
+     applies it to its entry one cycle later (see Write-back buffer command).
+   * The line of every way is looked up in the write-back buffer while the
+     victim is chosen, and the victim's result is then selected by the victim,
+     so the buffer compare does not follow the victim choice.
 
    The update stage still checks the tag code, compares, looks up the MSHRs,
    the write-back buffer, the replay queue and the locks, chooses the victim
    and decides in one cycle.
+
+Write-back buffer command
+   A command from the update stage (an allocation, a write merge, an
+   acknowledgment slot) waits one cycle in a register of the write-back buffer
+   and is applied to its entry at the end of the next cycle, when the next pass
+   is in the update stage. The line data is not delayed. A merge still enters
+   the line buffer in the cycle of its decision, and the result stage writes an
+   evicted or failed line two cycles after it. The buffer shows the waiting
+   command to every reader through a bypass, which covers the following
+   hazards:
+
+   * A pass to the line of an entry that the pass ahead has just allocated
+     finds the entry, with the line, byte mask, poison and atomic flag of the
+     waiting command. A read miss therefore forwards the new bytes into its
+     MSHR, and a write or atomic replays.
+   * The free search skips an entry whose allocation waits, so two allocations
+     in a row take different entries, and the per-way lookup that decides
+     whether a dirty victim may be evicted also sees the waiting line.
+   * Every command queues its entry for sending, so an entry with a waiting
+     command is not open, and no second command can reach it in the next
+     cycle.
+   * The sender never picks an entry whose command waits. Once the command is
+     applied, the entry waits two more cycles before it can be picked, so its
+     first burst reads the line after the result stage has written it.
+   * A write response, an acknowledgment or the release of a held entry never
+     meets an entry whose command waits, because a command goes only to a free
+     entry or to an open entry that has not been sent.
+
+   Assertions in ``rvm_l2_wbuf`` check each of these rules, and that the
+   bypassed mask and poison equal the entry after the command is applied.
 
 System-shared atomics
    An atomic to a system-shared line takes a free write-back buffer entry in the
@@ -212,11 +257,17 @@ System-shared atomics
    buffer. The entry holds the byte mask of the changed words and waits for its
    data, which the atomic unit writes one cycle after its result, when the
    atomic bubble has emptied the result stage. Until then a read that would
-   copy the entry replays. After the final write response the entry stays
-   allocated until the atomic response, which waits at the head of the
-   response queue, has been sent with the write's outcome. The line is not
-   marked dirty. Atomics to other lines queue behind such a response, so their
-   latency includes the AXI write.
+   copy the entry replays. The line is not marked dirty.
+
+   The response of such an atomic goes into a queue of its own, where it
+   waits for the final write response while the responses of other atomics
+   pass it. The two queues take turns when both have a response ready. The
+   entry stays allocated until the response has been sent with the write's
+   outcome. The queue holds eight responses in arrival order, so a response
+   whose write has finished can still wait for an older one. A system-shared
+   atomic is admitted only while fewer than eight are counted from their
+   issue to their response, and once its result is queued it no longer holds
+   one of the eight slots of the atomic unit.
 
 Patrol scrubber
    ``rvm_l2_scrub`` walks set, way and sector and asks for a pipeline pass at
@@ -597,12 +648,12 @@ input delay.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 415,266
-     - 165,983
+     - 425,920
+     - 167,256
      - 136
-     - -722
-     - 3,488
-     - ``u_issue/t_set[1]`` to ``u_wbuf/state[47]``
+     - -166
+     - 2,894
+     - ``u_mshr/pick_index[0]`` to the read enable of ``u_mshr/u_merge``
    * - ``rvm_l1``
      - 851,761
      - 165,844
@@ -621,9 +672,11 @@ The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - issue set, MSHR lookup, update decision, write-back buffer lookup,
-       decision again, write-back buffer state and byte masks
-     - -722
+     - MSHR pick index, merge buffer read select, merge RAM read enable
+     - -166
+   * - ``rvm_l2_slice``
+     - issue set, MSHR lookup, update decision, MSHR waiter lists
+     - -110
    * - ``rvm_xbar``
      - request credit count, both allocator passes, input grant, ``stall``
        output
@@ -633,9 +686,17 @@ The area includes the macros. ``rvm_l1`` meets the clock. ``rvm_l2_slice`` and
        update
      - -693
 
-In the slice the update decision and the write-back buffer make a round trip
-in one cycle: the decision uses the buffer's lookup, and the buffer's state
-and mask update uses the decision.
+In the slice every failing end point lies in the miss handler. On the first
+path most of the delay is taken by two inverters that drive 31 and 34 loads
+without a buffer tree (about 815 ps each). The second path spends about
+1,200 ps in the update decision between the MSHR lookup and the MSHR command.
+Outside the miss handler the worst end point of the slice
+(``u_sweep/set_has_sys``) meets the clock by 26 ps. The second path and this
+figure were read from further OpenSTA reports on the netlist of ``make synth``,
+with its constraints, because its end-point report lists only the worst 20. The update decision and
+the write-back buffer do not make a round trip in one cycle, because the
+buffer applies the decision's command a cycle later (L2 slice, Write-back
+buffer command).
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its

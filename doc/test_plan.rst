@@ -254,6 +254,13 @@ Tests
        keeps the old value and status, reports ``RVM_ERR_WRITE`` at the next
        SYS release and leaves memory unchanged, while the L2 keeps the new
        value until a SYS acquire
+   * - ``sys_atomic_overtake``
+     - 320
+     - with write responses delayed by 500 to 600 cycles, a system-shared
+       atomic whose write is out and then eight adds from another SM to a
+       present line of the same slice. Every add must return a distinct count
+       before the system-shared atomic is answered, and that one must still
+       return after its write response with memory updated
    * - ``scrub_single``, ``scrub_double``
      - 307, 308
      - patrol scrubber with no traffic and a flip on every L2 data read: a
@@ -344,6 +351,16 @@ bench, written from this specification.
        cycles before. One source alone must deliver 1,000 records within
        1,006 cycles, and all sources together 3,200 records within 3,206
        cycles.
+
+The slice bench under ``dv/l2`` (``test-l2``, three seeds) runs one
+``rvm_l2_slice`` at product size against a reference image of every line and a
+memory model with random latency, and checks every fill, acknowledgment,
+atomic old value and error record. Its write-back buffer phase covers the
+commands that the buffer applies a cycle late. It sends a load right behind an
+uncached store of its line and right behind the eviction of its line, misses
+that evict dirty lines in consecutive passes, write-throughs in a row to one
+line, and uncached stores in a row at a write latency of two cycles. Each case
+fails unless its pass met a command still waiting in the buffer.
 
 Features
 --------
