@@ -645,3 +645,65 @@ the written word, which also carries the packed adder sum. The far path forms
 sum, sum+1 and sum+2 with three separate adders, the +2 through one carry-save
 row. The close path (leading-zero count and normalizing shift) is the longest
 part of the loop.
+
+Layout
+------
+
+``make pnr`` takes blocks of the two-SM build (``RVM_CFG_SMALL``) through the
+stock OpenROAD flow on ASAP7, one after another, from one flow configuration
+(``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraint.sdc``). Each block is
+a wrapper in ``syn/pnr`` that instantiates a unit with the parameters it has in
+the two-SM build and gives its unpacked array ports as packed arrays of the
+same element type, so element ``i`` sits at ``[i*$bits(T) +: $bits(T)]``. A
+unit whose parameter defaults are already those of the two-SM build is taken as
+its own top. The flow reads the RTL with its slang front end, maps it with
+Yosys (``-noabc``, so that only the flow's own abc script maps the logic),
+flattens it, places the RAM macros with a 2 µm halo, builds the clock tree, and
+routes on M2 to M7. Timing repair runs at the slow corner (WC: SS libraries,
+0.63 V, 100 °C) and the fast corner (BC: FF libraries, 0.77 V, 25 °C) is timed
+beside it. The cells are the RVT standard cells, and the macros are the
+platform's ``fakeram7_*`` and ``fakeregfile_*``, whose liberty files have one
+corner only.
+
+After routing, ``syn/pnr/report.tcl`` reads the final database with the
+parasitics extracted by OpenRCX and writes the figures of each block, and
+``syn/pnr/check.py`` prints them and fails on an unrouted net, a router DRC
+violation, negative setup or hold slack at either corner, a missing report or
+an unparsed line. The results lie in ``build/pnr/results/asap7/<block>/base``,
+with the synthesized netlist in ``1_2_yosys.v`` and the routed one in
+``6_final.v``.
+
+The ports face neighbouring units of the same clock, whose flops hang on the
+same clock tree. They are timed against a virtual clock ``clk_io`` with a
+source latency of 50 ps, which stands for the clock arrival at a neighbour's
+flop. The check fails when a block's earliest clock arrival at the fast corner
+is below it, because the port hold checks at that corner would then be
+optimistic. At the slow corner the tree arrives later (the last column of the
+results), so there the port hold checks are pessimistic by the difference and
+are met with hold buffers, and the setup checks from inputs are optimistic by
+the same amount while those to outputs are pessimistic. The resizer's cap on
+inserted buffers is raised from a fifth to three fifths of the instances
+because of these hold buffers. The reset is timed like any other input, by its
+recovery and removal checks, and there is no timing exception.
+
+.. list-table:: Timing constraints of ``make pnr``
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - clock ``clk``
+     - 2,778 ps (360 MHz), propagated after the clock tree is built
+   * - port clock ``clk_io``
+     - virtual, 2,778 ps, source latency 50 ps
+   * - input delay, every input except ``clk``, maximum
+     - 694.5 ps (a quarter period, for the neighbour's clock-to-output and logic)
+   * - input delay, minimum
+     - 0 ps (a neighbour's flop drives the port with no logic)
+   * - output delay, every output, maximum
+     - 694.5 ps (the receiver's logic and setup)
+   * - output delay, minimum
+     - -20 ps (the receiver's flop needs 20 ps of hold)
+   * - input drive
+     - ``BUFx2_ASAP7_75t_R``
+   * - output load
+     - 2 fF
