@@ -707,3 +707,47 @@ recovery and removal checks, and there is no timing exception.
      - ``BUFx2_ASAP7_75t_R``
    * - output load
      - 2 fF
+
+The table gives the results of ``make pnr`` for every block that has been
+routed. Slacks are the worst over all paths at each corner with the extracted
+parasitics, and the last two columns are the earliest clock arrival at a flop
+at the fast corner and the latest at the slow corner.
+
+.. list-table:: Results of ``make pnr``
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (µm²)
+     - Routed nets
+     - DRC
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Clock arrival (ps)
+   * - ``rvm_err_log_block``
+     - 1,595
+     - 179
+     - 1,859
+     - 0
+     - 1,633.6
+     - 7.3
+     - 1,871.5
+     - 27.2
+     - 51.8 to 125.4
+
+The cells exclude fill, tap and decap cells, and the area is that of the
+cells. No net is left unrouted.
+
+``make pnr`` lists eight blocks. Only ``rvm_err_log_block`` has been routed,
+so ``make pnr`` fails. The detailed router was stopped by the kernel for lack
+of memory on ``rvm_csr_block`` (twice, at 4.2 GB and 3.8 GB) and on
+``rvm_mem_port_block`` (at 4.8 GB), each after 10 to 20 minutes of routing on a
+shared machine. ``rvm_l2_atomic_block``, ``rvm_xbar_block`` (the crossbar at two
+by two, whole), ``rvm_l2_lock``, ``rvm_l2_replay`` and ``rvm_l1_mshr_block``
+(the L1 MSHRs with a quarter of their entries) have not been run.
+``rvm_l2_slice`` and ``rvm_l1`` have no block of their own, because even at the
+two-SM configuration each is far past 40,000 cells. Their units are taken one
+by one, so a path that crosses units, such as the failing slice path of ``make
+synth``, is not timed after layout.

@@ -1,5 +1,7 @@
 PNR_BUILD  := $(abspath $(BUILD))/pnr
-PNR_BLOCKS ?= rvm_err_log_block rvm_csr_block rvm_mem_port_block rvm_l2_atomic_block
+# whole blocks first, then sub-units of the blocks past 40,000 cells in order of timing risk
+PNR_BLOCKS ?= rvm_err_log_block rvm_csr_block rvm_mem_port_block rvm_l2_atomic_block \
+              rvm_xbar_block rvm_l2_lock rvm_l2_replay rvm_l1_mshr_block
 PNR_CORES  ?= 4
 
 # The flow is a make of its own, so none of this make's flags or variables reach it.
