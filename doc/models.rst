@@ -108,9 +108,10 @@ local store or atomic that passed H, raised to the L2 value when an acquire
 passes H. Every load hit and every waiter answered by a fill is checked
 against it, as is the resident copy. A release that completes while a write
 of its warp is still inside the L1 is an error. Cover properties confirm that
-fills arrive for MSHRs closed by a write and for MSHRs of an older epoch, and
-that H uses a forwarded valid bit that differs from its T-stage read, and
-that C compares with a tag written after its T-stage read.
+fills arrive for MSHRs closed by a write and for MSHRs of an older epoch,
+that a sealed MSHR and the newer MSHR that replaced it wait for the line
+together, that H uses a forwarded valid bit that differs from its T-stage
+read, and that C compares with a tag written after its T-stage read.
 
 Results
 -------
@@ -130,9 +131,9 @@ Results
      - 1 s
      - no error, no deadlock
    * - pipeline model
-     - 10,631,526
-     - 34,569,101
-     - 106 s
+     - 10,652,902
+     - 34,620,615
+     - 173 s
      - no error, no deadlock
 
 Times are those the verifiers report, on eight threads of a machine shared
@@ -203,8 +204,10 @@ The protocol that both models implement, and that the design must follow, is:
   valid bits and increments the epoch only after the last slice
   acknowledgment, just before its response.
 * An L1 MSHR is open when it has no no-install mark and carries the L1's
-  current epoch. Only an open MSHR takes new waiters and only an open MSHR
-  installs. A closed one still answers its waiters.
+  current epoch. Only an open MSHR installs. A load that finds the open MSHR
+  of its line full seals it and allocates a new one, and only an open MSHR
+  that is not sealed takes new waiters. A closed one still answers its
+  waiters.
 * A store or atomic marks every MSHR of its line no-install. An atomic also
   invalidates the resident line, and a store updates it.
 * A device-scope or system-scope load takes an MSHR that is closed from the

@@ -164,6 +164,41 @@ Tests
      - 148
      - a load of a line whose poisoned dirty sector waits in the write-back
        buffer
+   * - ``wbuf_churn``
+     - 160
+     - sixteen warps store their own words, add to a counter in each line and
+       load whole lines of two L2 sets that hold 24 lines each, while write
+       responses take 300 to 800 cycles and AW is held for 2,500 cycles. At
+       least one request must meet a write of its line in flight. Every line is
+       read after a DEV acquire from both SMs, the counters' old values must
+       each come back once, and memory must match every byte after a
+       write-back-all
+   * - ``wbuf_forward``
+     - 161
+     - a dirty line pushed into the write-back buffer while its write waits for
+       AW (even rounds) or for B (odd rounds), then loaded by both SMs, stored
+       in part, added to twice and loaded back to back. Every load value and
+       old value is exact, and memory must match after a write-back-all
+   * - ``l1_load_store``
+     - 162
+     - back-to-back loads and stores of one resident L1 line from one warp and
+       two warps, with loads alone and stores alone as references. A load and
+       store pair must take at most 1.5 cycles more at the SM port than a store
+       alone, and every load returns the value that program order gives
+   * - ``l1_waiters_ten``
+     - 163
+     - eight loads on sector 0 of a missing L1 line, one on each other sector,
+       then 2, 8 and 9 more on sector 0 while reads are held. The fill flits
+       into the L1 must number four plus one per further eight sector-0
+       waiters, and a later WG load of the line must hit
+   * - ``l1_parity_stores``
+     - 164
+     - loads that read the L1 banks under parity flips, each followed by five
+       stores of the same warp to the same bytes. Every load returns the value
+       from before its stores
+   * - ``hot_atomics_all_sms``
+     - 220 (full)
+     - ``hot_atomics`` with 16 warps of each of the 16 SMs
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
@@ -219,6 +254,13 @@ Tests
        keeps the old value and status, reports ``RVM_ERR_WRITE`` at the next
        SYS release and leaves memory unchanged, while the L2 keeps the new
        value until a SYS acquire
+   * - ``sys_atomic_overtake``
+     - 320
+     - with write responses delayed by 500 to 600 cycles, a system-shared
+       atomic whose write is out and then eight adds from another SM to a
+       present line of the same slice. Every add must return a distinct count
+       before the system-shared atomic is answered, and that one must still
+       return after its write response with memory updated
    * - ``scrub_single``, ``scrub_double``
      - 307, 308
      - patrol scrubber with no traffic and a flip on every L2 data read: a
@@ -309,6 +351,16 @@ bench, written from this specification.
        cycles before. One source alone must deliver 1,000 records within
        1,006 cycles, and all sources together 3,200 records within 3,206
        cycles.
+
+The slice bench under ``dv/l2`` (``test-l2``, three seeds) runs one
+``rvm_l2_slice`` at product size against a reference image of every line and a
+memory model with random latency, and checks every fill, acknowledgment,
+atomic old value and error record. Its write-back buffer phase covers the
+commands that the buffer applies a cycle late. It sends a load right behind an
+uncached store of its line and right behind the eviction of its line, misses
+that evict dirty lines in consecutive passes, write-throughs in a row to one
+line, and uncached stores in a row at a write latency of two cycles. Each case
+fails unless its pass met a command still waiting in the buffer.
 
 Features
 --------
@@ -416,7 +468,8 @@ Corner cases
        ``cov_l1_fill_after_invalidate``,
        ``rvm_cover_l2_mshr.cov_fill_after_sys_acquire``
    * - an atomic to a line in the write-back buffer
-     - ``atomic_lock``, ``atomic_victim``, ``random_atomics``
+     - ``atomic_lock``, ``atomic_victim``, ``random_atomics``, ``wbuf_forward``,
+       ``wbuf_churn``
      - ``rvm_cover_l2_slice.cov_atomic_wbuf_hit``
    * - a double-bit error on a dirty victim, written back with WUSER poison
      - ``ecc_double``, ``random_faults_mixed``
@@ -460,10 +513,24 @@ Corner cases
        five cycles by a store to the same word
      - ``test-l1`` test 13, ``l1_parity``
      - none
+   * - a store of the same warp in the cycle after each load of its line,
+       256 pairs at no more than 2.5 cycles a pair, then again with a
+       parity error under every fourth line so that refetches pass held
+       stores
+     - ``test-l1`` test 18
+     - none
+   * - twelve stores to another line while credits are slow, then four to
+       six stores of the same warp right behind a load that fails its parity
+       check, so that held and waiting flits fill the flit count while the
+       refetch is owed
+     - ``test-l1`` test 19
+     - none
    * - a parity retry while every L1 MSHR is busy
      - ``test-l1`` test 14
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``
-   * - eight waiters on each sector of one L1 miss, then a ninth on one sector
+   * - eight waiters on each sector of one L1 miss, then a ninth and a tenth
+       that share a new MSHR, and loads of every sector after the fills,
+       which must hit because the sealed MSHR installed its line
      - ``test-l1`` test 15
      - ``rvm_cover_l1_mshr.cov_l1_waiters_full``
    * - a load of a line one stage, and two stages, behind the install that
