@@ -164,18 +164,56 @@ Crossbar
 --------
 
 Allocation
-   Both networks allocate in one cycle with two passes that run side by side.
-   In the first pass every input offers its oldest queue head whose output has
-   credit, and every output grants its oldest offer, ties going round-robin.
-   In the second pass an input offers the oldest of its next four heads whose
-   output has no first-pass offer, and an input that is alone at its
-   first-pass output stays out. Inputs that an older first-pass offer beats
-   go first at the second-pass outputs, and a second-pass grant to an input
-   that also wins the first pass is dropped. The second pass thus uses the
-   first-pass offers and age comparisons but never the first-pass grants, so
-   no path holds two arbiters in series. The first pass alone gives the wait
-   bound of a queue head, because the second pass only takes outputs that no
-   first-pass offer names.
+   Both networks allocate in two stages. The select stage ranks the eligible
+   queue heads of every input by arrival and registers the oldest five with
+   their outputs. A head is eligible when its output holds a credit. The
+   grant stage works from these registers in the next cycle. It drops a
+   ranked head that has left or whose output has lost its credit, and it adds
+   at most one head that has come up since the ranking (the next flit of a
+   queue granted in the cycle before, or an arrival at an empty queue) after
+   the ranked ones, so that one queue alone can still send a flit every
+   cycle. A head whose output regains a credit is ranked one cycle later.
+
+   The ranking splits the outputs into two passes. An output that the oldest
+   ranked head of some input names belongs to the first pass, and every other
+   output to the second. Each input offers its oldest live head of each pass,
+   and every output grants its oldest offer, ties going round-robin. An input
+   takes the age of its oldest ranked head. At the second-pass outputs the
+   inputs without a first-pass offer go first, and an input that alone names
+   its first-pass output stays out of the second pass. An input granted in
+   both passes keeps the grant of its older head, and the other output stays
+   idle for the cycle. Every output belongs to exactly one pass, and every
+   offer and age comes from a register, so the grant path holds one arbiter
+   and no ranking.
+
+   The head granted in a cycle leaves the registered ranks at the end of that
+   cycle and the later ranks move up, so the next grant stage sees the ranking
+   of the heads that remain. The first-pass outputs, and whether two inputs
+   name one of them, are taken after this correction.
+
+Head wait
+   On the request network the wait bound of the specification counts only
+   the cycles in which the flit's output holds a credit. A slice that
+   returns no credit holds the flits sent to it for as long as it likes, so
+   no bound in plain cycles exists there. While the output of a head has no
+   credit, no input offers that output, so its arbiters and their
+   round-robin pointers keep their state, the heads that arrived before it at
+   its own input can only leave, and its age and those of its rivals go on
+   saturating. The cycles with a credit then follow the same argument as a
+   network whose outputs always sink. This is an argument and not a proof.
+   The bound is checked by a bounded formal run at 2x4 on the response
+   network and by ``make test-xbar`` in every phase, where the
+   testbench models the credit count of every slice output from the flits it
+   receives and the credits it returns.
+
+Timing
+   The crossbar misses the clock by 437 ps in ``make synth``, against 720 ps
+   for the one-cycle allocator that it replaces. The failing paths run
+   through the grant stage of the response network: the head that is new
+   to the grant stage (its destination is read from the queue state in that
+   cycle), its pass, the second-pass arbiter, the choice between the two
+   grants of an input, and the pop, which ends in the queue's link of an
+   arrival to a queue whose last flit leaves in the same cycle.
 
 Stall output
    ``stall`` of the request network is registered and reports the allocation
@@ -304,8 +342,10 @@ Patrol scrubber
 
 Path to memory
    Every write toward memory passes through the write-back buffer. A second
-   write to a line merges into its entry before the AW, or waits in the replay
-   queue for the entry's write response. A miss that hits the buffer copies the
+   write to a line in the buffer waits in the replay queue for the entry's
+   write response. The merge into an open entry before its AW is never taken,
+   because every command queues its entry for sending, and a queued or sent
+   entry is not open. A miss that hits the buffer copies the
    buffered bytes, under their byte mask, into its MSHR line buffer. Fully
    buffered sectors are not read, partial ones are read and merged under the
    buffered bytes.
@@ -657,12 +697,12 @@ input delay.
      - 1,334
      - ``rd_id_busy[62]`` to ``read_table[427]``
    * - ``rvm_xbar``
-     - 704,994
-     - 95,420
+     - 782,940
+     - 105,354
      - 240
-     - -810
-     - 2,894
-     - ``u_req_net/g_credit.credit_count[32]`` to ``stall``
+     - -437
+     - 3,180
+     - ``u_rsp_net/g_in[12].u_voq/entry_dest[2]`` to ``u_rsp_net/g_in[0].u_voq/next_entry[60]``
    * - ``rvm_l2_atomic``
      - 19,501
      - 2,794
@@ -707,13 +747,10 @@ not removed from it. ``rvm_l2_slice`` and
      - issue set, MSHR lookup, update decision, MSHR waiter lists
      - -110
    * - ``rvm_xbar``
-     - request credit count, both allocator passes, input grant, ``stall``
-       output
-     - -810
-   * - ``rvm_xbar``
-     - response queue head, both allocator passes, input grant, queue pointer
-       update
-     - -693
+     - destination of a head new to the grant stage, choice of its pass,
+       second-pass arbiter, choice between the two grants of an input, pop,
+       and the link of an arrival to a queue whose last flit leaves
+     - -437
 
 In the slice every failing end point lies in the miss handler. On the first
 path most of the delay is taken by two inverters that drive 31 and 34 loads
@@ -735,6 +772,123 @@ the written word, which also carries the packed adder sum. The far path forms
 sum, sum+1 and sum+2 with three separate adders, the +2 through one carry-save
 row. The close path (leading-zero count and normalizing shift) is the longest
 part of the loop.
+
+Layout
+------
+
+``make pnr`` takes blocks of the two-SM build (``RVM_CFG_SMALL``) through the
+stock OpenROAD flow on ASAP7, one after another, from one flow configuration
+(``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraint.sdc``). Each block is
+a wrapper in ``syn/pnr`` that instantiates a unit with the parameters it has in
+the two-SM build and gives its unpacked array ports as packed arrays of the
+same element type, so element ``i`` sits at ``[i*$bits(T) +: $bits(T)]``. A
+unit whose parameter defaults are already those of the two-SM build is taken as
+its own top. The flow reads the RTL with its slang front end, maps it with
+Yosys (``-noabc``, so that only the flow's own abc script maps the logic),
+flattens it, places the RAM macros with a 2 µm halo, builds the clock tree, and
+routes on M2 to M7. Timing repair runs at the slow corner (WC: SS libraries,
+0.63 V, 100 °C) and the fast corner (BC: FF libraries, 0.77 V, 25 °C) is timed
+beside it. The cells are the RVT standard cells, and the macros are the
+platform's ``fakeram7_*`` and ``fakeregfile_*``, whose liberty files have one
+corner only.
+
+After routing, ``syn/pnr/report.tcl`` reads the final database with the
+parasitics extracted by OpenRCX and writes the figures of each block, and
+``syn/pnr/check.py`` prints them and fails on an unrouted net, a router DRC
+violation, negative setup or hold slack at either corner, a missing report or
+an unparsed line. The results lie in ``build/pnr/results/asap7/<block>/base``,
+with the synthesized netlist in ``1_2_yosys.v`` and the routed one in
+``6_final.v``.
+
+The ports face neighbouring units of the same clock, whose flops hang on the
+same clock tree. They are timed against a virtual clock ``clk_io`` with a
+source latency of 50 ps, which stands for the clock arrival at a neighbour's
+flop. The check fails when a block's earliest clock arrival at the fast corner
+is below it, because the port hold checks at that corner would then be
+optimistic. At the slow corner the tree arrives later (the last column of the
+results), so there the port hold checks are pessimistic by the difference and
+are met with hold buffers, and the setup checks from inputs are optimistic by
+the same amount while those to outputs are pessimistic. The resizer's cap on
+inserted buffers is raised from a fifth to three fifths of the instances
+because of these hold buffers. The reset is timed like any other input, by its
+recovery and removal checks, and there is no timing exception.
+
+.. list-table:: Timing constraints of ``make pnr``
+   :header-rows: 1
+
+   * - Item
+     - Value
+   * - clock ``clk``
+     - 2,778 ps (360 MHz), propagated after the clock tree is built
+   * - port clock ``clk_io``
+     - virtual, 2,778 ps, source latency 50 ps
+   * - input delay, every input except ``clk``, maximum
+     - 694.5 ps (a quarter period, for the neighbour's clock-to-output and logic)
+   * - input delay, minimum
+     - 0 ps (a neighbour's flop drives the port with no logic)
+   * - output delay, every output, maximum
+     - 694.5 ps (the receiver's logic and setup)
+   * - output delay, minimum
+     - -20 ps (the receiver's flop needs 20 ps of hold)
+   * - input drive
+     - ``BUFx2_ASAP7_75t_R``
+   * - output load
+     - 2 fF
+
+The table gives the results of ``make pnr`` for every block that has been
+routed. Slacks are the worst over all paths at each corner with the extracted
+parasitics, and the last two columns are the earliest clock arrival at a flop
+at the fast corner and the latest at the slow corner.
+
+.. list-table:: Results of ``make pnr``
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Area (µm²)
+     - Routed nets
+     - DRC
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Clock arrival (ps)
+   * - ``rvm_err_log_block``
+     - 1,595
+     - 179
+     - 1,859
+     - 0
+     - 1,633.6
+     - 7.3
+     - 1,871.5
+     - 27.2
+     - 51.8 to 125.4
+   * - ``rvm_csr_block``
+     - 13,591
+     - 1,804
+     - 13,652
+     - 0
+     - 478.4
+     - 27.8
+     - 965.9
+     - 23.7
+     - 85.7 to 184.3
+
+The cells exclude fill, tap and decap cells, and the area is that of the
+cells. No net is left unrouted.
+
+``make pnr`` lists eight blocks. Only ``rvm_err_log_block`` and
+``rvm_csr_block`` have been routed, so ``make pnr`` fails. The detailed router
+was stopped by the kernel for lack of memory on ``rvm_csr_block`` twice (at 4.2
+GB and 3.8 GB, before the run above) and on ``rvm_mem_port_block`` (at 4.8 GB),
+each after 10 to 20 minutes of routing on a shared machine, and
+``rvm_mem_port_block`` has not been routed since. ``rvm_l2_atomic_block``,
+``rvm_xbar_block`` (the crossbar at two by two, whole), ``rvm_l2_lock``,
+``rvm_l2_replay`` and ``rvm_l1_mshr_block`` (the L1 MSHRs with a quarter of
+their entries) have not been run. ``rvm_l2_slice`` and ``rvm_l1`` have no block
+of their own, because even at the two-SM configuration each is far past 40,000
+cells. Their units are taken one by one, so a path that crosses units, such as
+the failing slice path of ``make synth``, is not timed after layout.
 
 Gate-level checks
 -----------------
