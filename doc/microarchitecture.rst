@@ -344,7 +344,19 @@ Pick
    marks it owned, which closes it to merging. A merge accepted in the cycle of
    the pick reaches the merge buffer two cycles later, so the line is not read
    before the third cycle after the pick. If such a merge has added a sector
-   that has not arrived, the entry is given back and waits for it.
+   that has not arrived, the entry is given back and waits for it. That check
+   is registered and is one cycle old when the line is read, because the
+   entry's needed sectors are fixed from the cycle after the pick and an
+   arrival can only clear it. A sector that arrives in that cycle gives the
+   entry back once more.
+
+Written bytes
+   The byte masks of written bytes are kept per entry in flip-flops. A
+   command applies its bytes one cycle after its update stage, because the
+   command is decided late in that stage and the masks of all entries are
+   wide. A merge is accepted at the latest in the cycle of the pick, so the
+   stager, which reads the masks from the fourth cycle after the pick, always
+   sees every merge.
 
 Stage
    The stager reads the fill and merge buffers, places the line with its

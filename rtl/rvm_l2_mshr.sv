@@ -113,23 +113,33 @@ module rvm_l2_mshr
   } waiter_rec_t;
 
   // entry state
-  logic             [Mshrs-1:0]                     valid;
-  logic             [Mshrs-1:0]                     installed;
-  logic             [Mshrs-1:0]                     closed;
-  logic             [Mshrs-1:0]                     owned;
-  logic             [Mshrs-1:0]                     install;
-  logic             [Mshrs-1:0]                     sys;
-  rvm_line_t        [Mshrs-1:0]                     line;
-  logic             [Mshrs-1:0][          SetW-1:0] set;
-  logic             [Mshrs-1:0][          WayW-1:0] way;
-  rvm_sector_mask_t [Mshrs-1:0]                     need;
-  rvm_sector_mask_t [Mshrs-1:0]                     requested;
-  rvm_sector_mask_t [Mshrs-1:0]                     arrived;
-  rvm_sector_mask_t [Mshrs-1:0]                     failed;
-  rvm_sector_mask_t [Mshrs-1:0]                     poison;
-  logic             [Mshrs-1:0][RVM_LINE_BYTES-1:0] written;
-  logic             [Mshrs-1:0][        CountW-1:0] waiters;
-  rvm_sector_mask_t [Mshrs-1:0]                     readers;
+  logic             [         Mshrs-1:0]                     valid;
+  logic             [         Mshrs-1:0]                     installed;
+  logic             [         Mshrs-1:0]                     closed;
+  logic             [         Mshrs-1:0]                     owned;
+  logic             [         Mshrs-1:0]                     install;
+  logic             [         Mshrs-1:0]                     sys;
+  rvm_line_t        [         Mshrs-1:0]                     line;
+  logic             [         Mshrs-1:0][          SetW-1:0] set;
+  logic             [         Mshrs-1:0][          WayW-1:0] way;
+  rvm_sector_mask_t [         Mshrs-1:0]                     need;
+  rvm_sector_mask_t [         Mshrs-1:0]                     requested;
+  rvm_sector_mask_t [         Mshrs-1:0]                     arrived;
+  rvm_sector_mask_t [         Mshrs-1:0]                     failed;
+  rvm_sector_mask_t [         Mshrs-1:0]                     poison;
+  logic             [         Mshrs-1:0][RVM_LINE_BYTES-1:0] written;
+  logic             [         Mshrs-1:0][        CountW-1:0] waiters;
+  rvm_sector_mask_t [         Mshrs-1:0]                     readers;
+
+  // written bytes of the last command
+  logic                                                      written_valid;
+  logic                                                      written_alloc;
+  logic             [        IndexW-1:0]                     written_index;
+  logic                                                      written_forward;
+  logic             [RVM_LINE_BYTES-1:0]                     written_forward_mask;
+  logic                                                      written_write;
+  logic             [               1:0]                     written_sector;
+  rvm_sector_be_t                                            written_mask;
 
   // lookup
   always_comb begin
@@ -174,6 +184,7 @@ module rvm_l2_mshr
   logic             [$clog2(DrainCycles+1)-1:0]                  pick_age;
   logic                                                          pick_drained;
   logic                                                          pick_missing;
+  logic                                                          pick_missing_now;
   logic                                                          pick_drop;
   logic                                                          pick_new;
   logic                                                          take;
@@ -236,7 +247,17 @@ module rvm_l2_mshr
   // a merge accepted in the cycle of the pick writes the line buffer two cycles later, and the
   // buffer forwards a write to a read in the same cycle, so the line is read from the third cycle on
   assign pick_drained = pick_valid && pick_age == ($clog2(DrainCycles + 1))'(DrainCycles);
-  assign pick_missing = ((need[pick_index] | requested[pick_index]) & ~arrived[pick_index]) != '0;
+  assign pick_missing_now = ((need[pick_index] | requested[pick_index]) & ~arrived[pick_index]) != '0;
+
+  // The missing check of the picked entry is registered, because its index selects from every
+  // entry and the take drives the read enables of the line rams. It is one cycle old when used.
+  // An owned entry takes no merge after the cycle of its pick and arrivals only clear it, so the
+  // old value is never too low, and an arrival in that cycle only gives the entry back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pick_missing <= 1'b0;
+    else pick_missing <= pick_missing_now;
+  end
+
   assign pick_drop = pick_drained && pick_missing;
   assign take = pick_drained && !pick_missing && stage_free && !merge_reading;
   assign pick_new = pick_found && (!pick_valid || pick_drop || take);
@@ -426,21 +447,24 @@ module rvm_l2_mshr
         requested[cmd_index] <= '0;
         arrived[cmd_index]   <= '0;
         failed[cmd_index]    <= '0;
-        written[cmd_index]   <= cmd_forward ? cmd_forward_mask : '0;
         poison[cmd_index]    <= cmd_forward ? cmd_forward_poison : '0;
+      end
+      if (written_valid && written_alloc) begin
+        written[written_index] <= written_forward ? written_forward_mask : '0;
       end
       if (cmd_valid) begin
         need[cmd_index] <= (cmd_alloc ? '0 : need[cmd_index]) | cmd_need;
         waiters[cmd_index] <= (cmd_alloc ? '0 : waiters[cmd_index]) + CountW'(cmd_waiter_valid);
         readers[cmd_index] <= (cmd_alloc ? '0 : readers[cmd_index])
                             | (cmd_waiter_valid ? cmd_waiter_sectors : '0);
-        if (cmd_write_valid) begin
-          written[cmd_index][RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES] <=
-              (cmd_alloc && !cmd_forward ? '0
-                : (cmd_alloc ? cmd_forward_mask[RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES]
-                             : written[cmd_index][RVM_SECTOR_BYTES*cmd_write_sector+:RVM_SECTOR_BYTES]))
-              | cmd_write_mask;
-        end
+      end
+      if (written_valid && written_write) begin
+        written[written_index][RVM_SECTOR_BYTES*written_sector+:RVM_SECTOR_BYTES] <=
+            (written_alloc && !written_forward ? '0
+              : (written_alloc
+                 ? written_forward_mask[RVM_SECTOR_BYTES*written_sector+:RVM_SECTOR_BYTES]
+                 : written[written_index][RVM_SECTOR_BYTES*written_sector+:RVM_SECTOR_BYTES]))
+            | written_mask;
       end
       if (issue_take && issue_found) begin
         requested[issue_index] <= requested[issue_index] | issue_run;
@@ -465,6 +489,26 @@ module rvm_l2_mshr
         installed[stage_index] <= 1'b1;
       end
       if (walk_finish) valid[walk_index] <= 1'b0;
+    end
+  end
+
+  // The written bytes of a command are applied one cycle late, because the command is decided
+  // late in the update stage and the byte masks of every entry are wide. The stager reads them
+  // no earlier than the fourth cycle after the last command to its entry.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) written_valid <= 1'b0;
+    else written_valid <= cmd_valid && (cmd_alloc || cmd_write_valid);
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd_valid) begin
+      written_alloc        <= cmd_alloc;
+      written_index        <= cmd_index;
+      written_forward      <= cmd_forward;
+      written_forward_mask <= cmd_forward_mask;
+      written_write        <= cmd_write_valid;
+      written_sector       <= cmd_write_sector;
+      written_mask         <= cmd_write_mask;
     end
   end
 
@@ -648,6 +692,11 @@ module rvm_l2_mshr
   ));
 
   // responder stages
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_state == STAGE_LOAD |-> !(written_valid && written_index == stage_index))
+  else $error("rvm_l2_mshr: staged line read while a command to its written bytes is pending");
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !pick_missing_now)
+  else $error("rvm_l2_mshr: entry taken on a registered missing check while a sector is missing");
   assert property (@(posedge clk) disable iff (!rst_n) pick_valid |-> valid[pick_index] && owned[pick_index])
   else $error("rvm_l2_mshr: picked entry not owned");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> !owned[cmd_index])
