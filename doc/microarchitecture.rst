@@ -187,7 +187,11 @@ Replay rate
    earliest. A queue of two-lane atomics to one word thus
    drains at one lane per cycle. The cycle between two such replays is closed
    to atomics, so new atomics wait in the input queue meanwhile instead of
-   passing the pipeline once only to be queued.
+   passing the pipeline once only to be queued. The queue also keeps the line
+   of every entry in flip-flops for the line-order check. Because the push is
+   decided late in the update stage, the free slot at the tail takes the line
+   of every pass, and the occupied slots follow from the head and the fill
+   level.
 
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,

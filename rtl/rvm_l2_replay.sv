@@ -44,20 +44,15 @@ module rvm_l2_replay
       head       <= '0;
       tail       <= '0;
       fill       <= '0;
-      occupied   <= '0;
       line       <= '0;
       read_ptr   <= '0;
       read_clean <= 1'b0;
     end else begin
-      if (push) begin
-        tail           <= next_ptr(tail);
-        occupied[tail] <= 1'b1;
-        line[tail]     <= push_flit.line;
-      end
-      if (pop) begin
-        head           <= next_ptr(head);
-        occupied[head] <= 1'b0;
-      end
+      // the free slot at the tail takes the line of every pass, because the push is decided late
+      // in the update stage, and a pass is pushed only while the queue has room
+      if (fill != CountW'(Depth)) line[tail] <= push_flit.line;
+      if (push) tail <= next_ptr(tail);
+      if (pop) head <= next_ptr(head);
       fill       <= fill + CountW'(push) - CountW'(pop);
       read_ptr   <= read_addr;
       read_clean <= !(push && tail == read_addr);
@@ -87,6 +82,13 @@ module rvm_l2_replay
   assign count      = fill;
 
   always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      occupied[i] = (PtrW'(i) >= head ? CountW'(PtrW'(i) - head) : CountW'(i + Depth) - CountW'(head))
+                  < fill;
+    end
+  end
+
+  always_comb begin
     lookup_hit = 1'b0;
     for (int i = 0; i < Depth; i++) begin
       if (occupied[i] && line[i] == lookup_line) lookup_hit = 1'b1;
@@ -94,7 +96,7 @@ module rvm_l2_replay
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> fill != CountW'(Depth) || pop)
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> fill != CountW'(Depth))
   else $error("rvm_l2_replay: push into a full queue");
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
   else $error("rvm_l2_replay: pop of an empty queue");
