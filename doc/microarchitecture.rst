@@ -727,12 +727,12 @@ input delay.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 425,920
-     - 167,256
+     - 432,197
+     - 168,225
      - 136
-     - -166
-     - 2,894
-     - ``u_mshr/pick_index[0]`` to the read enable of ``u_mshr/u_merge``
+     - -123
+     - 2,851
+     - ``u_issue/t_lock[0]`` to the read enable of ``u_mshr/u_merge``
    * - ``rvm_l1``
      - 1,039,073
      - 195,442
@@ -757,25 +757,25 @@ not removed from it. ``rvm_l2_slice`` and
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - MSHR pick index, merge buffer read select, merge RAM read enable
-     - -166
-   * - ``rvm_l2_slice``
-     - issue set, MSHR lookup, update decision, MSHR waiter lists
-     - -110
+     - issue lock state, update decision, install pass, stager take, merge
+       RAM read enable
+     - -123
    * - ``rvm_xbar``
      - destination of a head new to the grant stage, choice of its pass,
        second-pass arbiter, choice between the two grants of an input, pop,
        and the link of an arrival to a queue whose last flit leaves
      - -437
 
-In the slice every failing end point lies in the miss handler. On the first
-path most of the delay is taken by two inverters that drive 31 and 34 loads
-without a buffer tree (about 815 ps each). The second path spends about
-1,200 ps in the update decision between the MSHR lookup and the MSHR command.
-Outside the miss handler the worst end point of the slice
-(``u_sweep/set_has_sys``) meets the clock by 26 ps. The second path and this
-figure were read from further OpenSTA reports on the netlist of ``make synth``,
-with its constraints, because its end-point report lists only the worst 20. The update decision and
+In the slice every failing end point lies in the miss handler. The update
+decision is complete at 1,099 ps, and the rest of the path is spent in the
+miss handler, where the stager's take of an entry waits for the install pass
+of the same cycle. An earlier netlist of this development round, before the
+missing check of the picked entry was registered and the written bytes were
+applied a cycle late, failed by 166 ps from the MSHR pick index. On that
+netlist the worst end point outside the miss handler
+(``u_sweep/set_has_sys``) met the clock by 26 ps, read from further OpenSTA
+reports with the constraints of ``make synth``, because its end-point report
+lists only the worst 20. The update decision and
 the write-back buffer do not make a round trip in one cycle, because the
 buffer applies the decision's command a cycle later (L2 slice, Write-back
 buffer command).
