@@ -386,3 +386,94 @@ built, and by the new top-level tests at 16 SMs.
        read from a register and the write of the pass in H in the same cycle
        directly.
      - ``make test-l1`` case 16, ``make model`` variant ``FORWARD_C``
+
+Fifth review
+------------
+
+The fifth group covers the faults found while the L1 let stores follow loads
+of their line, the L2 update stage and miss handler were retimed, the replay
+queue and the atomic response path were sped up for hot words, and the
+crossbar allocator was split into two stages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R5-1
+     - A store or atomic that enters T in the cycle after a load hit of its
+       line is decided before the load's parity check in R, so it can reach
+       the L2 ahead of the load's refetch, and the refetch would install a
+       line from before the store.
+     - data corruption
+     - The flit waits in a hold queue in front of the sender until the
+       refetch of every load that failed up to one cycle after its decision
+       has left. The refetch passes the held flits and is not installed.
+     - ``make test-l1`` case 18, top-level test ``l1_parity_stores``
+   * - R5-2
+     - Stores held behind a failed load fill the sender's flit entries, and
+       the load's refetch, which they wait for, finds no entry.
+     - deadlock
+     - The sender keeps one entry that only a retry may count on.
+     - ``make test-l1`` case 19
+   * - R5-3
+     - Closing the open miss for a ninth waiter (R3-10) loses the install of
+       its line.
+     - lost install
+     - A ninth waiter seals the open MSHR, which takes no more waiters but
+       still installs, and allocates a new one.
+     - ``make test-l1`` case 15, top-level test ``l1_waiters_ten``,
+       ``make model``
+   * - R5-4
+     - With the write-back buffer applying the update stage's command a cycle
+       later, the next pass can miss an entry that the pass ahead allocated,
+       merged or released, and hit forwarding can copy bytes from before the
+       command.
+     - data corruption
+     - The waiting command is bypassed into the buffer's lookups, free search
+       and sender, and no write response, release or line write may meet an
+       entry in the cycle its command is applied.
+     - ``make test-l2`` (bypass phase), top-level tests ``wbuf_churn`` and
+       ``wbuf_forward``
+   * - R5-5
+     - The replay queue reads the entry behind its head while the head is in
+       the update stage. A head that stays in the queue would then be
+       followed by the entry behind it.
+     - ordering
+     - A replay is issued only when the entry read ahead is the queue's head,
+       so a head that stays is read again.
+     - top-level tests ``hot_atomics``, ``atomics`` (full)
+   * - R5-6
+     - The response of a system-shared atomic waits at the head of the slice's
+       atomic response queue for its AXI write, so atomics to other lines wait
+       behind it.
+     - throughput
+     - Such responses wait in a queue of their own, admitted by a count of
+       their own.
+     - top-level test ``sys_atomic_overtake``
+   * - R5-7
+     - With the missing check of the picked L2 MSHR registered, a merge in
+       the pick cycle could add a sector that the stager no longer reads.
+     - data corruption
+     - An entry owned by the stager takes no merge after its pick cycle, and
+       arrivals only clear the check.
+     - ``make test-l2``, the two-SM top-level list
+   * - R5-8
+     - In the two-stage crossbar allocator a ranked head can leave its queue
+       or lose its credit between the ranking and the grant.
+     - lost or duplicated flit
+     - The grant stage drops ranked heads that have left or lost their credit
+       and adds the one head that is new since the ranking.
+     - ``make test-xbar``, crossbar proofs of ``make formal``
+   * - R5-9
+     - A second write to a line in the write-back buffer never merges into
+       its entry before the AW, because every update command marks the entry
+       queued.
+     - throughput
+     - Not fixed. The write waits in the replay queue for the write
+       response, which the specification allows; listed in the README.
+     - probe in ``make test-l2`` (no merge counted)

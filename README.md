@@ -47,9 +47,12 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
   insertion, carve-out of 0 to 4 ways applied at drain (cache traffic goes on
   while the shared rows are zeroed), shared memory with
   bank-conflict replay, parity with in-order refetch (cache) or per-lane
-  errors (shared memory).
+  errors (shared memory). A store or atomic enters the pipeline right behind
+  a load of its line and waits in a hold queue in front of the sender until
+  that load's parity check.
 - L1 miss handling: 32 MSHRs with epochs and the close/no-install rule, up to
-  8 waiters per sector (32 per MSHR) in a RAM list, fill buffer installed in
+  8 waiters per sector (32 per MSHR) in a RAM list, a ninth waiter seals the
+  MSHR (it still installs) and opens a new one, fill buffer installed in
   one pass, response reservation so both response ports sink a flit every
   cycle.
 - Scope engine: write and read counters for 48 warps, workgroup, device and
@@ -57,18 +60,23 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
   completions leave as a warp mask in their own field of the SM response, so
   any number of warps complete in one transfer.
 - Crossbar: 16x16 request and 16x32 response networks, 16-entry virtual output
-  queues, age allocator with a second pass that runs beside the first on the
-  next heads of each input, credit flow, registered stall output for the
+  queues, two-stage age allocator (the five oldest eligible heads of each
+  input are ranked into registers a cycle ahead, and two passes over disjoint
+  outputs grant from them), credit flow, registered stall output for the
   counters.
 - L2 slice: 16-way sets with sector valid, dirty and poison bits, tree
   pseudo-LRU, per-policy allocation, replay queue, SECDED on tags and data,
   32 MSHRs with line buffers and a three-stage responder, 16-entry
-  write-back buffer with byte-mask forwarding, write merge before AW and retry
-  of failed writes, system-shared write-through of stores and atomics,
+  write-back buffer that applies the update stage's command a cycle later
+  with a bypass into its lookups, byte-mask forwarding and retry of failed
+  writes, system-shared write-through of stores and atomics,
   system-invalidate sweeps, maintenance sweeps of one set and way per pass, and
   a patrol scrubber that reads every sector and tag at the lowest priority and
   corrects, invalidates or poisons what it finds.
 - L2 atomic unit: 32- and 64-bit integer atomics and FP32 add with forwarding.
+  Atomics to one hot word reach one lane per cycle with two-lane flits, and
+  responses of system-shared atomics wait for their write in a queue of their
+  own.
 - Memory port: AXI4 master per two slices, unique ARIDs, 160-sector read
   admission counted per burst until RLAST, bursts of one to four beats, RRESP,
   RUSER and WUSER handling.
@@ -91,9 +99,9 @@ two-SM build (`small`).
 
 | figure | measured | target | make target |
 |---|---|---|---|
-| response-network saturation throughput, 16x32, uniform traffic | 0.972 flit per input per cycle | 0.9 | `test-xbar` |
-| request-network saturation throughput, 16x16 | 0.809 flit per input per cycle | none | `test-xbar` |
-| longest head-of-queue wait under hotspot traffic, 16x16 | 35 cycles request, 30 response | stated bound 287 | `test-xbar` |
+| response-network saturation throughput, 16x32, uniform traffic | 0.949 flit per input per cycle | 0.9 | `test-xbar` |
+| request-network saturation throughput, 16x16 | 0.727 flit per input per cycle | none | `test-xbar` |
+| longest head-of-queue wait under hotspot traffic, 16x16, counting request cycles with a slice credit | 35 cycles request, 33 response | stated bound 287 | `test-xbar` |
 | L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | 483.4 B per cycle, 94.4% of 512 B | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
 | streaming reads, memory latency 144 plus up to 32 cycles | 92.3% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
 | device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | 2 cycles at most | 12 cycles | `test-top` (`release_burst`, full and small) |
@@ -108,36 +116,69 @@ two-SM build (`small`).
 `make synth` maps each unit once at full size, keeps the hierarchy below it,
 takes the RAM macros as black boxes with their liberty timing, and times it
 with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
-of delay on every port, no wires). The figures come from three source trees
-of this development round, named in `doc/microarchitecture.rst` (Synthesis);
-the crossbar was measured before its allocator change.
+of delay on every port, no wires). The figures come from several source trees
+of this development round, named in `doc/microarchitecture.rst` (Synthesis).
+The slice and the crossbar were measured on their final RTL; the L1 on RTL
+before its flit budget grew from four entries to six. No single `make synth`
+has run on the final tree.
 
 | unit | cells | macros | worst setup slack | worst path |
 |---|---|---|---|---|
-| `rvm_l1` | 851,761 | 144 | 325 ps | `u_coalescer/b_remaining[4]` to `u_rsp/count[165]` |
-| `rvm_l2_slice` | 415,266 | 136 | -722 ps | `u_issue/t_set[1]` to `u_wbuf/state[47]` |
-| `rvm_xbar` | 704,994 | 240 | -810 ps | `u_req_net/g_credit.credit_count[32]` to `stall` |
+| `rvm_l1` | 1,039,073 | 144 | 400 ps | `u_coalescer/b_remaining[2]` to `u_rsp/count[265]` |
+| `rvm_l2_slice` | 432,197 | 136 | -123 ps | `u_issue/t_lock[0]` to the read enable of `u_mshr/u_merge` |
+| `rvm_xbar` | 782,940 | 240 | -437 ps | `u_rsp_net/g_in[12].u_voq/entry_dest[2]` to `u_rsp_net/g_in[0].u_voq/next_entry[60]` |
 | `rvm_mem_port` | 11,481 | 0 | 1,410 ps | `rd_id_busy[62]` to `read_table[427]` |
 | `rvm_csr` | 12,050 | 0 | 476 ps | `paddr[5]` to `u_counters/value[382]` |
 | `rvm_err_log` | 5,114 | 0 | 1,197 ps | `in_valid[22]` to `last_grant[3]` |
 | `rvm_l2_atomic` | 19,501 | 0 | 491 ps | `u_fadd.b[32]` to `r_result[236]` |
 
+`make pnr` has routed two blocks of the two-SM build (slacks at the slow (WC)
+and fast (BC) corners after routing, with extracted parasitics; details in
+`doc/microarchitecture.rst`, Layout):
+
+| block | cells | DRC | WC setup | WC hold | BC setup | BC hold |
+|---|---|---|---|---|---|---|
+| `rvm_err_log_block` | 1,595 | 0 | 1,633.6 ps | 7.3 ps | 1,871.5 ps | 27.2 ps |
+| `rvm_csr_block` | 13,591 | 0 | 478.4 ps | 27.8 ps | 965.9 ps | 23.7 ps |
+
 ## Known issues
 
 Missed targets and tests that fail:
 
-- Atomics to one hot word reach about one lane per two cycles against one per
-  cycle (`hot_atomics`, small: 4,096 lane adds from two SMs in 8,523 cycles,
-  with every old value and the final count right). They wait in the L2 replay
-  queue, which has one replay in flight per slice, so the slice releases about
-  one two-lane flit per three to four cycles. Listed in
-  `dv/tests/known_failures.txt`.
-- `rvm_l2_slice` misses the clock by 722 ps and `rvm_xbar` by 810 ps in
-  `make synth` (tables in `doc/microarchitecture.rst`, Synthesis). In the
-  slice the update decision and the write-back buffer lookup still make a
-  round trip in one cycle. The crossbar figure was taken before its second
-  allocation pass moved beside the first, and the new allocator has not been
-  synthesized.
+- `l1_load_store` (small) fails its rate check and is listed in
+  `dv/tests/known_failures.txt`. A load and a store of one warp to one
+  resident line take about 5.3 cycles a pair against the 5.26 allowed (a
+  store alone, 3.76 cycles, plus 1.5), and pairs from two warps take 5.64
+  cycles, against 4.66 before the hold queue. The likely cause, from
+  reasoning only, is that a load holds a flit entry from T to H in case it
+  misses while stores to the line keep the sender full.
+- `rvm_l2_slice` misses the clock by 123 ps and `rvm_xbar` by 437 ps in
+  `make synth`, after two attempts at each (they were at -722 and -810 ps).
+  In the slice the update decision is complete at 1,099 ps and the rest of
+  the path lies in the miss handler, where the stager's take waits for the
+  install pass of the same cycle. In the crossbar the path runs from the
+  destination of a head that is new to the grant stage through its pass
+  choice, the second-pass arbiter and the choice between an input's two
+  grants, to the queue's link logic. Both are described in
+  `doc/microarchitecture.rst` (Synthesis).
+- `make pnr` fails, because only two of its eight blocks have been routed:
+  `rvm_err_log_block` and `rvm_csr_block` pass every check at both corners.
+  The detailed router of `rvm_mem_port_block` was stopped by the kernel for
+  lack of memory on a shared machine, and `rvm_l2_atomic_block`,
+  `rvm_xbar_block` (two by two, whole), `rvm_l2_lock`, `rvm_l2_replay` and
+  `rvm_l1_mshr_block` (a quarter of the MSHRs) have not been run.
+  `rvm_l1` and `rvm_l2_slice` are far past 40,000 cells even at two SMs and
+  have no block of their own, so paths that cross their units are not timed
+  after layout.
+- The gate-level checks of `make pnr` have run only in part. The reset check
+  from unknown state in Icarus passes on the Yosys netlists of all seven
+  blocks, on the synthesized netlists of the error log, CSR block and memory
+  port from the layout flow, and on the routed error log. The top-level test
+  on netlists passed for `err_storm` with the routed error log, and for
+  `csr_regs` and `random` with the synthesized CSR block and memory port.
+  The atomic unit, crossbar, lock and replay netlists have not run a
+  top-level test, and there is no netlist of the whole two-SM top (its
+  generic mapping in Yosys had not finished after an hour).
 - The proof of the memory port's read-sector budget runs with two read IDs,
   because `abc pdr` did not finish it with four in 40 minutes. With four IDs
   the budget is checked only in simulation, by `make formal-sva`, which is not
@@ -147,33 +188,40 @@ Missed targets and tests that fail:
   by netlist identity of the elaborated mutant and design, because its eqy
   run does not finish; it is not proved by eqy.
 
-Not built:
-
-- `make pnr`.
-
 Weaknesses found by reasoning or by probes:
 
-- The request-network saturation rate of `make test-xbar` fell from 0.821 to
-  0.809 flit per input per cycle with the new allocator (no target is set).
-  The random phase of that bench shows request head waits of 332 cycles
-  against the stated 287, in traffic where slices hold back credit, which
-  the bound excludes; the bench checks the bound only in its hotspot phase.
-- A store or atomic waits up to about five cycles behind a load of the same
-  line in the L1 pipeline, which costs throughput for a load followed by a
-  store to one line.
-- A ninth waiter on one L1 sector closes the open miss, so that line is not
-  installed.
+- The two-stage crossbar allocator lowered the request-network saturation
+  rate of `make test-xbar` from 0.809 to 0.727 flit per input per cycle (no
+  target is set) and the response network's from 0.972 to 0.949. A head whose
+  output regains a credit is offered a cycle later, and an input's age is
+  taken from its ranking of the cycle before. The head-wait bound counts only
+  cycles in which the slice holds a credit, and it is checked in simulation
+  only. The proof `rsp_2x4_d2_order` takes about 165 s alone but reached its
+  540 s limit once on a machine at load 20.
+- The crossbar's output switches select each output bit with a 16-to-1
+  multiplexer on a binary index, about 451,000 of its 782,940 cells.
+- The L1 grew by 187,312 cells to 1,039,073. Its retry queue (97,419 cells)
+  stores the whole pass with the line request's data, which a retry never
+  uses.
+- A line refetched after a parity error on a load hit is not installed, and
+  flits behind a held store wait about two cycles. The older fill of a sealed
+  L1 MSHR can install after the newer fill of the MSHR that replaced it,
+  which only racy loads can see.
 - After a carve-out change the L1 zeroes the shared rows in free bank cycles,
   and shared-memory passes wait for it for up to 768 cycles.
 - `sm_req_ready` depends on `sm_req.op` and, for a fence, on its malformed
   check, so that a fence passes stalled line requests. The SM must not derive
   `sm_req_valid` or `sm_req` from it.
-- A partial write or atomic to a line in the write-back buffer waits for the
-  write response instead of merging, and only one replay is in flight per
-  slice.
-- The response of a system-shared atomic waits at the head of the slice's
-  atomic response queue for its AXI write, so atomics to other lines of that
-  slice wait behind it.
+- A second write to a line in the write-back buffer always waits for the
+  write response. The merge into an entry before its AW is never taken,
+  because every update command marks its entry queued, so the buffer's merge
+  logic is unused. A partial write or atomic to a buffered line also waits
+  for the write response instead of merging.
+- The replay queue is strict first-in first-out per slice and issues one
+  replay every second cycle. Single-lane atomics to one word should reach only
+  about half a lane per cycle, because each atomic pass takes a second data
+  slot (not measured). Responses of system-shared atomics wait in arrival
+  order, at most eight per slice.
 - A system-invalidate sweep holds the slice input for about 128 cycles, and a
   maintenance sweep for about 2,048 passes plus its write-backs. A saturated
   slice can hold the patrol scrubber off for any time, and an error whose
@@ -184,15 +232,14 @@ Weaknesses found by reasoning or by probes:
   poisoned copy from memory. A read with errors in several sectors starts a
   correction for the lowest sector only.
 - A second uncontained record that meets a full slice record queue while the
-  first waits in the holding register is counted in `ERR_OVERFLOW` but does
-  not raise FATAL.
+  first waits in the holding register is lost and counted in `ERR_OVERFLOW`.
+  FATAL is raised when the first is delivered.
 - Every L2 pipeline pass writes its tag set back, which costs tag RAM power.
 - `tag_merge_drop`, the directed test of an acknowledged write under a tag
-  error, reaches the lock-pass rebuild in one of its 48 rounds (the rebuild
-  is hit 168 times over the two-SM suite in `make coverage`), and
+  error, reaches the lock-pass rebuild in one of its 48 rounds, and
   `scrub_store_race` checks data only, so it does not show a store meeting a
-  correction made by the scrubber. The scrub tests
-  run on the two-SM model only.
+  correction made by the scrubber. The scrub tests run on the two-SM model
+  only.
 - `make elab` reads every unit at its product parameters, and the top-level
   glue only through the two-SM wrapper. Yosys with `read_slang` makes a copy
   of every one of the 16 L1s and slices, and an elaboration of the 16-SM top
@@ -202,6 +249,13 @@ Weaknesses found by reasoning or by probes:
 - `make synth` times each unit alone against a quarter period on its ports,
   before placement and without wires or high-fanout buffering, so paths
   between units are not timed end to end.
+- `make pnr` times the ports against one virtual clock with a 50 ps latency,
+  which cannot follow both corners: at the slow corner the port hold checks
+  are pessimistic (hence many hold buffers) and the input setup checks
+  optimistic. The RAM macros have liberty files of one corner only.
+- The reset check of the gate-level netlists holds every input idle, so a
+  flop without reset that matters only once traffic starts is not caught,
+  and the cell models have no delays.
 
 ## Layout
 
@@ -209,7 +263,7 @@ Weaknesses found by reasoning or by probes:
 |---|---|
 | `rtl/` | the design, listed by `rtl/rvm_mss.f` |
 | `rtl/asap7/` | behavioural models of the ASAP7 macros that the RAM wrappers tile |
-| `syn/` | the two-SM, two-slice wrapper, the Yosys elaboration script and the synthesis and timing scripts |
+| `syn/` | the two-SM, two-slice wrapper, the Yosys elaboration script, the synthesis and timing scripts, the layout flow (`syn/pnr/`) and the gate-level checks (`syn/gates/`) |
 | `include/` | register header |
 | `dv/tb/` | top-level testbench and reference model |
 | `dv/xbar/`, `dv/atomic/`, `dv/coalescer/`, `dv/l1/`, `dv/l2/`, `dv/csr/`, `dv/err_log/`, `dv/sram/` | unit testbenches |
@@ -233,12 +287,17 @@ builds), `test` (unit testbenches, and the top-level tests on both the 16-SM
 and the two-SM models, including the throughput and release measurements),
 `elab` (Yosys), `coverage`, `formal` and `mutants`, with parallelism taken
 from `nproc`. One test runs alone with `make run-top TEST=name CFG=full` (or
-`small`). `make model` runs the Murphi models (it installs `rumur` with apt)
-and `make synth` maps and times every unit with the ASAP7 libraries of the
-OpenROAD flow; neither is part of CI. The FP32 vectors are regenerated and
+`small`). `make model` runs the Murphi models (it installs `rumur` with apt),
+`make synth` maps and times every unit with the ASAP7 libraries of the
+OpenROAD flow, and `make pnr` takes the blocks of the two-SM build (units
+whole where they are under 40,000 cells, otherwise units inside them, listed
+in `PNR_BLOCKS` of `syn/pnr.mk`) through the OpenROAD flow from one
+configuration and one SDC and then runs the gate-level checks on their
+netlists (`make gates`); none of these is part of CI. The FP32 vectors are regenerated and
 compared by `make check-fp32-vectors`, which needs the PyPI package
 `softfloatpy`.
 
 The flow needs Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys
 with yices, Python 3 and, where installed, ccache. `make synth` also needs
-OpenSTA (`sta`) and `$FLOW_HOME` of the OpenROAD flow scripts.
+OpenSTA (`sta`) and `$FLOW_HOME` of the OpenROAD flow scripts, and
+`make pnr` the OpenROAD flow and Icarus Verilog.
