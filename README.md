@@ -102,10 +102,11 @@ two-SM build (`small`).
 | response-network saturation throughput, 16x32, uniform traffic | 0.949 flit per input per cycle | 0.9 | `test-xbar` |
 | request-network saturation throughput, 16x16 | 0.727 flit per input per cycle | none | `test-xbar` |
 | longest head-of-queue wait under hotspot traffic, 16x16, counting request cycles with a slice credit | 35 cycles request, 33 response | stated bound 287 | `test-xbar` |
-| L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | 483.4 B per cycle, 94.4% of 512 B | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
-| streaming reads, memory latency 144 plus up to 32 cycles | 92.3% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
+| L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | 478.7 B per cycle, 93.5% of 512 B | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
+| streaming reads, memory latency 144 plus up to 32 cycles | 92.1% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
 | device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | 2 cycles at most | 12 cycles | `test-top` (`release_burst`, full and small) |
-| top-level tests | 78 of 79 pass (67 two-SM, 12 full); `hot_atomics` (small) fails on its rate check | all | `test-top` |
+| adds to one 64-bit word, one lane per cycle with two-lane flits | 4,096 lanes from two SMs in 4,428 cycles; 8,192 lanes from 16 SMs in 8,531 cycles | one lane per cycle (the tests allow 2,000 cycles over the lane count) | `test-top` (`hot_atomics` small, `hot_atomics_all_sms` full) |
+| top-level tests | 85 of 86 pass (73 two-SM, 13 full); `l1_load_store` (small) fails on its rate check | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.3% line, 98.8% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 17 of 17 (13 unbounded, 4 bounded with stated depth) | all | `formal` |
 | mutants | 26 rows (M02, M04, M24 and M27 left with their lines): 23 joined, 22 killed and 1 waived survivor; M26 and M30 proved equivalent by eqy, M20 equivalent by identical elaborated netlists | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
