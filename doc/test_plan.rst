@@ -752,11 +752,6 @@ The exclusions applied in this run are:
 
    * - code
      - reason
-   * - ``rvm_age_arb``, the clearing arm of ``consistent``
-     - assertion-only code. The signal feeds only the ordering assertion
-   * - ``rvm_l2_mshr``, default arm of the responder state case
-     - the case lists all nine values of the state enum, and the register is
-       reset and assigned only those values
    * - ``rvm_l2_wbuf``, default arm of the send state case
      - the case lists all five values of the state enum, and the register is
        reset and assigned only those values
