@@ -889,19 +889,29 @@ at the fast corner and the latest at the slow corner.
      - 965.9
      - 23.7
      - 85.7 to 184.3
+   * - ``rvm_mem_port_block``
+     - 18,280
+     - 2,286
+     - 19,192
+     - 0
+     - 967.9
+     - 28.5
+     - 1,187.8
+     - 25.5
+     - 84.8 to 173.0
 
 The cells exclude fill, tap and decap cells, and the area is that of the
 cells. No net is left unrouted.
 
-``make pnr`` lists eight blocks. Only ``rvm_err_log_block`` and
-``rvm_csr_block`` have been routed, so ``make pnr`` fails. The detailed router
-was stopped by the kernel for lack of memory on ``rvm_csr_block`` twice (at 4.2
-GB and 3.8 GB, before the run above) and on ``rvm_mem_port_block`` (at 4.8 GB),
-each after 10 to 20 minutes of routing on a shared machine, and
-``rvm_mem_port_block`` has not been routed since. ``rvm_l2_atomic_block``,
+``make pnr`` lists eight blocks. Only ``rvm_err_log_block``,
+``rvm_csr_block`` and ``rvm_mem_port_block`` have been routed, so
+``make pnr`` fails. The detailed router was stopped by the kernel for lack of
+memory on ``rvm_csr_block`` twice (at 4.2 GB and 3.8 GB) and on
+``rvm_mem_port_block`` once (at 4.8 GB), each after 10 to 20 minutes of
+routing on a shared machine, before the runs above. ``rvm_l2_atomic_block``,
 ``rvm_xbar_block`` (the crossbar at two by two, whole), ``rvm_l2_lock``,
 ``rvm_l2_replay`` and ``rvm_l1_mshr_block`` (the L1 MSHRs with a quarter of
-their entries) have not been run. ``rvm_l2_slice`` and ``rvm_l1`` have no block
+their entries) have not been routed. ``rvm_l2_slice`` and ``rvm_l1`` have no block
 of their own, because even at the two-SM configuration each is far past 40,000
 cells. Their units are taken one by one, so a path that crosses units, such as
 the failing slice path of ``make synth``, is not timed after layout.

@@ -637,6 +637,9 @@ of memory on the shared machine.
    * - ``6_final.v`` of ``rvm_err_log``
      - ``make gates-reset GATES_FROM=pnr``
      - pass
+   * - ``6_final.v`` of ``rvm_csr`` and ``rvm_mem_port``
+     - ``make gates-reset GATES_FROM=pnr GATES_BLOCKS="rvm_csr rvm_mem_port"``
+     - 2 of 2 pass
    * - ``6_final.v`` of ``rvm_err_log``
      - ``make gates-top GATES_FROM=pnr``
      - ``err_storm`` passes (151 s of simulation at ``-O0``)

@@ -133,7 +133,7 @@ has run on the final tree.
 | `rvm_err_log` | 5,114 | 0 | 1,197 ps | `in_valid[22]` to `last_grant[3]` |
 | `rvm_l2_atomic` | 19,501 | 0 | 491 ps | `u_fadd.b[32]` to `r_result[236]` |
 
-`make pnr` has routed two blocks of the two-SM build (slacks at the slow (WC)
+`make pnr` has routed three blocks of the two-SM build (slacks at the slow (WC)
 and fast (BC) corners after routing, with extracted parasitics; details in
 `doc/microarchitecture.rst`, Layout):
 
@@ -141,6 +141,7 @@ and fast (BC) corners after routing, with extracted parasitics; details in
 |---|---|---|---|---|---|---|
 | `rvm_err_log_block` | 1,595 | 0 | 1,633.6 ps | 7.3 ps | 1,871.5 ps | 27.2 ps |
 | `rvm_csr_block` | 13,591 | 0 | 478.4 ps | 27.8 ps | 965.9 ps | 23.7 ps |
+| `rvm_mem_port_block` | 18,280 | 0 | 967.9 ps | 28.5 ps | 1,187.8 ps | 25.5 ps |
 
 ## Known issues
 
@@ -162,19 +163,18 @@ Missed targets and tests that fail:
   choice, the second-pass arbiter and the choice between an input's two
   grants, to the queue's link logic. Both are described in
   `doc/microarchitecture.rst` (Synthesis).
-- `make pnr` fails, because only two of its eight blocks have been routed:
-  `rvm_err_log_block` and `rvm_csr_block` pass every check at both corners.
-  The detailed router of `rvm_mem_port_block` was stopped by the kernel for
-  lack of memory on a shared machine, and `rvm_l2_atomic_block`,
+- `make pnr` fails, because only three of its eight blocks have been routed:
+  `rvm_err_log_block`, `rvm_csr_block` and `rvm_mem_port_block` pass every
+  check at both corners. `rvm_l2_atomic_block`,
   `rvm_xbar_block` (two by two, whole), `rvm_l2_lock`, `rvm_l2_replay` and
-  `rvm_l1_mshr_block` (a quarter of the MSHRs) have not been run.
+  `rvm_l1_mshr_block` (a quarter of the MSHRs) have not been routed.
   `rvm_l1` and `rvm_l2_slice` are far past 40,000 cells even at two SMs and
   have no block of their own, so paths that cross their units are not timed
   after layout.
 - The gate-level checks of `make pnr` have run only in part. The reset check
   from unknown state in Icarus passes on the Yosys netlists of all seven
-  blocks, on the synthesized netlists of the error log, CSR block and memory
-  port from the layout flow, and on the routed error log. The top-level test
+  blocks, and on the synthesized and the routed netlists of the error log,
+  CSR block and memory port from the layout flow. The top-level test
   on netlists passed for `err_storm` with the routed error log, and for
   `csr_regs` and `random` with the synthesized CSR block and memory port.
   The atomic unit, crossbar, lock and replay netlists have not run a
