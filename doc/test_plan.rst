@@ -707,12 +707,12 @@ annotated sources to ``build/coverage/annotated``.
 Results
 -------
 
-The figures below were measured by ``make coverage`` at 23:39 UTC on
-2026-12-20, within a ``.ci/run`` from a clean clone. The run took 130 s to
-build and 136 s for the tests and merge on the eight-core machine.
+The figures below were measured by ``make coverage`` at 04:18 UTC on
+2026-12-21, within a ``.ci/run`` from a clean clone. The run took 153 s to
+build and 141 s for the tests and merge on the eight-core machine.
 
-Of the 67 small-configuration tests, 66 passed and were merged.
-``hot_atomics`` failed on its rate check as a listed known failure, and its
+Of the 73 small-configuration tests, 72 passed and were merged.
+``l1_load_store`` failed on its rate check as a listed known failure, and its
 data was left out.
 
 .. list-table::
@@ -723,22 +723,22 @@ data was left out.
      - measured
      - target
    * - line coverage of ``rtl/``
-     - 99.3% (816 of 822)
+     - 99.3% (855 of 861)
      - 90%
    * - branch coverage of ``rtl/``
-     - 98.8% (1286 of 1301)
+     - 98.9% (1351 of 1366)
      - 90%
    * - line points, copies per parameter set counted apart, no exclusions
-     - 96.7% (1014 of 1049)
+     - 96.8% (1074 of 1109)
      - none
    * - branch points, copies per parameter set counted apart, no exclusions
-     - 97.7% (1583 of 1620)
+     - 97.9% (1666 of 1702)
      - none
    * - cover points hit
      - 87 of 87
      - 87 of 87
    * - excluded points
-     - 12
+     - 11
      - none
 
 Every cover point was hit. The sixteenth waiter on one L2 miss is reached by

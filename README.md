@@ -107,12 +107,12 @@ two-SM build (`small`).
 | device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | 2 cycles at most | 12 cycles | `test-top` (`release_burst`, full and small) |
 | adds to one 64-bit word, one lane per cycle with two-lane flits | 4,096 lanes from two SMs in 4,428 cycles; 8,192 lanes from 16 SMs in 8,531 cycles | one lane per cycle (the tests allow 2,000 cycles over the lane count) | `test-top` (`hot_atomics` small, `hot_atomics_all_sms` full) |
 | top-level tests | 85 of 86 pass (73 two-SM, 13 full); `l1_load_store` (small) fails on its rate check | all | `test-top` |
-| RTL line and branch coverage, two-SM tests | 99.3% line, 98.8% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
+| RTL line and branch coverage, two-SM tests | 99.3% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 17 of 17 (13 unbounded, 4 bounded with stated depth) | all | `formal` |
-| mutants | 26 rows (M02, M04, M24 and M27 left with their lines): 23 joined, 22 killed and 1 waived survivor; M26 and M30 proved equivalent by eqy, M20 equivalent by identical elaborated netlists | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
-| 16-SM testbench model build | 209 s during a `.ci/run` on 8 cores; 511 to 683 s with 2 compile jobs on a loaded machine (earlier measurement); peak 2.2 GB | about ten minutes on 2 cores | `build-full` |
+| mutants | 25 rows (M02, M04, M09, M24 and M27 left with their lines): 22 joined, 21 killed and 1 waived survivor; M26 and M30 proved equivalent by eqy, M20 equivalent by identical elaborated netlists | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| 16-SM testbench model build | 203 s during a `.ci/run` on 8 cores; 511 to 683 s with 2 compile jobs on a loaded machine (earlier measurement); peak 2.2 GB | about ten minutes on 2 cores | `build-full` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
-| `.ci/run` on 8 cores, clean clone, empty HOME | 1,455 s (24 minutes), passed | about 30 minutes | `check` |
+| `.ci/run` on 8 cores, clean clone, empty HOME | 1,578 s (26 minutes), passed | about 30 minutes | `check` |
 
 `make synth` maps each unit once at full size, keeps the hierarchy below it,
 takes the RAM macros as black boxes with their liberty timing, and times it
