@@ -11,6 +11,9 @@ link_design $unit
 
 create_clock -name clk -period $period [get_ports clk]
 
+# a tenth of the period stands for wires and clock skew, which are not built before placement
+set_clock_uncertainty -setup [expr {$period / 10.0}] [get_clocks clk]
+
 # a quarter period on each side of a unit, so a path from port to port gets half a cycle
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
 set_input_delay [expr {$period / 4.0}] -clock clk $data_inputs
