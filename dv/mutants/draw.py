@@ -51,13 +51,15 @@ def unit_test(path):
         return "test-l2"
     if name.startswith(("rvm_csr", "rvm_err_log")):
         return "run-top TEST=csr_regs"
+    if name.startswith("rvm_maint"):
+        return "run-top TEST=maint_wb_all CFG=small"
     return "run-top TEST=random"
 
 
-def candidates():
+def candidates(names):
     pools = {"control": [], "data": []}
     for path in sorted((ROOT / "rtl").glob("rvm_*.sv")):
-        if path.name in ("rvm_pkg.sv", "rvm_mss.sv"):
+        if path.name in ("rvm_pkg.sv", "rvm_mss.sv") or names and path.name not in names:
             continue
         in_assertions = False
         for number, text in enumerate(path.read_text().splitlines(), 1):
@@ -84,14 +86,16 @@ def shuf(lines, count):
 
 def main():
     count = int(sys.argv[1]) if len(sys.argv) > 1 else 30
+    # later draws may name the rtl files to draw from, for example the units without a row
+    names = set(sys.argv[2:])
     rows = TABLE.read_text().splitlines()[1:] if TABLE.exists() else []
     taken = {tuple(row.split("\t")[1:3]) for row in rows}
-    next_id = len(rows) + 1
-    pools = candidates()
+    next_id = max((int(row.split("\t")[0][1:]) for row in rows), default=0) + 1
+    pools = candidates(names)
     added = []
     for kind in ("control", "data"):
         pool = [line for line in pools[kind] if tuple(line.split("\t")) not in taken]
-        for line in shuf(pool, count // 2):
+        for line in shuf(pool, (count + (kind == "control")) // 2):
             file_name, number = line.split("\t")
             code = (ROOT / file_name).read_text().splitlines()[int(number) - 1]
             options = [op for op in OPERATORS if re.search(op[1], code.split("//")[0])]
