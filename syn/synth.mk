@@ -1,5 +1,5 @@
 SYNTH_BUILD  := $(BUILD)/synth
-SYNTH_UNITS  ?= rvm_err_log rvm_csr rvm_mem_port rvm_xbar rvm_l2_atomic rvm_l2_slice rvm_l1
+SYNTH_UNITS  ?= rvm_err_log rvm_csr rvm_maint rvm_mem_port rvm_xbar rvm_l2_atomic rvm_l2_slice rvm_l1
 SYNTH_PERIOD := 2778
 SYNTH_SCRIPT ?= syn/synth.tcl
 ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM

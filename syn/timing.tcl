@@ -28,6 +28,39 @@ report_worst_slack -max -digits 1 > $out/worst_slack.rpt
 report_tns -digits 1 > $out/tns.rpt
 report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1 > $out/endpoints.rpt
 
+# Port slacks for the connections between units: the worst slack of every data port bit, and every
+# path from an input straight to an output, because such a path joins two connections into one.
+set ports_out [open $out/ports.rpt w]
+puts $ports_out "clock $period [expr {$period / 10.0}]"
+foreach port [concat $data_inputs [all_outputs]] {
+  set net [get_nets -quiet [get_full_name $port]]
+  set pins [get_pins -quiet -of_objects $net]
+  set constant [expr {[llength $net] == 1 && [llength [get_ports -quiet -of_objects $net]] < 2}]
+  foreach pin $pins {
+    if { ![string match "TIE*" [get_property [get_cells -of_objects $pin] ref_name]] } {
+      set constant 0
+    }
+  }
+  if { $constant } {
+    # a port bit that no cell or other port uses, or that a tie cell drives, has no path
+    puts $ports_out "unused [get_full_name $port]"
+  } else {
+    puts $ports_out "[get_property $port direction] [get_full_name $port] [get_property $port slack_max]"
+  }
+}
+set input_buses {}
+foreach port $data_inputs {
+  dict lappend input_buses [lindex [split [get_full_name $port] {[}] 0] $port
+}
+dict for {bus bits} $input_buses {
+  foreach path_end [find_timing_paths -from $bits -to [all_outputs] -group_path_count 1000000 \
+                      -endpoint_path_count 1] {
+    set end [get_full_name [get_property $path_end endpoint]]
+    puts $ports_out "through $bus $end [get_property $path_end slack]"
+  }
+}
+close $ports_out
+
 # the fp32 forwarding loop, from the adder base register back to itself
 if {$unit eq "rvm_l2_atomic"} {
   set loop [get_cells {u_fadd.a*}]
