@@ -99,8 +99,9 @@ module rvm_l2_mshr
   localparam int unsigned Records = 4;
   localparam int unsigned RecordCountW = $clog2(Records + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     STAGE_IDLE,
+    STAGE_READ,
     STAGE_LOAD,
     STAGE_INSTALL,
     STAGE_HOLD
@@ -189,10 +190,13 @@ module rvm_l2_mshr
   logic                                                          pick_new;
   logic                                                          take;
   logic                                                          merge_reading;
+  logic                                                          install_pass_done;
+  logic                                                          install_pass_retry;
 
   stage_state_e                                                  stage_state;
   logic             [               IndexW-1:0]                  stage_index;
   logic                                                          stage_slot;
+  logic                                                          stage_reading;
   logic                                                          stage_read;
   logic                                                          stage_enable;
   logic                                                          stage_finish;
@@ -245,12 +249,12 @@ module rvm_l2_mshr
   end
 
   // a merge accepted in the cycle of the pick writes the line buffer two cycles later, and the
-  // buffer forwards a write to a read in the same cycle, so the line is read from the third cycle on
+  // buffer forwards a write to a read in the same cycle, so the line is taken from the third cycle on
   assign pick_drained = pick_valid && pick_age == ($clog2(DrainCycles + 1))'(DrainCycles);
   assign pick_missing_now = ((need[pick_index] | requested[pick_index]) & ~arrived[pick_index]) != '0;
 
   // The missing check of the picked entry is registered, because its index selects from every
-  // entry and the take drives the read enables of the line rams. It is one cycle old when used.
+  // entry and the take is late in the cycle. It is one cycle old when used.
   // An owned entry takes no merge after the cycle of its pick and arrivals only clear it, so the
   // old value is never too low, and an arrival in that cycle only gives the entry back.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,9 +263,13 @@ module rvm_l2_mshr
   end
 
   assign pick_drop = pick_drained && pick_missing;
-  assign take = pick_drained && !pick_missing && stage_free && !merge_reading;
+  assign take = pick_drained && !pick_missing && stage_free;
   assign pick_new = pick_found && (!pick_valid || pick_drop || take);
-  assign stage_read = take;
+
+  // The line rams are read the cycle after the take, with an enable from registers only. A merge
+  // read of the line buffer takes its banks first, so the stager waits in STAGE_READ until a
+  // cycle without one.
+  assign stage_read = stage_reading && !merge_reading;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +309,7 @@ module rvm_l2_mshr
       .line_index   (forward_index),
       .line_data    (forward_data),
       .read_valid   (stage_read),
-      .read_index   (pick_index),
+      .read_index   (stage_index),
       .read_data    (merge_ram_read)
   );
 
@@ -312,7 +320,7 @@ module rvm_l2_mshr
     ) u_fill (
         .clk         (clk),
         .read_enable (stage_read),
-        .read_addr   (pick_index),
+        .read_addr   (stage_index),
         .read_data   (fill_ram_read[s]),
         .write_enable(rd_rsp_valid && rd_rsp.sector == 2'(s)),
         .write_addr  (rd_rsp.mshr),
@@ -484,7 +492,7 @@ module rvm_l2_mshr
       // the picker owns an entry from its pick, which closes it to merging
       if (pick_new) owned[pick_next] <= 1'b1;
       if (pick_drop) owned[pick_index] <= 1'b0;
-      if ((stage_state == STAGE_INSTALL && (install_done || !stage_enable))
+      if ((stage_state == STAGE_INSTALL && (install_pass_done || !stage_enable))
           || (stage_state == STAGE_LOAD && !install[stage_index])) begin
         installed[stage_index] <= 1'b1;
       end
@@ -535,10 +543,23 @@ module rvm_l2_mshr
     end
   end
 
+  // The outcome of the install pass is registered before the stager acts on it, so nothing in the
+  // miss handler waits for the update decision. The entry is marked installed a cycle later, and
+  // a pass to its line in that cycle still matches it, but the entry is owned and takes no merge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_pass_done  <= 1'b0;
+      install_pass_retry <= 1'b0;
+    end else begin
+      install_pass_done  <= install_done;
+      install_pass_retry <= install_retry;
+    end
+  end
+
   // stager
   assign stage_enable = install[stage_index] && (staged_sectors != '0 || staged_failed_bytes != '0);
   assign stage_finish = (stage_state == STAGE_LOAD && !install[stage_index])
-                      || (stage_state == STAGE_INSTALL && (install_done || !stage_enable))
+                      || (stage_state == STAGE_INSTALL && (install_pass_done || !stage_enable))
                       || stage_state == STAGE_HOLD;
   assign handoff = stage_finish && (!walk_valid || walk_finish);
   assign stage_free = stage_state == STAGE_IDLE || handoff;
@@ -548,11 +569,12 @@ module rvm_l2_mshr
       stage_state    <= STAGE_IDLE;
       stage_index    <= '0;
       stage_slot     <= 1'b0;
+      stage_reading  <= 1'b0;
       install_issued <= 1'b0;
       install_slot   <= 1'b0;
     end else begin
       if (stage_state == STAGE_LOAD) install_issued <= 1'b0;
-      if (install_retry) install_issued <= 1'b0;
+      if (install_pass_retry) install_issued <= 1'b0;
       if (install_issue) begin
         install_issued <= 1'b1;
         install_slot   <= stage_slot;
@@ -565,10 +587,14 @@ module rvm_l2_mshr
         stage_state <= STAGE_HOLD;
       end else if (stage_state == STAGE_LOAD) begin
         stage_state <= STAGE_INSTALL;
+      end else if (stage_read) begin
+        stage_state   <= STAGE_LOAD;
+        stage_reading <= 1'b0;
       end
       if (take) begin
-        stage_state <= STAGE_LOAD;
-        stage_index <= pick_index;
+        stage_state   <= STAGE_READ;
+        stage_index   <= pick_index;
+        stage_reading <= 1'b1;
       end
     end
   end
@@ -712,6 +738,25 @@ module rvm_l2_mshr
   else $error("rvm_l2_mshr: walked entry not finished");
   assert property (@(posedge clk) disable iff (!rst_n) record_count != '0 |-> record_head.sectors != '0)
   else $error("rvm_l2_mshr: waiter without a sector");
+
+  // registered take and install outcome
+  assert property (@(posedge clk) disable iff (!rst_n) stage_state == STAGE_LOAD |-> $past(
+      stage_read
+  ) && $past(
+      stage_index
+  ) == stage_index)
+  else $error("rvm_l2_mshr: staged line loaded without its read");
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> !$past(
+      cmd_valid && cmd_write_valid && cmd_index == stage_index
+  ))
+  else $error("rvm_l2_mshr: staged line read before a merge to it reached the line buffer");
+  assert property (@(posedge clk) disable iff (!rst_n) install_pass_done |-> install_issued)
+  else $error("rvm_l2_mshr: install outcome without an issued install");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_pass_retry |-> install_issued && stage_state == STAGE_INSTALL)
+  else $error("rvm_l2_mshr: install retry reached a stager that has moved on");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_alloc |-> !match)
+  else $error("rvm_l2_mshr: second entry for a line that is not installed");
 `endif
 
 endmodule
