@@ -629,7 +629,7 @@ module rvm_l2_slice
       .sweep_finish           (sweep_finish)
   );
 
-  // every pass writes its set back, which keeps a wide compare of the new entries off the path
+  // every pass hands its set to the tag unit, which writes it only when an entry has changed
   assign tag_write = t_valid;
   always_comb begin
     for (int w = 0; w < Ways; w++) tag_write_entry[w] = next_entry[w];

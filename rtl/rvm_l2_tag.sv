@@ -53,6 +53,9 @@ module rvm_l2_tag
   logic [      Ways-1:0]              way_double;
   logic [      Ways-1:0][ CheckW-1:0] way_syndrome;
   logic [      Sets-1:0][   Ways-2:0] lru_bits;
+  logic [      Ways-1:0][ENTRY_W-1:0] seen_entry;
+  logic                               seen_error;
+  logic                               forward_changed;
 
   // reset sweep
   always_ff @(posedge clk or negedge rst_n) begin
@@ -68,7 +71,9 @@ module rvm_l2_tag
   assign init_done = !sweeping;
 
   // ram, the all-zero codeword is an invalid entry. an update is encoded and written in the cycle
-  // after the update stage, so the check bits are not on the update stage path
+  // after the update stage, so the check bits are not on the update stage path. Only a set whose
+  // entries changed, or whose read found an error, is written. The compare is made in that cycle
+  // against the entries the update stage was given, which keeps it off the update stage path.
   for (genvar w = 0; w < Ways; w++) begin : gen_encode
     logic [CheckW-1:0] check;
 
@@ -82,7 +87,8 @@ module rvm_l2_tag
     assign ram_write[CodeW*w+:CodeW] = sweeping ? '0 : {check, forward_entry[w]};
   end
 
-  assign ram_write_enable = sweeping || forward_valid;
+  assign forward_changed  = forward_entry != seen_entry || seen_error;
+  assign ram_write_enable = sweeping || (forward_valid && forward_changed);
   assign ram_write_set    = sweeping ? sweep_set : forward_set;
 
   rvm_sram_1r1w #(
@@ -113,8 +119,8 @@ module rvm_l2_tag
   end
 
   // a read misses the update being written in its own cycle and the one written in the next, so
-  // both are forwarded, the younger first. the set compares are made in the cycle of the read, which
-  // needs the write of the update stage known early (it writes on every pass)
+  // both are forwarded, the younger first. the set compares are made in the cycle of the read, so
+  // every pass is forwarded, whether its set is written or not
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stage_set     <= '0;
@@ -137,7 +143,14 @@ module rvm_l2_tag
 
   always_ff @(posedge clk) begin
     if (write_valid) forward_entry <= write_entry;
+    if (write_valid) seen_entry <= entry;
     if (forward_valid) older_entry <= forward_entry;
+  end
+
+  // a corrected or dropped entry is written back even when the pass changes nothing
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seen_error <= 1'b0;
+    else if (write_valid) seen_error <= (single_error | double_error) != '0;
   end
 
   always_comb begin
