@@ -85,4 +85,24 @@ module rvm_l2_data
     );
   end
 
+`ifndef SYNTHESIS
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(access_valid))
+  else $error("rvm_l2_data: unknown access request");
+  assert property (@(posedge clk) disable iff (!rst_n) access_valid |-> !$isunknown(
+      {access_write, access_set, access_way, access_sectors}
+  ) && access_sectors != '0)
+  else $error("rvm_l2_data: access with an unknown address or without a sector");
+
+  // a read is checked the next cycle against the way it addressed
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access_valid && !access_write |=> read_way == $past(
+      access_way[BankWayW-1:0]
+  ))
+  else $error("rvm_l2_data: read data selected from another way");
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      access_valid && !access_write
+  ) |-> (single_error & double_error) == '0)
+  else $error("rvm_l2_data: sector both corrected and uncorrectable");
+`endif
+
 endmodule

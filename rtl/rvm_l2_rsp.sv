@@ -265,4 +265,31 @@ module rvm_l2_rsp
     rsp.data = out_from_job ? job_ram_read[out_sector] : out_data;
   end
 
+`ifndef SYNTHESIS
+  // job queue
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> fill < CountW'(JOBS))
+  else $error("rvm_l2_rsp: job pushed into a full queue");
+  assert property (@(posedge clk) disable iff (!rst_n) job_take |-> fill != '0)
+  else $error("rvm_l2_rsp: job taken from an empty queue");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      PtrW'(tail - head) == PtrW'(fill) && (fill == '0 || fill == CountW'(JOBS) || tail != head))
+  else $error("rvm_l2_rsp: job queue pointers disagree with its fill level");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      left != '0 |-> fill != '0 && (left & ~job[head].sectors) == '0)
+  else $error("rvm_l2_rsp: sectors left of a job that is not at the head");
+  assert property (@(posedge clk) disable iff (!rst_n) job_take && !job_last |=> left != '0)
+  else $error("rvm_l2_rsp: job left the head with sectors to send");
+
+  // one source per flit, and only with a credit
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
+  else $error("rvm_l2_rsp: two sources granted");
+  assert property (@(posedge clk) disable iff (!rst_n) grant != '0 |-> credits != '0)
+  else $error("rvm_l2_rsp: flit sent without a credit");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_credit |-> credits < CreditW'(CFG.xbar_buf_depth))
+  else $error("rvm_l2_rsp: credit returned with none outstanding");
+  assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0)
+  else $error("rvm_l2_rsp: grant without a request");
+`endif
+
 endmodule
