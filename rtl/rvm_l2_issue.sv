@@ -21,6 +21,8 @@ module rvm_l2_issue
     input logic                                          lock_valid,
     input logic      [                       LOCK_W-1:0] lock_index,
     input logic      [          $clog2(CFG.l2_sets)-1:0] lock_set,
+    input rvm_line_t                                     lock_line,
+    input rvm_line_t                                     lock_pass_line,
     input logic                                          install_valid,
     input logic      [          $clog2(CFG.l2_sets)-1:0] install_set,
     input logic                                          sweep_valid,
@@ -63,7 +65,8 @@ module rvm_l2_issue
     output logic                                   t_replay,
     output req_flit_t                              t_flit,
     output logic         [$clog2(CFG.l2_sets)-1:0] t_set,
-    output logic         [             LOCK_W-1:0] t_lock
+    output logic         [             LOCK_W-1:0] t_lock,
+    output rvm_line_t                              t_lock_line
 );
 
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
@@ -192,6 +195,13 @@ module rvm_l2_issue
     else if (a_new) t_flit <= in_flit;
   end
 
+  // The line of a lock pass is taken at issue, so that the lookups of the update stage start at a
+  // register and not at the lock table's select by t_lock. A picked lock keeps its line until its
+  // pass is done.
+  always_ff @(posedge clk) begin
+    if (a_lock) t_lock_line <= lock_line;
+  end
+
   // replay wake-up on any freed resource
   // A head that went back behind an atomic of its line must be woken when the atomic leaves the
   // line window of the update stage, six cycles after its own update, or it waits for the timer.
@@ -225,6 +235,9 @@ module rvm_l2_issue
   ));
   assert property (@(posedge clk) disable iff (!rst_n) replay_popped |=> replay_wake)
   else $error("rvm_l2_issue: replay head left waiting after the replay ahead of it left");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && t_kind == PASS_LOCK |-> t_lock_line == lock_pass_line)
+  else $error("rvm_l2_issue: lock line taken at issue differs from the lock in the update stage");
 `endif
 
 endmodule

@@ -20,6 +20,7 @@ module rvm_l2_lock
     output logic                           pick_valid,
     output logic [      $clog2(LOCKS)-1:0] pick,
     output logic [$clog2(CFG.l2_sets)-1:0] pick_set,
+    output logic [         RVM_LINE_W-1:0] pick_line,
     input  logic                           pick_take,
 
     // lock pass in the update stage
@@ -112,6 +113,7 @@ module rvm_l2_lock
   end
 
   assign pick_set      = set[pick];
+  assign pick_line     = line[pick];
   assign pass_line     = line[pass_index];
   assign pass_reading  = state[pass_index] == LOCK_READING;
   assign pass_way      = way[pass_index];

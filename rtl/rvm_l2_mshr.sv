@@ -7,7 +7,8 @@ module rvm_l2_mshr
     input logic                   rst_n,
     input logic [RVM_SLICE_W-1:0] slice_id,
 
-    // lookup by the update stage
+    // set of the pass issued this cycle, and the lookup by the update stage
+    input  logic             [$clog2(CFG.l2_sets)-1:0] next_set,
     input  rvm_line_t                                  lookup_line,
     input  logic             [$clog2(CFG.l2_sets)-1:0] lookup_set,
     output logic                                       match,
@@ -144,12 +145,11 @@ module rvm_l2_mshr
 
   // lookup
   always_comb begin
-    match        = 1'b0;
-    match_index  = '0;
-    free_valid   = 1'b0;
-    free_index   = '0;
-    way_reserved = '0;
-    sys_pending  = 1'b0;
+    match       = 1'b0;
+    match_index = '0;
+    free_valid  = 1'b0;
+    free_index  = '0;
+    sys_pending = 1'b0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
       if (valid[m] && !installed[m] && line[m] == lookup_line) begin
         match       = 1'b1;
@@ -161,9 +161,6 @@ module rvm_l2_mshr
       end
     end
     for (int m = 0; m < Mshrs; m++) begin
-      if (valid[m] && !installed[m] && install[m] && set[m] == lookup_set) begin
-        way_reserved[way[m]] = 1'b1;
-      end
       if (valid[m] && !installed[m] && install[m] && sys[m]) sys_pending = 1'b1;
     end
     match_open         = !closed[match_index] && !owned[match_index];
@@ -171,6 +168,29 @@ module rvm_l2_mshr
     match_sys          = sys[match_index];
     match_waiters_full = waiters[match_index] == CountW'(Waiters);
     match_readers      = readers[match_index];
+  end
+
+  // The ways reserved in the set of a pass are looked up in its issue cycle and registered, so the
+  // victim choice of the update stage starts at a register. An entry allocated by the pass in the
+  // update stage is added here. A reservation that ends in the issue cycle is still seen for one
+  // pass, which only keeps that way from being chosen.
+  logic [CFG.l2_ways-1:0] reserved_next;
+
+  always_comb begin
+    reserved_next = '0;
+    for (int m = 0; m < Mshrs; m++) begin
+      if (valid[m] && !installed[m] && install[m] && set[m] == next_set) begin
+        reserved_next[way[m]] = 1'b1;
+      end
+    end
+    if (cmd_valid && cmd_alloc && cmd_install && cmd_set == next_set) begin
+      reserved_next[cmd_way] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) way_reserved <= '0;
+    else way_reserved <= reserved_next;
   end
 
   // responder. the picker owns a finished entry and waits out the merges already accepted, the
@@ -739,13 +759,28 @@ module rvm_l2_mshr
   assert property (@(posedge clk) disable iff (!rst_n) record_count != '0 |-> record_head.sectors != '0)
   else $error("rvm_l2_mshr: waiter without a sector");
 
+  // registered reservations cover every way that an entry holds in the set of the update stage
+  logic [CFG.l2_ways-1:0] reserved_now;
+
+  always_comb begin
+    reserved_now = '0;
+    for (int m = 0; m < Mshrs; m++) begin
+      if (valid[m] && !installed[m] && install[m] && set[m] == lookup_set) begin
+        reserved_now[way[m]] = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (reserved_now & ~way_reserved) == '0)
+  else $error("rvm_l2_mshr: way reserved by a miss missing from the registered reservations");
+
   // registered take and install outcome
   assert property (@(posedge clk) disable iff (!rst_n) stage_state == STAGE_LOAD |-> $past(
-      stage_read
+      stage_read && !merge_reading
   ) && $past(
       stage_index
   ) == stage_index)
-  else $error("rvm_l2_mshr: staged line loaded without its read");
+  else $error("rvm_l2_mshr: staged line loaded without a read that the line buffer served");
   assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> !$past(
       cmd_valid && cmd_write_valid && cmd_index == stage_index
   ))

@@ -113,6 +113,7 @@ module rvm_l2_slice
   req_flit_t                                      t_flit;
   logic             [       SetW-1:0]             t_set;
   logic             [      LockW-1:0]             t_lock;
+  rvm_line_t                                      t_lock_line;
   stage_t                                         t_next;
   logic                                           t_next_valid;
   rvm_sector_data_t [RVM_SECTORS-1:0]             t_write_data;
@@ -300,6 +301,7 @@ module rvm_l2_slice
   logic                                        lock_pick_valid;
   logic             [         LockW-1:0]       lock_pick;
   logic             [          SetW-1:0]       lock_pick_set;
+  rvm_line_t                                   lock_pick_line;
   logic                                        lock_line_hit;
   logic             [          Ways-1:0]       lock_ways;
   rvm_line_t                                   lock_pass_line;
@@ -404,6 +406,8 @@ module rvm_l2_slice
       .lock_valid    (lock_pick_valid),
       .lock_index    (lock_pick),
       .lock_set      (lock_pick_set),
+      .lock_line     (lock_pick_line),
+      .lock_pass_line(lock_pass_line),
       .install_valid (install_valid),
       .install_set   (install_set),
       .sweep_valid   (sweep_issue_valid),
@@ -440,7 +444,8 @@ module rvm_l2_slice
       .t_replay      (t_replay),
       .t_flit        (t_flit),
       .t_set         (t_set),
-      .t_lock        (t_lock)
+      .t_lock        (t_lock),
+      .t_lock_line   (t_lock_line)
   );
 
   assign install_issue = a_install;
@@ -498,7 +503,7 @@ module rvm_l2_slice
   always_comb begin
     t_line = t_flit.line;
     unique case (t_kind)
-      PASS_LOCK:    t_line = lock_pass_line;
+      PASS_LOCK:    t_line = t_lock_line;
       PASS_INSTALL: t_line = t_install_line;
       default:      t_line = t_flit.line;
     endcase
@@ -520,6 +525,8 @@ module rvm_l2_slice
       .stage_t   (stage_t),
       .LOCK_W    (LockW)
   ) u_decide (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
       .t_valid                (t_valid),
       .t_kind                 (t_kind),
       .t_replay               (t_replay),
@@ -816,6 +823,7 @@ module rvm_l2_slice
       .pick_valid(lock_pick_valid),
       .pick(lock_pick),
       .pick_set(lock_pick_set),
+      .pick_line(lock_pick_line),
       .pick_take(a_lock),
       .pass_valid(t_valid && t_kind == PASS_LOCK),
       .pass_index(t_lock),
@@ -969,6 +977,7 @@ module rvm_l2_slice
       .clk                 (clk),
       .rst_n               (rst_n),
       .slice_id            (slice_id),
+      .next_set            (tag_read_set),
       .lookup_line         (t_line),
       .lookup_set          (t_set),
       .match               (mshr_match),
