@@ -8,6 +8,10 @@ module rvm_l2_decide
     parameter type         stage_t    = logic,
     parameter int unsigned LOCK_W     = 3
 ) (
+    // clock and reset of the assertions only
+    input logic clk,
+    input logic rst_n,
+
     // pass in the update stage
     input logic                                   t_valid,
     input rvm_l2_pass_e                           t_kind,
@@ -201,6 +205,7 @@ module rvm_l2_decide
   logic                        evict_ok;
   rvm_line_t                   victim_line;
   logic                        wb_victim_match;
+  logic                        victim_taken;
 
   // every way is looked up in the write-back buffer before the victim is known
   always_comb begin
@@ -800,6 +805,56 @@ module rvm_l2_decide
       wb_cmd       = 1'b0;
       lock_alloc   = 1'b0;
     end
+    victim_taken = allocate_victim && !do_replay;
   end
+
+`ifndef SYNTHESIS
+  // a replayed pass leaves no trace
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid && do_replay |->
+      !mshr_cmd && !wb_cmd && !lock_alloc && !t_next_valid && !lru_write && next_entry == entry)
+  else $error("rvm_l2_decide: replayed pass changed state");
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid |-> $onehot0(
+      {
+        do_replay,
+        do_park,
+        lock_retry,
+        lock_done,
+        install_retry,
+        install_done,
+        maint_retry,
+        scrub_retry
+      }
+  ))
+  else $error("rvm_l2_decide: more than one outcome for a pass");
+
+  // a line sits in one way, and a way that a miss, lock or atomic holds is never replaced
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid && t_kind == PASS_REQ |-> $onehot0(
+      hit_vector
+  ))
+  else $error("rvm_l2_decide: line present in two ways");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && victim_taken |-> victim_found && !held_ways[victim])
+  else $error("rvm_l2_decide: held way chosen as victim");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && t_next_valid && t_next.op == DOP_EVICT |-> !held_ways[victim] && wb_free)
+  else $error("rvm_l2_decide: eviction of a held way or without a free buffer entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && mshr_cmd && mshr_cmd_alloc && mshr_cmd_install && !hit_vector[mshr_cmd_way]
+      |-> !held_ways[mshr_cmd_way])
+  else $error("rvm_l2_decide: miss installs into a held way other than its own line's");
+
+  // one entry per line in the miss handler, commands only to free or matching entries
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid && mshr_cmd && mshr_cmd_alloc |->
+      mshr_free && !mshr_match && mshr_cmd_index == mshr_free_index)
+  else $error("rvm_l2_decide: miss entry allocated for a line that has one, or none free");
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid && mshr_cmd && !mshr_cmd_alloc |->
+      mshr_match && mshr_match_open && mshr_cmd_index == mshr_match_index)
+  else $error("rvm_l2_decide: merge into a closed or foreign miss entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && wb_cmd && wb_cmd_alloc |-> wb_free && wb_cmd_index == wb_free_index)
+  else $error("rvm_l2_decide: write-back entry allocated with none free");
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid && lock_alloc |-> lock_free_valid)
+  else $error("rvm_l2_decide: lock allocated with none free");
+`endif
 
 endmodule
