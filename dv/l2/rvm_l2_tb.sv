@@ -1495,6 +1495,162 @@ module rvm_l2_tb;
     drain();
   endtask
 
+  // the stager takes a finished miss a cycle before it reads the line rams, and learns the outcome
+  // of the install pass a cycle after the update stage. The tag unit writes only changed sets.
+  // Each case counts the cycles in which it met its hazard
+  int unsigned stage_read_waits;
+  int unsigned install_gap_passes;
+  int unsigned late_outcomes;
+  int unsigned lock_issue_allocs;
+  int unsigned reserve_bypasses;
+  int unsigned tag_writes;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.u_mshr.stage_reading && dut.u_mshr.merge_reading) stage_read_waits++;
+    if (rst_n && dut.t_valid && dut.mshr_match && dut.u_mshr.install_pass_done
+        && dut.mshr_match_index == dut.u_mshr.stage_index) begin
+      install_gap_passes++;
+    end
+    if (rst_n && dut.u_mshr.install_pass_done
+        && dut.u_mshr.stage_state.name() != "STAGE_INSTALL") begin
+      late_outcomes++;
+    end
+    if (rst_n && dut.init_done && dut.u_tag.ram_write_enable) tag_writes++;
+    if (rst_n && dut.a_lock && dut.t_valid && dut.lock_alloc) lock_issue_allocs++;
+    if (rst_n && dut.t_valid && dut.mshr_cmd && dut.mshr_cmd_alloc && dut.mshr_cmd_install
+        && dut.tag_read && dut.tag_read_set == dut.t_set) begin
+      reserve_bypasses++;
+    end
+  end
+
+  task automatic expect_hazard(input string what, input int unsigned count_start,
+                               input int unsigned count_now);
+    if (count_now == count_start) begin
+      $display("error: %s was not met", what);
+      errors++;
+    end
+  endtask
+
+  task automatic expect_tag_writes(input string what, input int unsigned expected);
+    if (tag_writes != expected) begin
+      $display("error: %s: %0d tag writes, expected %0d", what, tag_writes, expected);
+      errors++;
+    end
+  endtask
+
+  task automatic stager_phase();
+    localparam int unsigned Set = 90;
+    rvm_line_t   slow_line;
+    rvm_line_t   line;
+    int unsigned count_start;
+    int unsigned reads_before;
+    int unsigned writes_before;
+
+    // a finished miss is taken while merges into another entry hold the line buffer, so its read
+    // waits for a cycle without a merge read. The other entry waits for a slow sector meanwhile
+    count_start = stage_read_waits;
+    for (int round = 0; round < 8 && stage_read_waits == count_start; round++) begin
+      slow_line    = line_in_set(Set, 1 + round);
+      line         = line_in_set(Set + 1, 1 + round);
+      reads_before = memory_reads;
+      read_latency = 300;
+      issue_write(slow_line, 2'd0, 32'h0000_00ff, random_data(), RVM_POL_NORMAL);
+      while (memory_reads == reads_before) @(posedge clk);
+      read_latency = 5;
+      issue_read(line, 4'hf, RVM_POL_NORMAL);
+      for (int n = 0; n < 60; n++) begin
+        issue_write(slow_line, 2'(1 + n % 3), rvm_sector_be_t'(1) << (n % 32), random_data(),
+                    RVM_POL_NORMAL);
+      end
+      read_latency = 40;
+      drain();
+      issue_read(slow_line, 4'hf, RVM_POL_NORMAL);
+      issue_read(line, 4'hf, RVM_POL_NORMAL);
+      drain();
+    end
+    expect_hazard("stager read behind merge reads", count_start, stage_read_waits);
+
+    // a read of the other half of a line arrives right behind the install of the first half. In
+    // the cycle before the stager sees the outcome it still matches the owned entry and replays.
+    // It is sent while the stager reads the line, a few cycles apart from round to round
+    count_start = install_gap_passes;
+    for (int round = 0; round < 24 && install_gap_passes == count_start; round++) begin
+      line = line_in_set(Set + 2, 1 + round);
+      issue_read(line, 4'b0011, RVM_POL_NORMAL);
+      while (!dut.u_mshr.stage_reading) @(posedge clk);
+      repeat (round % 6) @(posedge clk);
+      issue_read(line, 4'b1100, RVM_POL_NORMAL);
+      drain();
+      issue_read(line, 4'hf, RVM_POL_NORMAL);
+      drain();
+    end
+    expect_hazard("pass between an install and its outcome", count_start, install_gap_passes);
+
+    // a system invalidation in the issue cycle of an install closes its entry, so the stager
+    // finishes without the outcome, which then arrives while it is idle or holds the next entry
+    count_start = late_outcomes;
+    for (int round = 0; round < 32 && late_outcomes == count_start; round++) begin
+      line = line_in_set(Set + 4, 1 + round);
+      issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1, RVM_SCOPE_DEV);
+      while (!dut.u_mshr.pick_valid) @(posedge clk);
+      repeat (round % 8) @(posedge clk);
+      send_sysinv(round % 16);
+      drain();
+      issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b1, RVM_SCOPE_DEV);
+      drain();
+    end
+    expect_hazard("install outcome after the stager finished", count_start, late_outcomes);
+
+    // partial writes to resident lines back to back: lock passes are issued while the update
+    // stage allocates the next lock, and each pass works on the line taken at its issue
+    count_start = lock_issue_allocs;
+    for (int round = 0; round < 4 && lock_issue_allocs == count_start; round++) begin
+      for (int n = 0; n < 8; n++) issue_read(line_in_set(Set + 5, 1 + n), 4'hf, RVM_POL_NORMAL);
+      drain();
+      for (int n = 0; n < 32; n++) begin
+        issue_write(line_in_set(Set + 5, 1 + n % 8), 2'($urandom_range(0, 3)),
+                    32'h0000_0f0f << (4 * (n % 4)), random_data(), RVM_POL_NORMAL);
+      end
+      drain();
+      for (int n = 0; n < 8; n++) issue_read(line_in_set(Set + 5, 1 + n), 4'hf, RVM_POL_NORMAL);
+      drain();
+    end
+    expect_hazard("lock pass issued beside a lock allocation", count_start, lock_issue_allocs);
+
+    // misses to one set back to back: the way reserved by the miss in the update stage is added to
+    // the reservations registered for the pass right behind it, which takes another way
+    count_start = reserve_bypasses;
+    for (int round = 0; round < 4 && reserve_bypasses == count_start; round++) begin
+      for (int n = 0; n < 12; n++) begin
+        issue_read(line_in_set(Set + 6, 1 + 12 * round + n), 4'hf, RVM_POL_NORMAL);
+      end
+      drain();
+      for (int n = 0; n < 12; n++) begin
+        issue_read(line_in_set(Set + 6, 1 + 12 * round + n), 4'hf, RVM_POL_NORMAL);
+      end
+      drain();
+    end
+    expect_hazard("misses to one set back to back", count_start, reserve_bypasses);
+
+    // hits change no tag entry and write no set, the first write to a clean sector writes one
+    line = line_in_set(Set + 3, 1);
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    repeat (4) @(posedge clk);
+    writes_before = tag_writes;
+    for (int n = 0; n < 20; n++) issue_read(line, rvm_sector_mask_t'($urandom_range(1, 15)), RVM_POL_NORMAL);
+    drain();
+    expect_tag_writes("read hits", writes_before);
+    issue_write(line, 2'd1, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    expect_tag_writes("first write to a clean sector", writes_before + 1);
+    issue_write(line, 2'd1, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    expect_tag_writes("second write to a dirty sector", writes_before + 1);
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    drain();
+  endtask
+
   // fill beats with SLVERR or poison, write responses with errors
   task automatic memory_fault_phase();
     int unsigned start;
@@ -1791,6 +1947,8 @@ module rvm_l2_tb;
     $display("memory fault phase done: %0d checks, %0d errors", checks, errors);
     wbuf_bypass_phase();
     $display("write-back buffer bypass phase done: %0d checks, %0d errors", checks, errors);
+    stager_phase();
+    $display("stager phase done: %0d checks, %0d errors", checks, errors);
     system_phase();
     $display("system phase done: %0d checks, %0d errors", checks, errors);
     scrub_phase();
