@@ -477,3 +477,78 @@ crossbar allocator was split into two stages.
      - Not fixed. The write waits in the replay queue for the write
        response, which the specification allows; listed in the README.
      - probe in ``make test-l2`` (no merge counted)
+
+Sixth review
+------------
+
+The sixth group covers the faults found while the L2 slice was retimed
+again, so that the miss handler's stager acts only on registered install
+outcomes and the update stage takes its lock line and reserved ways from
+registers, and while the tag unit stopped writing sets that a pass leaves
+unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R6-1
+     - With the stager's take registered, the line RAMs are read in the
+       cycle after the take. A merge accepted in the take cycle reads the
+       line buffer in that cycle, and the buffer then ignores a whole-line
+       read, so the stager would load a line that was never read.
+     - data corruption
+     - The stager waits in its read state until a cycle without a merge
+       read, and loads only after a read that the buffer served.
+     - ``make test-l2`` (stager phase), assertion in ``rvm_l2_mshr``
+   * - R6-2
+     - With the install outcome registered, an entry is marked installed a
+       cycle after its install pass. A pass to the line in that cycle finds
+       the line in the tag and the MSHR still pending. A write merged there
+       would never reach the array, and a read miss could open a second MSHR
+       for the line.
+     - data corruption
+     - The entry is owned from its pick and takes no merge, and no MSHR is
+       allocated for a line that still matches one, so the pass replays.
+     - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr`` and
+       ``rvm_l2_decide``
+   * - R6-3
+     - A system invalidation in the issue cycle of an install closes the
+       staged entry, and the stager finishes it without waiting for the
+       outcome. The registered outcome then arrives while the stager is idle
+       or holds the next entry, and could finish or retry that entry.
+     - lost install
+     - The outcome is used only in the install state, which the next entry
+       reaches no earlier than three cycles after its take, and a retry is
+       decided only for an install that is still enabled.
+     - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr``
+   * - R6-4
+     - With a set written only when a pass changes it, a read that corrects
+       a single-bit tag error and changes nothing would leave the faulty
+       codeword in the RAM. The error is then counted again, and a second
+       flip in the entry becomes uncorrectable.
+     - lost line
+     - A set whose read found a corrected or uncorrectable error is written
+       back whether or not the pass changed it.
+     - ``make test-l2`` (ECC phase, tag errors)
+   * - R6-5
+     - With the line of a lock pass taken at issue, a lock entry that
+       changed between the issue and the update stage would have its pass
+       work on another line.
+     - data corruption
+     - A picked lock is in use and keeps its line until its pass is done,
+       and new locks are allocated only in free entries.
+     - ``make test-l2`` (stager phase), assertion in ``rvm_l2_issue``
+   * - R6-6
+     - With the reserved ways of a set registered in the issue cycle, a miss
+       allocated in that cycle by the pass in the update stage would be
+       missing, and the pass right behind could choose the same way.
+     - data corruption
+     - The allocation of the pass in the update stage is added to the
+       register.
+     - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr`` and
+       ``rvm_l2_decide``

@@ -258,23 +258,50 @@ Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
    and writes every result back to the array.
 
+Replacement state and tag writes
+   The pseudo-LRU tree of each set (15 bits at 16 ways) is kept in flip-flops
+   of ``rvm_l2_tag``, apart from the tag RAM. It is read in the update stage
+   and written at its end, so the next pass to the set sees it without
+   forwarding. A hit moves the tree away from its way, a normal allocation
+   does the same, and a streaming allocation turns the tree toward its way.
+   Hits of streaming and uncached requests leave the tree unchanged.
+
+   The tag RAM is written only when a pass changes an entry of its set (tag,
+   valid, dirty, poison or system-shared bit), or when the read of the set
+   found a corrected or uncorrectable error, so that the corrected or dropped
+   entry replaces the faulty codeword. A hit that changes only the tree writes
+   nothing to the RAM. The compare is made in the cycle after the update
+   stage, between the new entries and the entries the update stage was given,
+   and the write follows in the same cycle as before.
+
 Update stage timing
    Several inputs of the update stage are prepared a cycle early so that its
    path starts at registers and ends at registers:
 
-   * Every pass writes its set back, changed or not. The update stage only
-     registers the new entries, and the tag unit encodes and writes them one
-     cycle later.
+   * The update stage only registers the new entries of every pass, and the
+     tag unit decides whether they differ, encodes them and writes them one
+     cycle later (see Replacement state and tag writes).
    * A pass reads a set that can miss two updates: the one written in the
      cycle of its read and the one made by the pass just ahead of it. The tag
-     unit forwards both, the younger first, with no error flags. Because every
-     pass writes, the set compares for this choice are made in the cycle of
-     the read and registered.
+     unit forwards both, the younger first, with no error flags. Every pass is
+     forwarded, whether its set is written or not, so the set compares for
+     this choice are made in the cycle of the read and registered.
    * The staged install of the miss handler (line, way, valid, dirty and
      poison masks, failed bytes) is registered when the install pass is
      issued. The miss handler keeps it unchanged during the install, except
      that a system invalidation in the issue cycle closes a system-shared
      entry to installing, which the register takes into account.
+   * The outcome of an install pass (done or retry) reaches the miss handler
+     through a register, a cycle after the update stage (Miss path, Stage).
+   * The line of a lock pass is registered at issue from the lock table, as
+     the staged install is, so the line lookups of the update stage start at
+     registers and not at the lock table's select by the lock index. A picked
+     lock is in use and keeps its line until its pass is done.
+   * The ways that pending misses reserve in the set of a pass are looked up
+     in its issue cycle and registered, so the victim choice starts at a
+     register. A miss allocated by the pass in the update stage in that cycle
+     is added to the register. A reservation that ends in the issue cycle is
+     still seen by that pass, which only keeps the way from being chosen.
    * The hit, miss and replay events leave the slice through a register.
    * The write-back buffer registers the command of the update stage and
      applies it to its entry one cycle later (see Write-back buffer command).
@@ -409,10 +436,10 @@ so up to three finished entries are answered at once.
 Pick
    The picker takes a finished entry, round robin over the entry index, and
    marks it owned, which closes it to merging. A merge accepted in the cycle of
-   the pick reaches the merge buffer two cycles later, so the line is not read
-   before the third cycle after the pick. If such a merge has added a sector
-   that has not arrived, the entry is given back and waits for it. That check
-   is registered and is one cycle old when the line is read, because the
+   the pick reaches the merge buffer two cycles later, so the entry is not
+   taken before the third cycle after the pick. If such a merge has added a
+   sector that has not arrived, the entry is given back and waits for it. That
+   check is registered and is one cycle old at the take, because the
    entry's needed sectors are fixed from the cycle after the pick and an
    arrival can only clear it. A sector that arrives in that cycle gives the
    entry back once more.
@@ -422,14 +449,30 @@ Written bytes
    command applies its bytes one cycle after its update stage, because the
    command is decided late in that stage and the masks of all entries are
    wide. A merge is accepted at the latest in the cycle of the pick, so the
-   stager, which reads the masks from the fourth cycle after the pick, always
+   stager, which reads the masks from the fifth cycle after the pick, always
    sees every merge.
 
 Stage
-   The stager reads the fill and merge buffers, places the line with its
-   written bytes in one of two line slots and requests the install pass. The slot of the last issued install stays
-   selected after the pass, because the result stage of an install that writes
-   back failed bytes reads the line two cycles after the update stage.
+   The stager takes an entry from the picker, reads the fill and merge buffers
+   in the next cycle, places the line with its written bytes in one of two line
+   slots and requests the install pass. The read enables of the line RAMs come
+   from the stager's registers, not from the take. A merge read of the line
+   buffer has its banks first, so the stager's read waits for a cycle without
+   one. The slot of the last issued install stays selected after the pass,
+   because the result stage of an install that writes back failed bytes reads
+   the line two cycles after the update stage.
+
+   The outcome of the install pass is registered before the stager acts on
+   it, so no path runs from the update decision into the stager. The entry is
+   therefore marked installed a cycle after its install pass. A pass to its
+   line in that cycle finds the tag entry already written and the MSHR still
+   matching. The entry is owned, so the pass takes no merge and does not
+   allocate a second entry for the line, and it replays. A stager that has
+   finished an entry closed by a system invalidation does not wait for the
+   outcome. The next entry needs at least three cycles to reach its install
+   state, so a late outcome never meets it. An entry spends five cycles in the
+   stager at the least (take, read, load, install issue, outcome), as long as
+   the walker needs for a line of one four-sector waiter.
 
 Walk
    The walker reads the first waiter record in the cycle it takes the entry
