@@ -170,27 +170,22 @@ module rvm_l2_mshr
     match_readers      = readers[match_index];
   end
 
-  // The ways reserved in the set of a pass are looked up in its issue cycle and registered, so the
-  // victim choice of the update stage starts at a register. An entry allocated by the pass in the
-  // update stage is added here. A reservation that ends in the issue cycle is still seen for one
-  // pass, which only keeps that way from being chosen.
-  logic [CFG.l2_ways-1:0] reserved_next;
-
-  always_comb begin
-    reserved_next = '0;
-    for (int m = 0; m < Mshrs; m++) begin
-      if (valid[m] && !installed[m] && install[m] && set[m] == next_set) begin
-        reserved_next[way[m]] = 1'b1;
-      end
-    end
-    if (cmd_valid && cmd_alloc && cmd_install && cmd_set == next_set) begin
-      reserved_next[cmd_way] = 1'b1;
-    end
-  end
+  // The set of the update stage is held in a register of its own here, because t_set drives many
+  // units and reaches the reservation compare late.
+  logic [SetW-1:0] reserved_set;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) way_reserved <= '0;
-    else way_reserved <= reserved_next;
+    if (!rst_n) reserved_set <= '0;
+    else reserved_set <= next_set;
+  end
+
+  always_comb begin
+    way_reserved = '0;
+    for (int m = 0; m < Mshrs; m++) begin
+      if (valid[m] && !installed[m] && install[m] && set[m] == reserved_set) begin
+        way_reserved[way[m]] = 1'b1;
+      end
+    end
   end
 
   // responder. the picker owns a finished entry and waits out the merges already accepted, the
@@ -217,6 +212,11 @@ module rvm_l2_mshr
   logic             [               IndexW-1:0]                  stage_index;
   logic                                                          stage_slot;
   logic                                                          stage_reading;
+  rvm_line_t                                                     stage_line;
+  logic             [                 SetW-1:0]                  stage_set;
+  logic             [                 WayW-1:0]                  stage_way;
+  logic                                                          stage_sys;
+  logic                                                          stage_install;
   logic                                                          stage_read;
   logic                                                          stage_enable;
   logic                                                          stage_finish;
@@ -366,7 +366,7 @@ module rvm_l2_mshr
 
   always_ff @(posedge clk) begin
     if (cmd_valid && cmd_waiter_valid) begin
-      waiter_write_addr <= {cmd_index, WaiterW'(cmd_alloc ? '0 : waiters[cmd_index])};
+      waiter_write_addr <= {cmd_index, WaiterW'(cmd_alloc ? '0 : waiters[match_index])};
       waiter_write_data <= {cmd_waiter_src, cmd_waiter_id, cmd_waiter_sectors};
     end
   end
@@ -468,9 +468,6 @@ module rvm_l2_mshr
         closed[cmd_index]    <= 1'b0;
         owned[cmd_index]     <= 1'b0;
         install[cmd_index]   <= cmd_install;
-        sys[cmd_index]       <= cmd_sys;
-        line[cmd_index]      <= cmd_line;
-        set[cmd_index]       <= cmd_set;
         way[cmd_index]       <= cmd_way;
         requested[cmd_index] <= '0;
         arrived[cmd_index]   <= '0;
@@ -480,11 +477,21 @@ module rvm_l2_mshr
       if (written_valid && written_alloc) begin
         written[written_index] <= written_forward ? written_forward_mask : '0;
       end
-      if (cmd_valid) begin
-        need[cmd_index] <= (cmd_alloc ? '0 : need[cmd_index]) | cmd_need;
-        waiters[cmd_index] <= (cmd_alloc ? '0 : waiters[cmd_index]) + CountW'(cmd_waiter_valid);
-        readers[cmd_index] <= (cmd_alloc ? '0 : readers[cmd_index])
-                            | (cmd_waiter_valid ? cmd_waiter_sectors : '0);
+      // The first free entry takes the line, set and system flag of every pass, so that an
+      // allocation, which always takes that entry, needs no late enable on them. A free entry's
+      // fields are read by nothing.
+      if (free_valid) begin
+        sys[free_index]  <= cmd_sys;
+        line[free_index] <= cmd_line;
+        set[free_index]  <= cmd_set;
+      end
+      // each entry updates from its own count and masks, so the late index only enables it
+      for (int m = 0; m < Mshrs; m++) begin
+        if (cmd_valid && cmd_index == IndexW'(m)) begin
+          need[m] <= (cmd_alloc ? '0 : need[m]) | cmd_need;
+          waiters[m] <= (cmd_alloc ? '0 : waiters[m]) + CountW'(cmd_waiter_valid);
+          readers[m] <= (cmd_alloc ? '0 : readers[m]) | (cmd_waiter_valid ? cmd_waiter_sectors : '0);
+        end
       end
       if (written_valid && written_write) begin
         written[written_index][RVM_SECTOR_BYTES*written_sector+:RVM_SECTOR_BYTES] <=
@@ -513,7 +520,7 @@ module rvm_l2_mshr
       if (pick_new) owned[pick_next] <= 1'b1;
       if (pick_drop) owned[pick_index] <= 1'b0;
       if ((stage_state == STAGE_INSTALL && (install_pass_done || !stage_enable))
-          || (stage_state == STAGE_LOAD && !install[stage_index])) begin
+          || (stage_state == STAGE_LOAD && !stage_install)) begin
         installed[stage_index] <= 1'b1;
       end
       if (walk_finish) valid[walk_index] <= 1'b0;
@@ -554,7 +561,7 @@ module rvm_l2_mshr
         end
         bad_sectors[stage_slot][s] <= (failed[stage_index][s] && !full) || poison[stage_index][s];
         staged_sectors[s] <= (arrived[stage_index][s] && !failed[stage_index][s]) || full;
-        staged_dirty[s] <= any && !sys[stage_index]
+        staged_dirty[s] <= any && !stage_sys
             && ((arrived[stage_index][s] && !failed[stage_index][s]) || full);
         staged_failed_bytes[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] <=
             (failed[stage_index][s] && !full)
@@ -577,8 +584,8 @@ module rvm_l2_mshr
   end
 
   // stager
-  assign stage_enable = install[stage_index] && (staged_sectors != '0 || staged_failed_bytes != '0);
-  assign stage_finish = (stage_state == STAGE_LOAD && !install[stage_index])
+  assign stage_enable = stage_install && (staged_sectors != '0 || staged_failed_bytes != '0);
+  assign stage_finish = (stage_state == STAGE_LOAD && !stage_install)
                       || (stage_state == STAGE_INSTALL && (install_pass_done || !stage_enable))
                       || stage_state == STAGE_HOLD;
   assign handoff = stage_finish && (!walk_valid || walk_finish);
@@ -615,6 +622,28 @@ module rvm_l2_mshr
         stage_state   <= STAGE_READ;
         stage_index   <= pick_index;
         stage_reading <= 1'b1;
+      end
+    end
+  end
+
+  // The fields of the staged entry are copied at the take, so that the install request and the
+  // arbiter's set select start at registers. An owned entry keeps its line, set, way and system
+  // flag, and only a system invalidation can close it to installing meanwhile.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_line    <= '0;
+      stage_set     <= '0;
+      stage_way     <= '0;
+      stage_sys     <= 1'b0;
+      stage_install <= 1'b0;
+    end else begin
+      if (close_sys && stage_sys) stage_install <= 1'b0;
+      if (take) begin
+        stage_line    <= line[pick_index];
+        stage_set     <= set[pick_index];
+        stage_way     <= way[pick_index];
+        stage_sys     <= sys[pick_index];
+        stage_install <= install[pick_index] && !(close_sys && sys[pick_index]);
       end
     end
   end
@@ -674,10 +703,10 @@ module rvm_l2_mshr
   // install pass request. the result stage of the pass reads the line two cycles after the update
   // stage, so the slot of the last issued install stays selected until the next one is issued
   assign install_valid = stage_state == STAGE_INSTALL && !install_issued && stage_enable;
-  assign install_line = line[stage_index];
-  assign install_set = set[stage_index];
-  assign install_way = way[stage_index];
-  assign install_sys = sys[stage_index];
+  assign install_line = stage_line;
+  assign install_set = stage_set;
+  assign install_way = stage_way;
+  assign install_sys = stage_sys;
   assign install_enable = stage_enable;
   assign install_sectors = staged_sectors;
   assign install_dirty = staged_dirty;
@@ -724,6 +753,12 @@ module rvm_l2_mshr
       rd_rsp_valid |-> valid[rd_rsp.mshr] && requested[rd_rsp.mshr][rd_rsp.sector]
                        && !arrived[rd_rsp.mshr][rd_rsp.sector])
   else $error("rvm_l2_mshr: fill beat for a sector that was not requested");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_waiter_valid && !cmd_alloc |-> match && match_index == cmd_index)
+  else $error("rvm_l2_mshr: waiter added to an entry other than the matched one");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_alloc |-> free_valid && cmd_index == free_index)
+  else $error("rvm_l2_mshr: allocation of an entry other than the first free one");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_alloc |-> !valid[cmd_index])
   else $error("rvm_l2_mshr: entry allocated twice");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> valid[cmd_index])
@@ -759,22 +794,17 @@ module rvm_l2_mshr
   assert property (@(posedge clk) disable iff (!rst_n) record_count != '0 |-> record_head.sectors != '0)
   else $error("rvm_l2_mshr: waiter without a sector");
 
-  // registered reservations cover every way that an entry holds in the set of the update stage
-  logic [CFG.l2_ways-1:0] reserved_now;
-
-  always_comb begin
-    reserved_now = '0;
-    for (int m = 0; m < Mshrs; m++) begin
-      if (valid[m] && !installed[m] && install[m] && set[m] == lookup_set) begin
-        reserved_now[way[m]] = 1'b1;
-      end
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) (reserved_now & ~way_reserved) == '0)
-  else $error("rvm_l2_mshr: way reserved by a miss missing from the registered reservations");
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_set == lookup_set)
+  else $error("rvm_l2_mshr: reservation set differs from the set of the update stage");
 
   // registered take and install outcome
+  assert property (@(posedge clk) disable iff (!rst_n) stage_state != STAGE_IDLE |->
+      stage_line == line[stage_index] && stage_set == set[stage_index]
+      && stage_way == way[stage_index] && stage_sys == sys[stage_index])
+  else $error("rvm_l2_mshr: staged fields differ from the staged entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_state != STAGE_IDLE && !installed[stage_index] |-> stage_install == install[stage_index])
+  else $error("rvm_l2_mshr: staged install flag differs from the staged entry");
   assert property (@(posedge clk) disable iff (!rst_n) stage_state == STAGE_LOAD |-> $past(
       stage_read && !merge_reading
   ) && $past(
