@@ -483,8 +483,8 @@ Sixth review
 
 The sixth group covers the faults found while the L2 slice was retimed
 again, so that the miss handler's stager acts only on registered install
-outcomes and the update stage takes its lock line and reserved ways from
-registers, and while the tag unit stopped writing sets that a pass leaves
+outcomes and its own copies of the staged entry, and the update stage takes
+its lock line and the set of its reservation compare from registers, and while the tag unit stopped writing sets that a pass leaves
 unchanged.
 
 .. list-table::
@@ -544,11 +544,23 @@ unchanged.
        and new locks are allocated only in free entries.
      - ``make test-l2`` (stager phase), assertion in ``rvm_l2_issue``
    * - R6-6
-     - With the reserved ways of a set registered in the issue cycle, a miss
-       allocated in that cycle by the pass in the update stage would be
-       missing, and the pass right behind could choose the same way.
+     - The stager copies the fields of its entry at the take. A copy that a
+       system invalidation does not follow would install a closed
+       system-shared entry, and a copy of the update stage's set in the miss
+       handler that lagged ``t_set`` would hide the ways reserved in the set,
+       so that the pass right behind a miss could choose the same way.
      - data corruption
-     - The allocation of the pass in the update stage is added to the
-       register.
+     - The copied install flag is cleared with the entry's, an owned entry
+       keeps its other fields, and the set copy takes the arbiter's set in
+       every cycle, as ``t_set`` does.
      - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr`` and
+       ``rvm_l2_decide``
+   * - R6-7
+     - With the line, set and system flag of every pass written into the
+       first free MSHR, a miss that allocated any other entry would keep a
+       stale line.
+     - data corruption
+     - The update decision allocates only the first free entry, which both
+       the decision and the miss handler assert.
+     - ``make test-l2`` (every phase), assertions in ``rvm_l2_mshr`` and
        ``rvm_l2_decide``

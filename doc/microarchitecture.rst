@@ -297,11 +297,10 @@ Update stage timing
      the staged install is, so the line lookups of the update stage start at
      registers and not at the lock table's select by the lock index. A picked
      lock is in use and keeps its line until its pass is done.
-   * The ways that pending misses reserve in the set of a pass are looked up
-     in its issue cycle and registered, so the victim choice starts at a
-     register. A miss allocated by the pass in the update stage in that cycle
-     is added to the register. A reservation that ends in the issue cycle is
-     still seen by that pass, which only keeps the way from being chosen.
+   * The miss handler compares the sets of its pending misses with a copy of
+     the update stage's set in a register of its own, because ``t_set`` drives
+     many units and reached that compare late. Both registers take the
+     arbiter's set in every cycle.
    * The hit, miss and replay events leave the slice through a register.
    * The write-back buffer registers the command of the update stage and
      applies it to its entry one cycle later (see Write-back buffer command).
@@ -433,6 +432,16 @@ beats are written into its fill buffer by MSHR and sector. An entry whose
 sectors have all arrived then passes three stages. Each stage holds one entry,
 so up to three finished entries are answered at once.
 
+Allocation
+   A miss always takes the first free entry. That entry takes the line, set
+   and system-shared flag of every pass, whether the pass allocates or not,
+   so the late allocation decision enables only the entry's valid bit and the
+   fields that the decision itself chooses (way, install, forwarded poison).
+   Nothing reads the fields of a free entry. The waiter count, needed sectors
+   and readers of an entry are updated from the entry's own values, so the
+   command index only enables them, and the waiter record address takes the
+   count of the matched entry, which is the entry that every merge names.
+
 Pick
    The picker takes a finished entry, round robin over the entry index, and
    marks it owned, which closes it to merging. A merge accepted in the cycle of
@@ -461,6 +470,12 @@ Stage
    one. The slot of the last issued install stays selected after the pass,
    because the result stage of an install that writes back failed bytes reads
    the line two cycles after the update stage.
+
+   The line, set, way and system flag of the staged entry, and whether it
+   still installs, are copied into the stager's registers at the take, so the
+   install request and the arbiter's choice of the pass's set start at
+   registers. A system invalidation clears the copied install flag as it
+   clears the entry's.
 
    The outcome of the install pass is registered before the stager acts on
    it, so no path runs from the update decision into the stager. The entry is

@@ -1617,8 +1617,8 @@ module rvm_l2_tb;
     end
     expect_hazard("lock pass issued beside a lock allocation", count_start, lock_issue_allocs);
 
-    // misses to one set back to back: the way reserved by the miss in the update stage is added to
-    // the reservations registered for the pass right behind it, which takes another way
+    // misses to one set back to back: the pass right behind a miss sees the way that the miss
+    // reserved through the miss handler's own copy of the set, and takes another way
     count_start = reserve_bypasses;
     for (int round = 0; round < 4 && reserve_bypasses == count_start; round++) begin
       for (int n = 0; n < 12; n++) begin
