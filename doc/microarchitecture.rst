@@ -785,12 +785,12 @@ input delay.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 432,197
-     - 168,225
+     - 435,425
+     - 168,700
      - 136
-     - -123
-     - 2,851
-     - ``u_issue/t_lock[0]`` to the read enable of ``u_mshr/u_merge``
+     - -200
+     - 2,666
+     - ``u_issue/t_set[1]`` to ``u_amo/outstanding[3]``
    * - ``rvm_l1``
      - 1,039,073
      - 195,442
@@ -815,28 +815,63 @@ not removed from it. ``rvm_l2_slice`` and
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - issue lock state, update decision, install pass, stager take, merge
-       RAM read enable
-     - -123
+     - set of the update stage, ways held by the atomic pipeline, victim
+       choice, update decision, atomic drop, count of outstanding atomics
+     - -200
    * - ``rvm_xbar``
      - destination of a head new to the grant stage, choice of its pass,
        second-pass arbiter, choice between the two grants of an input, pop,
        and the link of an arrival to a queue whose last flit leaves
      - -437
 
-In the slice every failing end point lies in the miss handler. The update
-decision is complete at 1,099 ps, and the rest of the path is spent in the
-miss handler, where the stager's take of an entry waits for the install pass
-of the same cycle. An earlier netlist of this development round, before the
-missing check of the picked entry was registered and the written bytes were
-applied a cycle late, failed by 166 ps from the MSHR pick index. On that
-netlist the worst end point outside the miss handler
-(``u_sweep/set_has_sys``) met the clock by 26 ps, read from further OpenSTA
-reports with the constraints of ``make synth``, because its end-point report
-lists only the worst 20. The update decision and
-the write-back buffer do not make a round trip in one cycle, because the
-buffer applies the decision's command a cycle later (L2 slice, Write-back
-buffer command).
+The slice figures are taken with the setup uncertainty of 277.8 ps, which the
+other rows predate. Three runs of ``make synth SYNTH_UNITS=rvm_l2_slice``
+were made in this round, and the counts of failing end points below come from
+further OpenSTA reports on their netlists with the same constraints (at most
+3,000 end points were listed):
+
+.. list-table:: Runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` with the uncertainty
+   :header-rows: 1
+
+   * - RTL
+     - Worst slack (ps)
+     - TNS (ps)
+     - Failing end points
+     - Worst path
+   * - before this round
+     - -400.7
+     - -889,138
+     - more than 3,000
+     - ``u_issue/t_lock[0]`` through the install pass and the stager's take
+       to the read enable of ``u_mshr/u_merge``
+   * - registered take and install outcome, lock line at issue, reserved
+       ways registered from the arbiter's set
+     - -489.0
+     - -261,794
+     - more than 3,000
+     - ``u_mshr/stage_index[1]`` through the install set and the arbiter's
+       set to ``u_mshr/way_reserved[10]``
+   * - as above, with the reservation compare on a set copy, the staged
+       fields copied at the take and the MSHR allocation writes moved off the
+       decision
+     - -200.4
+     - -73,343
+     - 1,460
+     - ``u_issue/t_set[1]`` through the atomic pipeline's held ways and the
+       victim choice to ``u_amo/outstanding[3]``
+
+In the last run the merge RAM's read enable and the rest of the stager meet
+the clock. The failing end points are the counts of the atomic pipeline and
+replay queue that follow the update decision (``u_amo/outstanding``
+-200 ps, ``u_replay/count`` -177 ps), ``u_sweep/set_has_sys`` (-145 ps), the
+MSHR waiter counts and entry bits that a command updates (``u_mshr/waiters``
+-116 ps, the others above -40 ps), the data bank addresses from the atomic
+result (-67 ps) and the lock table's allocation (-54 ps). Their paths run
+from the tag RAM through its SECDED decode, or from ``t_set`` through the
+held-way lookups, into a victim choice and decision of about 1.3 ns. The
+update decision and the write-back buffer do not make a round trip in one
+cycle, because the buffer applies the decision's command a cycle later (L2
+slice, Write-back buffer command).
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
