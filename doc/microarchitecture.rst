@@ -258,23 +258,49 @@ Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
    and writes every result back to the array.
 
+Replacement state and tag writes
+   The pseudo-LRU tree of each set (15 bits at 16 ways) is kept in flip-flops
+   of ``rvm_l2_tag``, apart from the tag RAM. It is read in the update stage
+   and written at its end, so the next pass to the set sees it without
+   forwarding. A hit moves the tree away from its way, a normal allocation
+   does the same, and a streaming allocation turns the tree toward its way.
+   Hits of streaming and uncached requests leave the tree unchanged.
+
+   The tag RAM is written only when a pass changes an entry of its set (tag,
+   valid, dirty, poison or system-shared bit), or when the read of the set
+   found a corrected or uncorrectable error, so that the corrected or dropped
+   entry replaces the faulty codeword. A hit that changes only the tree writes
+   nothing to the RAM. The compare is made in the cycle after the update
+   stage, between the new entries and the entries the update stage was given,
+   and the write follows in the same cycle as before.
+
 Update stage timing
    Several inputs of the update stage are prepared a cycle early so that its
    path starts at registers and ends at registers:
 
-   * Every pass writes its set back, changed or not. The update stage only
-     registers the new entries, and the tag unit encodes and writes them one
-     cycle later.
+   * The update stage only registers the new entries of every pass, and the
+     tag unit decides whether they differ, encodes them and writes them one
+     cycle later (see Replacement state and tag writes).
    * A pass reads a set that can miss two updates: the one written in the
      cycle of its read and the one made by the pass just ahead of it. The tag
-     unit forwards both, the younger first, with no error flags. Because every
-     pass writes, the set compares for this choice are made in the cycle of
-     the read and registered.
+     unit forwards both, the younger first, with no error flags. Every pass is
+     forwarded, whether its set is written or not, so the set compares for
+     this choice are made in the cycle of the read and registered.
    * The staged install of the miss handler (line, way, valid, dirty and
      poison masks, failed bytes) is registered when the install pass is
      issued. The miss handler keeps it unchanged during the install, except
      that a system invalidation in the issue cycle closes a system-shared
      entry to installing, which the register takes into account.
+   * The outcome of an install pass (done or retry) reaches the miss handler
+     through a register, a cycle after the update stage (Miss path, Stage).
+   * The line of a lock pass is registered at issue from the lock table, as
+     the staged install is, so the line lookups of the update stage start at
+     registers and not at the lock table's select by the lock index. A picked
+     lock is in use and keeps its line until its pass is done.
+   * The miss handler compares the sets of its pending misses with a copy of
+     the update stage's set in a register of its own, because ``t_set`` drives
+     many units and reached that compare late. Both registers take the
+     arbiter's set in every cycle.
    * The hit, miss and replay events leave the slice through a register.
    * The write-back buffer registers the command of the update stage and
      applies it to its entry one cycle later (see Write-back buffer command).
@@ -406,13 +432,23 @@ beats are written into its fill buffer by MSHR and sector. An entry whose
 sectors have all arrived then passes three stages. Each stage holds one entry,
 so up to three finished entries are answered at once.
 
+Allocation
+   A miss always takes the first free entry. That entry takes the line, set
+   and system-shared flag of every pass, whether the pass allocates or not,
+   so the late allocation decision enables only the entry's valid bit and the
+   fields that the decision itself chooses (way, install, forwarded poison).
+   Nothing reads the fields of a free entry. The waiter count, needed sectors
+   and readers of an entry are updated from the entry's own values, so the
+   command index only enables them, and the waiter record address takes the
+   count of the matched entry, which is the entry that every merge names.
+
 Pick
    The picker takes a finished entry, round robin over the entry index, and
    marks it owned, which closes it to merging. A merge accepted in the cycle of
-   the pick reaches the merge buffer two cycles later, so the line is not read
-   before the third cycle after the pick. If such a merge has added a sector
-   that has not arrived, the entry is given back and waits for it. That check
-   is registered and is one cycle old when the line is read, because the
+   the pick reaches the merge buffer two cycles later, so the entry is not
+   taken before the third cycle after the pick. If such a merge has added a
+   sector that has not arrived, the entry is given back and waits for it. That
+   check is registered and is one cycle old at the take, because the
    entry's needed sectors are fixed from the cycle after the pick and an
    arrival can only clear it. A sector that arrives in that cycle gives the
    entry back once more.
@@ -422,14 +458,36 @@ Written bytes
    command applies its bytes one cycle after its update stage, because the
    command is decided late in that stage and the masks of all entries are
    wide. A merge is accepted at the latest in the cycle of the pick, so the
-   stager, which reads the masks from the fourth cycle after the pick, always
+   stager, which reads the masks from the fifth cycle after the pick, always
    sees every merge.
 
 Stage
-   The stager reads the fill and merge buffers, places the line with its
-   written bytes in one of two line slots and requests the install pass. The slot of the last issued install stays
-   selected after the pass, because the result stage of an install that writes
-   back failed bytes reads the line two cycles after the update stage.
+   The stager takes an entry from the picker, reads the fill and merge buffers
+   in the next cycle, places the line with its written bytes in one of two line
+   slots and requests the install pass. The read enables of the line RAMs come
+   from the stager's registers, not from the take. A merge read of the line
+   buffer has its banks first, so the stager's read waits for a cycle without
+   one. The slot of the last issued install stays selected after the pass,
+   because the result stage of an install that writes back failed bytes reads
+   the line two cycles after the update stage.
+
+   The line, set, way and system flag of the staged entry, and whether it
+   still installs, are copied into the stager's registers at the take, so the
+   install request and the arbiter's choice of the pass's set start at
+   registers. A system invalidation clears the copied install flag as it
+   clears the entry's.
+
+   The outcome of the install pass is registered before the stager acts on
+   it, so no path runs from the update decision into the stager. The entry is
+   therefore marked installed a cycle after its install pass. A pass to its
+   line in that cycle finds the tag entry already written and the MSHR still
+   matching. The entry is owned, so the pass takes no merge and does not
+   allocate a second entry for the line, and it replays. A stager that has
+   finished an entry closed by a system invalidation does not wait for the
+   outcome. The next entry needs at least three cycles to reach its install
+   state, so a late outcome never meets it. An entry spends five cycles in the
+   stager at the least (take, read, load, install issue, outcome), as long as
+   the walker needs for a line of one four-sector waiter.
 
 Walk
    The walker reads the first waiter record in the cycle it takes the entry
@@ -727,12 +785,12 @@ input delay.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 432,197
-     - 168,225
+     - 435,425
+     - 168,700
      - 136
-     - -123
-     - 2,851
-     - ``u_issue/t_lock[0]`` to the read enable of ``u_mshr/u_merge``
+     - -200
+     - 2,666
+     - ``u_issue/t_set[1]`` to ``u_amo/outstanding[3]``
    * - ``rvm_l1``
      - 1,039,073
      - 195,442
@@ -757,28 +815,63 @@ not removed from it. ``rvm_l2_slice`` and
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - issue lock state, update decision, install pass, stager take, merge
-       RAM read enable
-     - -123
+     - set of the update stage, ways held by the atomic pipeline, victim
+       choice, update decision, atomic drop, count of outstanding atomics
+     - -200
    * - ``rvm_xbar``
      - destination of a head new to the grant stage, choice of its pass,
        second-pass arbiter, choice between the two grants of an input, pop,
        and the link of an arrival to a queue whose last flit leaves
      - -437
 
-In the slice every failing end point lies in the miss handler. The update
-decision is complete at 1,099 ps, and the rest of the path is spent in the
-miss handler, where the stager's take of an entry waits for the install pass
-of the same cycle. An earlier netlist of this development round, before the
-missing check of the picked entry was registered and the written bytes were
-applied a cycle late, failed by 166 ps from the MSHR pick index. On that
-netlist the worst end point outside the miss handler
-(``u_sweep/set_has_sys``) met the clock by 26 ps, read from further OpenSTA
-reports with the constraints of ``make synth``, because its end-point report
-lists only the worst 20. The update decision and
-the write-back buffer do not make a round trip in one cycle, because the
-buffer applies the decision's command a cycle later (L2 slice, Write-back
-buffer command).
+The slice figures are taken with the setup uncertainty of 277.8 ps, which the
+other rows predate. Three runs of ``make synth SYNTH_UNITS=rvm_l2_slice``
+were made in this round, and the counts of failing end points below come from
+further OpenSTA reports on their netlists with the same constraints (at most
+3,000 end points were listed):
+
+.. list-table:: Runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` with the uncertainty
+   :header-rows: 1
+
+   * - RTL
+     - Worst slack (ps)
+     - TNS (ps)
+     - Failing end points
+     - Worst path
+   * - before this round
+     - -400.7
+     - -889,138
+     - more than 3,000
+     - ``u_issue/t_lock[0]`` through the install pass and the stager's take
+       to the read enable of ``u_mshr/u_merge``
+   * - registered take and install outcome, lock line at issue, reserved
+       ways registered from the arbiter's set
+     - -489.0
+     - -261,794
+     - more than 3,000
+     - ``u_mshr/stage_index[1]`` through the install set and the arbiter's
+       set to ``u_mshr/way_reserved[10]``
+   * - as above, with the reservation compare on a set copy, the staged
+       fields copied at the take and the MSHR allocation writes moved off the
+       decision
+     - -200.4
+     - -73,343
+     - 1,460
+     - ``u_issue/t_set[1]`` through the atomic pipeline's held ways and the
+       victim choice to ``u_amo/outstanding[3]``
+
+In the last run the merge RAM's read enable and the rest of the stager meet
+the clock. The failing end points are the counts of the atomic pipeline and
+replay queue that follow the update decision (``u_amo/outstanding``
+-200 ps, ``u_replay/count`` -177 ps), ``u_sweep/set_has_sys`` (-145 ps), the
+MSHR waiter counts and entry bits that a command updates (``u_mshr/waiters``
+-116 ps, the others above -40 ps), the data bank addresses from the atomic
+result (-67 ps) and the lock table's allocation (-54 ps). Their paths run
+from the tag RAM through its SECDED decode, or from ``t_set`` through the
+held-way lookups, into a victim choice and decision of about 1.3 ns. The
+update decision and the write-back buffer do not make a round trip in one
+cycle, because the buffer applies the decision's command a cycle later (L2
+slice, Write-back buffer command).
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its

@@ -7,7 +7,8 @@ module rvm_l2_mshr
     input logic                   rst_n,
     input logic [RVM_SLICE_W-1:0] slice_id,
 
-    // lookup by the update stage
+    // set of the pass issued this cycle, and the lookup by the update stage
+    input  logic             [$clog2(CFG.l2_sets)-1:0] next_set,
     input  rvm_line_t                                  lookup_line,
     input  logic             [$clog2(CFG.l2_sets)-1:0] lookup_set,
     output logic                                       match,
@@ -99,8 +100,9 @@ module rvm_l2_mshr
   localparam int unsigned Records = 4;
   localparam int unsigned RecordCountW = $clog2(Records + 1);
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     STAGE_IDLE,
+    STAGE_READ,
     STAGE_LOAD,
     STAGE_INSTALL,
     STAGE_HOLD
@@ -143,12 +145,11 @@ module rvm_l2_mshr
 
   // lookup
   always_comb begin
-    match        = 1'b0;
-    match_index  = '0;
-    free_valid   = 1'b0;
-    free_index   = '0;
-    way_reserved = '0;
-    sys_pending  = 1'b0;
+    match       = 1'b0;
+    match_index = '0;
+    free_valid  = 1'b0;
+    free_index  = '0;
+    sys_pending = 1'b0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
       if (valid[m] && !installed[m] && line[m] == lookup_line) begin
         match       = 1'b1;
@@ -160,9 +161,6 @@ module rvm_l2_mshr
       end
     end
     for (int m = 0; m < Mshrs; m++) begin
-      if (valid[m] && !installed[m] && install[m] && set[m] == lookup_set) begin
-        way_reserved[way[m]] = 1'b1;
-      end
       if (valid[m] && !installed[m] && install[m] && sys[m]) sys_pending = 1'b1;
     end
     match_open         = !closed[match_index] && !owned[match_index];
@@ -170,6 +168,24 @@ module rvm_l2_mshr
     match_sys          = sys[match_index];
     match_waiters_full = waiters[match_index] == CountW'(Waiters);
     match_readers      = readers[match_index];
+  end
+
+  // The set of the update stage is held in a register of its own here, because t_set drives many
+  // units and reaches the reservation compare late.
+  logic [SetW-1:0] reserved_set;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reserved_set <= '0;
+    else reserved_set <= next_set;
+  end
+
+  always_comb begin
+    way_reserved = '0;
+    for (int m = 0; m < Mshrs; m++) begin
+      if (valid[m] && !installed[m] && install[m] && set[m] == reserved_set) begin
+        way_reserved[way[m]] = 1'b1;
+      end
+    end
   end
 
   // responder. the picker owns a finished entry and waits out the merges already accepted, the
@@ -189,10 +205,18 @@ module rvm_l2_mshr
   logic                                                          pick_new;
   logic                                                          take;
   logic                                                          merge_reading;
+  logic                                                          install_pass_done;
+  logic                                                          install_pass_retry;
 
   stage_state_e                                                  stage_state;
   logic             [               IndexW-1:0]                  stage_index;
   logic                                                          stage_slot;
+  logic                                                          stage_reading;
+  rvm_line_t                                                     stage_line;
+  logic             [                 SetW-1:0]                  stage_set;
+  logic             [                 WayW-1:0]                  stage_way;
+  logic                                                          stage_sys;
+  logic                                                          stage_install;
   logic                                                          stage_read;
   logic                                                          stage_enable;
   logic                                                          stage_finish;
@@ -245,12 +269,12 @@ module rvm_l2_mshr
   end
 
   // a merge accepted in the cycle of the pick writes the line buffer two cycles later, and the
-  // buffer forwards a write to a read in the same cycle, so the line is read from the third cycle on
+  // buffer forwards a write to a read in the same cycle, so the line is taken from the third cycle on
   assign pick_drained = pick_valid && pick_age == ($clog2(DrainCycles + 1))'(DrainCycles);
   assign pick_missing_now = ((need[pick_index] | requested[pick_index]) & ~arrived[pick_index]) != '0;
 
   // The missing check of the picked entry is registered, because its index selects from every
-  // entry and the take drives the read enables of the line rams. It is one cycle old when used.
+  // entry and the take is late in the cycle. It is one cycle old when used.
   // An owned entry takes no merge after the cycle of its pick and arrivals only clear it, so the
   // old value is never too low, and an arrival in that cycle only gives the entry back.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -259,9 +283,13 @@ module rvm_l2_mshr
   end
 
   assign pick_drop = pick_drained && pick_missing;
-  assign take = pick_drained && !pick_missing && stage_free && !merge_reading;
+  assign take = pick_drained && !pick_missing && stage_free;
   assign pick_new = pick_found && (!pick_valid || pick_drop || take);
-  assign stage_read = take;
+
+  // The line rams are read the cycle after the take, with an enable from registers only. A merge
+  // read of the line buffer takes its banks first, so the stager waits in STAGE_READ until a
+  // cycle without one.
+  assign stage_read = stage_reading && !merge_reading;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -301,7 +329,7 @@ module rvm_l2_mshr
       .line_index   (forward_index),
       .line_data    (forward_data),
       .read_valid   (stage_read),
-      .read_index   (pick_index),
+      .read_index   (stage_index),
       .read_data    (merge_ram_read)
   );
 
@@ -312,7 +340,7 @@ module rvm_l2_mshr
     ) u_fill (
         .clk         (clk),
         .read_enable (stage_read),
-        .read_addr   (pick_index),
+        .read_addr   (stage_index),
         .read_data   (fill_ram_read[s]),
         .write_enable(rd_rsp_valid && rd_rsp.sector == 2'(s)),
         .write_addr  (rd_rsp.mshr),
@@ -338,7 +366,7 @@ module rvm_l2_mshr
 
   always_ff @(posedge clk) begin
     if (cmd_valid && cmd_waiter_valid) begin
-      waiter_write_addr <= {cmd_index, WaiterW'(cmd_alloc ? '0 : waiters[cmd_index])};
+      waiter_write_addr <= {cmd_index, WaiterW'(cmd_alloc ? '0 : waiters[match_index])};
       waiter_write_data <= {cmd_waiter_src, cmd_waiter_id, cmd_waiter_sectors};
     end
   end
@@ -440,9 +468,6 @@ module rvm_l2_mshr
         closed[cmd_index]    <= 1'b0;
         owned[cmd_index]     <= 1'b0;
         install[cmd_index]   <= cmd_install;
-        sys[cmd_index]       <= cmd_sys;
-        line[cmd_index]      <= cmd_line;
-        set[cmd_index]       <= cmd_set;
         way[cmd_index]       <= cmd_way;
         requested[cmd_index] <= '0;
         arrived[cmd_index]   <= '0;
@@ -452,11 +477,21 @@ module rvm_l2_mshr
       if (written_valid && written_alloc) begin
         written[written_index] <= written_forward ? written_forward_mask : '0;
       end
-      if (cmd_valid) begin
-        need[cmd_index] <= (cmd_alloc ? '0 : need[cmd_index]) | cmd_need;
-        waiters[cmd_index] <= (cmd_alloc ? '0 : waiters[cmd_index]) + CountW'(cmd_waiter_valid);
-        readers[cmd_index] <= (cmd_alloc ? '0 : readers[cmd_index])
-                            | (cmd_waiter_valid ? cmd_waiter_sectors : '0);
+      // The first free entry takes the line, set and system flag of every pass, so that an
+      // allocation, which always takes that entry, needs no late enable on them. A free entry's
+      // fields are read by nothing.
+      if (free_valid) begin
+        sys[free_index]  <= cmd_sys;
+        line[free_index] <= cmd_line;
+        set[free_index]  <= cmd_set;
+      end
+      // each entry updates from its own count and masks, so the late index only enables it
+      for (int m = 0; m < Mshrs; m++) begin
+        if (cmd_valid && cmd_index == IndexW'(m)) begin
+          need[m] <= (cmd_alloc ? '0 : need[m]) | cmd_need;
+          waiters[m] <= (cmd_alloc ? '0 : waiters[m]) + CountW'(cmd_waiter_valid);
+          readers[m] <= (cmd_alloc ? '0 : readers[m]) | (cmd_waiter_valid ? cmd_waiter_sectors : '0);
+        end
       end
       if (written_valid && written_write) begin
         written[written_index][RVM_SECTOR_BYTES*written_sector+:RVM_SECTOR_BYTES] <=
@@ -484,8 +519,8 @@ module rvm_l2_mshr
       // the picker owns an entry from its pick, which closes it to merging
       if (pick_new) owned[pick_next] <= 1'b1;
       if (pick_drop) owned[pick_index] <= 1'b0;
-      if ((stage_state == STAGE_INSTALL && (install_done || !stage_enable))
-          || (stage_state == STAGE_LOAD && !install[stage_index])) begin
+      if ((stage_state == STAGE_INSTALL && (install_pass_done || !stage_enable))
+          || (stage_state == STAGE_LOAD && !stage_install)) begin
         installed[stage_index] <= 1'b1;
       end
       if (walk_finish) valid[walk_index] <= 1'b0;
@@ -526,7 +561,7 @@ module rvm_l2_mshr
         end
         bad_sectors[stage_slot][s] <= (failed[stage_index][s] && !full) || poison[stage_index][s];
         staged_sectors[s] <= (arrived[stage_index][s] && !failed[stage_index][s]) || full;
-        staged_dirty[s] <= any && !sys[stage_index]
+        staged_dirty[s] <= any && !stage_sys
             && ((arrived[stage_index][s] && !failed[stage_index][s]) || full);
         staged_failed_bytes[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] <=
             (failed[stage_index][s] && !full)
@@ -535,10 +570,23 @@ module rvm_l2_mshr
     end
   end
 
+  // The outcome of the install pass is registered before the stager acts on it, so nothing in the
+  // miss handler waits for the update decision. The entry is marked installed a cycle later, and
+  // a pass to its line in that cycle still matches it, but the entry is owned and takes no merge.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      install_pass_done  <= 1'b0;
+      install_pass_retry <= 1'b0;
+    end else begin
+      install_pass_done  <= install_done;
+      install_pass_retry <= install_retry;
+    end
+  end
+
   // stager
-  assign stage_enable = install[stage_index] && (staged_sectors != '0 || staged_failed_bytes != '0);
-  assign stage_finish = (stage_state == STAGE_LOAD && !install[stage_index])
-                      || (stage_state == STAGE_INSTALL && (install_done || !stage_enable))
+  assign stage_enable = stage_install && (staged_sectors != '0 || staged_failed_bytes != '0);
+  assign stage_finish = (stage_state == STAGE_LOAD && !stage_install)
+                      || (stage_state == STAGE_INSTALL && (install_pass_done || !stage_enable))
                       || stage_state == STAGE_HOLD;
   assign handoff = stage_finish && (!walk_valid || walk_finish);
   assign stage_free = stage_state == STAGE_IDLE || handoff;
@@ -548,11 +596,12 @@ module rvm_l2_mshr
       stage_state    <= STAGE_IDLE;
       stage_index    <= '0;
       stage_slot     <= 1'b0;
+      stage_reading  <= 1'b0;
       install_issued <= 1'b0;
       install_slot   <= 1'b0;
     end else begin
       if (stage_state == STAGE_LOAD) install_issued <= 1'b0;
-      if (install_retry) install_issued <= 1'b0;
+      if (install_pass_retry) install_issued <= 1'b0;
       if (install_issue) begin
         install_issued <= 1'b1;
         install_slot   <= stage_slot;
@@ -565,10 +614,36 @@ module rvm_l2_mshr
         stage_state <= STAGE_HOLD;
       end else if (stage_state == STAGE_LOAD) begin
         stage_state <= STAGE_INSTALL;
+      end else if (stage_read) begin
+        stage_state   <= STAGE_LOAD;
+        stage_reading <= 1'b0;
       end
       if (take) begin
-        stage_state <= STAGE_LOAD;
-        stage_index <= pick_index;
+        stage_state   <= STAGE_READ;
+        stage_index   <= pick_index;
+        stage_reading <= 1'b1;
+      end
+    end
+  end
+
+  // The fields of the staged entry are copied at the take, so that the install request and the
+  // arbiter's set select start at registers. An owned entry keeps its line, set, way and system
+  // flag, and only a system invalidation can close it to installing meanwhile.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_line    <= '0;
+      stage_set     <= '0;
+      stage_way     <= '0;
+      stage_sys     <= 1'b0;
+      stage_install <= 1'b0;
+    end else begin
+      if (close_sys && stage_sys) stage_install <= 1'b0;
+      if (take) begin
+        stage_line    <= line[pick_index];
+        stage_set     <= set[pick_index];
+        stage_way     <= way[pick_index];
+        stage_sys     <= sys[pick_index];
+        stage_install <= install[pick_index] && !(close_sys && sys[pick_index]);
       end
     end
   end
@@ -628,10 +703,10 @@ module rvm_l2_mshr
   // install pass request. the result stage of the pass reads the line two cycles after the update
   // stage, so the slot of the last issued install stays selected until the next one is issued
   assign install_valid = stage_state == STAGE_INSTALL && !install_issued && stage_enable;
-  assign install_line = line[stage_index];
-  assign install_set = set[stage_index];
-  assign install_way = way[stage_index];
-  assign install_sys = sys[stage_index];
+  assign install_line = stage_line;
+  assign install_set = stage_set;
+  assign install_way = stage_way;
+  assign install_sys = stage_sys;
   assign install_enable = stage_enable;
   assign install_sectors = staged_sectors;
   assign install_dirty = staged_dirty;
@@ -678,6 +753,12 @@ module rvm_l2_mshr
       rd_rsp_valid |-> valid[rd_rsp.mshr] && requested[rd_rsp.mshr][rd_rsp.sector]
                        && !arrived[rd_rsp.mshr][rd_rsp.sector])
   else $error("rvm_l2_mshr: fill beat for a sector that was not requested");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_waiter_valid && !cmd_alloc |-> match && match_index == cmd_index)
+  else $error("rvm_l2_mshr: waiter added to an entry other than the matched one");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_alloc |-> free_valid && cmd_index == free_index)
+  else $error("rvm_l2_mshr: allocation of an entry other than the first free one");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_alloc |-> !valid[cmd_index])
   else $error("rvm_l2_mshr: entry allocated twice");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> valid[cmd_index])
@@ -712,6 +793,35 @@ module rvm_l2_mshr
   else $error("rvm_l2_mshr: walked entry not finished");
   assert property (@(posedge clk) disable iff (!rst_n) record_count != '0 |-> record_head.sectors != '0)
   else $error("rvm_l2_mshr: waiter without a sector");
+
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_set == lookup_set)
+  else $error("rvm_l2_mshr: reservation set differs from the set of the update stage");
+
+  // registered take and install outcome
+  assert property (@(posedge clk) disable iff (!rst_n) stage_state != STAGE_IDLE |->
+      stage_line == line[stage_index] && stage_set == set[stage_index]
+      && stage_way == way[stage_index] && stage_sys == sys[stage_index])
+  else $error("rvm_l2_mshr: staged fields differ from the staged entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stage_state != STAGE_IDLE && !installed[stage_index] |-> stage_install == install[stage_index])
+  else $error("rvm_l2_mshr: staged install flag differs from the staged entry");
+  assert property (@(posedge clk) disable iff (!rst_n) stage_state == STAGE_LOAD |-> $past(
+      stage_read && !merge_reading
+  ) && $past(
+      stage_index
+  ) == stage_index)
+  else $error("rvm_l2_mshr: staged line loaded without a read that the line buffer served");
+  assert property (@(posedge clk) disable iff (!rst_n) stage_read |-> !$past(
+      cmd_valid && cmd_write_valid && cmd_index == stage_index
+  ))
+  else $error("rvm_l2_mshr: staged line read before a merge to it reached the line buffer");
+  assert property (@(posedge clk) disable iff (!rst_n) install_pass_done |-> install_issued)
+  else $error("rvm_l2_mshr: install outcome without an issued install");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      install_pass_retry |-> install_issued && stage_state == STAGE_INSTALL)
+  else $error("rvm_l2_mshr: install retry reached a stager that has moved on");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_alloc |-> !match)
+  else $error("rvm_l2_mshr: second entry for a line that is not installed");
 `endif
 
 endmodule
