@@ -580,21 +580,22 @@ module rvm_l2_decide
               // An atomic in flight on the line does not hold back another one on a present
               // sector, because the atomic unit forwards its result by set, way and sector.
               if (lock_line_hit || (amo_line_hit && !present) || (!t_replay && replay_hit)
-                  || wb_match || mshr_match) begin
+                  || (wb_match && !(present && t_flit.sys_shared && wb_match_open)) || mshr_match) begin
                 do_replay = 1'b1;
-              end else if (present && t_flit.sys_shared && !wb_free) begin
+              end else if (present && t_flit.sys_shared && !wb_match && !wb_free) begin
                 do_replay = 1'b1;
               end else if (present) begin
                 // a system-shared line stays clean, its result goes to memory through a buffer entry
-                // that the atomic unit fills and frees once the response has been sent
+                // that the atomic unit fills and frees once the response has been sent. An open
+                // entry of a store to the line takes the result as a merge
                 if (t_flit.sys_shared) begin
                   wb_cmd           = 1'b1;
-                  wb_cmd_alloc     = 1'b1;
-                  wb_cmd_index     = wb_free_index;
+                  wb_cmd_alloc     = !wb_match;
+                  wb_cmd_index     = wb_match ? wb_match_index : wb_free_index;
                   wb_cmd_atomic    = 1'b1;
                   wb_cmd_line_mask = atomic_bytes;
                   t_next.through   = 1'b1;
-                  t_next.wb_index  = wb_free_index;
+                  t_next.wb_index  = wb_match ? wb_match_index : wb_free_index;
                 end else begin
                   next_entry[hit_way].dirty[sector] = 1'b1;
                 end

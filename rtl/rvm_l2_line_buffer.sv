@@ -15,9 +15,10 @@ module rvm_l2_line_buffer
     input  rvm_sector_data_t              merge_data,
     output logic                          merge_reading,
 
-    // whole line, written ahead of a merge
+    // whole line, or the sectors named, written ahead of a merge
     input logic                               line_valid,
     input logic             [     IndexW-1:0] line_index,
+    input logic             [RVM_SECTORS-1:0] line_sectors,
     input rvm_sector_data_t [RVM_SECTORS-1:0] line_data,
 
     // whole line read, ignored while a merge reads
@@ -109,7 +110,7 @@ module rvm_l2_line_buffer
     bank_write_index = line_index;
     bank_write_data  = line_data;
     if (line_valid) begin
-      bank_write = '1;
+      bank_write = line_sectors;
     end else if (merge_write_valid) begin
       bank_write[merge_write_sector]      = 1'b1;
       bank_write_index                    = merge_write_index;

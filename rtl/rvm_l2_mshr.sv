@@ -299,6 +299,7 @@ module rvm_l2_mshr
       .merge_reading(merge_reading),
       .line_valid   (forward_valid),
       .line_index   (forward_index),
+      .line_sectors ('1),
       .line_data    (forward_data),
       .read_valid   (stage_read),
       .read_index   (pick_index),

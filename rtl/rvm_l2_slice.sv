@@ -269,6 +269,7 @@ module rvm_l2_slice
   logic                                        wb_cmd_atomic;
   logic                                        wb_line_valid;
   logic             [   RVM_L2_WB_W-1:0]       wb_line_index;
+  rvm_sector_mask_t                            wb_line_sectors;
   rvm_sector_data_t [   RVM_SECTORS-1:0]       wb_line_data;
   rvm_sector_mask_t                            wb_line_poison;
   logic                                        ack_valid;
@@ -789,12 +790,14 @@ module rvm_l2_slice
   always_comb begin
     wb_line_valid = r_valid && r_stage.wb_line;
     wb_line_index = r_stage.wb_index;
+    wb_line_sectors = '1;
     wb_line_data = r_stage.wb_from_install ? install_data : array_read;
     wb_line_poison = r_stage.wb_from_install ? '0
                    : (r_stage.poison | array_double) & r_stage.wb_sectors;
     if (through_valid) begin
       wb_line_valid  = 1'b1;
       wb_line_index  = through_index;
+      wb_line_sectors = RVM_SECTORS'(1) << through_sector;
       wb_line_poison = RVM_SECTORS'(through_poison) << through_sector;
       for (int s = 0; s < RVM_SECTORS; s++) wb_line_data[s] = through_data;
     end
@@ -1076,6 +1079,7 @@ module rvm_l2_slice
       .issue_hold        (!record_room[RVM_SECTORS+2]),
       .line_valid        (wb_line_valid),
       .line_index        (wb_line_index),
+      .line_written      (wb_line_sectors),
       .line_data         (wb_line_data),
       .line_poison       (wb_line_poison),
       .wr_req_valid      (wr_req_valid),

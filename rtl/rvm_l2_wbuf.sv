@@ -46,6 +46,7 @@ module rvm_l2_wbuf
     input  logic                               issue_hold,
     input  logic                               line_valid,
     input  logic             [RVM_L2_WB_W-1:0] line_index,
+    input  rvm_sector_mask_t                   line_written,
     input  rvm_sector_data_t [RVM_SECTORS-1:0] line_data,
     input  rvm_sector_mask_t                   line_poison,
 
@@ -81,6 +82,8 @@ module rvm_l2_wbuf
   localparam int unsigned IndexW = RVM_L2_WB_W;
   localparam int unsigned AckW = $clog2(ACK_SLOTS + 1);
   localparam int unsigned MaxAttempts = 3;
+  localparam int unsigned OpenCycles = 16;
+  localparam int unsigned AgeW = $clog2(OpenCycles);
 
   typedef enum logic [2:0] {
     WB_FREE,
@@ -103,6 +106,8 @@ module rvm_l2_wbuf
   logic             [Entries-1:0][RVM_LINE_BYTES-1:0]               mask;
   rvm_sector_mask_t [Entries-1:0]                                   poison;
   logic             [Entries-1:0]                                   queued;
+  logic             [Entries-1:0]                                   mergeable;
+  logic             [Entries-1:0][          AgeW-1:0]               age;
   logic             [Entries-1:0]                                   issued_once;
   logic             [Entries-1:0][               1:0]               pending;
   logic             [Entries-1:0][               1:0]               attempts;
@@ -168,12 +173,13 @@ module rvm_l2_wbuf
   always_comb begin
     q_here = '0;
     if (q_valid) q_here[q_index] = 1'b1;
-    q_mask   = q_alloc ? q_line_mask : mask[q_index];
+    q_mask   = q_alloc ? q_line_mask : mask[q_index] | q_line_mask;
     q_poison = q_alloc ? '0 : poison[q_index];
     if (q_write_valid) begin
       q_mask[RVM_SECTOR_BYTES*q_write_sector+:RVM_SECTOR_BYTES] =
           q_mask[RVM_SECTOR_BYTES*q_write_sector+:RVM_SECTOR_BYTES] | q_write_mask;
-      if (q_write_poison) q_poison[q_write_sector] = 1'b1;
+      if (&q_write_mask) q_poison[q_write_sector] = q_write_poison;
+      else if (q_write_poison) q_poison[q_write_sector] = 1'b1;
     end
     q_lookup_match = q_valid && q_alloc && q_line == lookup_line;
     for (int w = 0; w < CFG.l2_ways; w++) begin
@@ -182,6 +188,9 @@ module rvm_l2_wbuf
   end
 
   // lookup
+  logic [AckW-1:0] match_acks;
+  logic            match_store;
+
   always_comb begin
     match       = 1'b0;
     match_index = '0;
@@ -204,13 +213,21 @@ module rvm_l2_wbuf
       end
     end
 
-    // every command queues its entry, so an entry with a waiting command is not open
     match_mask = q_here[match_index] ? q_mask : mask[match_index];
-    match_awaiting = q_here[match_index] && q_alloc ? q_atomic : awaiting[match_index];
+    match_awaiting = q_here[match_index] && (q_alloc || q_atomic) ? q_atomic : awaiting[match_index];
     match_poison = q_here[match_index] ? q_poison : poison[match_index];
-    match_open = state[match_index] == WB_OPEN && !issued_once[match_index]
-        && !queued[match_index] && ack_count[match_index] != AckW'(ACK_SLOTS)
-        && !q_here[match_index];
+
+    // a store allocation is open to merges until it closes, and the waiting command's slot counts
+    if (q_here[match_index] && q_alloc) begin
+      match_acks  = AckW'(q_ack_valid);
+      match_store = q_write_valid;
+    end else begin
+      match_acks = ack_count[match_index] + AckW'(q_here[match_index] && q_ack_valid);
+      match_store = state[match_index] == WB_OPEN && mergeable[match_index]
+          && !queued[match_index] && !issued_once[match_index]
+          && !(q_here[match_index] && q_atomic);
+    end
+    match_open = match_store && match_acks != AckW'(ACK_SLOTS);
   end
 
   // data, one ram per sector with a read-modify-write path for single-sector merges
@@ -235,6 +252,7 @@ module rvm_l2_wbuf
       .merge_reading(merge_reading),
       .line_valid   (line_valid),
       .line_index   (line_index),
+      .line_sectors (line_written),
       .line_data    (line_data),
       .read_valid   (forward_read || burst_read),
       .read_index   (forward_read ? forward_index : send_index),
@@ -257,13 +275,18 @@ module rvm_l2_wbuf
   rvm_line_t                             poison_line;
   logic             [               1:0] poison_sector;
 
+  logic             [        IndexW-1:0] send_next;
+
+  // closed entries are sent round robin from the one after the last burst
   always_comb begin
     send_pick_valid = 1'b0;
     send_pick       = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
+    for (int k = Entries - 1; k >= 0; k--) begin
+      logic [IndexW-1:0] e;
+      e = send_next + IndexW'(k);
       if (queued[e] && pending[e] == '0 && !awaiting[e] && !q_here[e]) begin
         send_pick_valid = 1'b1;
-        send_pick       = IndexW'(e);
+        send_pick       = e;
       end
     end
     for (int s = 0; s < RVM_SECTORS; s++) begin
@@ -275,6 +298,7 @@ module rvm_l2_wbuf
     if (!rst_n) begin
       send_state <= SEND_IDLE;
       send_index <= '0;
+      send_next  <= '0;
       beat       <= '0;
     end else begin
       unique case (send_state)
@@ -282,6 +306,7 @@ module rvm_l2_wbuf
           if (send_pick_valid && !issue_hold) begin
             send_state <= SEND_LOAD;
             send_index <= send_pick;
+            send_next  <= send_pick + 1'b1;
           end
         end
         SEND_LOAD: begin
@@ -368,6 +393,8 @@ module rvm_l2_wbuf
       mask          <= '0;
       poison        <= '0;
       queued        <= '0;
+      mergeable     <= '0;
+      age           <= '0;
       issued_once   <= '0;
       pending       <= '0;
       attempts      <= '0;
@@ -382,13 +409,23 @@ module rvm_l2_wbuf
     end else begin
       for (int e = 0; e < Entries; e++) begin
         if (pending[e] != '0) pending[e] <= pending[e] - 1'b1;
+        if (age[e] != '0) age[e] <= age[e] - 1'b1;
+        if (state[e] == WB_OPEN && mergeable[e] && !queued[e] && !issued_once[e]
+            && (age[e] == '0 || ack_count[e] == AckW'(ACK_SLOTS))) begin
+          queued[e] <= 1'b1;
+        end
       end
+
+      // an eviction, a failed install or an atomic is queued at once. A store stays open to
+      // merges for OpenCycles passes of the update stage
       if (q_valid) begin
         pending[q_index] <= 2'd2;
-        queued[q_index]  <= 1'b1;
         mask[q_index]    <= q_mask;
         poison[q_index]  <= q_poison;
         if (q_alloc) begin
+          queued[q_index]      <= !q_write_valid;
+          mergeable[q_index]   <= q_write_valid;
+          age[q_index]         <= AgeW'(OpenCycles - 2);
           state[q_index]       <= WB_OPEN;
           line[q_index]        <= q_line;
           issued_once[q_index] <= 1'b0;
@@ -398,6 +435,11 @@ module rvm_l2_wbuf
           ack_failed[q_index]  <= 1'b0;
           awaiting[q_index]    <= q_atomic;
           held[q_index]        <= q_atomic;
+        end else if (q_atomic) begin
+          // a system-shared atomic that merged closes the entry and waits for its result
+          queued[q_index]   <= 1'b1;
+          awaiting[q_index] <= 1'b1;
+          held[q_index]     <= 1'b1;
         end
         if (q_ack_valid) begin
           ack_src[q_index][(q_alloc?'0 : ack_count[q_index][AckW-2:0])] <= q_ack_src;
@@ -421,14 +463,16 @@ module rvm_l2_wbuf
           queued[wr_rsp.entry] <= 1'b1;
         end else begin
           ack_failed[wr_rsp.entry] <= wr_rsp.error;
-          if (held[wr_rsp.entry]) state[wr_rsp.entry] <= WB_HELD;
-          else if (ack_count[wr_rsp.entry] != '0) state[wr_rsp.entry] <= WB_ACK;
+          if (ack_count[wr_rsp.entry] != '0) state[wr_rsp.entry] <= WB_ACK;
+          else if (held[wr_rsp.entry]) state[wr_rsp.entry] <= WB_HELD;
           else state[wr_rsp.entry] <= WB_FREE;
         end
       end
       if (ack_found && ack_ready) begin
         ack_next[ack_index] <= ack_next[ack_index] + 1'b1;
-        if (ack_next[ack_index] + 1'b1 == ack_count[ack_index]) state[ack_index] <= WB_FREE;
+        if (ack_next[ack_index] + 1'b1 == ack_count[ack_index]) begin
+          state[ack_index] <= held[ack_index] ? WB_HELD : WB_FREE;
+        end
       end
       if (hold_release) begin
         state[hold_release_index] <= WB_FREE;
@@ -439,7 +483,8 @@ module rvm_l2_wbuf
 
   assign released = (wr_rsp_valid && response_final && ack_count[wr_rsp.entry] == '0
                     && !held[wr_rsp.entry])
-      || (ack_found && ack_ready && ack_next[ack_index] + 1'b1 == ack_count[ack_index])
+      || (ack_found && ack_ready && ack_next[ack_index] + 1'b1 == ack_count[ack_index]
+          && !held[ack_index])
       || hold_release;
 
   always_comb begin
@@ -513,17 +558,18 @@ module rvm_l2_wbuf
   else $error("rvm_l2_wbuf: entry allocated twice");
 
   // a waiting command meets its entry as it was looked up, and nothing else changes that entry
-  // in the cycle it is applied
+  // in the cycle it is applied. A merge may meet the close of its entry in its decision cycle
   assert property (@(posedge clk) disable iff (!rst_n) q_valid |-> (q_alloc ? state[q_index] == WB_FREE
-                   : state[q_index] == WB_OPEN && !queued[q_index] && !issued_once[q_index]))
+                   : state[q_index] == WB_OPEN && mergeable[q_index] && !issued_once[q_index]))
   else $error("rvm_l2_wbuf: entry changed between its lookup and its command");
   assert property (@(posedge clk) disable iff (!rst_n) q_valid |-> !(line_valid && line_index == q_index)
                    && !(wr_rsp_valid && wr_rsp.entry == q_index)
                    && !(hold_release && hold_release_index == q_index)
                    && !(send_state == SEND_IDLE && send_pick_valid && send_pick == q_index))
   else $error("rvm_l2_wbuf: entry updated in the cycle its command is applied");
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && q_valid |-> cmd_index != q_index)
-  else $error("rvm_l2_wbuf: two commands in a row to one entry");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && q_valid && cmd_index == q_index
+                   |-> !cmd_alloc)
+  else $error("rvm_l2_wbuf: allocation right behind a command to the same entry");
   assert property (@(posedge clk) disable iff (!rst_n) q_valid |=> mask[$past(
       q_index
   )] == $past(
@@ -532,10 +578,52 @@ module rvm_l2_wbuf
       q_index
   )] == $past(
       q_poison
-  ) && queued[$past(
+  ) && (queued[$past(
       q_index
-  )])
+  )] || !$past(
+      q_alloc && !q_write_valid
+  )))
   else $error("rvm_l2_wbuf: bypassed mask or poison differs from the applied entry");
+
+  // merges and the sender
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid && !q_alloc |-> !issued_once[q_index]
+                   && !(send_state != SEND_IDLE && send_index == q_index))
+  else $error("rvm_l2_wbuf: merge into an entry that the sender has taken");
+  assert property (@(posedge clk) disable iff (!rst_n) burst_read
+                   |-> !(cmd_valid && cmd_write_valid && cmd_index == send_index)
+                   && !(q_valid && q_write_valid && q_index == send_index))
+  else $error("rvm_l2_wbuf: burst read while a merge of its entry is in the line buffer");
+  assert property (@(posedge clk) disable iff (!rst_n) send_state == SEND_REQ || send_state == SEND_DATA
+                   |-> burst_mask == mask[send_index] && burst_poison == poison[send_index])
+  else $error("rvm_l2_wbuf: entry changed after its burst was captured");
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> cmd_atomic
+                   != cmd_write_valid)
+  else $error("rvm_l2_wbuf: merge that is neither a store nor an atomic");
+  assert property (@(posedge clk) disable iff (!rst_n) line_valid && line_written != '1 |-> awaiting[line_index])
+  else $error("rvm_l2_wbuf: partial line write to an entry that waits for no atomic");
+
+  // an open entry closes within OpenCycles
+  logic [Entries-1:0][AgeW:0] open_run;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_run <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (state[e] == WB_OPEN && mergeable[e] && !queued[e] && !issued_once[e]) begin
+          open_run[e] <= open_run[e] + 1'b1;
+        end else begin
+          open_run[e] <= '0;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_open
+    assert property (@(posedge clk) disable iff (!rst_n) open_run[e] < (AgeW + 1)'(OpenCycles))
+    else $error("rvm_l2_wbuf: entry %0d open past its merge window", e);
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> match_open && cmd_index == match_index);
   assert property (@(posedge clk) disable iff (!rst_n) wr_req_valid && !wr_req_ready |=> wr_req_valid && $stable(
       wr_req
@@ -546,7 +634,7 @@ module rvm_l2_wbuf
   assert property (@(posedge clk) disable iff (!rst_n) ack_valid && !ack_ready |=> ack_valid);
   assert property (@(posedge clk) disable iff (!rst_n) hold_release |-> state[hold_release_index] == WB_HELD)
   else $error("rvm_l2_wbuf: release of an entry that is not held");
-  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_atomic |-> cmd_alloc && !cmd_write_valid
+  assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_atomic |-> !cmd_write_valid
                    && !cmd_ack_valid);
 
   // no two entries of one line are outstanding on the port
