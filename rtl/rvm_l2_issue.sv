@@ -34,6 +34,7 @@ module rvm_l2_issue
     input logic                                          amo_admit_ok,
     input logic                                          amo_admit_sys_ok,
     input logic                                          scrub_valid,
+    input logic                                          scrub_urgent,
     input logic      [          $clog2(CFG.l2_sets)-1:0] scrub_set,
 
     // room in the response job queue and wake-up events for the replay head
@@ -134,7 +135,8 @@ module rvm_l2_issue
                     || (amo_admit_ok && (!in_flit.sys_shared || amo_admit_sys_ok));
   assign amo_replay_ok = replay_flit.kind != RVM_REQ_ATOMIC
                        || (amo_admit_ok && (!replay_flit.sys_shared || amo_admit_sys_ok));
-  assign go = init_done && pipe_ready;
+  // an urgent scrub read takes the slot ahead of locks, installs, replays and new requests
+  assign go = init_done && pipe_ready && !scrub_urgent;
   assign a_lock = go && lock_valid;
   assign a_install = go && !a_lock && install_valid && !install_inflight;
   assign a_sweep = go && !a_lock && !a_install && sweep_valid;
@@ -143,8 +145,8 @@ module rvm_l2_issue
                   && amo_replay_ok && !replay_inflight && replay_wake && job_room;
   assign a_new = go && !a_lock && !a_install && !a_sweep && !a_maint && !a_replay && in_valid
                && amo_new_ok && job_room && replay_room && !hold_new;
-  assign a_scrub = go && !a_lock && !a_install && !a_sweep && !a_maint && !a_replay && !a_new
-                 && scrub_valid;
+  assign a_scrub = init_done && pipe_ready && !a_lock && !a_install && !a_sweep && !a_maint
+                 && !a_replay && !a_new && scrub_valid;
 
   assign amo_issue = (a_replay && replay_flit.kind == RVM_REQ_ATOMIC)
                    || (a_new && in_flit.kind == RVM_REQ_ATOMIC);
@@ -223,6 +225,8 @@ module rvm_l2_issue
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
       {a_lock, a_install, a_sweep, a_maint, a_replay, a_new, a_scrub}
   ));
+  assert property (@(posedge clk) disable iff (!rst_n) scrub_urgent && init_done && pipe_ready |-> a_scrub)
+  else $error("rvm_l2_issue: urgent scrub read not issued");
   assert property (@(posedge clk) disable iff (!rst_n) replay_popped |=> replay_wake)
   else $error("rvm_l2_issue: replay head left waiting after the replay ahead of it left");
 `endif

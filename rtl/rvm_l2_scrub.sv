@@ -12,6 +12,7 @@ module rvm_l2_scrub
     // pass toward the arbiter
     output logic                           issue_valid,
     output logic [$clog2(CFG.l2_sets)-1:0] issue_set,
+    output logic                           issue_urgent,
     input  logic                           issue,
 
     // position of the pass in the update stage
@@ -33,18 +34,36 @@ module rvm_l2_scrub
   // started holds the line when the next sector of that line is looked up
   localparam int unsigned Spacing = 3;
 
+  // a read that has waited this long takes the next pipeline slot ahead of every other pass
+  // but the sweeps, which hold the scrubber anyway
+  localparam int unsigned UrgentWait = 64;
+  localparam int unsigned WaitW = $clog2(UrgentWait + 1);
+
   logic                 walking;
   logic [         15:0] timer;
   logic [PositionW-1:0] position;
   logic [          1:0] spacing;
   logic                 inflight;
   logic                 last;
+  logic [    WaitW-1:0] waited;
 
-  assign issue_set   = position[PositionW-1-:SetW];
-  assign way         = position[2+:WayW];
-  assign sector      = position[1:0];
-  assign last        = position == '1;
-  assign issue_valid = walking && init_done && !hold && !inflight && spacing == '0;
+  assign issue_set    = position[PositionW-1-:SetW];
+  assign way          = position[2+:WayW];
+  assign sector       = position[1:0];
+  assign last         = position == '1;
+  assign issue_valid  = walking && init_done && !hold && !inflight && spacing == '0;
+  assign issue_urgent = issue_valid && waited == WaitW'(UrgentWait);
+
+  // cycles the due read has waited, kept over a hold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited <= '0;
+    end else if (issue || interval == '0) begin
+      waited <= '0;
+    end else if (issue_valid && waited != WaitW'(UrgentWait)) begin
+      waited <= waited + 1'b1;
+    end
+  end
 
   // the timer counts from the start of one walk, and a walk that runs past the interval is
   // followed at once by the next
@@ -92,6 +111,10 @@ module rvm_l2_scrub
   else $error("rvm_l2_scrub: scrub pass without an issue");
   assert property (@(posedge clk) disable iff (!rst_n) issue |=> pass_valid)
   else $error("rvm_l2_scrub: scrub pass lost between issue and update");
+
+  // progress: an urgent read that is still due is issued unless the pipeline is stopped
+  assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> waited <= WaitW'(UrgentWait))
+  else $error("rvm_l2_scrub: wait count past its limit");
 `endif
 
 endmodule

@@ -380,6 +380,7 @@ module rvm_l2_slice
 
   // patrol scrubber
   logic                       scrub_valid;
+  logic                       scrub_urgent;
   logic [      SetW-1:0]      scrub_set;
   logic                       a_scrub;
   logic [      WayW-1:0]      scrub_way;
@@ -418,6 +419,7 @@ module rvm_l2_slice
       .amo_admit_ok  (amo_admit_ok),
       .amo_admit_sys_ok(amo_admit_sys_ok),
       .scrub_valid   (scrub_valid),
+      .scrub_urgent  (scrub_urgent),
       .scrub_set     (scrub_set),
       .job_count     (job_count),
       .jobs_later    (2'(d_valid && d_stage.job) + 2'(r_valid && r_stage.job)),
@@ -711,6 +713,7 @@ module rvm_l2_slice
       .hold       (sweep_busy || sweep_active),
       .issue_valid(scrub_valid),
       .issue_set  (scrub_set),
+      .issue_urgent(scrub_urgent),
       .issue      (a_scrub),
       .way        (scrub_way),
       .sector     (scrub_sector),
