@@ -16,7 +16,7 @@ L2_JOBS  := $(shell nproc)
 build-l2:
 	@mkdir -p $(L2_BUILD)
 	verilator --binary --timing --assert -Wno-fatal \
-	  --x-initial unique --x-assign unique --build-jobs $(L2_JOBS) \
+	  --x-initial unique --x-assign unique --build-jobs $(L2_JOBS) -Idv/l2 \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(L2_BUILD)/obj --top-module $(L2_TOP) -o $(L2_TOP) $(L2_SRCS) \
 	  > $(L2_BUILD)/build.log 2>&1 || { tail -40 $(L2_BUILD)/build.log; exit 1; }

@@ -128,6 +128,8 @@ module rvm_l2_tb;
     return memory[line];
   endfunction
 
+`include "rvm_l2_merge_tests.svh"
+
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
     else cycle <= cycle + 1;
@@ -197,7 +199,7 @@ module rvm_l2_tb;
   end
 
   // write channel
-  assign wr_req_ready  = rst_n && wr_req_ready_random;
+  assign wr_req_ready  = rst_n && (aw_hold ? aw_release : wr_req_ready_random);
   assign wr_data_ready = rst_n && write_burst.size() != 0 && wr_data_ready_random;
 
   always @(posedge clk) begin
@@ -1795,6 +1797,10 @@ module rvm_l2_tb;
     $display("system phase done: %0d checks, %0d errors", checks, errors);
     scrub_phase();
     $display("scrub phase done: %0d checks, %0d errors", checks, errors);
+    wbuf_merge_phase();
+    $display("write-back buffer merge phase done: %0d checks, %0d errors", checks, errors);
+    scrub_progress_phase();
+    $display("scrub progress phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
