@@ -474,6 +474,78 @@ crossbar allocator was split into two stages.
        its entry before the AW, because every update command marks the entry
        queued.
      - throughput
-     - Not fixed. The write waits in the replay queue for the write
-       response, which the specification allows; listed in the README.
-     - probe in ``make test-l2`` (no merge counted)
+     - An entry allocated by a store stays open to merges for 16 cycles, and
+       a system-shared atomic merges into it as well (R6-1 to R6-4).
+     - ``make test-l2`` (merge phase), top-level tests ``write_order`` and
+       ``sys_atomics``
+
+Sixth review
+------------
+
+The sixth group covers the faults found while the write-back buffer was given
+its merge before the AW and the patrol scrubber a bound on its pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R6-1
+     - A store to an open entry is decided in the cycle in which the entry
+       closes. Its command is applied a cycle later, and its bytes reach the
+       line buffer a cycle after that. A sender that took every closed entry
+       would read the line and send the burst without the store, and
+       acknowledge it after the B.
+     - lost write
+     - The sender takes no entry with a waiting command, and an entry waits
+       two cycles after its last command. Assertions check that no burst read
+       meets a merge of its entry and that the captured mask and poison do
+       not change until the last beat.
+     - ``make test-l2`` (merge phase, close race at 14 to 18 cycles)
+   * - R6-2
+     - A store meets an entry whose AW is presented but not yet accepted. If
+       it merged, its bytes would miss the burst, which was captured before
+       the AW.
+     - lost write
+     - An entry is closed before it is picked, and a closed entry takes no
+       merge. The store waits for the B and opens a new entry.
+     - ``make test-l2`` (merge phase, store at the AW handshake, the cycle
+       before and the cycle after)
+   * - R6-3
+     - Two stores merge into one entry in consecutive cycles. The second one's
+       lookup does not count the acknowledgment slot of the first, still a
+       waiting command, and a fifth acknowledgment overwrites the first slot.
+     - lost acknowledgment
+     - The open check of the lookup adds the slot of the waiting command.
+     - ``make test-l2`` (merge phase, back-to-back stores to three lines)
+   * - R6-4
+     - A system-shared atomic merges into a store's entry. Its result is
+       written to the line buffer as a whole line, which overwrites the
+       store's bytes in the other sectors. At the write response the entry
+       is held for the atomic and the stores are never acknowledged.
+     - lost write, hang
+     - The result writes only its own sector. After the B the entry sends
+       its acknowledgments first and is then held until the atomic has been
+       answered.
+     - ``make test-l2`` (merge phase, atomic behind a store in the same and
+       in another sector)
+   * - R6-5
+     - An entry that takes merges for as long as stores arrive never sends
+       its AW, so the acknowledgments of its stores never return.
+     - hang
+     - An entry closes 16 cycles after its allocation, or earlier when its
+       four acknowledgment slots are full.
+     - assertion on the open time in ``rvm_l2_wbuf``, ``make test-l2``
+   * - R6-6
+     - A slice that issues a request or replay in every cycle never leaves a
+       slot to the patrol scrubber, so a pass never ends and errors build up
+       unseen.
+     - lost protection
+     - A scrub read that has been due for 64 cycles takes the next slot ahead
+       of locks, installs, replays and new requests.
+     - ``make test-l2`` (scrub progress phase), assertion in
+       ``rvm_l2_issue``

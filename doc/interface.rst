@@ -844,6 +844,28 @@ Writes:
   The read's data for the bytes of that write is never used, so the memory may
   return either the old or the new bytes.
 
+Every write toward memory passes through the write-back buffer of its slice,
+which holds at most one write per line. A write-back of an evicted or
+maintained line, the bytes of a failed fill and the write of a system-shared
+atomic are closed when they enter the buffer. The write of a store
+(system-shared, or uncached and missing in the L2) stays open, and a later
+store to the line merges into it: its bytes join the write under their
+strobes, a later byte replaces an earlier one, and its poison joins per sector
+(a full-sector store clears it). A system-shared atomic to a present sector
+of the line merges as well, with the bytes of the words it changes, and closes
+the write. The write closes 16 cycles after the slice has performed the store
+that opened it, or earlier, once four stores wait for its response.
+
+A store or atomic that finds the line's write closed waits until the B of that
+write and then opens a new write, and so does an atomic to a line that is not
+system-shared. A closed write is sent in round-robin order among the closed
+writes of its slice, so at most 15 bursts of other entries leave the slice
+before its AW. Which of the two outcomes occurs near the close is not
+specified, but memory receives exactly the stored bytes, with the strobes of
+the stores and atomics the burst carries, in their order. The stores of a
+burst are acknowledged after its final B, and an atomic it carries is answered
+after them.
+
 The subsystem expects the memory to keep one poison flag per 32 B sector. A
 beat with WUSER 1 sets it. A beat with WUSER 0 and all 32 strobes set clears
 it, and a beat with fewer strobes keeps it. A read beat of a poisoned sector
@@ -1372,15 +1394,27 @@ Patrol scrubber
 The value reaches every slice in the cycle after the write.
 
 A scrub pass of a slice reads every sector of every way of every set once, in
-order of set, way and sector. Each read is a pass of the slice pipeline at the
-lowest priority, taken only in a cycle in which no request, replay, fill,
-correction or sweep wants the pipeline, and at most one every four cycles. A
-pass reads the tag entries of its set, so the tags are scrubbed as well, and
-reads the data of its sector only when that sector is valid. A pass therefore
-takes at least ``4 * l2_sets * l2_ways * 4`` cycles (32,768 for the default
-configuration), and a slice under full load can hold it back for any time.
-When a pass lasts longer than ``SCRUB_INTERVAL.CYCLES`` the next one starts
-when it ends. The first pass starts ``SCRUB_INTERVAL.CYCLES`` cycles after a
+order of set, way and sector. Each read is a pass of the slice pipeline, and a
+read falls due four cycles after the previous one was issued. A due read is
+issued in a cycle in which no request, replay, fill, correction or sweep wants
+the pipeline. Once it has waited 64 cycles it is urgent, and it takes the next
+cycle in which the pipeline accepts a pass, ahead of corrections, fills,
+replays and new requests. A pass reads the tag entries of its set, so the tags
+are scrubbed as well, and reads the data of its sector only when that sector is
+valid.
+
+A scrub pass of a slice therefore takes at least ``16 * l2_sets * l2_ways``
+cycles (32,768 for the default configuration) and, under any load, at most
+``292 * l2_sets * l2_ways`` cycles (598,016). The upper bound allows each of
+the ``4 * l2_sets * l2_ways`` reads 4 cycles of spacing, 64 cycles of waiting
+and 5 cycles in which atomics issued before the read became urgent stop the
+pipeline. It does not count the time for which maintenance operations and
+system-invalidation sweeps pause the scrubber, the re-read of a sector whose
+line is under a correction, a partial write or an atomic, or cycles in which
+the pipeline stops because the slice's error records are not yet taken by the
+error-record queue. While a pass runs in a saturated slice it takes one
+pipeline slot in 68 cycles (1.5% of the slice's passes). When a pass lasts
+longer than ``SCRUB_INTERVAL.CYCLES`` the next one starts when it ends. The first pass starts ``SCRUB_INTERVAL.CYCLES`` cycles after a
 nonzero value is written. Writing 0 abandons the pass in progress, and a later
 nonzero value starts again at the first set. Scrub passes pause while a
 maintenance operation or a system invalidation sweep runs in the slice.
@@ -1735,6 +1769,13 @@ Requests that meet
      - performed in program order byte by byte, each byte reaches the L2 once,
        for a system-shared line the second write merges into the first before
        its AW or is issued after the first one's B
+   * - store to a system-shared line whose earlier write is about to send its
+       AW (the store reaches the slice before, with or after the AW handshake)
+     - the store merges only into a write that has not closed, and a write
+       closes before its AW is presented. Otherwise the store goes out in a
+       later burst, after the first one's B. Either way memory ends with the
+       bytes of both stores in order, and each burst strobes exactly the bytes
+       of the stores it carries
    * - store racing a load miss of another warp of the same SM
      - the load returns the old or the new value. The fill is not installed, so
        every load accepted at that SM after the store returns the stored value

@@ -303,26 +303,37 @@ Write-back buffer command
    * The free search skips an entry whose allocation waits, so two allocations
      in a row take different entries, and the per-way lookup that decides
      whether a dirty victim may be evicted also sees the waiting line.
-   * Every command queues its entry for sending, so an entry with a waiting
-     command is not open, and no second command can reach it in the next
-     cycle.
+   * An entry allocated by a store is open to merges. Its open state in the
+     lookup counts the acknowledgment slot of a waiting merge, so merges may
+     follow each other in consecutive cycles and never take a fifth slot.
    * The sender never picks an entry whose command waits. Once the command is
      applied, the entry waits two more cycles before it can be picked, so its
-     first burst reads the line after the result stage has written it.
+     first burst reads the line after the result stage has written it, and
+     after the last merge has passed the line buffer's read-modify-write.
    * A write response, an acknowledgment or the release of a held entry never
      meets an entry whose command waits, because a command goes only to a free
      entry or to an open entry that has not been sent.
+
+   An entry closes when its open time runs out or its acknowledgment slots
+   are full, and a merge decided in the cycle of the close is still applied.
+   Only a closed entry may be picked, and not while that merge waits, so the
+   burst carries every merged byte. The mask and poison are captured one cycle
+   before the AW and stay unchanged until the last beat.
 
    Assertions in ``rvm_l2_wbuf`` check each of these rules, and that the
    bypassed mask and poison equal the entry after the command is applied.
 
 System-shared atomics
    An atomic to a system-shared line takes a free write-back buffer entry in the
-   update stage, or replays when none is free or the line is already in the
-   buffer. The entry holds the byte mask of the changed words and waits for its
-   data, which the atomic unit writes one cycle after its result, when the
-   atomic bubble has emptied the result stage. Until then a read that would
-   copy the entry replays. The line is not marked dirty.
+   update stage, or merges into the open entry of a store to the line, and
+   replays when no entry is free or the line's entry is not open. The entry
+   adds the byte mask of the changed words, closes, and waits for the data,
+   which the atomic unit writes into the atomic's sector of the entry one cycle
+   after its result, when the atomic bubble has emptied the result stage. The
+   other sectors keep the stores' bytes. Until then a read that would copy the
+   entry replays. The line is not marked dirty. After the final write response
+   an entry with both sends the stores' acknowledgments first and is then held
+   for the atomic's response.
 
    The response of such an atomic goes into a queue of its own, where it
    waits for the final write response while the responses of other atomics
@@ -339,20 +350,33 @@ Patrol scrubber
    the lowest priority. A pass waits three cycles after the previous one has
    been issued, so that a correction started by the previous pass already
    holds its way when the next sector of that line is looked up, and a sector
-   whose way holds a lock or an atomic is looked up again. A scrub read that
+   whose way holds a lock or an atomic is looked up again. A read that has
+   been due for 64 cycles is urgent. The issue stage then withholds lock
+   passes, installs, replays and new requests, so the read takes the next cycle
+   with a ready pipeline. Maintenance and system-invalidation sweep passes
+   need no such rule, because the scrubber is held while they run. A lock pass
+   or install that loses the slot waits one cycle, as it does for a stopped
+   pipeline. The wait count is kept over a hold, and the atomic bubble can still
+   stop the pipeline for five cycles after the read became urgent. A scrub read that
    finds an error starts the same correction as a request read. The scrub
    data operation is its own code, so the records it makes are counted by the
    scrub counters and not by the request ECC counters.
 
 Path to memory
-   Every write toward memory passes through the write-back buffer. A second
-   write to a line in the buffer waits in the replay queue for the entry's
-   write response. The merge into an open entry before its AW is never taken,
-   because every command queues its entry for sending, and a queued or sent
-   entry is not open. A miss that hits the buffer copies the
-   buffered bytes, under their byte mask, into its MSHR line buffer. Fully
-   buffered sectors are not read, partial ones are read and merged under the
-   buffered bytes.
+   Every write toward memory passes through the write-back buffer. An entry
+   allocated by a store (system-shared, or uncached and missing) stays open for
+   16 update-stage cycles after the allocating pass, and a later store to the
+   line that passes the update stage in that time merges into it. The entry
+   then closes, or earlier when its four acknowledgment slots are full.
+   Evictions, failed installs and system-shared atomics allocate closed
+   entries. A write that meets a closed, sent or awaiting entry waits in the
+   replay queue for the entry's write response, and atomics wait for every
+   entry of their line. Closed entries are sent round robin from the entry
+   after the last one sent. A miss that hits the buffer copies the buffered
+   bytes, under their byte mask, into its MSHR line buffer. Fully buffered
+   sectors are not read, partial ones are read and merged under the buffered
+   bytes. Bytes merged after the forward's lookup are newer than the miss and
+   are neither in its mask nor in the data it reads.
 
 Poison
    The tag entry, every write-back buffer entry and every MSHR line buffer keep

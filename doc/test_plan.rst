@@ -362,6 +362,23 @@ that evict dirty lines in consecutive passes, write-throughs in a row to one
 line, and uncached stores in a row at a write latency of two cycles. Each case
 fails unless its pass met a command still waiting in the buffer.
 
+Its merge phase watches every write burst and fails on an AW to a line whose
+previous write has no B yet. A second system-shared store reaches the update
+stage 14 to 18 cycles after the first, so on both sides of the end of the
+16-cycle open window, and one burst with the union of both strobes, or two
+bursts with each store's own strobes, are expected by that rule, with the
+bytes of the testbench's own record of the stores. A second store also reaches
+the update stage in the cycle before, the cycle of and the cycle after the
+first store's AW handshake (the AW ready is held until then) and must go out
+in a burst of its own. Thirty stores to three system-shared lines must leave
+in fewer bursts than stores, with exactly the stored strobes per line, and a
+system-shared atomic right behind a full-sector store must leave in the
+store's burst, in another sector and in the store's own. Its scrub progress
+phase keeps the pipeline busy with single-sector hits for 20,000 cycles with
+the scrubber on. It fails unless the pipeline was busy in 95% of the cycles,
+scrub reads overtook waiting requests, and no two scrub reads were more than
+73 cycles apart.
+
 Features
 --------
 
