@@ -1413,11 +1413,12 @@ system-invalidation sweeps pause the scrubber, the re-read of a sector whose
 line is under a correction, a partial write or an atomic, or cycles in which
 the pipeline stops because the slice's error records are not yet taken by the
 error-record queue. While a pass runs in a saturated slice it takes one
-pipeline slot in 68 cycles (1.5% of the slice's passes). When a pass lasts
-longer than ``SCRUB_INTERVAL.CYCLES`` the next one starts when it ends. The first pass starts ``SCRUB_INTERVAL.CYCLES`` cycles after a
-nonzero value is written. Writing 0 abandons the pass in progress, and a later
-nonzero value starts again at the first set. Scrub passes pause while a
-maintenance operation or a system invalidation sweep runs in the slice.
+pipeline slot in 68 cycles. When a pass lasts longer than
+``SCRUB_INTERVAL.CYCLES`` the next one starts when it ends. The first pass
+starts ``SCRUB_INTERVAL.CYCLES`` cycles after a nonzero value is written.
+Writing 0 abandons the pass in progress, and a later nonzero value starts
+again at the first set. Scrub passes pause while a maintenance operation or a
+system invalidation sweep runs in the slice.
 
 A sector that the scrubber finds with an error is handled as a read by a
 request would handle it, with no warp to answer. A single-bit data error is

@@ -299,7 +299,8 @@ Write-back buffer command
    * A pass to the line of an entry that the pass ahead has just allocated
      finds the entry, with the line, byte mask, poison and atomic flag of the
      waiting command. A read miss therefore forwards the new bytes into its
-     MSHR, and a write or atomic replays.
+     MSHR, and a write or atomic merges when the entry is open and replays
+     otherwise.
    * The free search skips an entry whose allocation waits, so two allocations
      in a row take different entries, and the per-way lookup that decides
      whether a dirty victim may be evicted also sees the waiting line.
