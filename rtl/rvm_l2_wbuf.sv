@@ -417,7 +417,7 @@ module rvm_l2_wbuf
       end
 
       // an eviction, a failed install or an atomic is queued at once. A store stays open to
-      // merges for OpenCycles passes of the update stage
+      // merges for OpenCycles cycles
       if (q_valid) begin
         pending[q_index] <= 2'd2;
         mask[q_index]    <= q_mask;
