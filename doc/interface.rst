@@ -859,8 +859,8 @@ that opened it, or earlier, once four stores wait for its response.
 A store or atomic that finds the line's write closed waits until the B of that
 write and then opens a new write, and so does an atomic to a line that is not
 system-shared. A closed write is sent in round-robin order among the closed
-writes of its slice, so at most 15 bursts of other entries leave the slice
-before its AW. Which of the two outcomes occurs near the close is not
+writes of its slice, so once it holds all its data at most 16 bursts of other
+writes of the slice go ahead of its AW. Which of the two outcomes occurs near the close is not
 specified, but memory receives exactly the stored bytes, with the strobes of
 the stores and atomics the burst carries, in their order. The stores of a
 burst are acknowledged after its final B, and an atomic it carries is answered
