@@ -199,6 +199,24 @@ Tests
    * - ``hot_atomics_all_sms``
      - 220 (full)
      - ``hot_atomics`` with 16 warps of each of the 16 SMs
+   * - ``hot_atomics_single_lane``
+     - 165
+     - every warp of every SM sends atomics with one active lane to one
+       64-bit word: 64-bit adds of random addends, then FP32 adds of addends
+       in [0.25, 1) from a stored 1.0, then compare-and-swap loops (a DEV load,
+       then CAS old to old + 1 until it succeeds once). For the adds, the old
+       values must form one chain from the start value to the value loaded
+       after a DEV acquire, each step computed by the testbench's FP32 adder
+       or 64-bit add, and each warp's atomics must take the chain in program
+       order. The FP32 adder is first compared with every single-add line of
+       the FP32 vector file. Each add phase must take at most one cycle per
+       atomic plus 2,000. Each SM model offers a request in every cycle, so
+       the SMs offer at least twice the one atomic per cycle that the word's
+       slice must take. For the CAS loops every success must return a
+       distinct old value from 0 up, each warp's old values must not
+       decrease, and the word must end at the number of successes. The
+       16-SM run gives the CAS loops four warps of each SM, because one CAS
+       succeeds per round trip
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
@@ -496,6 +514,9 @@ Corner cases
    * - many atomics to one word, one per cycle
      - ``atomics``, ``atomic_victim``
      - ``rvm_cover_l2_atomic.cov_amo_forward_same_word``
+   * - single-lane atomics from every warp to one word, and CAS loops on it
+     - ``hot_atomics_single_lane``
+     - none
    * - all 32 MSHRs of an L1 or a slice busy
      - ``carve_traffic``, ``random``
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``,

@@ -17,6 +17,7 @@ typedef struct packed {
   logic [127:0]  strb;
   logic [3:0]    user;
   logic [63:0]   due;
+  logic [63:0]   aw_cycle;
   logic          error;
 } axi_write_t;
 
@@ -40,6 +41,12 @@ class rvm_tb_axi;
   bit interleave;
   bit snapshot_at_ar;
   bit write_decerr;
+
+  // AWREADY held low while set, and completed write bursts logged in response order
+  bit aw_hold;
+  bit log_bursts;
+  axi_write_t burst_log[$];
+  int unsigned aw_bursts;
 
   // one-shot faults: sector address to 1 slverr, 2 decerr, 3 poison
   int read_fault[longint unsigned];
@@ -131,7 +138,7 @@ class rvm_tb_axi;
 
   function void drive(longint unsigned now);
     ar_ready = rng.percent(ar_ready_pct);
-    aw_ready = rng.percent(aw_ready_pct);
+    aw_ready = !aw_hold && rng.percent(aw_ready_pct);
     w_ready  = rng.percent(w_ready_pct);
 
     // read data
@@ -182,6 +189,7 @@ class rvm_tb_axi;
         b = '0;
         b.id = b_current.id;
         b.resp = !b_current.error ? RVM_AXI_OKAY : write_decerr ? RVM_AXI_DECERR : RVM_AXI_SLVERR;
+        if (log_bursts) burst_log.push_back(b_current);
         if (!b_current.error) commit(b_current);
         else env.ref_model.note_write_fault(longint'(b_current.addr), now);
         b_valid = 1;
@@ -276,6 +284,8 @@ class rvm_tb_axi;
       wr.id = aw_in.id;
       wr.addr = aw_in.addr;
       wr.beats = 3'(aw_in.len + 1);
+      wr.aw_cycle = now;
+      aw_bursts++;
       slice = int'(rvm_slice_of(rvm_line_t'(aw_in.addr >> 7), env.hash_active, env.slice_bits,
                                 env.set_bits));
       if (aw_in.id[7:5] != 0 || aw_in.id[4] != slice[0])

@@ -92,6 +92,7 @@ module rvm_tb_top;
   rvm_tb_env   env;
   rvm_tb_tests tests;
   rvm_tb_feature_tests features;
+  rvm_tb_stress_tests stress;
 
   // inputs toward the design
   task automatic apply_inputs();
@@ -170,6 +171,8 @@ module rvm_tb_top;
     tests = new(env);
     features = new(env, tests);
     tests.suites.push_back(features);
+    stress = new(env, features);
+    tests.suites.push_back(stress);
     $display("test %s seed %0d, %0d SMs, %0d slices, %0d ports", name, seed, NS, CFG.num_slices,
              NP);
     #1;
