@@ -199,6 +199,24 @@ Tests
    * - ``hot_atomics_all_sms``
      - 220 (full)
      - ``hot_atomics`` with 16 warps of each of the 16 SMs
+   * - ``hot_atomics_single_lane``
+     - 165
+     - every warp of every SM sends atomics with one active lane to one
+       64-bit word: 64-bit adds of random addends, then FP32 adds of addends
+       in [0.25, 1) from a stored 1.0, then compare-and-swap loops (a DEV load,
+       then CAS old to old + 1 until it succeeds once). For the adds, the old
+       values must form one chain from the start value to the value loaded
+       after a DEV acquire, each step computed by the testbench's FP32 adder
+       or 64-bit add, and each warp's atomics must take the chain in program
+       order. The FP32 adder is first compared with every single-add line of
+       the FP32 vector file. Each add phase must take at most one cycle per
+       atomic plus 2,000. Each SM model offers a request in every cycle, so
+       the SMs offer at least twice the one atomic per cycle that the word's
+       slice must take. For the CAS loops every success must return a
+       distinct old value from 0 up, each warp's old values must not
+       decrease, and the word must end at the number of successes. The
+       16-SM run gives the CAS loops four warps of each SM, because one CAS
+       succeeds per round trip
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
@@ -362,6 +380,23 @@ that evict dirty lines in consecutive passes, write-throughs in a row to one
 line, and uncached stores in a row at a write latency of two cycles. Each case
 fails unless its pass met a command still waiting in the buffer.
 
+Its merge phase watches every write burst and fails on an AW to a line whose
+previous write has no B yet. A second system-shared store reaches the update
+stage 14 to 18 cycles after the first, so on both sides of the end of the
+16-cycle open window, and one burst with the union of both strobes, or two
+bursts with each store's own strobes, are expected by that rule, with the
+bytes of the testbench's own record of the stores. A second store also reaches
+the update stage in the cycle before, the cycle of and the cycle after the
+first store's AW handshake (the AW ready is held until then) and must go out
+in a burst of its own. Thirty stores to three system-shared lines must leave
+in fewer bursts than stores, with exactly the stored strobes per line, and a
+system-shared atomic right behind a full-sector store must leave in the
+store's burst, in another sector and in the store's own. Its scrub progress
+phase keeps the pipeline busy with single-sector hits for 20,000 cycles with
+the scrubber on. It fails unless the pipeline was busy in 95% of the cycles,
+scrub reads overtook waiting requests, and no two scrub reads were more than
+73 cycles apart.
+
 Features
 --------
 
@@ -496,6 +531,9 @@ Corner cases
    * - many atomics to one word, one per cycle
      - ``atomics``, ``atomic_victim``
      - ``rvm_cover_l2_atomic.cov_amo_forward_same_word``
+   * - single-lane atomics from every warp to one word, and CAS loops on it
+     - ``hot_atomics_single_lane``
+     - none
    * - all 32 MSHRs of an L1 or a slice busy
      - ``carve_traffic``, ``random``
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``,

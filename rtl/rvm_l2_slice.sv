@@ -270,6 +270,7 @@ module rvm_l2_slice
   logic                                        wb_cmd_atomic;
   logic                                        wb_line_valid;
   logic             [   RVM_L2_WB_W-1:0]       wb_line_index;
+  rvm_sector_mask_t                            wb_line_sectors;
   rvm_sector_data_t [   RVM_SECTORS-1:0]       wb_line_data;
   rvm_sector_mask_t                            wb_line_poison;
   logic                                        ack_valid;
@@ -381,6 +382,7 @@ module rvm_l2_slice
 
   // patrol scrubber
   logic                       scrub_valid;
+  logic                       scrub_urgent;
   logic [      SetW-1:0]      scrub_set;
   logic                       a_scrub;
   logic [      WayW-1:0]      scrub_way;
@@ -421,6 +423,7 @@ module rvm_l2_slice
       .amo_admit_ok  (amo_admit_ok),
       .amo_admit_sys_ok(amo_admit_sys_ok),
       .scrub_valid   (scrub_valid),
+      .scrub_urgent  (scrub_urgent),
       .scrub_set     (scrub_set),
       .job_count     (job_count),
       .jobs_later    (2'(d_valid && d_stage.job) + 2'(r_valid && r_stage.job)),
@@ -717,6 +720,7 @@ module rvm_l2_slice
       .hold       (sweep_busy || sweep_active),
       .issue_valid(scrub_valid),
       .issue_set  (scrub_set),
+      .issue_urgent(scrub_urgent),
       .issue      (a_scrub),
       .way        (scrub_way),
       .sector     (scrub_sector),
@@ -796,12 +800,14 @@ module rvm_l2_slice
   always_comb begin
     wb_line_valid = r_valid && r_stage.wb_line;
     wb_line_index = r_stage.wb_index;
+    wb_line_sectors = '1;
     wb_line_data = r_stage.wb_from_install ? install_data : array_read;
     wb_line_poison = r_stage.wb_from_install ? '0
                    : (r_stage.poison | array_double) & r_stage.wb_sectors;
     if (through_valid) begin
       wb_line_valid  = 1'b1;
       wb_line_index  = through_index;
+      wb_line_sectors = RVM_SECTORS'(1) << through_sector;
       wb_line_poison = RVM_SECTORS'(through_poison) << through_sector;
       for (int s = 0; s < RVM_SECTORS; s++) wb_line_data[s] = through_data;
     end
@@ -1085,6 +1091,7 @@ module rvm_l2_slice
       .issue_hold        (!record_room[RVM_SECTORS+2]),
       .line_valid        (wb_line_valid),
       .line_index        (wb_line_index),
+      .line_written      (wb_line_sectors),
       .line_data         (wb_line_data),
       .line_poison       (wb_line_poison),
       .wr_req_valid      (wr_req_valid),
