@@ -477,3 +477,56 @@ crossbar allocator was split into two stages.
      - Not fixed. The write waits in the replay queue for the write
        response, which the specification allows; listed in the README.
      - probe in ``make test-l2`` (no merge counted)
+
+L1 flit budget and queues
+-------------------------
+
+This group covers the faults found while the L1 flit budget was split between
+loads and writes and the L1 queues of more than 4,096 bits were moved into
+RAMs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R6-1
+     - A load counts against one of the six flit entries from T to H in case
+       it misses. While stores to its line keep the entries full, each store
+       waits for the load ahead of it to leave H, so a load and a store of one
+       line take 5.3 cycles against 3.76 for a store alone.
+     - throughput
+     - Loads between T and H count against three entries of their own above
+       the six, and stores and atomics do not count them.
+     - top-level test ``l1_load_store``, ``make test-l1`` test 18
+   * - R6-2
+     - Stores no longer count the loads between T and H, so three such loads
+       can all miss after stores have taken the six entries, and their flits
+       would overflow the sender.
+     - lost flit
+     - A load is admitted only while the flits in the queues and every pass
+       between T and H that may send one leave one of nine entries free.
+       ``rvm_l1_pipe`` asserts that every pass between T and H that may send
+       a flit has an entry.
+     - ``make test-l1`` test 20
+   * - R6-3
+     - With misses using the entries above six, held stores, older flits and
+       misses can fill nine entries, and the refetch that the held stores
+       wait for finds none (R5-2 again).
+     - deadlock
+     - The sender holds ten flits, and only a retry counts on the tenth.
+     - ``make test-l1`` test 19, rounds 8 to 23
+   * - R6-4
+     - A queue in a RAM returns an entry in the cycle after its read, so the
+       head of a queue that was empty, or of the hold queue one cycle after
+       its push, would be the word from before the push.
+     - data corruption
+     - ``rvm_l1_queue`` reads its next head in every cycle and takes an entry
+       pushed in the cycle of that read from a bypass register. The hold
+       queue never pops an entry in the cycle after its push. Both assert
+       that the popped entry equals a copy of the entry pushed.
+     - ``make test-l1``, the two-SM top-level list

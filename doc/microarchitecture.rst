@@ -89,6 +89,25 @@ Install
    Fill sectors collect in the fill buffer. When every requested sector has
    arrived, one pass installs them and frees the MSHR.
 
+Replacement
+   An install whose line is resident in a way (a good tag and at least one
+   valid sector) takes that way. Otherwise it takes the lowest cache way whose
+   four sector valid bits are clear, and in a full set the way that a
+   three-bit pseudo-LRU tree of the set names. Bit 0 selects ways 2 and 3 when
+   set and ways 0 and 1 when clear, and the pair bit of that half (bit 2 for
+   ways 2 and 3, bit 1 for ways 0 and 1) selects the odd way when set. With
+   fewer than four cache ways the choice is folded into them: with one way it
+   is way 0, with two ways the pair bit that bit 0 selects picks way 0 or 1,
+   and with three ways a choice of way 3 becomes way 2.
+
+   The tree changes on every install and on every load hit of a NORMAL
+   request. Both point bit 0 and the pair bit away from the way used, except
+   that an install of a STREAM miss points them at its way, so that it is the
+   next victim unless another install or NORMAL hit of the set comes first.
+   STREAM hits, stores, atomics, invalidations, fills that do not install, the
+   flash clear of an acquire and a carve-out change leave the tree as it is,
+   and reset clears it.
+
 Parity refetch
    A load hit learns of a data parity error only in R. It is then queued for a
    retry, which enters at T like any pass, misses in H, invalidates the line
@@ -103,17 +122,29 @@ Parity refetch
    sender, because a load in D is checked one cycle later. The refetch itself
    goes straight to the sender, past the held flits. A retry is admitted only
    when no held flit older than its load is left and no other retry is between
-   T and H, so a refetch never passes an older write. Line requests are
-   admitted against six entries, counted over the sender and the hold queue
-   together, so that a stream of loads, each followed by a store of its line,
-   keeps enough flits in flight while each store is held for two cycles. The
-   sender has a seventh entry that only a retry may count on, because the flits
-   held behind a failed load and the older flits that wait for credit can fill
-   the other six, and the held ones move on only after its refetch. The refetch
-   is not installed, because a held write has already updated the resident line
-   and the refetch reads the line from before it. No new line request is
-   admitted while a retry waits, and a retry that waits for a free MSHR lets
-   completed MSHRs replay, because only a replay frees one.
+   T and H, so a refetch never passes an older write. The sender has an entry
+   that only a retry may count on, because the flits held behind a failed load
+   and the older flits that wait for credit can fill the others, and the held
+   ones move on only after its refetch. The refetch is not installed, because
+   a held write has already updated the resident line and the refetch reads
+   the line from before it. No new line request is admitted while a retry
+   waits, and a retry that waits for a free MSHR lets completed MSHRs replay,
+   because only a replay frees one.
+
+Flit budget
+   The sender and the hold queue hold ten flits together. Line requests are
+   admitted against nine of them, and the tenth is the retry's. A store, an
+   atomic or a load that is already known to send a flit counts against six
+   entries, so that a stream of loads, each followed by a store of its line,
+   keeps enough flits in flight while each store is held for two cycles. A
+   load in T, C or H sends a flit only if it misses in H, so it counts against
+   the three entries above the six, one for each stage, and a store admitted
+   behind a load hit does not wait for that load to leave H. A load is
+   admitted while the flits in the queues and every pass between T and H that
+   may still send one leave an entry of the nine free. A store or atomic is
+   admitted while they leave one of the six free, not counting up to three
+   loads that may still hit. Every pass between T and H that may send a flit
+   therefore has an entry, and stores and atomics never hold more than six.
 
 Counting
    The per-warp write counter is incremented when the coalescer emits a write
@@ -568,6 +599,34 @@ fetched line whole.
      - 4 ``fakeregfile_64x64``
      - 1
      - 64
+   * - L1
+     - response queue (``rvm_l1_rsp``)
+     - 4 x 2,331
+     - 1R1W
+     - 51 ``fakeregfile_32x46``
+     - 1
+     - 816
+   * - L1
+     - beat queue (``rvm_l1_access``)
+     - 8 x 2,233
+     - 1R1W
+     - 49 ``fakeregfile_32x46``
+     - 1
+     - 784
+   * - L1
+     - hold queue (``rvm_l1_hold``)
+     - 9 x 1,269
+     - 1R1W
+     - 28 ``fakeregfile_32x46``
+     - 1
+     - 448
+   * - L1
+     - flit queue (``rvm_l1_sender``)
+     - 10 x 1,269
+     - 1R1W
+     - 28 ``fakeregfile_32x46``
+     - 1
+     - 448
    * - crossbar
      - request VOQ buffer
      - 16 x 367
@@ -639,8 +698,17 @@ fetched line whole.
      - 4
      - 0
 
-The full configuration holds 4,624 macros: 3,072 one-port and 1,552 register
+The full configuration holds 7,120 macros: 3,072 one-port and 4,048 register
 files.
+
+The L1 queues (``rvm_l1_queue``) read the entry that will be the head in the
+next cycle in every cycle, so a pop each cycle is sustained. An entry pushed in
+the cycle in which its address is read would come back as the old word, so it
+is taken from a bypass register for that one cycle. The hold queue reads its
+head in the same way and needs no bypass, because it never pops an entry in
+the cycle after its push. The retry queue keeps only the fields that a retry
+uses (its load's line, sectors, lanes, warp, scope, policy and response
+table index), 8 entries of 86 bits, and stays in flip-flops.
 
 Synthesis
 ---------

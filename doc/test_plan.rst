@@ -522,8 +522,15 @@ Corner cases
    * - twelve stores to another line while credits are slow, then four to
        six stores of the same warp right behind a load that fails its parity
        check, so that held and waiting flits fill the flit count while the
-       refetch is owed
+       refetch is owed. Further rounds add misses before the failing load
+       and behind its held stores, so that the flits fill every entry but the
+       refetch's
      - ``test-l1`` test 19
+     - none
+   * - misses to fresh lines behind ten stores while credits are slow, so
+       that loads between T and H take the entries above the six that stores
+       may use
+     - ``test-l1`` test 20
      - none
    * - a parity retry while every L1 MSHR is busy
      - ``test-l1`` test 14

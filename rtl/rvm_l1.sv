@@ -56,7 +56,8 @@ module rvm_l1
   localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
   localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
   localparam int unsigned SendDepth = 6;
-  localparam int unsigned SendFreeW = $clog2(SendDepth + 2);
+  localparam int unsigned LoadSpare = 3;
+  localparam int unsigned SendFreeW = $clog2(SendDepth + LoadSpare + 2);
   localparam int unsigned ErrDepth = 4;
 
   // modes and scope state
@@ -246,7 +247,8 @@ module rvm_l1
 
   rvm_l1_pipe #(
       .CFG       (CFG),
-      .SEND_DEPTH(SendDepth)
+      .SEND_DEPTH(SendDepth),
+      .LOAD_SPARE(LoadSpare)
   ) u_pipe (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -368,7 +370,7 @@ module rvm_l1
 
   rvm_l1_sender #(
       .CFG  (CFG),
-      .DEPTH(SendDepth + 1)
+      .DEPTH(SendDepth + LoadSpare + 1)
   ) u_sender (
       .clk            (clk),
       .rst_n          (rst_n),

@@ -190,6 +190,7 @@ module rvm_l1_access
       .CFG(CFG)
   ) u_banks (
       .clk         (clk),
+      .rst_n       (rst_n),
       .enable      (bank_enable),
       .write       (bank_write),
       .row         (bank_row),
@@ -237,7 +238,7 @@ module rvm_l1_access
     end
   end
 
-  rvm_fifo #(
+  rvm_l1_queue #(
       .T    (rvm_l1_beat_t),
       .DEPTH(BEAT_DEPTH)
   ) u_beats (

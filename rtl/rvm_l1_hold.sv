@@ -26,10 +26,12 @@ module rvm_l1_hold #(
 );
 
   localparam int unsigned PtrW = $clog2(DEPTH);
+  localparam int unsigned Width = $bits(T);
 
-  T                             storage     [DEPTH];
   logic [ DEPTH-1:0][OwedW-1:0] wait_count;
   logic [  PtrW-1:0]            head;
+  logic [  PtrW-1:0]            head_next;
+  logic [ Width-1:0]            read_data;
   logic [  PtrW-1:0]            tail;
   logic [CountW-1:0]            fill;
   logic [ OwedW-1:0]            owed_count;
@@ -52,7 +54,7 @@ module rvm_l1_hold #(
   assign pop = fill != '0 && wait_count[head] == '0 && !(fresh && fresh_index == head) && !refetch;
 
   assign out_valid = pop || direct;
-  assign out_flit = pop ? storage[head] : in_flit;
+  assign out_flit = pop ? T'(read_data) : in_flit;
   assign count = fill;
   assign owed = owed_count != '0;
   assign refetch_clear = fill == '0 || wait_count[head] != '0;
@@ -93,10 +95,22 @@ module rvm_l1_hold #(
     end
   end
 
-  // payload storage, not reset
-  always_ff @(posedge clk) begin
-    if (push) storage[tail] <= in_flit;
-  end
+  // The next head is read every cycle. An entry pushed in the cycle before is never popped, so
+  // the read port always holds the head's entry when it pops.
+  assign head_next = pop ? next_ptr(head) : head;
+
+  rvm_sram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(Width)
+  ) u_ram (
+      .clk         (clk),
+      .read_enable (1'b1),
+      .read_addr   (head_next),
+      .read_data   (read_data),
+      .write_enable(push),
+      .write_addr  (tail),
+      .write_data  (in_flit)
+  );
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) push |-> fill != CountW'(DEPTH) || pop)
@@ -111,6 +125,14 @@ module rvm_l1_hold #(
   else $error("rvm_l1_hold: refetch without a failure");
   assert property (@(posedge clk) disable iff (!rst_n) owed_count != '1)
   else $error("rvm_l1_hold: failure count overflow");
+
+  // a popped flit must be the one pushed into its entry
+  T shadow[DEPTH];
+  always_ff @(posedge clk) begin
+    if (push) shadow[tail] <= in_flit;
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> out_flit == shadow[head])
+  else $error("rvm_l1_hold: popped flit differs from the one pushed");
 `endif
 
 endmodule

@@ -4,10 +4,11 @@ module rvm_l1_pipe
 #(
     parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
     parameter int unsigned SEND_DEPTH = 4,
+    parameter int unsigned LOAD_SPARE = 3,
     localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
     localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters),
     localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1),
-    localparam int unsigned SendFreeW = $clog2(SEND_DEPTH + 2)
+    localparam int unsigned SendFreeW = $clog2(SEND_DEPTH + LOAD_SPARE + 2)
 ) (
     input logic                clk,
     input logic                rst_n,
@@ -98,10 +99,23 @@ module rvm_l1_pipe
   // constant at seven
   localparam int unsigned BeatDepth = 8;
   localparam int unsigned BeatCountW = $clog2(BeatDepth + 1);
-  localparam int unsigned HoldCountW = $clog2(SEND_DEPTH + 1);
+  localparam int unsigned HoldDepth = SEND_DEPTH + LOAD_SPARE;
+  localparam int unsigned HoldCountW = $clog2(HoldDepth + 1);
 
   typedef rvm_l1_pipe_types#(CFG)::pass_t pass_t;
   typedef rvm_l1_pipe_types#(CFG)::plan_t plan_t;
+
+  // what a parity retry keeps of its load
+  typedef struct packed {
+    logic [RVM_PRT_W-1:0] prt;
+    rvm_warp_t            warp;
+    rvm_scope_e           scope;
+    rvm_policy_e          policy;
+    logic                 sys_shared;
+    rvm_lane_mask_t       lanes;
+    rvm_line_t            line;
+    rvm_sector_mask_t     sectors;
+  } retry_t;
 
   // admission
   logic                                                  admit;
@@ -114,10 +128,13 @@ module rvm_l1_pipe
   logic                                                  slot_free;
   logic                                                  mshr_room;
   logic                                                  send_room;
+  logic                                                  write_room;
   logic                                                  refetch_room;
   logic             [    SendFreeW-1:0]                  send_budget;
   logic             [        FreeW-1:0]                  loads_ahead;
   logic             [    SendFreeW-1:0]                  pushes_ahead;
+  logic             [    SendFreeW-1:0]                  loads_undecided;
+  logic             [    SendFreeW-1:0]                  spare_taken;
   logic             [   BeatCountW-1:0]                  beats_ahead;
   logic             [   BeatCountW-1:0]                  beat_count;
   logic             [   BeatCountW-1:0]                  retry_count;
@@ -140,7 +157,8 @@ module rvm_l1_pipe
   // retry queue
   logic                                                  retry_push;
   logic                                                  retry_valid;
-  pass_t                                                 retry_head;
+  retry_t                                                retry_entry;
+  retry_t                                                retry_head;
   pass_t                                                 retry_pass;
 
   // shared memory
@@ -227,6 +245,10 @@ module rvm_l1_pipe
     return valid && (kind == PASS_LOAD || kind == PASS_STORE || kind == PASS_ATOMIC);
   endfunction
 
+  function automatic logic may_hit(input logic valid, input rvm_l1_pass_e kind, input logic retry);
+    return valid && kind == PASS_LOAD && !retry;
+  endfunction
+
   // line request to pass
   always_comb begin
     partial_word = 1'b0;
@@ -290,10 +312,23 @@ module rvm_l1_pipe
   ));
   assign mshr_room = mshr_free_count > loads_ahead;
 
-  // the sender has one entry more than the count of line requests uses. A refetch may take it, so
-  // it can pass held flits even when they fill the count, as it must for them to move on.
+  // Line requests count against SEND_DEPTH entries over the sender and the hold queue. A load in
+  // T, C or H sends a flit only if it misses, so up to LOAD_SPARE such loads are counted against
+  // entries of their own, and a store behind a load hit does not wait for the load to reach H.
+  // The sender has one entry more than that. A refetch may take it, so it can pass held flits
+  // even when they fill the count, as it must for them to move on.
+  assign loads_undecided = SendFreeW'(may_hit(
+      t_valid, t_pass.kind, t_pass.retry
+  )) + SendFreeW'(may_hit(
+      c_valid, c_pass.kind, c_pass.retry
+  )) + SendFreeW'(may_hit(
+      h_valid, h_pass.kind, h_pass.retry
+  ));
+  assign spare_taken = loads_undecided > SendFreeW'(LOAD_SPARE) ? SendFreeW'(LOAD_SPARE)
+      : loads_undecided;
   assign send_budget = send_free - SendFreeW'(hold_count);
   assign send_room = send_budget > pushes_ahead + 1'b1;
+  assign write_room = send_budget + spare_taken > pushes_ahead + SendFreeW'(LOAD_SPARE) + 1'b1;
   assign refetch_room = send_budget > pushes_ahead;
 
   // a read-modify-write pass writes its banks in the cycle after R, so the two slots behind it
@@ -327,7 +362,7 @@ module rvm_l1_pipe
       end else if (lreq_valid && lreq_global) begin
         case (lreq_pass.kind)
           PASS_LOAD: admit_lreq = mshr_room && send_room && !retry_valid;
-          default:   admit_lreq = send_room && !retry_valid;
+          default:   admit_lreq = write_room && !retry_valid;
         endcase
       end
     end
@@ -340,7 +375,7 @@ module rvm_l1_pipe
 
   always_comb begin
     next_pass = lreq_pass;
-    if (admit_retry) next_pass = retry_head;
+    if (admit_retry) next_pass = retry_pass;
     else if (admit_replay) next_pass = replay_pass;
     else if (admit_shared) next_pass = shared_pass;
   end
@@ -503,7 +538,7 @@ module rvm_l1_pipe
 
   rvm_l1_hold #(
       .T    (rvm_l1_send_t),
-      .DEPTH(SEND_DEPTH)
+      .DEPTH(HoldDepth)
   ) u_hold (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -614,30 +649,48 @@ module rvm_l1_pipe
     shared_plan.byte_enable = shared_byte_enable;
   end
 
-  // retry of a hit that read a bad word
-  // a retry is a load, so it leaves its request's data behind
-  always_comb begin
-    retry_pass = r_pass;
-    retry_pass.retry = 1'b1;
-    retry_pass.req.byte_mask = '0;
-    retry_pass.req.shared_offset = '0;
-    retry_pass.req.data = '0;
-  end
+  // retry of a load hit that read a bad word
+  assign retry_entry = '{
+          prt: r_pass.req.prt,
+          warp: r_pass.req.warp,
+          scope: r_pass.req.scope,
+          policy: r_pass.req.policy,
+          sys_shared: r_pass.req.sys_shared,
+          lanes: r_pass.req.lanes,
+          line: r_pass.req.line,
+          sectors: r_pass.req.sectors
+      };
 
   rvm_fifo #(
-      .T    (pass_t),
+      .T    (retry_t),
       .DEPTH(BeatDepth)
   ) u_retry (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(retry_push),
       .push_ready(retry_room),
-      .push_data (retry_pass),
+      .push_data (retry_entry),
       .pop_valid (retry_valid),
       .pop_ready (admit_retry),
       .pop_data  (retry_head),
       .count     (retry_count)
   );
+
+  always_comb begin
+    retry_pass = '0;
+    retry_pass.kind = PASS_LOAD;
+    retry_pass.retry = 1'b1;
+    retry_pass.req.op = RVM_OP_LOAD;
+    retry_pass.req.space = RVM_SPACE_GLOBAL;
+    retry_pass.req.prt = retry_head.prt;
+    retry_pass.req.warp = retry_head.warp;
+    retry_pass.req.scope = retry_head.scope;
+    retry_pass.req.policy = retry_head.policy;
+    retry_pass.req.sys_shared = retry_head.sys_shared;
+    retry_pass.req.lanes = retry_head.lanes;
+    retry_pass.req.line = retry_head.line;
+    retry_pass.req.sectors = retry_head.sectors;
+  end
 
   // events
   assign events.hit = hit;
@@ -654,6 +707,11 @@ module rvm_l1_pipe
   else $error("rvm_l1_pipe: miss without a free entry");
   assert property (@(posedge clk) disable iff (!rst_n) send_valid |-> send_free != '0)
   else $error("rvm_l1_pipe: flit queue overflow");
+
+  // loads between T and H may take the loads' own entries, but every pass there that can still
+  // send a flit must find an entry of the sender
+  assert property (@(posedge clk) disable iff (!rst_n) pushes_ahead <= send_budget)
+  else $error("rvm_l1_pipe: a pass between T and H has no sender entry left");
   assert property (@(posedge clk) disable iff (!rst_n) lreq_valid && !lreq_ready |=> lreq_valid)
   else $error("rvm_l1_pipe: line request withdrawn");
 

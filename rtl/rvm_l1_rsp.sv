@@ -246,7 +246,7 @@ module rvm_l1_rsp
   logic                 queue_pop;
   queued_t              head;
 
-  rvm_fifo #(
+  rvm_l1_queue #(
       .T    (queued_t),
       .DEPTH(Depth)
   ) u_queue (

@@ -108,7 +108,7 @@ module rvm_l1_sender
   logic             [          SlotW-1:0]                     returned_slot;
 
   // queue of flits decided in H
-  rvm_fifo #(
+  rvm_l1_queue #(
       .T    (entry_t),
       .DEPTH(DEPTH)
   ) u_queue (

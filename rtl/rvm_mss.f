@@ -16,6 +16,7 @@ rtl/rvm_l1_decide.sv
 rtl/rvm_l1_hold.sv
 rtl/rvm_l1_mshr.sv
 rtl/rvm_l1_pipe.sv
+rtl/rvm_l1_queue.sv
 rtl/rvm_l1_rsp.sv
 rtl/rvm_l1_scope.sv
 rtl/rvm_l1_sender.sv

@@ -7,7 +7,8 @@ module tb_l1_core;
   localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1);
   localparam int unsigned SlotW = $clog2(CFG.l1_amo_slots);
   localparam int unsigned SendDepth = 6;
-  localparam int unsigned SendFreeW = $clog2(SendDepth + 2);
+  localparam int unsigned LoadSpare = 3;
+  localparam int unsigned SendFreeW = $clog2(SendDepth + LoadSpare + 2);
 
   logic clk = 0;
   logic rst_n = 0;
@@ -500,11 +501,14 @@ module tb_l1_core;
       installs += int'(u_pipe.u_decide.install);
     end
   end
-  int held_flits, refetches_past_held, hold_full_owed;
+  int held_flits, refetches_past_held, hold_full_owed, spare_cycles, owed_most;
   always @(posedge clk) begin
     if (rst_n) begin
-      hold_full_owed += int'(int'(u_pipe.u_hold.fill) + int'(u_sender.used) >= SendDepth
+      if (u_pipe.refetch_owed && int'(u_pipe.u_hold.fill) + int'(u_sender.used) > owed_most)
+        owed_most = int'(u_pipe.u_hold.fill) + int'(u_sender.used);
+      hold_full_owed += int'(int'(u_pipe.u_hold.fill) + int'(u_sender.used) >= SendDepth + LoadSpare
                              && u_pipe.refetch_owed);
+      spare_cycles += int'(int'(u_pipe.u_hold.fill) + int'(u_sender.used) > SendDepth);
       held_flits += int'(u_pipe.u_hold.push);
       refetches_past_held += int'(u_pipe.u_hold.refetch && u_pipe.u_hold.fill != 0);
     end
@@ -1004,23 +1008,42 @@ module tb_l1_core;
     end
 
     $display("test 19: stores of the same warp right behind a load that fails its parity check, slow credits");
-    for (int round = 0; round < 8; round++) begin
+    for (int round = 0; round < 24; round++) begin
       automatic logic [32:0] line = 33'h5100 + 33'(round);
       automatic int retries_before = retries;
       do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
       wait_idle();
       flip_line_word(line);
-      // slow credits keep older flits in the sender, so the held ones and they fill the count
-      credit_delay = round % 2 == 0 ? 30 : 0;
-      for (int i = 0; i < 12; i++) begin
-        do_store_mask(line + 33'h40, {4{32'h0000_000f << (4 * (i % 8))}}, table_[last_prt].req.warp);
-      end
-      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
-      for (int i = 0; i < 4 + round % 3; i++) begin
-        automatic logic [127:0] mask = '0;
-        mask[20+4*(i%3)+:4] = 4'hf;
-        if (round >= 4) mask[64+4*i+:4] = 4'hf;
-        do_store_mask(line, mask, table_[last_prt].req.warp);
+      if (round < 8) begin
+        // slow credits keep older flits in the sender, so the held ones and they fill the count
+        credit_delay = round % 2 == 0 ? 30 : 0;
+        for (int i = 0; i < 12; i++) begin
+          do_store_mask(line + 33'h40, {4{32'h0000_000f << (4 * (i % 8))}}, table_[last_prt].req.warp);
+        end
+        do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
+        for (int i = 0; i < 4 + round % 3; i++) begin
+          automatic logic [127:0] mask = '0;
+          mask[20+4*(i%3)+:4] = 4'hf;
+          if (round >= 4) mask[64+4*i+:4] = 4'hf;
+          do_store_mask(line, mask, table_[last_prt].req.warp);
+        end
+      end else begin
+        // Sixteen older flits use up the credits, and a fifth store may stay in the sender. Misses
+        // to fresh lines then take the loads' own entries, before the failing load and behind its
+        // held stores, until the flits fill the sender up to the entry kept for the refetch.
+        credit_delay = 60;
+        for (int i = 0; i < 4 + round % 2; i++) begin
+          do_store_mask(line + 33'h40, {4{32'h0000_000f << (4 * (i % 4))}}, table_[last_prt].req.warp);
+        end
+        repeat (20) @(posedge clk);
+        for (int i = 0; i < 2 + round % 2; i++) do_load(33'h5800 + 33'(8 * round + i), RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
+        do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
+        for (int i = 0; i < 1 + round / 2 % 2; i++) begin
+          automatic logic [127:0] mask = '0;
+          mask[20+4*i+:4] = 4'hf;
+          do_store_mask(line, mask, table_[last_prt].req.warp);
+        end
+        for (int i = 0; i < 3 + round % 3; i++) do_load(33'h5804 + 33'(8 * round + i), RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h1);
       end
       wait_idle();
       if (retries != retries_before + 1) begin
@@ -1029,10 +1052,32 @@ module tb_l1_core;
       end
     end
     credit_delay = 0;
-    $display("%0d cycles with the flit count full while a refetch was owed", hold_full_owed);
+    $display("%0d cycles with the flit count full while a refetch was owed, at most %0d flits then",
+             hold_full_owed, owed_most);
     if (hold_full_owed == 0) begin
-      $display("ERROR test 19: the flit count never filled while a refetch was owed");
+      $display("ERROR test 19: the sender never filled up to the refetch entry while a refetch was owed");
       errors++;
+    end
+
+    $display("test 20: misses between T and H take the loads' own entries while stores fill the count, slow credits");
+    begin
+      automatic int spare_before = spare_cycles;
+      credit_delay = 30;
+      for (int round = 0; round < 4; round++) begin
+        for (int i = 0; i < 10; i++) begin
+          do_store_mask(33'h5900 + 33'(round), {4{32'h0000_000f << (4 * (i % 8))}}, rvm_warp_t'(round));
+        end
+        for (int i = 0; i < 6; i++) do_load(33'h5a00 + 33'(8 * round + i), RVM_POL_NORMAL, RVM_SCOPE_WG, 4'h3);
+        do_load(33'h5900 + 33'(round), RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+        wait_idle();
+      end
+      credit_delay = 0;
+      $display("%0d cycles with more than %0d flits in the sender and the hold queue", spare_cycles - spare_before,
+               SendDepth);
+      if (spare_cycles == spare_before) begin
+        $display("ERROR test 20: no miss took an entry past the count of line requests");
+        errors++;
+      end
     end
 
     if (parity_events != l1_parity_records + shm_parity_records + dropped_records) begin

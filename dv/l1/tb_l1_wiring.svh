@@ -68,7 +68,8 @@
   logic [3:0] ack_unused;
   rvm_l1_pipe #(
       .CFG       (CFG),
-      .SEND_DEPTH(SendDepth)
+      .SEND_DEPTH(SendDepth),
+      .LOAD_SPARE(LoadSpare)
   ) u_pipe (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -190,7 +191,7 @@
 
   rvm_l1_sender #(
       .CFG  (CFG),
-      .DEPTH(SendDepth + 1)
+      .DEPTH(SendDepth + LoadSpare + 1)
   ) u_sender (
       .clk            (clk),
       .rst_n          (rst_n),
