@@ -809,14 +809,16 @@ input delay.
      - 2,366
      - ``u_coalescer/b_remaining[2]`` to ``u_rsp/count[265]``
 
-The area includes the macros. ``rvm_l1`` meets the clock. Its figures were
-taken with a hold queue of four entries and a sender of five, before both grew
-to six and seven. The L1 grew by 187,312 cells over the previous figures. Of
-the new count the retry queue takes 97,419 cells and the hold queue 25,351.
-The retry queue holds the whole pass, which carries the line request with its
-data, and because the hierarchy is kept the data bits that a retry clears are
-not removed from it. ``rvm_l2_slice`` and
-``rvm_xbar`` do not, and their failing paths are the following:
+The area includes the macros. The ``rvm_l1`` figures were taken with a hold
+queue of four entries and a sender of five, before the setup uncertainty was
+added, and the L1 then met the clock. Of that count the retry queue took
+97,419 cells and the hold queue 25,351, because the retry queue held the whole
+pass with the line request's data. The present L1 keeps 86 bits per retry
+entry, holds its flit, hold, beat and response queues in register-file macros
+(RAMs) and has a flit budget of ten entries (L1, Flit budget). ``make synth``
+has not been completed on it, so its cells, macros and slack are not known.
+``rvm_l2_slice`` and ``rvm_xbar`` do not meet the clock, and their failing
+paths are the following:
 
 .. list-table:: Failing paths of ``make synth``
    :header-rows: 1
