@@ -502,7 +502,8 @@ RAMs.
      - throughput
      - Loads between T and H count against three entries of their own above
        the six, and stores and atomics do not count them.
-     - top-level test ``l1_load_store``, ``make test-l1`` test 18
+     - top-level test ``l1_load_store`` (one warp; its two-warp rate still
+       misses the bound and is a known failure), ``make test-l1`` test 18
    * - R6-2
      - Stores no longer count the loads between T and H, so three such loads
        can all miss after stores have taken the six entries, and their flits
