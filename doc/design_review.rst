@@ -636,3 +636,57 @@ its merge before the AW and the patrol scrubber a bound on its pass.
        of locks, installs, replays and new requests.
      - ``make test-l2`` (scrub progress phase), assertion in
        ``rvm_l2_issue``
+
+Eighth review
+-------------
+
+The eighth group covers the faults found while the L1 flit budget was split
+between loads and writes and the L1 queues of more than 4,096 bits were moved into
+RAMs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R8-1
+     - A load counts against one of the six flit entries from T to H in case
+       it misses. While stores to its line keep the entries full, each store
+       waits for the load ahead of it to leave H, so a load and a store of one
+       line take 5.3 cycles against 3.76 for a store alone.
+     - throughput
+     - Loads between T and H count against three entries of their own above
+       the six, and stores and atomics do not count them.
+     - top-level test ``l1_load_store`` (one warp; its two-warp rate still
+       misses the bound and is a known failure), ``make test-l1`` test 18
+   * - R8-2
+     - Stores no longer count the loads between T and H, so three such loads
+       can all miss after stores have taken the six entries, and their flits
+       would overflow the sender.
+     - lost flit
+     - A load is admitted only while the flits in the queues and every pass
+       between T and H that may send one leave one of nine entries free.
+       ``rvm_l1_pipe`` asserts that every pass between T and H that may send
+       a flit has an entry.
+     - ``make test-l1`` test 20
+   * - R8-3
+     - With misses using the entries above six, held stores, older flits and
+       misses can fill nine entries, and the refetch that the held stores
+       wait for finds none (R5-2 again).
+     - deadlock
+     - The sender holds ten flits, and only a retry counts on the tenth.
+     - ``make test-l1`` test 19, rounds 8 to 23
+   * - R8-4
+     - A queue in a RAM returns an entry in the cycle after its read, so the
+       head of a queue that was empty, or of the hold queue one cycle after
+       its push, would be the word from before the push.
+     - data corruption
+     - ``rvm_l1_queue`` reads its next head in every cycle and takes an entry
+       pushed in the cycle of that read from a bypass register. The hold
+       queue never pops an entry in the cycle after its push. Both assert
+       that the popped entry equals a copy of the entry pushed.
+     - ``make test-l1``, the two-SM top-level list
