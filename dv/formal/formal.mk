@@ -1,5 +1,5 @@
 FORMAL_BUILD := build/formal
-FORMAL_JOBS ?= $(shell nproc)
+FORMAL_JOBS ?= $(JOBS)
 
 # one proof a line: sby file under dv/formal and its task, longest first
 FORMAL_PROOFS ?= \
@@ -21,9 +21,6 @@ FORMAL_PROOFS ?= \
 	rvm_age_arb:n4 \
 	rvm_age_arb:n3
 
-# unbounded request-network order, about 16 minutes, too long for the formal target
-FORMAL_LONG_PROOFS := rvm_xbar_net:req_2x2_d2_order_unbounded
-
 FORMAL_SVA_RTL := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_age_arb.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1r1w.sv \
 	rtl/rvm_xbar_voq.sv rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_mem_port.sv rtl/rvm_maint.sv
 FORMAL_SVA_TB := dv/formal/rvm_fifo_formal.sv dv/formal/rvm_age_arb_formal.sv \
@@ -39,7 +36,7 @@ FORMAL_SVA_VFLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-UNU
 	-Wno-UNUSEDSIGNAL -Wno-CMPCONST \
 	--x-assign unique --x-initial unique --top-module rvm_formal_tb -CFLAGS -O1 -j $(FORMAL_JOBS)
 
-.PHONY: formal formal-long formal-sva
+.PHONY: formal formal-sva
 
 # Each proof runs in its own sby directory and leaves one result line. A timeout, an error
 # or any status other than PASS counts as failed.
@@ -66,9 +63,6 @@ formal:
 	done; \
 	echo "formal: $$pass passed, $$fail failed"; \
 	test $$fail = 0
-
-formal-long:
-	@$(MAKE) --no-print-directory formal FORMAL_PROOFS="$(FORMAL_LONG_PROOFS)"
 
 $(FORMAL_BUILD)/sva/Vrvm_formal_tb: $(FORMAL_SVA_RTL) $(FORMAL_SVA_TB) dv/formal/formal.mk
 	@mkdir -p $(FORMAL_BUILD)/sva

@@ -210,6 +210,227 @@ module rvm_xbar_net_formal
     end
   end
 
+
+  // Queue, pipeline and credit state of the network, stated as invariants so that induction
+  // closes in a few steps. They name the unit's own registers, so they must follow the RTL.
+  localparam int unsigned EntryW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned AllocRanks = (DEPTH < 5) ? DEPTH : 5;
+
+  logic [NUM_IN-1:0]  queue_ok;
+  logic [NUM_IN-1:0]  count_ok;
+  logic [NUM_OUT-1:0] out_count_ok;
+  logic               alloc_ok;
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_queue
+    logic [DEPTH-1:0]                     valid;
+    logic [DEPTH-1:0]                     is_head;
+    logic [DEPTH-1:0]                     has_next;
+    logic [DEPTH-1:0][EntryW-1:0]         next_entry;
+    logic [DEPTH-1:0][OutW-1:0]           entry_dest;
+    logic [DEPTH-1:0][DEPTH-1:0]          older;
+    logic [NUM_OUT-1:0]                   busy;
+    logic [NUM_OUT-1:0][EntryW-1:0]       tail;
+    logic                                 read_valid;
+    logic [EntryW-1:0]                    read_entry;
+    logic                                 credit_q;
+    logic [DEPTH-1:0]                     member;
+    logic [DEPTH-1:0]                     linked;
+    flit_t                                stored;
+    flit_t                                memory     [DEPTH];
+    int unsigned                          held_now;
+    int unsigned                          reading;
+    int unsigned                          switching;
+    int unsigned                          leaving;
+
+    assign valid      = u_dut.g_in[i].u_voq.valid;
+    assign is_head    = u_dut.g_in[i].u_voq.is_head;
+    assign has_next   = u_dut.g_in[i].u_voq.has_next;
+    assign next_entry = u_dut.g_in[i].u_voq.next_entry;
+    assign entry_dest = u_dut.g_in[i].u_voq.dest;
+    assign older      = u_dut.g_in[i].u_voq.older;
+    assign busy       = u_dut.g_in[i].u_voq.voq_busy;
+    assign tail       = u_dut.g_in[i].u_voq.voq_tail;
+    assign read_valid = u_dut.g_in[i].u_voq.read_valid;
+    assign read_entry = u_dut.g_in[i].u_voq.read_entry;
+    assign credit_q   = u_dut.g_in[i].u_voq.credit_q;
+    assign stored     = flit_t'(u_dut.g_in[i].u_voq.u_buffer.g_model.stored);
+
+    for (genvar e = 0; e < DEPTH; e++) begin : g_row
+      assign memory[e] = flit_t'(u_dut.g_in[i].u_voq.u_buffer.memory[e]);
+    end
+
+    // entries still in a queue, the one being read has left
+    always_comb begin
+      member = valid;
+      if (read_valid) member[read_entry] = 1'b0;
+    end
+
+    // members that another member links to
+    always_comb begin
+      linked = '0;
+      for (int f = 0; f < DEPTH; f++) begin
+        if (member[f] && has_next[f]) linked[next_entry[f]] = 1'b1;
+      end
+    end
+
+    always_comb begin
+      queue_ok[i] = (is_head & ~valid) == '0;
+      if (read_valid && (!valid[read_entry] || is_head[read_entry])) queue_ok[i] = 1'b0;
+      if (credit_q && stored.source != InW'(i)) queue_ok[i] = 1'b0;
+      for (int e = 0; e < DEPTH; e++) begin
+        if (valid[e] && memory[e].source != InW'(i)) queue_ok[i] = 1'b0;
+        if (valid[e] && older[e][e]) queue_ok[i] = 1'b0;
+        for (int f = 0; f < DEPTH; f++) begin
+          if (e != f && valid[e] && valid[f] && older[e][f] == older[f][e]) queue_ok[i] = 1'b0;
+        end
+        if (member[e] && has_next[e] && (int'(next_entry[e]) == e || !member[next_entry[e]]
+            || is_head[next_entry[e]] || entry_dest[next_entry[e]] != entry_dest[e]
+            || !older[next_entry[e]][e])) begin
+          queue_ok[i] = 1'b0;
+        end
+        if (member[e] && !busy[entry_dest[e]]) queue_ok[i] = 1'b0;
+        if (member[e] && !is_head[e] && !linked[e]) queue_ok[i] = 1'b0;
+        for (int f = 0; f < DEPTH; f++) begin
+          if (e != f && member[e] && member[f] && is_head[f] && entry_dest[e] == entry_dest[f]
+              && (!older[e][f] || is_head[e])) begin
+            queue_ok[i] = 1'b0;
+          end
+        end
+      end
+      for (int o = 0; o < NUM_OUT; o++) begin
+        if (u_dut.read_fire[o] && u_dut.read_source[o] == InW'(i)
+            && (!read_valid || entry_dest[read_entry] != OutW'(o))) begin
+          queue_ok[i] = 1'b0;
+        end
+      end
+      for (int d = 0; d < NUM_OUT; d++) begin
+        if (busy[d] && (!member[tail[d]] || has_next[tail[d]] || entry_dest[tail[d]] != OutW'(d))) begin
+          queue_ok[i] = 1'b0;
+        end
+      end
+    end
+
+    // every flit of the source is in its buffer, read, switched or at an output
+    always_comb begin
+      held_now  = 0;
+      reading   = 0;
+      switching = 0;
+      leaving   = 0;
+      for (int e = 0; e < DEPTH; e++) held_now += int'(valid[e]);
+      for (int o = 0; o < NUM_OUT; o++) begin
+        if (u_dut.read_fire[o] && u_dut.read_source[o] == InW'(i)) reading++;
+        if (u_dut.switch_fire[o] && u_dut.switch_source[o] == InW'(i)) switching++;
+        if (u_dut.out_valid_q[o] && u_dut.out_flit_q[o].source == InW'(i)) leaving++;
+      end
+      count_ok[i] = int'(credits[i]) + held_now + int'(credit_q) == DEPTH
+          && int'(undelivered[i]) == held_now + switching + leaving
+          && reading == int'(read_valid) && switching == int'(credit_q);
+    end
+  end
+
+  // Each token is in exactly one place while it is tracked: a buffer row of the watched source,
+  // the switch stage or an output. The first is ahead of the second, and only the watched pair
+  // carries marks.
+  logic [NUM_IN-1:0][1:0][CountW-1:0] row_marks;
+  logic [NUM_IN-1:0][1:0]             switch_marks;
+  logic [NUM_IN-1:0]                  marks_placed;
+  logic [NUM_IN-1:0]                  marks_ordered;
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_marks
+    always_comb begin
+      marks_placed[i]  = 1'b1;
+      marks_ordered[i] = 1'b1;
+      for (int b = 0; b < 2; b++) begin
+        row_marks[i][b]    = '0;
+        switch_marks[i][b] = g_queue[i].credit_q && g_queue[i].stored.mark[b];
+        for (int e = 0; e < DEPTH; e++) begin
+          if (g_queue[i].valid[e] && g_queue[i].memory[e].mark[b]) begin
+            row_marks[i][b] = row_marks[i][b] + 1'b1;
+            if (InW'(i) != source || g_queue[i].entry_dest[e] != dest) marks_placed[i] = 1'b0;
+          end
+        end
+        if (switch_marks[i][b]) begin
+          if (InW'(i) != source) marks_placed[i] = 1'b0;
+          for (int o = 0; o < NUM_OUT; o++) begin
+            if (u_dut.switch_fire[o] && u_dut.switch_source[o] == InW'(i) && OutW'(o) != dest) begin
+              marks_placed[i] = 1'b0;
+            end
+          end
+        end
+      end
+      for (int e = 0; e < DEPTH; e++) begin
+        for (int f = 0; f < DEPTH; f++) begin
+          if (g_queue[i].valid[e] && g_queue[i].memory[e].mark[0] && g_queue[i].valid[f]
+              && g_queue[i].memory[f].mark[1] && (e == f || !g_queue[i].older[f][e])) begin
+            marks_ordered[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  logic [1:0] token_ok;
+  logic [1:0][CountW-1:0] in_row;
+  logic [1:0][CountW-1:0] in_switch;
+  logic [1:0][CountW-1:0] at_out;
+  logic order_ok;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      in_row[b]    = '0;
+      in_switch[b] = '0;
+      at_out[b]    = '0;
+      token_ok[b]  = &marks_placed;
+      for (int i = 0; i < NUM_IN; i++) begin
+        in_row[b]    = in_row[b] + row_marks[i][b];
+        in_switch[b] = in_switch[b] + CountW'(switch_marks[i][b]);
+      end
+      for (int o = 0; o < NUM_OUT; o++) begin
+        if (u_dut.out_valid_q[o] && u_dut.out_flit_q[o].mark[b]) begin
+          at_out[b] = at_out[b] + 1'b1;
+          if (OutW'(o) != dest || u_dut.out_flit_q[o].source != source) token_ok[b] = 1'b0;
+        end
+      end
+      if (in_row[b] + in_switch[b] + at_out[b] != CountW'((b == 0) ? tracked : second)) token_ok[b] = 1'b0;
+    end
+    order_ok = (!second || tracked || tracked_done) && &marks_ordered;
+    if (second && tracked && (at_out[1] != '0 || (in_switch[1] != '0 && at_out[0] == '0))) order_ok = 1'b0;
+  end
+
+  // credits of each output, granted, in the pipeline, at the slice or back
+  for (genvar o = 0; o < NUM_OUT; o++) begin : g_out_count
+    if (OUT_CREDITS > 0) begin : g_credit
+      assign out_count_ok[o] = int'(held[o]) + int'(u_dut.g_credit.credit_count[o])
+          + int'(u_dut.read_fire[o]) + int'(u_dut.switch_fire[o]) + int'(u_dut.out_valid_q[o])
+          == OUT_CREDITS;
+    end else begin : g_free
+      assign out_count_ok[o] = 1'b1;
+    end
+  end
+
+  // ranked heads are single heads with their own destination, and the input order is strict
+  always_comb begin
+    alloc_ok = 1'b1;
+    for (int i = 0; i < NUM_IN; i++) begin
+      for (int k = 0; k < AllocRanks; k++) begin
+        logic [DEPTH-1:0] entry;
+        entry = u_dut.u_alloc.ranked_q[i][k].entry;
+        if ((entry & (entry - 1'b1)) != '0 || u_dut.u_alloc.ranked_q[i][k].valid != (entry != '0)) begin
+          alloc_ok = 1'b0;
+        end
+        for (int e = 0; e < DEPTH; e++) begin
+          if (entry[e] && (!u_dut.head_valid[i][e]
+              || u_dut.entry_dest[i][e] != u_dut.u_alloc.ranked_q[i][k].dest)) begin
+            alloc_ok = 1'b0;
+          end
+        end
+      end
+      for (int j = 0; j < NUM_IN; j++) begin
+        if (u_dut.u_alloc.older_q[i][j] && u_dut.u_alloc.older_q[j][i]) alloc_ok = 1'b0;
+      end
+    end
+  end
+
   // one-expression forms of the checks
   logic [NUM_IN-1:0] credit_ok;
   logic [NUM_IN-1:0] drain_ok;
@@ -236,11 +457,20 @@ module rvm_xbar_net_formal
 `ifdef FORMAL
   // CHECK picks one group per proof run, 0 keeps all of them
   if (CHECK == 0 || CHECK == 1) begin : g_order
+    assert property (@(posedge clk) !rst_n || &queue_ok);
+    assert property (@(posedge clk) !rst_n || &count_ok);
+    assert property (@(posedge clk) !rst_n || alloc_ok);
+    assert property (@(posedge clk) !rst_n || &token_ok);
+    assert property (@(posedge clk) !rst_n || order_ok);
     assert property (@(posedge clk) !rst_n || first_ok);
     assert property (@(posedge clk) !rst_n || second_ok);
   end
 
   if (CHECK == 0 || CHECK == 2) begin : g_credit
+    assert property (@(posedge clk) !rst_n || &queue_ok);
+    assert property (@(posedge clk) !rst_n || &count_ok);
+    assert property (@(posedge clk) !rst_n || &out_count_ok);
+    assert property (@(posedge clk) !rst_n || alloc_ok);
     assert property (@(posedge clk) !rst_n || &credit_ok);
     assert property (@(posedge clk) !rst_n || &drain_ok);
     assert property (@(posedge clk) !rst_n || &sink_ok);
@@ -255,6 +485,9 @@ module rvm_xbar_net_formal
   assert property (@(posedge clk) disable iff (!rst_n) mark_out[1] |-> second_ok);
   assert property (@(posedge clk) disable iff (!rst_n) |in_credit |-> &credit_ok);
   assert property (@(posedge clk) disable iff (!rst_n) &drain_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) &queue_ok && &count_ok && alloc_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) &out_count_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) &token_ok && order_ok);
   assert property (@(posedge clk) disable iff (!rst_n) |out_valid |-> &sink_ok);
   if (OUT_CREDITS == 0) begin : g_bound
     assert property (@(posedge clk) disable iff (!rst_n)
