@@ -3,18 +3,18 @@ FORMAL_JOBS ?= $(JOBS)
 
 # one proof a line: sby file under dv/formal and its task, longest first
 FORMAL_PROOFS ?= \
-	rvm_xbar_net:rsp_2x4_d2_order \
 	rvm_mem_port:write_burst \
-	rvm_mem_port:read_route \
 	rvm_mem_port:write_id \
-	rvm_mem_port:write_response \
-	rvm_xbar_net:req_2x2_d2_credit \
-	rvm_mem_port:read_id \
-	rvm_mem_port:read_budget \
-	rvm_xbar_net:req_2x2_d2_order \
 	rvm_xbar_net:rsp_2x4_d2_bound \
+	rvm_mem_port:read_route \
+	rvm_mem_port:read_budget \
+	rvm_mem_port:write_response \
 	rvm_mem_port:write_data \
 	rvm_xbar_net:rsp_2x4_d2_credit \
+	rvm_xbar_net:rsp_2x4_d2_order \
+	rvm_xbar_net:req_2x2_d2_order \
+	rvm_xbar_net:req_2x2_d2_credit \
+	rvm_mem_port:read_id \
 	rvm_fifo:depth4 \
 	rvm_maint:sequence \
 	rvm_fifo:depth3 \

@@ -1,27 +1,29 @@
 [tasks]
-read_id prove
-read_budget prove
-read_route prove
-write_burst prove
-write_data prove
+read_id prove pdr
+read_budget prove induction
+read_route prove induction
+write_burst prove induction
+write_data prove pdr
 write_id bmc
 write_response bmc
 
 [options]
 prove: mode prove
 bmc: mode bmc
+induction: depth 8
 write_id: depth 13
 write_response: depth 14
 timeout 540
 
 [engines]
-prove: abc pdr
+pdr: abc pdr
+induction: smtbmc yices
 bmc: abc bmc3
 
 [script]
 read_id: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G CHECK=1 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
-read_budget: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=2 -G RD_SECTORS=6 -G CHECK=7 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
-read_route: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=2 -G RD_SECTORS=6 -G CHECK=2 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
+read_budget: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G CHECK=7 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
+read_route: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G CHECK=2 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
 write_burst: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G CHECK=3 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
 write_data: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G CHECK=5 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal
 write_id: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G CHECK=4 rvm_pkg.sv rvm_fifo.sv rvm_mem_port.sv rvm_mem_port_formal.sv --top rvm_mem_port_formal

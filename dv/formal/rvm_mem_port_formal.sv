@@ -425,6 +425,315 @@ module rvm_mem_port_formal
     end
   end
 
+
+  // Read-path state of the port next to the memory model and the tag, stated as invariants so
+  // that induction closes in a few steps. They name the unit's own registers, so they must follow
+  // the RTL.
+  localparam int unsigned PortQueue = 2;
+
+  typedef struct packed {
+    logic                     slice;
+    logic [RVM_L2_MSHR_W-1:0] mshr;
+    logic [1:0]               first;
+    logic [1:0]               len;
+    logic [1:0]               beat;
+  } read_row_t;
+
+  read_row_t                   table_row   [RD_IDS];
+  logic [RD_IDS-1:0]           id_busy;
+  logic [RD_IDS-1:0]           in_ar;
+  logic [RD_IDS-1:0]           hold_here;
+  logic [RD_IDS-1:0]           hold_last;
+  logic                        hold_valid;
+  rvm_axi_r_t                  hold;
+  logic                        rsp_pending;
+  logic                        rsp_slice;
+  rvm_mem_rd_rsp_t             rsp_hold;
+  rvm_axi_ar_t                 ar_row      [PortQueue];
+  logic [PortQueue-1:0]        ar_live;
+  rvm_mem_rd_req_t             queue_row   [2][PortQueue];
+  logic [1:0][PortQueue-1:0]   queue_live;
+  logic [1:0][1:0]             queue_fill;
+  logic [1:0]                  queue_read;
+  logic [1:0]                  queue_write;
+  int unsigned                 owed;
+  logic                        read_ok;
+  logic                        tag_state_ok;
+
+  for (genvar i = 0; i < RD_IDS; i++) begin : g_table
+    assign table_row[i] = read_row_t'(u_dut.read_table[i]);
+  end
+
+  assign id_busy     = u_dut.rd_id_busy;
+  assign hold_valid  = u_dut.r_hold_valid;
+  assign hold        = u_dut.r_hold;
+  assign rsp_pending = u_dut.rd_rsp_any;
+  assign rsp_slice   = u_dut.rd_rsp_slice;
+  assign rsp_hold    = u_dut.rd_rsp_hold;
+
+  for (genvar q = 0; q < 2; q++) begin : g_queue_state
+    assign queue_fill[q]  = u_dut.g_slice_queue[q].u_rd_queue.fill;
+    assign queue_read[q]  = u_dut.g_slice_queue[q].u_rd_queue.read_ptr;
+    assign queue_write[q] = u_dut.g_slice_queue[q].u_rd_queue.write_ptr;
+  end
+
+  // live rows of the port's own queues, counted from the read pointer
+  for (genvar k = 0; k < PortQueue; k++) begin : g_rows
+    logic [$clog2(PortQueue)-1:0] ar_at;
+    logic [$clog2(PortQueue)-1:0] queue_at [2];
+
+    assign ar_at      = u_dut.u_ar_queue.read_ptr + 1'(k);
+    assign ar_row[k]  = u_dut.u_ar_queue.storage[ar_at];
+    assign ar_live[k] = int'(u_dut.u_ar_queue.fill) > k;
+
+    for (genvar q = 0; q < 2; q++) begin : g_slice
+      assign queue_at[q]      = u_dut.g_slice_queue[q].u_rd_queue.read_ptr + 1'(k);
+      assign queue_row[q][k]  = u_dut.g_slice_queue[q].u_rd_queue.storage[queue_at[q]];
+      assign queue_live[q][k] = int'(u_dut.g_slice_queue[q].u_rd_queue.fill) > k;
+    end
+  end
+
+  always_comb begin
+    read_ok = 1'b1;
+    owed    = 0;
+    in_ar   = '0;
+
+    // every id is in the AR queue, at the memory or in its last beat's hold, exactly one of them
+    for (int k = 0; k < PortQueue; k++) begin
+      if (ar_live[k]) begin
+        if (ar_row[k].id >= RVM_AXI_ID_W'(RD_IDS) || in_ar[ar_row[k].id[IdW-1:0]]) read_ok = 1'b0;
+        in_ar[ar_row[k].id[IdW-1:0]] = 1'b1;
+        if (ar_row[k].len[1:0] != table_row[ar_row[k].id[IdW-1:0]].len || ar_row[k].len[7:2] != '0
+            || ar_row[k].addr[RVM_LINE_OFFSET_W] != table_row[ar_row[k].id[IdW-1:0]].mshr[3]) begin
+          read_ok = 1'b0;
+        end
+      end
+    end
+    for (int i = 0; i < RD_IDS; i++) begin
+      hold_here[i] = hold_valid && hold.id == RVM_AXI_ID_W'(i);
+      hold_last[i] = hold_here[i] && hold.last;
+      if (id_busy[i] != (in_ar[i] || read_busy[i] || hold_last[i])) read_ok = 1'b0;
+      if (int'(in_ar[i]) + int'(read_busy[i]) + int'(hold_last[i]) > 1) read_ok = 1'b0;
+      if (in_ar[i] && table_row[i].beat != '0) read_ok = 1'b0;
+      if (hold_here[i] && !hold.last && !read_busy[i]) read_ok = 1'b0;
+      if (read_busy[i] && (read_len[i] != table_row[i].len
+          || read_len[i] - read_left[i] != table_row[i].beat + 2'(hold_here[i])
+          || table_row[i].beat > read_len[i])) begin
+        read_ok = 1'b0;
+      end
+      if (hold_last[i] && table_row[i].beat != table_row[i].len) read_ok = 1'b0;
+      if (id_busy[i]) owed += int'(table_row[i].len) + 1;
+      if (id_busy[i] && table_row[i].mshr[4] != table_row[i].slice) read_ok = 1'b0;
+      if (id_busy[i] && table_row[i].mshr[3] && table_row[i].slice != slice) read_ok = 1'b0;
+      if (id_busy[i] && 3'(table_row[i].first) + 3'(table_row[i].len) > 3'd3) read_ok = 1'b0;
+    end
+    if (hold_valid && (hold.id >= RVM_AXI_ID_W'(RD_IDS) || !id_busy[hold.id[IdW-1:0]])) read_ok = 1'b0;
+    if (owed != int'(u_dut.rd_outstanding) || owed > RD_SECTORS) read_ok = 1'b0;
+    if (rsp_pending && rsp_hold.mshr[4] != rsp_slice) read_ok = 1'b0;
+
+    // queue pointers of depth two follow the fill level
+    if (u_dut.u_ar_queue.fill > 2'd2
+        || u_dut.u_ar_queue.write_ptr != u_dut.u_ar_queue.read_ptr + u_dut.u_ar_queue.fill[0]) begin
+      read_ok = 1'b0;
+    end
+    for (int q = 0; q < 2; q++) begin
+      if (queue_fill[q] > 2'd2 || queue_write[q] != queue_read[q] + queue_fill[q][0]) read_ok = 1'b0;
+    end
+
+    // requests of each slice carry the slice, and only the watched slice's carry the tag
+    for (int q = 0; q < 2; q++) begin
+      for (int k = 0; k < PortQueue; k++) begin
+        if (queue_live[q][k] && (queue_row[q][k].mshr[4] != 1'(q)
+            || (queue_row[q][k].mshr[3] && 1'(q) != slice)
+            || queue_row[q][k].mshr[3] != queue_row[q][k].line[0]
+            || 3'(queue_row[q][k].first) + 3'(queue_row[q][k].beats) > 3'd3)) begin
+          read_ok = 1'b0;
+        end
+      end
+      if (rd_req_valid[q] && (rd_req[q].mshr[4] != 1'(q) || (rd_req[q].mshr[3] && 1'(q) != slice)
+          || rd_req[q].mshr[3] != rd_req[q].line[0]
+          || 3'(rd_req[q].first) + 3'(rd_req[q].beats) > 3'd3)) begin
+        read_ok = 1'b0;
+      end
+    end
+  end
+
+  // the tagged request is in one place while it is tracked, with its own fields
+  logic [2:0] tag_places;
+  logic       tag_in_table;
+  logic [IdW-1:0] tag_id;
+  logic       final_pending;
+
+  always_comb begin
+    tag_places   = '0;
+    tag_in_table = 1'b0;
+    tag_id       = '0;
+    tag_state_ok = 1'b1;
+    if (rd_req_valid[slice] && rd_req[slice].mshr[3]) begin
+      tag_places = tag_places + 1'b1;
+      if (rd_req[slice].first != tracked_first || rd_req[slice].beats != tracked_beats) tag_state_ok = 1'b0;
+    end
+    for (int k = 0; k < PortQueue; k++) begin
+      if (queue_live[slice][k] && queue_row[slice][k].mshr[3]) begin
+        tag_places = tag_places + 1'b1;
+        if (queue_row[slice][k].first != tracked_first || queue_row[slice][k].beats != tracked_beats) begin
+          tag_state_ok = 1'b0;
+        end
+      end
+    end
+    for (int i = 0; i < RD_IDS; i++) begin
+      if (id_busy[i] && table_row[i].mshr[3]) begin
+        tag_places   = tag_places + 1'b1;
+        tag_in_table = 1'b1;
+        tag_id       = IdW'(i);
+        if (table_row[i].first != tracked_first || table_row[i].len != tracked_beats
+            || 3'(seen) + 3'(rsp_pending && rsp_hold.mshr[3]) != 3'(table_row[i].beat)) begin
+          tag_state_ok = 1'b0;
+        end
+        if (read_busy[i] != (tracked_ar && tracked_id == IdW'(i) && !tracked_r_done)) tag_state_ok = 1'b0;
+        if (hold_last[i] != (tracked_r_done && since_r_done == '0)) tag_state_ok = 1'b0;
+        if (in_ar[i] && tracked_ar) tag_state_ok = 1'b0;
+      end
+    end
+    final_pending = rsp_pending && rsp_hold.mshr[3] && !tag_in_table;
+    if (tag_places > 3'd1) tag_state_ok = 1'b0;
+    if (tracked != (tag_places != '0 || final_pending)) tag_state_ok = 1'b0;
+    if (rsp_pending && rsp_hold.mshr[3] && (!tracked || rsp_slice != slice
+        || rsp_hold.sector != tracked_first + seen || seen > tracked_beats)) begin
+      tag_state_ok = 1'b0;
+    end
+    if (final_pending && (seen != tracked_beats || !tracked_r_done || since_r_done != 2'd1)) tag_state_ok = 1'b0;
+    if (tracked && tracked_r_done && !final_pending && !(tag_in_table && hold_last[tag_id])) tag_state_ok = 1'b0;
+    if (tracked_done && (tracked || tag_places != '0 || !tracked_r_done)) tag_state_ok = 1'b0;
+    if (!tracked && !tracked_done && (tracked_ar || tracked_r_done)) tag_state_ok = 1'b0;
+    if (tracked_r_done && !tracked_ar) tag_state_ok = 1'b0;
+    if (!tracked_r_done && since_r_done != '0) tag_state_ok = 1'b0;
+    if (tracked && tracked_ar && !tracked_r_done && !(tag_in_table && tag_id == tracked_id && read_busy[tag_id])) begin
+      tag_state_ok = 1'b0;
+    end
+    if (tracked && !tracked_ar && tag_in_table && !in_ar[tag_id]) tag_state_ok = 1'b0;
+    if (tracked && !tag_in_table && !final_pending && (seen != '0 || tracked_ar)) tag_state_ok = 1'b0;
+    for (int i = 0; i < RD_IDS; i++) begin
+      if (read_busy[i] && tracked_ar && !tracked_r_done && tracked_id == IdW'(i) && !(tracked && tag_in_table)) begin
+        tag_state_ok = 1'b0;
+      end
+    end
+  end
+
+
+  // Write bursts owed to the memory in grant order: those whose AW the memory has taken, then
+  // those still in the port's AW queue. The W queue holds the next beats of these bursts and the
+  // order queue the bursts whose beats have not all been queued.
+  localparam int unsigned OrderDepth = 4;
+  localparam int unsigned Owed = RefDepth + PortQueue;
+
+  typedef struct packed {
+    logic       slice;
+    logic [1:0] len;
+  } order_row_t;
+
+  rvm_axi_aw_t                 aw_row      [PortQueue];
+  logic [PortQueue-1:0]        aw_live;
+  rvm_axi_w_t                  w_row       [PortQueue];
+  logic [PortQueue-1:0]        w_live;
+  order_row_t                  order_row   [OrderDepth];
+  logic [OrderDepth-1:0]       order_live;
+  logic [Owed-1:0]             owed_slice;
+  logic [Owed-1:0][1:0]        owed_len;
+  int unsigned                 owed_bursts;
+  int unsigned                 queued;
+  int unsigned                 queued_beat;
+  logic                        write_ok;
+
+  for (genvar k = 0; k < PortQueue; k++) begin : g_write_rows
+    logic [$clog2(PortQueue)-1:0] aw_at;
+    logic [$clog2(PortQueue)-1:0] w_at;
+
+    assign aw_at      = u_dut.u_aw_queue.read_ptr + 1'(k);
+    assign aw_row[k]  = u_dut.u_aw_queue.storage[aw_at];
+    assign aw_live[k] = int'(u_dut.u_aw_queue.fill) > k;
+    assign w_at       = u_dut.u_w_queue.read_ptr + 1'(k);
+    assign w_row[k]   = u_dut.u_w_queue.storage[w_at];
+    assign w_live[k]  = int'(u_dut.u_w_queue.fill) > k;
+  end
+
+  for (genvar k = 0; k < OrderDepth; k++) begin : g_order_rows
+    logic [$clog2(OrderDepth)-1:0] order_at;
+
+    assign order_at      = u_dut.u_order_queue.read_ptr + 2'(k);
+    assign order_row[k]  = order_row_t'(u_dut.u_order_queue.storage[order_at]);
+    assign order_live[k] = int'(u_dut.u_order_queue.fill) > k;
+  end
+
+  always_comb begin
+    write_ok    = 1'b1;
+    owed_slice  = '0;
+    owed_len    = '0;
+    owed_bursts = 0;
+
+    // queue pointers follow their fill levels
+    if (u_dut.u_aw_queue.fill > 2'd2
+        || u_dut.u_aw_queue.write_ptr != u_dut.u_aw_queue.read_ptr + u_dut.u_aw_queue.fill[0]) begin
+      write_ok = 1'b0;
+    end
+    if (u_dut.u_w_queue.fill > 2'd2
+        || u_dut.u_w_queue.write_ptr != u_dut.u_w_queue.read_ptr + u_dut.u_w_queue.fill[0]) begin
+      write_ok = 1'b0;
+    end
+    if (u_dut.u_order_queue.fill > 3'd4
+        || u_dut.u_order_queue.write_ptr != u_dut.u_order_queue.read_ptr + u_dut.u_order_queue.fill[1:0]) begin
+      write_ok = 1'b0;
+    end
+    if (int'(ref_count) > RefDepth || ref_tail != ref_head + ref_count[$clog2(RefDepth)-1:0]) write_ok = 1'b0;
+    if (ref_count == '0 && w_beat != '0) write_ok = 1'b0;
+
+    // bursts owed, oldest first
+    for (int k = 0; k < RefDepth; k++) begin
+      if (k < int'(ref_count)) begin
+        owed_slice[owed_bursts] = ref_id[ref_head+($clog2(RefDepth))'(k)][EntryW];
+        owed_len[owed_bursts]   = ref_len[ref_head+($clog2(RefDepth))'(k)];
+        owed_bursts++;
+      end
+    end
+    for (int k = 0; k < PortQueue; k++) begin
+      if (aw_live[k]) begin
+        owed_slice[owed_bursts] = aw_row[k].id[RVM_L2_WB_W];
+        owed_len[owed_bursts]   = aw_row[k].len[1:0];
+        if (aw_row[k].len[7:2] != '0) write_ok = 1'b0;
+        owed_bursts++;
+      end
+    end
+    if (w_beat > owed_len[0]) write_ok = 1'b0;
+
+    // queued W beats continue from the memory's beat count
+    queued      = 0;
+    queued_beat = int'(w_beat);
+    for (int k = 0; k < PortQueue; k++) begin
+      if (w_live[k]) begin
+        if (queued >= owed_bursts || w_row[k].data[0] != owed_slice[queued]
+            || w_row[k].last != (queued_beat == int'(owed_len[queued]))) begin
+          write_ok = 1'b0;
+        end
+        if (queued_beat == int'(owed_len[queued])) begin
+          queued++;
+          queued_beat = 0;
+        end else begin
+          queued_beat++;
+        end
+      end
+    end
+
+    // the order queue holds the rest, and the port's beat count is the next beat to queue
+    if (int'(u_dut.u_order_queue.fill) + queued != owed_bursts) write_ok = 1'b0;
+    if (int'(u_dut.w_count) != queued_beat) write_ok = 1'b0;
+    for (int k = 0; k < OrderDepth; k++) begin
+      if (order_live[k] && (queued + k >= Owed || order_row[k].slice != owed_slice[queued+k]
+          || order_row[k].len != owed_len[queued+k] || (k == 0 && queued_beat > int'(order_row[k].len)))) begin
+        write_ok = 1'b0;
+      end
+    end
+  end
+
 `ifdef FORMAL
   // CHECK picks one group per proof run, 0 keeps all of them
   if (CHECK == 0 || CHECK == 1) begin : g_read_id
@@ -434,11 +743,14 @@ module rvm_mem_port_formal
 
   // sectors of reads between AR and RLAST within the budget
   if (CHECK == 0 || CHECK == 7) begin : g_read_budget
+    assert property (@(posedge clk) !rst_n || read_ok);
     assert property (@(posedge clk) !rst_n || sectors <= SectorW'(RD_SECTORS));
   end
 
   // responses reach the slice that asked, every beat once and in order
   if (CHECK == 0 || CHECK == 2) begin : g_read_route
+    assert property (@(posedge clk) !rst_n || read_ok);
+    assert property (@(posedge clk) !rst_n || tag_state_ok);
     assert property (@(posedge clk) !rst_n || &route_ok);
     assert property (@(posedge clk) !rst_n || tag_ok);
     assert property (@(posedge clk) !rst_n || !tracked || since_r_done < 2'd2);
@@ -446,6 +758,7 @@ module rvm_mem_port_formal
 
   // w beats of one burst together, in aw order
   if (CHECK == 0 || CHECK == 3) begin : g_write_burst
+    assert property (@(posedge clk) !rst_n || write_ok);
     assert property (@(posedge clk) !rst_n || w_ok);
   end
 
@@ -463,6 +776,9 @@ module rvm_mem_port_formal
 `else
   assert property (@(posedge clk) disable iff (!rst_n) ar_take |-> ar_id_ok && axi_ar.len < 8'd4);
   assert property (@(posedge clk) disable iff (!rst_n) sectors <= SectorW'(RD_SECTORS));
+  assert property (@(posedge clk) disable iff (!rst_n) read_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) tag_state_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) write_ok);
   assert property (@(posedge clk) disable iff (!rst_n) |rd_rsp_valid |-> &route_ok);
   assert property (@(posedge clk) disable iff (!rst_n) tagged_rsp |-> tag_ok);
   assert property (@(posedge clk) disable iff (!rst_n)
