@@ -13,6 +13,9 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
+# every parallel build or pool takes its width from here
+JOBS ?= $(shell nproc)
+
 # waiver: assertions sample rst_n in `disable iff` while the flops use it as an asynchronous reset
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
 
@@ -20,14 +23,16 @@ VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
 
 all: check
 
-# Lint, elaboration and the proofs are mostly single-threaded, so they run beside the tests.
-# Coverage and the mutants each build many models and run after them. -k lets every target
-# report before the first failure ends the check.
+# The steps run one after the other and each fills the machine by itself, so the check never
+# runs more than JOBS processes at once. Lint and elaboration are single-threaded and share one
+# step. Every step reports before the check fails.
+CHECK_STEPS := "-j $(JOBS) -O lint elab" formal formal-sva test coverage mutants
+
 check:
 	@status=0; \
-	$(MAKE) --no-print-directory -k -O -j 4 lint elab formal test || status=1; \
-	$(MAKE) --no-print-directory coverage || status=1; \
-	$(MAKE) --no-print-directory mutants || status=1; \
+	for step in $(CHECK_STEPS); do \
+	  $(MAKE) --no-print-directory -k $$step || status=1; \
+	done; \
 	exit $$status
 
 # the four lint runs are independent, so under make -j the full-size Verilator run sets the time
@@ -72,9 +77,11 @@ include syn/synth.mk
 include syn/pnr.mk
 include syn/gates.mk
 
-# each mutant build runs its own parallel compile, so half as many mutants as cores
+# one mutant per job, each built and run single-threaded
+MUTANT_JOBS ?= $(JOBS)
+
 mutants:
-	MUTANT_JOBS=$${MUTANT_JOBS:-$$(( ($$(nproc) + 1) / 2 ))} python3 dv/mutants/run.py
+	MUTANT_JOBS=$(MUTANT_JOBS) python3 dv/mutants/run.py
 
 clean:
 	rm -rf $(BUILD)

@@ -11,7 +11,7 @@ TOP_TEST_TIMEOUT ?= 900
 # the 16-SM random tests run about ten times the work of the two-SM ones
 TOP_FULL_TEST_TIMEOUT ?= 3600
 TOP_BUILD ?= build
-TOP_JOBS ?= $(shell nproc)
+TOP_JOBS ?= $(JOBS)
 TOP_VERILATOR ?= verilator
 TOP_DEFINES ?=
 
@@ -82,24 +82,50 @@ run-top:
 # the memory, and every line runs, full-size lines first because they take longest. A line of a
 # configuration left out of TOP_CONFIGS is reported as not run and does not count as passed.
 # A known-failure line names the test and, for one configuration only, small or full next.
+#
+# The two-SM lines run on the coverage model and each leaves its coverage data, so that the
+# coverage target merges these runs and no two-SM test is built or run twice.
 TOP_CONFIGS ?= small full
+TOP_SMALL_LOGS = $(COV_BUILD)/logs
+TOP_FULL_LOGS = $(TOP_BUILD)/tb_full/logs
 
 test-top:
-	@for cfg in $(TOP_CONFIGS); do $(MAKE) --no-print-directory build-$$cfg || exit 1; done
-	@mkdir -p $(TOP_BUILD)/tb_small/logs $(TOP_BUILD)/tb_full/logs
-	@grep -v '^\s*#' $(TOP_TEST_LIST) | grep -v '^\s*$$' | sort -s -k2,2 | \
+	@for cfg in $(TOP_CONFIGS); do \
+	  case $$cfg in small) target=build-coverage;; *) target=build-$$cfg;; esac; \
+	  $(MAKE) --no-print-directory $$target || exit 1; \
+	done
+	@mkdir -p $(TOP_FULL_LOGS)
+	@case " $(TOP_CONFIGS) " in *" small "*) \
+	  rm -rf $(TOP_SMALL_LOGS) $(COV_BUILD)/data $(COV_BUILD)/small.stamp; \
+	  mkdir -p $(TOP_SMALL_LOGS) $(COV_BUILD)/data;; esac
+	@touch $(COV_BUILD)/durations.txt
+	@# full lines first, then the two-SM lines longest first by the times of the last run
+	@grep -v '^\s*#' $(TOP_TEST_LIST) | grep -v '^\s*$$' | \
+	  awk 'FILENAME == ARGV[1] { time[$$2] = $$1; next } \
+	    { print ($$2 == "full" ? 1000000 : (($$1 in time) ? time[$$1] : 100000)), $$0 }' \
+	    $(COV_BUILD)/durations.txt - | sort -s -k1,1nr | cut -d' ' -f2- | \
 	  xargs -P $(TOP_JOBS) -L 1 sh -c 'name=$$0; cfg=$$1; seed=$$2; shift 2; \
-	    log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; rm -f $$log.rc; \
-	    case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) echo "not run: the $$cfg model is not selected" > $$log; exit 0;; esac; \
-	    limit=$(TOP_TEST_TIMEOUT); [ $$cfg = full ] && limit=$(TOP_FULL_TEST_TIMEOUT); \
-	    timeout $$limit $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
+	    case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) exit 0;; esac; \
+	    if [ $$cfg = small ]; then \
+	      log=$(TOP_SMALL_LOGS)/$$name.log; bin=$(COV_BIN); limit=$(TOP_TEST_TIMEOUT); \
+	      set -- "$$@" +verilator+coverage+file+$(COV_BUILD)/data/$$name.dat; \
+	    else \
+	      log=$(TOP_FULL_LOGS)/$$name.log; bin=$(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top; limit=$(TOP_FULL_TEST_TIMEOUT); \
+	    fi; \
+	    rm -f $$log.rc; start=$$(date +%s); \
+	    timeout $$limit $$bin +test=$$name +seed=$$seed \
 	      +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; \
-	    echo $$? > $$log.rc'
+	    echo $$? > $$log.rc; echo $$(( $$(date +%s) - start )) > $$log.time'
+	@case " $(TOP_CONFIGS) " in *" small "*) \
+	  grep -v '^\s*#' $(TOP_TEST_LIST) | awk '$$2 == "small" { print $$1 }' | \
+	    while read name; do echo "$$(cat $(TOP_SMALL_LOGS)/$$name.log.time 2>/dev/null || echo 100000) $$name"; done \
+	    > $(COV_BUILD)/durations.txt; \
+	  touch $(COV_BUILD)/small.stamp;; esac
 	@pass=0; fail=0; skip=0; status=0; \
 	while read name cfg seed rest; do \
 	  case "$$name" in ''|'#'*) continue;; esac; \
 	  case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) skip=$$((skip+1)); echo "NOT RUN $$name ($$cfg)"; continue;; esac; \
-	  log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; \
+	  if [ $$cfg = small ]; then log=$(TOP_SMALL_LOGS)/$$name.log; else log=$(TOP_FULL_LOGS)/$$name.log; fi; \
 	  rc=$$(cat $$log.rc 2>/dev/null || echo missing); \
 	  grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log 2>/dev/null | sed "s/^/  $$name ($$cfg): /"; \
 	  if [ "$$rc" = 0 ] && grep -q "^test-top: $$name PASS" $$log; then \

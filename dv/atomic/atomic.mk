@@ -3,21 +3,23 @@ ATOMIC_TOP   := rvm_l2_atomic_tb
 ATOMIC_SRCS  := rtl/rvm_pkg.sv rtl/rvm_l2_atomic_fp_pkg.sv rtl/rvm_l2_atomic_fadd.sv \
                 rtl/rvm_l2_atomic.sv dv/atomic/rvm_l2_atomic_tb.sv
 ATOMIC_VECTORS := dv/tests/cases/fp32_add_vectors.txt
-ATOMIC_JOBS    := $(shell nproc)
+ATOMIC_BIN     := $(ATOMIC_BUILD)/obj/$(ATOMIC_TOP)
 
 # the testbench runs for about a second, so its c++ is built with light optimization to keep the build short
 
 .PHONY: build-atomic test-atomic check-fp32-vectors
 
-build-atomic:
+build-atomic: $(ATOMIC_BIN)
+
+$(ATOMIC_BIN): $(ATOMIC_SRCS) dv/atomic/atomic.mk
 	@mkdir -p $(ATOMIC_BUILD)
 	verilator --binary --timing --assert \
-	  --x-initial unique --x-assign unique --build-jobs $(ATOMIC_JOBS) \
+	  --x-initial unique --x-assign unique --build-jobs $(JOBS) \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(ATOMIC_BUILD)/obj --top-module $(ATOMIC_TOP) -o $(ATOMIC_TOP) $(ATOMIC_SRCS) \
 	  > $(ATOMIC_BUILD)/build.log 2>&1 || { tail -40 $(ATOMIC_BUILD)/build.log; exit 1; }
 
-test-atomic: build-atomic
+test-atomic: $(ATOMIC_BIN)
 	$(ATOMIC_BUILD)/obj/$(ATOMIC_TOP) +verilator+rand+reset+2 +verilator+seed+7 \
 	  +vectors=$(ATOMIC_VECTORS) +seed=7 | tee $(ATOMIC_BUILD)/sim.log
 	@grep -q '^atomic: [1-9][0-9]* passed, 0 failed$$' $(ATOMIC_BUILD)/sim.log

@@ -19,14 +19,14 @@ COALESCER_SRC   := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_sram_pkg.sv rtl/rvm_sr
 # the testbench reads the structs as plain packed data, so width warnings of the testbench
 # are not lint findings of the rtl
 COALESCER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
-                    --x-initial unique --x-assign unique -O2 \
+                    --x-initial unique --x-assign unique -O2 -j $(JOBS) \
                     --top-module tb_coalescer -Mdir $(COALESCER_OUT)/obj
 
 .PHONY: test-coalescer build-coalescer
 
 build-coalescer: $(COALESCER_OUT)/obj/Vtb_coalescer
 
-$(COALESCER_OUT)/obj/Vtb_coalescer: $(COALESCER_SRC)
+$(COALESCER_OUT)/obj/Vtb_coalescer: $(COALESCER_SRC) dv/coalescer/coalescer.mk
 	@mkdir -p $(COALESCER_OUT)
 	verilator $(COALESCER_VFLAGS) $(COALESCER_SRC) > $(COALESCER_OUT)/build.log 2>&1 || \
 	  { tail -30 $(COALESCER_OUT)/build.log; exit 1; }

@@ -7,9 +7,6 @@ COV_VLT := $(COV_DIR)/rvm_coverage.vlt
 COV_EXCLUSIONS := $(COV_DIR)/exclusions.txt
 COV_BIN := $(COV_BUILD)/tb_small/Vrvm_tb_top
 COV_TARGET := 90
-COV_TEST_TIMEOUT ?= 600
-
-COV_JOBS ?= $(shell nproc)
 
 # -O1 because the instrumented build, not the simulations, dominates the run time
 COV_CFLAGS ?= -O1
@@ -32,26 +29,14 @@ $(COV_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS) $(COV_BIND) $(COV_VLT)
 
 build-coverage: $(COV_BIN)
 
-coverage: $(COV_BIN)
-	@rm -rf $(COV_BUILD)/logs $(COV_BUILD)/data $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat
-	@mkdir -p $(COV_BUILD)/logs $(COV_BUILD)/data
-	@date -u '+coverage: run started %Y-%m-%d %H:%M UTC'
-	@date +%s > $(COV_BUILD)/logs/start
+# The two-SM tests run in test-top, which leaves the stamp. Coverage runs them only when the
+# stamp is older than the model or the list, as when it is called alone.
+$(COV_BUILD)/small.stamp: $(COV_BIN) $(TOP_TEST_LIST)
+	-@$(MAKE) --no-print-directory test-top TOP_CONFIGS=small > $(COV_BUILD)/test-top.log 2>&1
 
-	@# small-configuration lines of the list, read once: name, configuration, seed, extra plusargs
-	@grep -v '^\s*#' $(TOP_TEST_LIST) | awk '$$2 == "small"' > $(COV_BUILD)/logs/tests.txt
-
-	@# longest first, by the times of the last run, so that no long test starts last
-	@touch $(COV_BUILD)/durations.txt
-	@awk 'FILENAME == ARGV[1] { time[$$2] = $$1; next } { print (($$1 in time) ? time[$$1] : 100000), $$0 }' \
-	  $(COV_BUILD)/durations.txt $(COV_BUILD)/logs/tests.txt | sort -s -k1,1nr | cut -d' ' -f2- | \
-	  xargs -P $(COV_JOBS) -L 1 sh -c 'log=$(COV_BUILD)/logs/$$0.log; start=$$(date +%s); \
-	    timeout $(COV_TEST_TIMEOUT) $(COV_BIN) +test=$$0 +seed=$$2 +verilator+seed+$$2 +verilator+rand+reset+2 \
-	      +verilator+coverage+file+$(COV_BUILD)/data/$$0.dat $$3 $$4 $$5 > $$log 2>&1; echo $$? > $$log.rc; \
-	    echo $$(( $$(date +%s) - start )) > $$log.time'
-	@while read name rest; do \
-	  echo "$$(cat $(COV_BUILD)/logs/$$name.log.time 2>/dev/null || echo 100000) $$name"; \
-	done < $(COV_BUILD)/logs/tests.txt > $(COV_BUILD)/durations.txt
+coverage: $(COV_BUILD)/small.stamp
+	@rm -rf $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat
+	@grep -v '^\s*#' $(TOP_TEST_LIST) | awk '$$2 == "small"' > $(COV_BUILD)/tests.txt
 
 	@# data of a failed test is left out of the merge
 	@status=0; count=0; \
@@ -70,7 +55,7 @@ coverage: $(COV_BIN)
 	      echo "FAIL $$name (seed $$seed, exit $$rc), data not merged, log $$log"; status=1; \
 	    fi; \
 	  fi; \
-	done < $(COV_BUILD)/logs/tests.txt; \
+	done < $(COV_BUILD)/tests.txt; \
 	merged=$$(ls $(COV_BUILD)/data/*.dat 2>/dev/null | wc -l); \
 	echo "coverage: data of $$merged of $$count small-configuration tests merged"; \
 	if [ "$$merged" = 0 ]; then echo "coverage: no coverage data"; exit 1; fi; \
@@ -81,6 +66,5 @@ coverage: $(COV_BIN)
 	  | tee $(COV_BUILD)/report.txt; \
 	summary=$${PIPESTATUS[0]}; \
 	date -u '+coverage: measured %Y-%m-%d %H:%M UTC' | tee -a $(COV_BUILD)/report.txt; \
-	echo "coverage: tests and merge took $$(( $$(date +%s) - $$(cat $(COV_BUILD)/logs/start) )) s"; \
 	if [ "$$status" != 0 ]; then echo "coverage: a test failed"; fi; \
 	[ "$$summary" = 0 ] && [ "$$status" = 0 ]

@@ -8,17 +8,19 @@ ERRQ_SRCS := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_l2_errq.sv dv/csr/rvm_l2_err
 # four sources as in the slice before the per-sector data sources, and seven, which is not a power of two
 ERRQ_SIZES := 4 7
 
-build-errq:
-	@for sources in $(ERRQ_SIZES); do \
-	  mkdir -p $(CSR_BUILD)/errq$$sources; \
-	  verilator --binary --timing --assert -Wno-fatal \
-	    --x-initial unique --x-assign unique --build-jobs 2 -GSources=$$sources \
-	    -Mdir $(CSR_BUILD)/errq$$sources --top-module rvm_l2_errq_tb -o rvm_l2_errq_tb $(ERRQ_SRCS) \
-	    > $(CSR_BUILD)/errq$$sources/build.log 2>&1 || { tail -40 $(CSR_BUILD)/errq$$sources/build.log; exit 1; }; \
-	done
+ERRQ_BINS := $(foreach sources,$(ERRQ_SIZES),$(CSR_BUILD)/errq$(sources)/rvm_l2_errq_tb)
+
+build-errq: $(ERRQ_BINS)
+
+$(CSR_BUILD)/errq%/rvm_l2_errq_tb: $(ERRQ_SRCS) dv/csr/csr.mk
+	@mkdir -p $(CSR_BUILD)/errq$*
+	verilator --binary --timing --assert -Wno-fatal \
+	  --x-initial unique --x-assign unique --build-jobs $(JOBS) -GSources=$* \
+	  -Mdir $(CSR_BUILD)/errq$* --top-module rvm_l2_errq_tb -o rvm_l2_errq_tb $(ERRQ_SRCS) \
+	  > $(CSR_BUILD)/errq$*/build.log 2>&1 || { tail -40 $(CSR_BUILD)/errq$*/build.log; exit 1; }
 
 # error-record backpressure: every record is delivered in source order or counted as dropped
-test-errq: build-errq
+test-errq: $(ERRQ_BINS)
 	@passed=0; failed=0; \
 	for sources in $(ERRQ_SIZES); do \
 	  for seed in $(CSR_SEEDS); do \
@@ -37,15 +39,19 @@ CSR_SRCS := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_csr_counters.sv rtl/rvm_csr.s
 
 .PHONY: build-csr test-csr
 
-build-csr:
+CSR_BIN := $(CSR_BUILD)/csr/rvm_csr_tb
+
+build-csr: $(CSR_BIN)
+
+$(CSR_BIN): $(CSR_SRCS) dv/csr/csr.mk
 	@mkdir -p $(CSR_BUILD)/csr
 	verilator --binary --timing --assert -Wno-fatal \
-	  --x-initial unique --x-assign unique --build-jobs 2 \
+	  --x-initial unique --x-assign unique --build-jobs $(JOBS) \
 	  -Mdir $(CSR_BUILD)/csr --top-module rvm_csr_tb -o rvm_csr_tb $(CSR_SRCS) \
 	  > $(CSR_BUILD)/csr/build.log 2>&1 || { tail -40 $(CSR_BUILD)/csr/build.log; exit 1; }
 
 # registers, maintenance sequence against l1 and slice models, event counters and source drops
-test-csr: build-csr
+test-csr: $(CSR_BIN)
 	@passed=0; failed=0; \
 	for seed in $(CSR_SEEDS); do \
 	  timeout 300 $(CSR_BUILD)/csr/rvm_csr_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \

@@ -6,7 +6,7 @@ L1_TB_SRC := rtl/rvm_pkg.sv rtl/rvm_l1_pipe_pkg.sv rtl/rvm_sram_pkg.sv rtl/rvm_s
 
 # the bench drives the pipeline's structs as plain data, so lint and style warnings of the
 # bench are not findings of the rtl, which the lint target checks
-L1_TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j 4 \
+L1_TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j $(JOBS) \
                 -I$(L1_TB_DIR) \
                 --top-module tb_l1_core -Mdir $(L1_TB_OUT)/obj
 
@@ -14,7 +14,7 @@ L1_TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -
 
 build-l1: $(L1_TB_OUT)/obj/Vtb_l1_core
 
-$(L1_TB_OUT)/obj/Vtb_l1_core: $(L1_TB_SRC) $(L1_TB_DIR)/tb_l1_wiring.svh
+$(L1_TB_OUT)/obj/Vtb_l1_core: $(L1_TB_SRC) $(L1_TB_DIR)/tb_l1_wiring.svh dv/l1/l1.mk
 	@mkdir -p $(L1_TB_OUT)
 	verilator $(L1_TB_VFLAGS) $(L1_TB_SRC) > $(L1_TB_OUT)/build.log 2>&1 || \
 	  { tail -30 $(L1_TB_OUT)/build.log; exit 1; }

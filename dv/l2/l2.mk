@@ -6,22 +6,24 @@ L2_SRCS  := rtl/rvm_pkg.sv rtl/rvm_l2_pkg.sv rtl/rvm_l2_decide.sv rtl/rvm_fifo.s
             rtl/rvm_l2_rsp.sv rtl/rvm_l2_errq.sv rtl/rvm_l2_atomic_fp_pkg.sv rtl/rvm_l2_atomic_fadd.sv rtl/rvm_l2_atomic.sv rtl/rvm_l2_issue.sv rtl/rvm_l2_lock.sv rtl/rvm_l2_amo_path.sv rtl/rvm_l2_sweep.sv rtl/rvm_l2_scrub.sv rtl/rvm_l2_slice.sv \
             dv/l2/rvm_l2_tb_pkg.sv dv/l2/rvm_l2_tb.sv
 L2_SEEDS := 1 2 3
-L2_JOBS  := $(shell nproc)
+L2_BIN   := $(L2_BUILD)/obj/$(L2_TOP)
 
 # the slice is large and the runs are short, so its c++ is built with light optimization.
 # Warnings do not stop this build (-Wno-fatal) because the lint target checks the rtl.
 
 .PHONY: build-l2 test-l2
 
-build-l2:
+build-l2: $(L2_BIN)
+
+$(L2_BIN): $(L2_SRCS) dv/l2/l2.mk
 	@mkdir -p $(L2_BUILD)
 	verilator --binary --timing --assert -Wno-fatal \
-	  --x-initial unique --x-assign unique --build-jobs $(L2_JOBS) \
+	  --x-initial unique --x-assign unique --build-jobs $(JOBS) \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(L2_BUILD)/obj --top-module $(L2_TOP) -o $(L2_TOP) $(L2_SRCS) \
 	  > $(L2_BUILD)/build.log 2>&1 || { tail -40 $(L2_BUILD)/build.log; exit 1; }
 
-test-l2: build-l2
+test-l2: $(L2_BIN)
 	@passed=0; failed=0; \
 	for seed in $(L2_SEEDS); do \
 	  $(L2_BUILD)/obj/$(L2_TOP) +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \

@@ -63,7 +63,8 @@ def run_one(row):
     if mutated is None:
         return ident, "line-gone"
     source.write_text(mutated)
-    make = ["make", "-C", str(copy), "--no-print-directory"]
+    # one compile job per mutant, the pool runs MUTANT_JOBS of them side by side
+    make = ["make", "-C", str(copy), "--no-print-directory", "JOBS=1"]
     built = subprocess.run(make + [build_target(test)], capture_output=True, text=True)
     if built.returncode != 0:
         return ident, "no-build"

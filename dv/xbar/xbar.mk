@@ -10,7 +10,7 @@ XBAR_TB := dv/xbar/rvm_xbar_tb_pkg.sv dv/xbar/rvm_xbar_bench.sv dv/xbar/rvm_xbar
 XBAR_VFLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM \
 	-Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	--x-assign unique --x-initial unique --top-module rvm_xbar_tb \
-	--unroll-count 4 -CFLAGS -O1 -j $(shell nproc)
+	--unroll-count 4 -CFLAGS -O1 -j $(JOBS)
 
 .PHONY: test-xbar build-xbar
 
