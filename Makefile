@@ -31,7 +31,9 @@ CHECK_STEPS := "-j $(JOBS) -O lint elab" formal formal-sva test coverage mutants
 check:
 	@status=0; \
 	for step in $(CHECK_STEPS); do \
+	  start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -k $$step || status=1; \
+	  echo "check: $${step##* } took $$(( $$(date +%s) - start )) s, cpu so far: $$(times | tail -n 1)"; \
 	done; \
 	exit $$status
 

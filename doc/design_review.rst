@@ -358,8 +358,8 @@ built, and by the new top-level tests at 16 SMs.
        beyond ``rd_sectors``.
      - protocol violation
      - The sectors of a read are held until its last beat.
-     - proof ``rvm_mem_port:read_budget`` (two read IDs), ``make
-       formal-sva`` (four read IDs, outside CI)
+     - proof ``rvm_mem_port:read_budget`` (four read IDs), ``make
+       formal-sva``
    * - R4-7
      - A system-shared atomic whose write fails three times is answered with
        ``RVM_ERR_WRITE`` on its lanes, and the warp's next release reports no

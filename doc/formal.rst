@@ -45,137 +45,202 @@ proved for the tagged item holds for every item.
 The watched requester, source, destination and slice are free as well. They
 are taken while reset is low and held afterwards.
 
+Induction invariants
+~~~~~~~~~~~~~~~~~~~~
+
+The crossbar and memory-port read proofs run k-induction (``smtbmc yices``).
+Their wrappers state, as further assertions, how the unit's own registers
+relate to the reference counters, so that an induction step cannot start from
+an unreachable state. Each invariant is proved together with the property it
+supports, and it reads the unit's registers by hierarchical name, so a change
+of the RTL that renames or restructures them must be followed in the wrapper.
+
+* Crossbar queues (``queue_ok``): a head is a valid entry, the entry being
+  read is valid and no longer a head, a queue is busy exactly while it holds a
+  member, its tail is a member without successor, every member that is not a
+  head is linked from another member, a successor is younger and in the same
+  queue, the head is the oldest member of its queue, the age order of valid
+  entries is strict, and every valid row holds its own source.
+* Crossbar flits and credits (``count_ok``, ``out_count_ok``): the credits of
+  a source, its valid entries and its credit in flight add up to
+  ``xbar_buf_depth``, its undelivered flits are its valid entries plus its
+  flits in the switch stage and at the outputs, each output's credits add up
+  to ``OUT_CREDITS`` over the counter, the three pipeline stages and the
+  slice, and the read and switch stages agree with the buffer's read state.
+* Crossbar allocator (``alloc_ok``): every ranked candidate is a single
+  current head with that head's destination, and the input age order is
+  strict.
+* Crossbar tokens (``token_ok``, ``order_ok``): a tracked token is in exactly
+  one place (a buffer row of the watched source, the switch stage or its
+  output), only the watched pair carries marks, and the first token is ahead
+  of the second.
+* Memory-port reads (``read_ok``): every busy read ID is in exactly one of the
+  AR queue, the memory or the hold register of its last beat, the ID table
+  agrees with the memory's burst length and beat count, the admitted sectors
+  equal the sum over busy IDs and stay within ``rd_sectors``, the queue
+  pointers follow their fill levels, and each request carries its slice.
+* Memory-port tag (``tag_state_ok``): the tagged read is in exactly one place
+  while tracked, with the tracked first sector and length, and its delivered
+  responses, its pending response and the ID table's beat count agree.
+
+These invariants are independent of the allocator's grant logic apart from
+``alloc_ok``, which names the ranked registers of the current two-stage
+allocator and is the part to restate when the allocator changes.
+
 Proofs
 ------
 
-Run times were measured by ``make formal`` with all proofs in parallel on this
-machine (8 cores). ``abc pdr`` proofs are unbounded. ``abc bmc3`` runs are
-bounded and checked every cycle from reset up to the stated depth.
+``abc pdr`` and k-induction proofs are unbounded. ``abc bmc3`` runs are
+bounded and checked every cycle from reset up to the stated depth. Every proof
+has a limit of 540 seconds, and a proof that reaches it counts as failed.
+
+The times below were measured by one ``make formal`` with ``FORMAL_JOBS=2``
+while the machine (8 cores) carried other builds at a load average of 40 to
+48. The wall time is what the limit applies to, and the cpu time is the
+process time that SymbiYosys reports for the proof and its solvers.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 44 12 10 6
+   :widths: 13 15 13 37 12 5 5
 
    * - unit
+     - task
      - size
      - property
      - engine, depth
-     - result
-     - time
+     - wall
+     - cpu
    * - ``rvm_fifo``
+     - ``depth4``
      - depth 4, 2 bits
      - ``count`` equals pushes minus pops and stays within ``DEPTH``;
-       ``pop_valid`` and ``push_ready`` follow it; every entry leaves in
-       push order with its data, exactly once
+       ``pop_valid`` and ``push_ready`` follow it; every entry leaves in push
+       order with its data, exactly once
      - pdr, unbounded
-     - passed
-     - 9 s
+     - 20 s
+     - 1 s
    * - ``rvm_fifo``
+     - ``depth3``
      - depth 3, 2 bits
      - as above, with pointer wrap at a depth that is not a power of two
      - pdr, unbounded
-     - passed
-     - 4 s
+     - 17 s
+     - 1 s
    * - ``rvm_age_arb``
+     - ``n4``
      - 4 requesters
      - at most one grant, only to a requester, some grant whenever there is a
        request; no requester older than the winner; a requester that no rival
        is older than is passed over by fewer than ``N`` advancing grants
      - pdr, unbounded
-     - passed
-     - 4 s
+     - 12 s
+     - 0 s
    * - ``rvm_age_arb``
+     - ``n3``
      - 3 requesters
      - as above
      - pdr, unbounded
-     - passed
-     - 4 s
+     - 10 s
+     - 0 s
    * - ``rvm_xbar_net``
+     - ``rsp_2x4_d2_order``
      - 2x4, buffer depth 2, outputs always sink
      - per source and destination order; no flit lost, duplicated or sent to
        another output
-     - pdr, unbounded
-     - passed
-     - 215 s
+     - k-induction, depth 6, unbounded
+     - 45 s
+     - 6 s
    * - ``rvm_xbar_net``
+     - ``rsp_2x4_d2_credit``
      - 2x4, buffer depth 2
-     - input credits: never more than ``xbar_buf_depth`` at a source, no
-       credit before its flit has left the buffer, every credit back once the
-       source's flits have all left
-     - pdr, unbounded
-     - passed
-     - 40 s
+     - input credits: never more than ``xbar_buf_depth`` at a source, no credit
+       before its flit has left the buffer, every credit back once the source's
+       flits have all left
+     - k-induction, depth 6, unbounded
+     - 37 s
+     - 5 s
    * - ``rvm_xbar_net``
+     - ``rsp_2x4_d2_bound``
      - 2x4, buffer depth 2, starve limit 4
-     - a flit at the head of its queue leaves within 7 cycles
-       (starvation bound, see below)
+     - a flit at the head of its queue leaves within 7 cycles (starvation
+       bound, see below)
      - bmc3, depth 22
-     - passed
-     - 22 s
+     - 184 s
+     - 16 s
    * - ``rvm_xbar_net``
+     - ``req_2x2_d2_order``
      - 2x2, buffer depth 2, 2 output credits
      - per source and destination order, as for the 2x4 network
-     - bmc3, depth 12
-     - passed
-     - 38 s
+     - k-induction, depth 6, unbounded
+     - 36 s
+     - 4 s
    * - ``rvm_xbar_net``
+     - ``req_2x2_d2_credit``
      - 2x2, buffer depth 2, 2 output credits
-     - input credits as above; a flit leaves an output only while the slice
-       has room for it
-     - pdr, unbounded
-     - passed
-     - 117 s
+     - input credits as above; a flit leaves an output only while the slice has
+       room for it
+     - k-induction, depth 6, unbounded
+     - 29 s
+     - 4 s
    * - ``rvm_mem_port``
+     - ``read_id``
      - 4 read IDs, 6 sectors
-     - every ARID is below ``rd_ids`` and not outstanding at the memory;
-       ARLEN is at most 3
+     - every ARID is below ``rd_ids`` and not outstanding at the memory; ARLEN
+       is at most 3
      - pdr, unbounded
-     - passed
-     - 7 s
+     - 38 s
+     - 3 s
    * - ``rvm_mem_port``
-     - 2 read IDs, 6 sectors
-     - the sectors of reads between their AR and their RLAST beat never
-       exceed ``rd_sectors``
-     - pdr, unbounded
-     - passed
-     - 78 s
+     - ``read_budget``
+     - 4 read IDs, 6 sectors
+     - the sectors of reads between their AR and their RLAST beat never exceed
+       ``rd_sectors``
+     - k-induction, depth 8, unbounded
+     - 52 s
+     - 8 s
    * - ``rvm_mem_port``
-     - 2 read IDs, 6 sectors
+     - ``read_route``
+     - 4 read IDs, 6 sectors
      - every read response goes to the slice that asked; the tagged request
-       gets exactly ``beats + 1`` responses with sectors ``first``,
-       ``first + 1`` and so on; its last response is at the slice at most two
-       cycles after the last R beat
-     - pdr, unbounded
-     - passed
-     - 213 s
+       gets exactly ``beats + 1`` responses with sectors ``first``, ``first +
+       1`` and so on; its last response is at the slice at most two cycles
+       after the last R beat
+     - k-induction, depth 8, unbounded
+     - 160 s
+     - 18 s
    * - ``rvm_mem_port``
+     - ``write_burst``
      - 2 write-back entries per slice
      - W beats come in AW order, every beat of one burst from one slice, with
        WLAST exactly on beat ``len``
-     - pdr, unbounded
-     - passed
-     - 202 s
+     - k-induction, depth 8, unbounded
+     - 138 s
+     - 14 s
    * - ``rvm_mem_port``
+     - ``write_data``
      - 2 write-back entries per slice
      - every W beat of a slice follows the previous one of that slice, none
        lost or repeated
      - pdr, unbounded
-     - passed
-     - 23 s
+     - 44 s
+     - 5 s
    * - ``rvm_mem_port``
+     - ``write_id``
      - 2 write-back entries per slice
      - every AWID is ``{slice, entry}`` and not outstanding at the memory
      - bmc3, depth 13
-     - passed
-     - 39 s
+     - 134 s
+     - 11 s
    * - ``rvm_mem_port``
+     - ``write_response``
      - 2 write-back entries per slice
      - a write response goes to the slice that owns the ID, for an entry that
        slice has outstanding
      - bmc3, depth 14
-     - passed
-     - 25 s
+     - 72 s
+     - 7 s
    * - ``rvm_maint``
+     - ``sequence``
      - 2 SMs, 2 slices
      - the sweep starts once per operation, two cycles after every L1 was
        drained under the hold, with the command of the operation; no slice
@@ -183,20 +248,14 @@ bounded and checked every cycle from reset up to the stated depth.
        slice sweeps; done comes after the sweep, with the hold down and the
        hash of the operation
      - pdr, unbounded
-     - passed
-     - 7 s (run alone)
+     - 19 s
+     - 1 s
 
-The whole ``make formal`` run took 3 minutes 35 seconds while the machine
-carried other jobs (load average about 28 on 8 cores). An earlier run at a
-lower load took 96 seconds, so the times above can vary by a factor of two or
-more. Every proof has a limit of 540 seconds, and a proof that reaches it
-counts as failed.
-
-The request-network order has an unbounded task of its own
-(``req_2x2_d2_order_unbounded``, ``abc pdr``), run by ``make formal-long``. It
-is not part of ``make formal`` because it takes longer than the whole
-ten-minute budget. Run directly with ``sby``, it passed once in 976 seconds
-under a similar load. ``make formal-long`` itself has not been run.
+The whole run took 8 minutes 50 seconds and 2.0 cpu-minutes (121 s user and
+system, ``/usr/bin/time``). The longest proof, the bounded starvation bound,
+took 184 s of wall time at that load for 16 s of cpu. Before the induction
+invariants, ``abc pdr`` took 489 s on ``write_burst`` and 541 s on
+``rsp_2x4_d2_order`` at a load of 30 to 40, against the same limit.
 
 Unbounded ``abc pdr`` runs of the starvation bound, the write IDs and the
 write responses were stopped undecided after 9 to 20 minutes, which is why
@@ -260,9 +319,11 @@ of the proofs (the memory port with four read IDs) and drives the free inputs
 from ``$urandom``. A run lasts 200,000 cycles, reset is applied for 3 cycles
 every 400 cycles, and the traffic level is drawn again at every reset. The
 concurrent assertions of the wrappers and the RTL's own assertions are active.
-A run fails on the first assertion that fails, and also when a tagged item of
-the FIFO, either network or the memory port, or a delayed winner of the
-four-input arbiter, never reached the end of its check.
+The invariants of the k-induction proofs are checked there as concurrent
+assertions too. A run fails on the first assertion that fails, and also when
+a tagged item of the FIFO, either network or the memory port, or a delayed
+winner of the four-input arbiter, never reached the end of its check.
+``make formal-sva`` is a step of ``make check``.
 
 Limits
 ------
@@ -274,11 +335,11 @@ Limits
   write-head error that lets an arrival become the head of a busy queue when
   another queue empties passes both ``make formal-sva`` and the proofs at
   depth 2, because the freed entry is not yet writable in that cycle.
-* The starvation bound and the request-network order in ``make formal`` are
-  bounded proofs. A trace longer than the stated depth is not covered.
-* The read budget is proved with two read IDs. With four, ``abc pdr`` did not
-  finish within 40 minutes. The four-ID port is checked against the budget
-  only by ``make formal-sva``.
+* The starvation bound, the write IDs and the write responses are bounded
+  proofs. A trace longer than the stated depth is not covered.
+* The k-induction proofs rest on the invariants of the wrappers, which name
+  registers of the RTL. A change of those registers makes the proofs fail
+  until the invariants are restated, and never makes them pass unseen.
 * The memory-port checks are safety properties, apart from the delay from the
   last R beat to the last read response. An ID that is never freed, or a
   request that is never issued, would stall the port without failing a proof.
@@ -286,9 +347,9 @@ Limits
   it again while the memory still has it outstanding.
 * The memory model accepts W only after the burst's AW, which is a legal
   slave behaviour but not the only one.
-* The read-routing proof uses two read IDs and the other read proof four. The
-  write proofs allow two write-back entries per slice, so at most four write
-  bursts are owed at once.
+* The read proofs use four read IDs and six sectors. The write proofs allow
+  two write-back entries per slice, so at most four write bursts are owed at
+  once.
 * A failing proof whose trace touches an unused FIFO row at depth 3 ends as
   ERROR rather than FAIL, because the witness conversion of ``abc pdr``
   crashes on that row. Both count as failed.

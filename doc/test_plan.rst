@@ -670,19 +670,73 @@ bit 63 of ``out_rec`` (bit 1 of the event type) replaced by an OA21 cell,
 ``err_storm`` fails, because 7 of the 16 records it reads carry event types
 that the test did not cause.
 
+Running the checks
+------------------
+
+``make check`` runs the steps below one after the other. Each step fills the
+machine by itself with ``JOBS`` processes, which is taken from ``nproc``, so
+the check never runs more than ``JOBS`` processes at once and needs no change
+on a two-core machine. Every step runs even when an earlier one failed, and
+the check fails when any step failed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - step
+     - contents
+     - parallel work
+   * - ``lint``, ``elab``
+     - Verilator and slang on the full and the two-SM builds, Yosys
+       elaboration
+     - five single-threaded runs, ``JOBS`` at a time
+   * - ``formal``
+     - the proofs of the formal checks
+     - ``JOBS`` proofs at a time
+   * - ``formal-sva``
+     - the concurrent forms of the proofs in Verilator, seeds 1 to 3
+     - ``JOBS`` compile jobs
+   * - ``test``
+     - unit testbenches, then ``test-top`` (coverage model and 16-SM model,
+       built one after the other, and the test list)
+     - ``JOBS`` compile jobs, ``JOBS`` tests at a time
+   * - ``coverage``
+     - merge of the coverage files left by the two-SM tests of ``test-top``
+     - one job
+   * - ``mutants``
+     - one repository copy per mutant, built and run against its test
+     - ``JOBS`` mutants at a time, each built with one compile job
+
+The unit testbench models are file targets, so a test target or a mutant
+that builds first and tests afterwards compiles once. Builds compile through
+ccache when it is installed, with the cache in ``build/ccache``, so the
+mutant copies reuse the objects of every module they leave unchanged.
+
+``.ci/run`` runs ``apt-get update`` and installs the distribution packages
+that the check uses (make, g++, perl, python3, coreutils, git and ccache)
+when it runs as root or through sudo, and otherwise fails if one is missing.
+It sets ``HOME`` to ``/tmp`` when ``HOME`` is empty or not writable, checks
+that the tools built from source (Verilator, slang, Yosys, SymbiYosys, yices)
+are on the path, and runs ``make check``.
+
 Coverage measurement
 --------------------
 
-``make coverage`` builds the top-level testbench with Verilator line and
-branch coverage (``--coverage-line``) and cover points (``--coverage-user``),
-runs every ``small`` test of the list with its seed, four at a time and the
-longest first by the times of the previous run, and merges the data with
-``verilator_coverage``. The sources are copied to ``build/coverage/src``
-before the build, so the exclusions and the annotated sources refer to the
-text that was built. The ``full`` tests are left out, to keep
-the run within 15 minutes. Only ``rtl/`` is counted. Coverage of the testbench is switched
-off in ``dv/coverage/rvm_coverage.vlt``. The data of a failed test is not
-merged, and a failed test that is not a listed known failure fails the target.
+The two-SM tests run once, on a model built with Verilator line and branch
+coverage (``--coverage-line``) and cover points (``--coverage-user``), and
+serve both ``make test-top`` and ``make coverage``. ``make test-top`` builds
+this model and the 16-SM model one after the other, runs the list with as many
+tests at a time as the machine has cores, the 16-SM tests first and the two-SM
+tests longest first by the times of the previous run, and leaves a coverage
+file per two-SM test. ``make coverage`` merges those files with
+``verilator_coverage``. Alone, or when the model or the list is newer than the
+last run, it runs the two-SM tests first through ``make test-top``. The
+sources are copied to ``build/coverage/src`` before the build, so the
+exclusions and the annotated sources refer to the text that was built. The
+``full`` tests are not measured. Only ``rtl/`` is counted. Coverage of the
+testbench is switched off in ``dv/coverage/rvm_coverage.vlt``. The data of a
+failed test is not merged, and a failed test that is not a listed known
+failure fails the target.
 
 Verilator counts a line point for each block of statements and a branch point
 for each arm of an ``if`` and of a conditional operator. A module built with

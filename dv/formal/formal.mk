@@ -38,8 +38,8 @@ FORMAL_SVA_VFLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-UNU
 
 .PHONY: formal formal-sva
 
-# Each proof runs in its own sby directory and leaves one result line. A timeout, an error
-# or any status other than PASS counts as failed.
+# Each proof runs in its own sby directory and leaves one result line with its wall and cpu
+# time. A timeout, an error or any status other than PASS counts as failed.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_BUILD)/*.result
@@ -52,7 +52,8 @@ formal:
 	  mode=$$(sed -n "s/^mode *//p" $$dir/config.sby 2>/dev/null | head -n 1); \
 	  depth=$$(sed -n "s/^depth *//p" $$dir/config.sby 2>/dev/null | head -n 1); \
 	  if [ "$$mode" = prove ]; then reach=unbounded; else reach="bounded, depth $${depth:-20}"; fi; \
-	  echo "$${status:-ERROR} $$unit $$task ($$reach) $$((end - start)) s" > $(FORMAL_BUILD)/$${unit}_$$task.result' \
+	  cpu=$$(sed -n "s/.*Elapsed process time.*(\([0-9]*\)).*/\1/p" $$dir/logfile.txt 2>/dev/null | tail -n 1); \
+	  echo "$${status:-ERROR} $$unit $$task ($$reach) $$((end - start)) s, $${cpu:-?} s cpu" > $(FORMAL_BUILD)/$${unit}_$$task.result' \
 	  sh {}
 	@pass=0; fail=0; \
 	for proof in $(FORMAL_PROOFS); do \
