@@ -94,7 +94,7 @@ test-top:
 	  case $$cfg in small) target=build-coverage;; *) target=build-$$cfg;; esac; \
 	  $(MAKE) --no-print-directory $$target || exit 1; \
 	done
-	@mkdir -p $(TOP_FULL_LOGS)
+	@mkdir -p $(TOP_FULL_LOGS) $(COV_BUILD)
 	@case " $(TOP_CONFIGS) " in *" small "*) \
 	  rm -rf $(TOP_SMALL_LOGS) $(COV_BUILD)/data $(COV_BUILD)/small.stamp; \
 	  mkdir -p $(TOP_SMALL_LOGS) $(COV_BUILD)/data;; esac
