@@ -325,6 +325,49 @@ a tagged item of the FIFO, either network or the memory port, or a delayed
 winner of the four-input arbiter, never reached the end of its check.
 ``make formal-sva`` is a step of ``make check``.
 
+Each concurrent form was shown to fail on a scratch copy of the RTL with one
+planted fault. The copies were built with ``SYNTHESIS`` defined, so that the
+RTL's own assertions were left out, and without the concurrent forms of the
+induction invariants, so that only the property checks could fail. Each copy
+ran seeds 1 to 3 and stopped at the first failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - planted fault
+     - first check that failed
+   * - ``rvm_fifo``: the read pointer holds on a pop that meets a push
+     - FIFO order and data (depth 3), with the memory-port checks switched to cover; with them on, the memory port's ARID check fails first, because its AR queue is that FIFO
+   * - ``rvm_age_arb``: the older relation is reversed in the ranking
+     - no requester older than the winner (four inputs)
+   * - ``rvm_xbar_voq``: every arrival becomes a queue head
+     - request-network order of the second token
+   * - ``rvm_xbar_net``: outputs are always ready, ignoring their credit counters
+     - request-network sink check (a flit only while the slice has room)
+   * - ``rvm_xbar_voq``: the input credit returns at the pop instead of after the read
+     - none in three seeds, see Limits
+   * - ``rvm_mem_port``: a busy read ID 1 is issued again
+     - ARID check
+   * - ``rvm_mem_port``: the admission allows one sector over ``rd_sectors``
+     - read-sector budget, four read IDs
+   * - ``rvm_mem_port``: the response goes to the other slice
+     - read routing (every response at the slice that asked)
+   * - ``rvm_mem_port``: the response sector omits the beat count
+     - tagged-request sectors (first, first + 1 and so on)
+   * - ``rvm_mem_port``: WLAST on the first beat of every burst
+     - W burst order and WLAST
+   * - ``rvm_mem_port``: W data is taken from slice 0 for both slices
+     - W burst order
+   * - ``rvm_mem_port``: the slice bit of AWID is forced to 0
+     - W burst order, which sees the wrong slice before the AWID check does
+   * - ``rvm_mem_port``: a write response goes to the other slice
+     - write-response check
+   * - ``rvm_maint``: the hash may change while a slice still sweeps
+     - hash change only while no slice sweeps
+   * - ``rvm_xbar_alloc``: the ranked heads are never loaded
+     - starvation bound of the response network
+
 Limits
 ------
 
@@ -343,6 +386,12 @@ Limits
 * The memory-port checks are safety properties, apart from the delay from the
   last R beat to the last read response. An ID that is never freed, or a
   request that is never issued, would stall the port without failing a proof.
+* An input credit returned one cycle early (at the pop instead of after the
+  buffer read) is not seen by the credit checks themselves, because the flit
+  still counts as undelivered in that cycle. It breaks the count invariant
+  (credits, valid entries and the credit in flight add up to
+  ``xbar_buf_depth``), which the credit proofs and ``make formal-sva`` both
+  check, so it fails there.
 * A read ID that is freed early or twice is caught only when the port issues
   it again while the memory still has it outstanding.
 * The memory model accepts W only after the burst's AW, which is a legal
