@@ -33,7 +33,8 @@ check:
 	for step in $(CHECK_STEPS); do \
 	  start=$$(date +%s); \
 	  $(MAKE) --no-print-directory -k $$step || status=1; \
-	  echo "check: $${step##* } took $$(( $$(date +%s) - start )) s, cpu so far: $$(times | tail -n 1)"; \
+	  times > $(BUILD)/check.times; \
+	  echo "check: $${step##* } took $$(( $$(date +%s) - start )) s, user and system cpu so far $$(tail -n 1 $(BUILD)/check.times)"; \
 	done; \
 	exit $$status
 
