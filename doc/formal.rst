@@ -253,9 +253,11 @@ process time that SymbiYosys reports for the proof and its solvers.
 
 The whole run took 8 minutes 50 seconds and 2.0 cpu-minutes (121 s user and
 system, ``/usr/bin/time``). The longest proof, the bounded starvation bound,
-took 184 s of wall time at that load for 16 s of cpu. Before the induction
-invariants, ``abc pdr`` took 489 s on ``write_burst`` and 541 s on
-``rsp_2x4_d2_order`` at a load of 30 to 40, against the same limit.
+took 184 s of wall time at that load for 16 s of cpu. Within a ``make check`` at a load average of 35 to 44
+(``JOBS=3``), the ``formal`` step took 138 s and its longest proof, the same
+starvation bound, 74 s of wall time. Before the induction invariants,
+``abc pdr`` took 489 s on ``write_burst`` and 541 s on ``rsp_2x4_d2_order`` at
+a load of 30 to 40, against the same limit.
 
 Unbounded ``abc pdr`` runs of the starvation bound, the write IDs and the
 write responses were stopped undecided after 9 to 20 minutes, which is why
