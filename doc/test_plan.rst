@@ -719,6 +719,40 @@ It sets ``HOME`` to ``/tmp`` when ``HOME`` is empty or not writable, checks
 that the tools built from source (Verilator, slang, Yosys, SymbiYosys, yices)
 are on the path, and runs ``make check``.
 
+The figures below were measured on the shared eight-core machine while other
+builds and layout runs kept its load average between 30 and 48, so the wall
+times are long and the cpu times are the comparable figures. Cpu time is user
+plus system time of the step and everything it started.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - step or build
+     - cpu
+     - wall
+     - measured by
+   * - ``lint``, ``elab`` and ``formal``
+     - 14.6 minutes, of which the proofs report 1.6
+     - 902 s and 138 s
+     - ``make check``, ``JOBS=3``
+   * - ``formal-sva``
+     - 1.1 minutes
+     - 74 s
+     - ``make check``, ``JOBS=3``
+   * - coverage model (two-SM, instrumented, ``-O1``)
+     - 10.4 minutes
+     - 2,020 s
+     - ``make build-coverage``, ``JOBS=3``
+   * - plain two-SM model (``-O2``), no longer built by the check
+     - 15.0 minutes
+     - 2,732 s
+     - ``make build-small``, ``TOP_JOBS=3``
+
+That ``make check`` did not reach the end of its ``test`` step before it was
+stopped, so the 16-SM build, the top-level tests, the coverage merge and the
+mutants have no figure from this tree.
+
 Coverage measurement
 --------------------
 
