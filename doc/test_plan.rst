@@ -740,6 +740,11 @@ plus system time of the step and everything it started.
      - 1.1 minutes
      - 74 s
      - ``make check``, ``JOBS=3``
+   * - ``test``, the unit testbenches (all passed) and the start of the
+       coverage-model build
+     - 21.0 minutes
+     - about 900 s
+     - ``make check``, ``JOBS=3``
    * - coverage model (two-SM, instrumented, ``-O1``)
      - 10.4 minutes
      - 2,020 s
