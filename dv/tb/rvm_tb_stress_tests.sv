@@ -57,7 +57,8 @@ class rvm_tb_prog_cas extends rvm_tb_prog;
   endfunction
 endclass
 
-// DEV line loads of random lines of a resident footprint, until stopped
+// DEV line loads and single-lane atomic adds on random lines of a resident footprint, in turn,
+// until stopped
 class rvm_tb_prog_hits extends rvm_tb_prog;
   rvm_tb_rng rng;
   longint unsigned base;
@@ -73,14 +74,19 @@ class rvm_tb_prog_hits extends rvm_tb_prog;
 
   virtual function rvm_tb_op next(rvm_tb_env env, int sm, int warp, int outstanding,
                                   longint unsigned now);
-    rvm_tb_op ld;
+    rvm_tb_op o;
     longint unsigned line;
     if (stopped) return null;
     line = base + 128 * rng.below(lines);
-    ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_DEV, RVM_POL_NORMAL);
-    for (int i = 0; i < RVM_LANES; i++) set_lane(ld, i, line + 4 * i);
-    ld.no_data_check = (count++ % 16 != 0);
-    return ld;
+    if (count++ % 2 == 0) begin
+      o = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_DEV, RVM_POL_NORMAL);
+      for (int i = 0; i < RVM_LANES; i++) set_lane(o, i, line + 4 * i);
+      o.no_data_check = 1;
+    end else begin
+      o = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV, RVM_POL_NORMAL);
+      set_lane(o, warp % RVM_LANES, line + 8 * (warp % 16), 64'd1);
+    end
+    return o;
   endfunction
 
   virtual function bit finished();
@@ -593,8 +599,10 @@ class rvm_tb_stress_tests extends rvm_tb_suite;
     foreach (env.axis[p]) env.axis[p].log_bursts = 0;
   endtask
 
-  // Every warp of both SMs keeps loading lines of a footprint of half the L2 that hits, four
-  // line requests outstanding per warp, so that the pipeline of every slice is always wanted.
+  // Every warp of both SMs keeps loading lines of a footprint of half the L2 that hits and adding
+  // to words in it, four requests outstanding per warp. Line loads alone leave the pipeline idle
+  // in many cycles, because the response network holds them back. An atomic takes a second data
+  // slot of its slice, so with atomics as half of the requests the pipeline stays wanted.
   // Without flips, a pass of every slice must be counted within the bound of the Patrol
   // scrubber section from the pass start. With single flips on L2 data reads, the scrubber
   // must correct one and count it within the same bound. The flips also hit request reads,
