@@ -200,7 +200,7 @@ Tests
      - 220 (full)
      - ``hot_atomics`` with 16 warps of each of the 16 SMs
    * - ``hot_atomics_single_lane``
-     - 165
+     - 165, 221 (full)
      - every warp of every SM sends atomics with one active lane to one
        64-bit word: 64-bit adds of random addends, then FP32 adds of addends
        in [0.25, 1) from a stored 1.0, then compare-and-swap loops (a DEV load,
@@ -217,6 +217,46 @@ Tests
        decrease, and the word must end at the number of successes. The
        16-SM run gives the CAS loops four warps of each SM, because one CAS
        succeeds per round trip
+   * - ``wbuf_merge``
+     - 166
+     - stores of one lane and 1 to 8 bytes, back to back from two warps of
+       each SM to sectors of their own in four system-shared lines, then SYS
+       releases. Fewer AW bursts than stores must reach the port. Then two
+       sweeps on one line. In the first, a second store, overlapping the
+       first, follows it after 0 to 24 cycles, so that it reaches the slice
+       before, at and after the close of the first write, and right behind
+       the first it must share its burst. In the second, the first write's AW
+       is presented and held at the port before a second and a third store
+       are issued, and AWREADY returns 0 to 24 or 400 cycles after the second
+       is accepted, so that the stores reach the slice before, at and after
+       the AW handshake. The first burst must then strobe exactly the first
+       store's bytes. Throughout, every strobed byte must have been stored,
+       with one of its stored values in program order, every stored byte must
+       be strobed, and memory must hold the last value of every stored byte
+       and keep the others
+   * - ``scrub_saturated``, ``scrub_saturated_ecc``
+     - 167, 169
+     - every warp of both SMs loads random lines of a footprint of half the
+       L2 at DEV scope and, in turn, adds to a word of a random line with a
+       one-lane atomic, four requests outstanding per warp. The atomics keep
+       the slice pipelines wanted, which line loads alone do not, because the
+       response network holds them back. ``SCRUB_INTERVAL`` is then set to
+       1,000. Without flips, ``SCRUB_PASS`` must count a pass of every slice
+       within ``292 * l2_sets * l2_ways`` cycles of the pass start (598,016),
+       the bound of the patrol scrubber, and no sooner than
+       ``16 * l2_sets * l2_ways``. With a single flip on 0.2%
+       of the L2 data reads, ``SCRUB_CORRECTED`` must count a correction
+       within the same bound, and the corrected counters must match the
+       records read and dropped. The counters are polled every 2,000 cycles,
+       and the checks allow 4,000 cycles for it
+   * - ``l1_stream_victim``
+     - 168
+     - after a DEV acquire, four NORMAL WG loads fill one L1 set of SM0 and
+       hit when loaded again. A STREAM load of a fifth line, then a NORMAL
+       load of a sixth, must leave the sixth resident and the STREAM line
+       replaced. A second round puts two STREAM lines in a row before the
+       NORMAL miss, and both must be replaced. Hits and misses are read from
+       ``L1_HIT`` and ``L1_MISS`` around each load
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
@@ -516,6 +556,17 @@ Corner cases
      - ``rvm_cover_l2_atomic.cov_amo_forward_same_word``
    * - single-lane atomics from every warp to one word, and CAS loops on it
      - ``hot_atomics_single_lane``
+     - none
+   * - a store to a system-shared line reaching the slice before, at and
+       after the AW handshake of the buffered write of its line
+     - ``wbuf_merge``
+     - none
+   * - a slice pipeline that is wanted in every cycle while a scrub read is
+       due
+     - ``scrub_saturated``, ``scrub_saturated_ecc``
+     - none
+   * - a STREAM line as the next victim of its L1 set
+     - ``l1_stream_victim``
      - none
    * - all 32 MSHRs of an L1 or a slice busy
      - ``carve_traffic``, ``random``
