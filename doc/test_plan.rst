@@ -238,9 +238,11 @@ Tests
      - 167, 169
      - every warp of both SMs loads random lines of a footprint of half the
        L2 at DEV scope and, in turn, adds to a word of a random line with a
-       one-lane atomic, four requests outstanding per warp. The atomics keep
-       the slice pipelines wanted, which line loads alone do not, because the
-       response network holds them back. ``SCRUB_INTERVAL`` is then set to
+       one-lane atomic, four requests outstanding per warp. The atomics add
+       pipeline passes that the response network does not hold back, but the
+       load still leaves the scrubber free cycles, so that a pass ends well
+       inside the bound today (53,161 cycles with seed 167, against the
+       shortest pass of 32,768). ``SCRUB_INTERVAL`` is then set to
        1,000. Without flips, ``SCRUB_PASS`` must count a pass of every slice
        within ``292 * l2_sets * l2_ways`` cycles of the pass start (598,016),
        the bound of the patrol scrubber, and no sooner than

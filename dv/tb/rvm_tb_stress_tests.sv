@@ -602,7 +602,7 @@ class rvm_tb_stress_tests extends rvm_tb_suite;
   // Every warp of both SMs keeps loading lines of a footprint of half the L2 that hits and adding
   // to words in it, four requests outstanding per warp. Line loads alone leave the pipeline idle
   // in many cycles, because the response network holds them back. An atomic takes a second data
-  // slot of its slice, so with atomics as half of the requests the pipeline stays wanted.
+  // slot of its slice, so atomics as half of the requests add to the demand on the pipeline.
   // Without flips, a pass of every slice must be counted within the bound of the Patrol
   // scrubber section from the pass start. With single flips on L2 data reads, the scrubber
   // must correct one and count it within the same bound. The flips also hit request reads,
