@@ -51,9 +51,10 @@ class rvm_tb_tests extends rvm_tb_suite;
       "hot_atomics_all_sms": hot_atomics(16);
       "reset_mid": reset_mid();
       "release_latency": release_latency();
-      "random", "random_seed2", "random_seed3", "random_hash1": random_traffic(0, 60, 0);
-      "random_long": random_traffic(0, 150, 0);
-      "random_atomics": random_traffic(0, 60, 10);
+      "random", "random_seed2", "random_seed3", "random_hash1":
+      random_traffic(0, random_ops(60), 0);
+      "random_long": random_traffic(0, random_ops(150), 0);
+      "random_atomics": random_traffic(0, random_ops(60), 10);
       "random_faults": random_faults();
       "random_faults_full", "random_faults_mixed": random_faults_full();
       "ecc_single": ecc_single();
@@ -67,6 +68,12 @@ class rvm_tb_tests extends rvm_tb_suite;
       default: found = 1'b0;
     endcase
   endtask
+
+  // program length of the random tests, +rvm_random_ops=N overrides the default
+  function int random_ops(int ops);
+    void'($value$plusargs("rvm_random_ops=%d", ops));
+    return ops;
+  endfunction
 
   task first_access();
     rvm_tb_op ops[$];
