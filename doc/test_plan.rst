@@ -280,7 +280,10 @@ Tests
      - 217
      - random traffic in the full configuration after a write-back-all that
        makes slice hash 1 active (plusarg ``+rvm_hash_select=1``, which any
-       test accepts)
+       test accepts). ``+rvm_random_ops=N`` sets the program length of
+       ``random``, ``random_seed2``, ``random_seed3``, ``random_hash1``,
+       ``random_long`` and ``random_atomics`` (60 operations per warp unless
+       given, 150 for ``random_long``)
    * - ``maint_wb_all``
      - 301
      - write back all while stores wait behind a slice kept busy by slow
