@@ -368,6 +368,145 @@ module rvm_mss
   );
 
 `ifndef SYNTHESIS
+  localparam int unsigned WriteIdW = 5;
+
+  logic [NumPorts-1:0][(1 << RVM_AXI_ID_W)-1:0] read_busy;
+  logic [NumPorts-1:0][(1 << WriteIdW)-1:0] write_busy;
+  logic [NumPorts-1:0][CFG.wr_ids-1:0][7:0] write_len;
+  logic [NumPorts-1:0][$clog2(CFG.wr_ids)-1:0] aw_tail;
+  logic [NumPorts-1:0][$clog2(CFG.wr_ids)-1:0] w_head;
+  logic [NumPorts-1:0][$clog2(CFG.wr_ids):0] w_ahead;
+  logic [NumPorts-1:0][7:0] w_beat;
+
+  // outstanding axi ids and the aw order that w follows
+  for (genvar port = 0; port < NumPorts; port++) begin : g_axi_track
+    logic aw_take;
+    logic w_last_take;
+    assign aw_take = axi_aw_valid[port] && axi_aw_ready[port];
+    assign w_last_take = axi_w_valid[port] && axi_w_ready[port] && axi_w[port].last;
+
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        read_busy[port]  <= '0;
+        write_busy[port] <= '0;
+        write_len[port]  <= '0;
+        aw_tail[port]    <= '0;
+        w_head[port]     <= '0;
+        w_ahead[port]    <= '0;
+        w_beat[port]     <= '0;
+      end else begin
+        if (axi_ar_valid[port] && axi_ar_ready[port]) read_busy[port][axi_ar[port].id] <= 1'b1;
+        if (axi_r_valid[port] && axi_r_ready[port] && axi_r[port].last)
+          read_busy[port][axi_r[port].id] <= 1'b0;
+        if (aw_take) begin
+          write_busy[port][axi_aw[port].id[WriteIdW-1:0]] <= 1'b1;
+          write_len[port][aw_tail[port]] <= axi_aw[port].len;
+          aw_tail[port] <= aw_tail[port] + 1'b1;
+        end
+        if (axi_b_valid[port] && axi_b_ready[port])
+          write_busy[port][axi_b[port].id[WriteIdW-1:0]] <= 1'b0;
+        if (axi_w_valid[port] && axi_w_ready[port]) begin
+          w_beat[port] <= axi_w[port].last ? '0 : w_beat[port] + 1'b1;
+        end
+        if (w_last_take) w_head[port] <= w_head[port] + 1'b1;
+        w_ahead[port] <= w_ahead[port] + ($clog2(CFG.wr_ids) + 1)'(aw_take)
+            - ($clog2(CFG.wr_ids) + 1)'(w_last_take);
+      end
+    end
+  end
+
+  // sm ports hold valid and payload until the transfer
+  for (genvar sm = 0; sm < NumSms; sm++) begin : g_sm_checks
+    sm_req_t req_seen;
+    sm_rsp_t rsp_seen;
+    assign req_seen = sm_req[sm];
+    assign rsp_seen = sm_rsp[sm];
+
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        sm_rsp_valid[sm] && !sm_rsp_ready[sm] |=> sm_rsp_valid[sm] && $stable(rsp_seen))
+    else $error("rvm_mss: sm %0d response changed before ready", sm);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        sm_req_valid[sm] && !sm_req_ready[sm] |=> sm_req_valid[sm] && $stable(req_seen))
+    else $error("rvm_mss: sm %0d request changed before ready", sm);
+  end
+
+  for (genvar port = 0; port < NumPorts; port++) begin : g_axi_checks
+    rvm_axi_aw_t aw_seen;
+    rvm_axi_w_t  w_seen;
+    rvm_axi_ar_t ar_seen;
+    rvm_axi_b_t  b_seen;
+    rvm_axi_r_t  r_seen;
+    assign aw_seen = axi_aw[port];
+    assign w_seen  = axi_w[port];
+    assign ar_seen = axi_ar[port];
+    assign b_seen  = axi_b[port];
+    assign r_seen  = axi_r[port];
+
+    // channels hold valid and payload until ready
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_aw_valid[port] && !axi_aw_ready[port] |=> axi_aw_valid[port] && $stable(aw_seen))
+    else $error("rvm_mss: port %0d aw changed before ready", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_w_valid[port] && !axi_w_ready[port] |=> axi_w_valid[port] && $stable(w_seen))
+    else $error("rvm_mss: port %0d w changed before ready", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_ar_valid[port] && !axi_ar_ready[port] |=> axi_ar_valid[port] && $stable(ar_seen))
+    else $error("rvm_mss: port %0d ar changed before ready", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_b_valid[port] && !axi_b_ready[port] |=> axi_b_valid[port] && $stable(b_seen))
+    else $error("rvm_mss: port %0d memory changed b before ready", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_r_valid[port] && !axi_r_ready[port] |=> axi_r_valid[port] && $stable(r_seen))
+    else $error("rvm_mss: port %0d memory changed r before ready", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync) axi_r_ready[port] && axi_b_ready[port])
+    else $error("rvm_mss: port %0d response channel not ready", port);
+
+    // bursts of one to four sectors inside one line
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_ar_valid[port] |-> axi_ar[port].len <= 8'd3 && axi_ar[port].size == RVM_AXI_SIZE_32B
+        && axi_ar[port].burst == RVM_AXI_INCR && axi_ar[port].addr[4:0] == '0
+        && 3'(axi_ar[port].addr[6:5]) + 3'(axi_ar[port].len) <= 3'd3)
+    else $error("rvm_mss: port %0d read burst breaks the burst rules", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_aw_valid[port] |-> axi_aw[port].len <= 8'd3 && axi_aw[port].size == RVM_AXI_SIZE_32B
+        && axi_aw[port].burst == RVM_AXI_INCR && axi_aw[port].addr[4:0] == '0
+        && 3'(axi_aw[port].addr[6:5]) + 3'(axi_aw[port].len) <= 3'd3)
+    else $error("rvm_mss: port %0d write burst breaks the burst rules", port);
+
+    // ids unique among the transfers outstanding
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_ar_valid[port] |-> axi_ar[port].id < RVM_AXI_ID_W'(CFG.rd_ids)
+        && !read_busy[port][axi_ar[port].id])
+    else $error("rvm_mss: port %0d arid out of range or outstanding", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_aw_valid[port] |-> axi_aw[port].id[RVM_AXI_ID_W-1:WriteIdW] == '0
+        && !write_busy[port][axi_aw[port].id[WriteIdW-1:0]])
+    else $error("rvm_mss: port %0d awid out of range or outstanding", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_r_valid[port] |-> read_busy[port][axi_r[port].id])
+    else $error("rvm_mss: port %0d memory returned r for no outstanding read", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_b_valid[port] |-> write_busy[port][axi_b[port].id[WriteIdW-1:0]])
+    else $error("rvm_mss: port %0d memory returned b for no outstanding write", port);
+
+    // w beats follow the aw order, wlast on the last beat of its burst
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_w_valid[port] && w_ahead[port] != '0 |->
+        axi_w[port].last == (w_beat[port] == write_len[port][w_head[port]]))
+    else $error("rvm_mss: port %0d wlast disagrees with awlen", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_w_valid[port] |-> w_beat[port] <= 8'd3)
+    else $error("rvm_mss: port %0d more than four w beats in a burst", port);
+  end
+
+  // apb transfers take a setup phase, then an access phase with the same request
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      apb_psel && !apb_penable |=> apb_psel && apb_penable && $stable(apb_paddr)
+      && $stable(apb_pwrite) && $stable(apb_pwdata) && $stable(apb_pstrb) && $stable(apb_pprot))
+  else $error("rvm_mss: apb access phase differs from its setup phase");
+  assert property (@(posedge clk) disable iff (!rst_n_sync) apb_pready)
+  else $error("rvm_mss: apb wait state");
+
   initial begin
     assert (CFG.num_slices == 2 * CFG.num_ports)
     else $fatal(1, "rvm_mss: two slices per memory port");
