@@ -16,13 +16,20 @@ module rvm_l2_amo_path
     input  logic issue_sys,
     input  logic dropped,
 
+    // follower of the atomic whose result owns this cycle's data slot
+    output rvm_line_t       bubble_line,
+    output logic      [1:0] bubble_sector,
+    output logic            bubble_pass,
+
     // line and way hazards of the pass in the update stage
     input  rvm_line_t                           lookup_line,
     input  logic      [$clog2(CFG.l2_sets)-1:0] lookup_set,
+    input  logic      [                    1:0] lookup_sector,
     input  logic                                update_valid,
     input  logic      [$clog2(CFG.l2_ways)-1:0] update_way,
     output logic                                line_hit,
     output logic      [        CFG.l2_ways-1:0] held_ways,
+    output logic      [        CFG.l2_ways-1:0] follow_ways,
 
     // operation in the result stage
     input logic                                            op_valid,
@@ -35,7 +42,9 @@ module rvm_l2_amo_path
     input logic             [                    1:0][2:0] op_word,
     input rvm_sector_data_t                                op_operands,
     input rvm_sector_data_t                                op_sector_data,
+    input logic                                            op_read,
     input logic                                            op_poison,
+    input logic                                            op_read_double,
     input logic             [           RVM_SM_W-1:0]      op_src,
     input logic             [      RVM_FLIT_ID_W-1:0]      op_id,
     input rvm_warp_t                                       op_warp,
@@ -80,9 +89,11 @@ module rvm_l2_amo_path
   // an op reads its sector in the data stage and is presented to the unit one cycle later, so the
   // unit forwards over a window of one cycle
   localparam int unsigned Window = 1;
-  localparam int unsigned Slots = 8;
+  localparam int unsigned Slots = 16;
   localparam int unsigned Held = 8;
   localparam int unsigned History = 6;
+  localparam int unsigned Follow = 5;
+  localparam int unsigned BubbleAge = 3;
   localparam int unsigned CountW = $clog2(Slots + 1);
   localparam int unsigned HeldW = $clog2(Held + 1);
 
@@ -110,6 +121,7 @@ module rvm_l2_amo_path
   rvm_line_t          [History-1:0]           recent_line;
   logic               [History-1:0][SetW-1:0] recent_set;
   logic               [History-1:0][WayW-1:0] recent_way;
+  logic               [History-1:0][     1:0] recent_sector;
   logic               [        4:0]           bubbles;
   logic                                       pair_block;
   logic               [ CountW-1:0]           outstanding;
@@ -147,23 +159,44 @@ module rvm_l2_amo_path
     end
   end
 
+  // An atomic whose sector entered the unit in one of the five update stages before its own finds
+  // the older result in the unit, in execute, result, delay or history, so it skips its array read.
+  // The slot it leaves takes the result of the atomic issued five cycles before it.
+  always_comb begin
+    follow_ways = '0;
+    for (int i = 0; i < Follow; i++) begin
+      if (recent[i] && recent_line[i] == lookup_line && recent_sector[i] == lookup_sector) begin
+        follow_ways[recent_way[i]] = 1'b1;
+      end
+    end
+  end
+
+  // the atomic that owns the bubble was in the update stage four cycles ago
+  assign bubble_line   = recent_line[BubbleAge];
+  assign bubble_sector = recent_sector[BubbleAge];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recent      <= '0;
-      recent_line <= '0;
-      recent_set  <= '0;
-      recent_way  <= '0;
-      bubbles     <= '0;
-      pair_block  <= 1'b0;
-      outstanding <= '0;
-      held_count  <= '0;
-      issued_sys  <= 1'b0;
+      recent        <= '0;
+      recent_line   <= '0;
+      recent_set    <= '0;
+      recent_way    <= '0;
+      recent_sector <= '0;
+      bubbles       <= '0;
+      bubble_pass   <= 1'b0;
+      pair_block    <= 1'b0;
+      outstanding   <= '0;
+      held_count    <= '0;
+      issued_sys    <= 1'b0;
     end else begin
       recent <= {recent[History-2:0], update_valid};
       recent_line <= {recent_line[History-2:0], lookup_line};
       recent_set <= {recent_set[History-2:0], lookup_set};
       recent_way <= {recent_way[History-2:0], update_way};
-      bubbles <= {issue, bubbles[4:1]};
+      recent_sector <= {recent_sector[History-2:0], lookup_sector};
+      // an atomic that did not enter the unit gives its slot back
+      bubbles <= {issue, bubbles[4] && !dropped, bubbles[3:1]};
+      bubble_pass <= bubbles[0];
       pair_block <= issue && issue_pair;
       issued_sys <= issue && issue_sys;
       outstanding <= outstanding + CountW'(issue) - CountW'(dropped)
@@ -188,7 +221,8 @@ module rvm_l2_amo_path
       op.compare[k] = op_operands[128*k+64+:64];
     end
     op.sector_data = op_sector_data;
-    op.poison      = op_poison;
+    // an op that did not read the array takes data and poison from the older result
+    op.poison      = op_poison || (op_read && op_read_double);
     op.src         = op_src;
     op.id          = op_id;
     op.warp        = op_warp;
@@ -320,6 +354,32 @@ module rvm_l2_amo_path
   assign rsp_poison = pick_held ? held.response.poison : response.poison;
 
 `ifndef SYNTHESIS
+  // ops presented in the five cycles before, the reach of the unit's forwarding
+  logic            [Follow-1:0] presented;
+  rvm_l2_amo_key_t              presented_key [Follow];
+  logic                         presented_hit;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) presented <= '0;
+    else presented <= {presented[Follow-2:0], op_valid};
+  end
+
+  always_ff @(posedge clk) begin
+    presented_key[0] <= op.key;
+    for (int i = 1; i < Follow; i++) presented_key[i] <= presented_key[i-1];
+  end
+
+  always_comb begin
+    presented_hit = 1'b0;
+    for (int i = 0; i < Follow; i++) begin
+      if (presented[i] && presented_key[i] == op.key) presented_hit = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid && !op_read |-> presented_hit)
+  else $error("rvm_l2_amo_path: op without an array read has no older op on its sector in reach");
+  assert property (@(posedge clk) disable iff (!rst_n) op_valid && !op_read |-> !op_through)
+  else $error("rvm_l2_amo_path: system-shared atomic skipped its array read");
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && !result_through.through |-> push_ready)
   else $error("rvm_l2_amo_path: atomic response queue overflow");

@@ -24,6 +24,7 @@ module rvm_l2_decide
     // line hazards and ways that must not be replaced
     input logic                   lock_line_hit,
     input logic                   amo_line_hit,
+    input logic [CFG.l2_ways-1:0] amo_follow_ways,
     input logic                   replay_hit,
     input logic [CFG.l2_ways-1:0] held_ways,
     input logic [CFG.l2_ways-1:0] scrub_held_ways,
@@ -598,11 +599,12 @@ module rvm_l2_decide
                 end else begin
                   next_entry[hit_way].dirty[sector] = 1'b1;
                 end
+                // an atomic right behind another on its sector takes the sector from the unit
                 t_next_valid     = 1'b1;
                 t_next.op        = DOP_ATOMIC;
-                t_next.access    = 1'b1;
+                t_next.access    = !amo_follow_ways[hit_way] || t_flit.sys_shared;
                 t_next.way       = hit_way;
-                t_next.sectors   = RVM_SECTORS'(1) << sector;
+                t_next.sectors   = t_next.access ? RVM_SECTORS'(1) << sector : '0;
                 t_next.poison    = hit_poison;
                 t_next.amo       = t_flit.amo;
                 t_next.amo_wide  = t_flit.amo_wide;

@@ -31,8 +31,12 @@ module rvm_l2_issue
     input logic                                          replay_valid,
     input req_flit_t                                     replay_flit,
     input logic      [$clog2(CFG.l2_replay_depth+1)-1:0] replay_count,
+    input logic                                          replay_chain,
     input logic                                          amo_admit_ok,
     input logic                                          amo_admit_sys_ok,
+    input logic                                          amo_bubble,
+    input rvm_line_t                                     amo_bubble_line,
+    input logic      [                              1:0] amo_bubble_sector,
     input logic                                          scrub_valid,
     input logic      [          $clog2(CFG.l2_sets)-1:0] scrub_set,
 
@@ -51,6 +55,7 @@ module rvm_l2_issue
     output logic                           a_sweep,
     output logic                           a_maint,
     output logic                           a_scrub,
+    output logic                           a_replay,
     output logic                           amo_issue,
     output logic                           amo_issue_pair,
     output logic                           amo_issue_sys,
@@ -85,7 +90,9 @@ module rvm_l2_issue
   logic                                    amo_new_ok;
   logic                                    amo_replay_ok;
   logic                                    go;
-  logic                                    a_replay;
+  logic                                    go_any;
+  logic                                    follow_replay;
+  logic                                    follow_new;
   logic                                    a_new;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the set is a slice of the line address
@@ -134,15 +141,25 @@ module rvm_l2_issue
                     || (amo_admit_ok && (!in_flit.sys_shared || amo_admit_sys_ok));
   assign amo_replay_ok = replay_flit.kind != RVM_REQ_ATOMIC
                        || (amo_admit_ok && (!replay_flit.sys_shared || amo_admit_sys_ok));
-  assign go = init_done && pipe_ready;
+  // the data stage slot of an atomic result is open only to an atomic that follows it
+  assign follow_replay = replay_flit.kind == RVM_REQ_ATOMIC && !replay_flit.sys_shared
+                       && replay_flit.line == amo_bubble_line
+                       && replay_flit.sector == amo_bubble_sector;
+  assign follow_new = in_flit.kind == RVM_REQ_ATOMIC && !in_flit.sys_shared
+                    && in_flit.line == amo_bubble_line && in_flit.sector == amo_bubble_sector;
+
+  assign go_any = init_done && pipe_ready;
+  assign go = go_any && !amo_bubble;
   assign a_lock = go && lock_valid;
   assign a_install = go && !a_lock && install_valid && !install_inflight;
   assign a_sweep = go && !a_lock && !a_install && sweep_valid;
   assign a_maint = go && !a_lock && !a_install && !a_sweep && maint_valid;
-  assign a_replay = go && !a_lock && !a_install && !a_sweep && !a_maint && replay_valid
-                  && amo_replay_ok && !replay_inflight && replay_wake && job_room;
-  assign a_new = go && !a_lock && !a_install && !a_sweep && !a_maint && !a_replay && in_valid
-               && amo_new_ok && job_room && replay_room && !hold_new;
+  assign a_replay = go_any && (!amo_bubble || follow_replay) && !a_lock && !a_install && !a_sweep
+                  && !a_maint && replay_valid && amo_replay_ok && job_room
+                  && (replay_chain || (!replay_inflight && replay_wake));
+  assign a_new = go_any && (!amo_bubble || follow_new) && !a_lock && !a_install && !a_sweep
+               && !a_maint && !a_replay && in_valid && amo_new_ok && job_room && replay_room
+               && !hold_new;
   assign a_scrub = go && !a_lock && !a_install && !a_sweep && !a_maint && !a_replay && !a_new
                  && scrub_valid;
 
@@ -225,6 +242,9 @@ module rvm_l2_issue
   ));
   assert property (@(posedge clk) disable iff (!rst_n) replay_popped |=> replay_wake)
   else $error("rvm_l2_issue: replay head left waiting after the replay ahead of it left");
+  assert property (@(posedge clk) disable iff (!rst_n) amo_bubble && tag_read |-> amo_issue
+      && !amo_issue_sys)
+  else $error("rvm_l2_issue: a pass other than a following atomic took an atomic result slot");
 `endif
 
 endmodule

@@ -13,7 +13,12 @@ module rvm_l2_replay
     output logic                                          head_valid,
     output req_flit_t                                     head_flit,
     output logic      [$clog2(CFG.l2_replay_depth+1)-1:0] count,
+    input  logic                                          issue,
     input  logic                                          head_issued,
+
+    // the entry behind the head, offered while the head is in the update stage
+    output logic head_behind,
+    output logic squash,
 
     // an older request to the line is waiting
     input  rvm_line_t lookup_line,
@@ -33,6 +38,12 @@ module rvm_l2_replay
   logic      [  PtrW-1:0] read_addr;
   logic      [  PtrW-1:0] read_ptr;
   logic                   read_clean;
+  logic                   head_in_update;
+  logic                   offer_head;
+  logic                   offer_behind;
+  logic                   issued_behind;
+  logic                   popped;
+  logic      [  PtrW-1:0] behind;
   logic      [ FlitW-1:0] read_data;
 
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
@@ -41,28 +52,42 @@ module rvm_l2_replay
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head       <= '0;
-      tail       <= '0;
-      fill       <= '0;
-      line       <= '0;
-      read_ptr   <= '0;
-      read_clean <= 1'b0;
+      head          <= '0;
+      tail          <= '0;
+      fill          <= '0;
+      line          <= '0;
+      read_ptr      <= '0;
+      read_clean    <= 1'b0;
+      issued_behind <= 1'b0;
+      popped        <= 1'b0;
     end else begin
       // the free slot at the tail takes the line of every pass, because the push is decided late
       // in the update stage, and a pass is pushed only while the queue has room
       if (fill != CountW'(Depth)) line[tail] <= push_flit.line;
       if (push) tail <= next_ptr(tail);
       if (pop) head <= next_ptr(head);
-      fill       <= fill + CountW'(push) - CountW'(pop);
-      read_ptr   <= read_addr;
-      read_clean <= !(push && tail == read_addr);
+      fill          <= fill + CountW'(push) - CountW'(pop);
+      read_ptr      <= read_addr;
+      read_clean    <= !(push && tail == read_addr);
+      issued_behind <= issue && offer_behind;
+      popped        <= pop;
     end
   end
 
+  // An entry issued behind the head is squashed in the update stage when the head has stayed, so
+  // the two never swap. Only the head's pass can pop, and a squashed pass stays in the queue.
+  assign squash = issued_behind && !popped;
+  assign behind = next_ptr(head);
+  assign head_in_update = head_issued && !squash;
+
   // payload in ram, read at the head every cycle. While the head is in the update stage the entry
-  // behind it is read instead, so that it can issue in the cycle after the head has left. If the
-  // head stays, the read does not match the head and the head is read again
-  assign read_addr = head_issued ? next_ptr(head) : head;
+  // behind it is read instead, and an issue reads the entry behind the one issued, so a run of
+  // entries can issue back to back. If the head stays, the head is read again
+  always_comb begin
+    if (issue) read_addr = next_ptr(read_ptr);
+    else if (head_in_update) read_addr = behind;
+    else read_addr = head;
+  end
 
   rvm_sram_1r1w #(
       .DEPTH(Depth),
@@ -77,9 +102,12 @@ module rvm_l2_replay
       .write_data  (push_flit)
   );
 
-  assign head_valid = fill != '0 && read_ptr == head && read_clean;
-  assign head_flit  = read_data;
-  assign count      = fill;
+  assign offer_head = occupied[read_ptr] && read_ptr == head && !head_in_update && read_clean;
+  assign offer_behind = occupied[read_ptr] && read_ptr == behind && head_in_update && read_clean;
+  assign head_valid = offer_head || offer_behind;
+  assign head_behind = offer_behind;
+  assign head_flit = read_data;
+  assign count = fill;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
@@ -98,11 +126,17 @@ module rvm_l2_replay
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) push |-> fill != CountW'(Depth))
   else $error("rvm_l2_replay: push into a full queue");
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_valid)
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> fill != '0)
   else $error("rvm_l2_replay: pop of an empty queue");
   assert property (@(posedge clk) disable iff (!rst_n)
-      head_valid |-> occupied[head] && head_flit.line == line[head])
-  else $error("rvm_l2_replay: head flit read from another entry than the head");
+      head_valid |-> occupied[read_ptr] && head_flit.line == line[read_ptr])
+  else $error("rvm_l2_replay: offered flit read from another entry than its own");
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> head_valid)
+  else $error("rvm_l2_replay: issue without an offered entry");
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> head_in_update)
+  else $error("rvm_l2_replay: pop by a pass other than the head");
+  assert property (@(posedge clk) disable iff (!rst_n) squash |-> head_issued)
+  else $error("rvm_l2_replay: squashed entry is not in the update stage");
 `endif
 
 endmodule

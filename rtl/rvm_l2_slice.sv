@@ -287,6 +287,10 @@ module rvm_l2_slice
   req_flit_t                                   replay_head;
   logic             [  ReplayCountW-1:0]       replay_count;
   logic                                        replay_hit;
+  logic                                        replay_issue;
+  logic                                        replay_behind;
+  logic                                        replay_squash;
+  logic                                        replay_chain;
   logic                                        job_valid;
   rvm_err_e         [   RVM_SECTORS-1:0]       job_status;
   logic             [     JobCountW-1:0]       job_count;
@@ -318,6 +322,10 @@ module rvm_l2_slice
   logic                                        amo_admit_ok;
   logic                                        amo_admit_sys_ok;
   logic                                        amo_bubble;
+  rvm_line_t                                   amo_bubble_line;
+  logic             [               1:0]       amo_bubble_sector;
+  logic                                        amo_bubble_pass;
+  logic             [          Ways-1:0]       amo_follow_ways;
   logic                                        amo_line_hit;
   logic             [          Ways-1:0]       amo_ways;
   logic                                        amo_dropped;
@@ -400,7 +408,7 @@ module rvm_l2_slice
       .req_valid     (req_valid),
       .req           (req),
       .req_credit    (req_credit),
-      .pipe_ready    (record_room[RVM_SECTORS:0] == '1 && !amo_bubble),
+      .pipe_ready    (record_room[RVM_SECTORS:0] == '1),
       .lock_valid    (lock_pick_valid),
       .lock_index    (lock_pick),
       .lock_set      (lock_pick_set),
@@ -414,8 +422,12 @@ module rvm_l2_slice
       .replay_valid  (replay_head_valid),
       .replay_flit   (replay_head),
       .replay_count  (replay_count),
+      .replay_chain  (replay_chain),
       .amo_admit_ok  (amo_admit_ok),
       .amo_admit_sys_ok(amo_admit_sys_ok),
+      .amo_bubble    (amo_bubble),
+      .amo_bubble_line(amo_bubble_line),
+      .amo_bubble_sector(amo_bubble_sector),
       .scrub_valid   (scrub_valid),
       .scrub_set     (scrub_set),
       .job_count     (job_count),
@@ -430,6 +442,7 @@ module rvm_l2_slice
       .a_sweep       (a_sweep),
       .a_maint       (a_maint),
       .a_scrub       (a_scrub),
+      .a_replay      (replay_issue),
       .amo_issue     (amo_issue),
       .amo_issue_pair(amo_issue_pair),
       .amo_issue_sys (amo_issue_sys),
@@ -520,7 +533,7 @@ module rvm_l2_slice
       .stage_t   (stage_t),
       .LOCK_W    (LockW)
   ) u_decide (
-      .t_valid                (t_valid),
+      .t_valid                (t_valid && !replay_squash),
       .t_kind                 (t_kind),
       .t_replay               (t_replay),
       .t_flit                 (t_flit),
@@ -531,6 +544,7 @@ module rvm_l2_slice
       .lru                    (tag_lru),
       .lock_line_hit          (lock_line_hit),
       .amo_line_hit           (amo_line_hit),
+      .amo_follow_ways        (amo_follow_ways),
       .replay_hit             (replay_hit),
       .held_ways              (mshr_reserved | lock_ways | amo_ways),
       .scrub_held_ways        (lock_ways | amo_ways),
@@ -636,7 +650,8 @@ module rvm_l2_slice
   end
 
   assign replay_push = t_valid && t_kind == PASS_REQ && (do_replay || do_park) && !t_replay;
-  assign replay_pop  = t_valid && t_kind == PASS_REQ && !(do_replay || do_park) && t_replay;
+  assign replay_pop  = t_valid && t_kind == PASS_REQ && !(do_replay || do_park) && t_replay
+                     && !replay_squash;
 
 
   always_comb begin
@@ -877,12 +892,17 @@ module rvm_l2_slice
       .issue_pair           (amo_issue_pair),
       .issue_sys            (amo_issue_sys),
       .dropped              (amo_dropped),
+      .bubble_line          (amo_bubble_line),
+      .bubble_sector        (amo_bubble_sector),
+      .bubble_pass          (amo_bubble_pass),
       .lookup_line          (t_line),
       .lookup_set           (t_set),
+      .lookup_sector        (t_flit.sector),
       .update_valid         (t_next_valid && t_next.op == DOP_ATOMIC),
       .update_way           (t_next.way),
       .line_hit             (amo_line_hit),
       .held_ways            (amo_ways),
+      .follow_ways          (amo_follow_ways),
       .op_valid             (r_valid && r_stage.op == DOP_ATOMIC),
       .op_set               (r_stage.set),
       .op_way               (r_stage.way),
@@ -893,7 +913,9 @@ module rvm_l2_slice
       .op_word              (r_stage.amo_word),
       .op_operands          (r_write_data),
       .op_sector_data       (array_read[r_stage.sector]),
-      .op_poison            (r_stage.poison[r_stage.sector] || array_double[r_stage.sector]),
+      .op_read              (r_stage.access),
+      .op_poison            (r_stage.poison[r_stage.sector]),
+      .op_read_double       (array_double[r_stage.sector]),
       .op_src               (r_stage.job_dst),
       .op_id                (r_stage.job_id),
       .op_warp              (r_stage.job_warp),
@@ -946,6 +968,11 @@ module rvm_l2_slice
   end
 
 
+  // an atomic behind the head issues right behind it when both are atomics of one line
+  assign replay_chain = replay_behind && t_flit.kind == RVM_REQ_ATOMIC
+                      && replay_head.kind == RVM_REQ_ATOMIC && !replay_head.sys_shared
+                      && replay_head.line == t_flit.line;
+
   rvm_l2_replay #(
       .CFG       (CFG),
       .req_flit_t(req_flit_t)
@@ -958,7 +985,10 @@ module rvm_l2_slice
       .head_valid (replay_head_valid),
       .head_flit  (replay_head),
       .count      (replay_count),
+      .issue      (replay_issue),
       .head_issued(t_valid && t_kind == PASS_REQ && t_replay),
+      .head_behind(replay_behind),
+      .squash     (replay_squash),
       .lookup_line(t_flit.line),
       .lookup_hit (replay_hit)
   );
@@ -1283,6 +1313,16 @@ module rvm_l2_slice
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) amo_result_valid |-> !(d_valid && d_stage.access))
   else $error("rvm_l2_slice: atomic result met a data stage access");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_bubble_pass && t_valid |-> t_kind == PASS_REQ && t_flit.kind == RVM_REQ_ATOMIC
+      && !(t_next_valid && t_next.access))
+  else $error("rvm_l2_slice: pass in an atomic result slot reads the array");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_next_valid && t_next.op == DOP_ATOMIC && !t_next.access |-> amo_follow_ways[t_next.way])
+  else $error("rvm_l2_slice: atomic skips its read without an older atomic on its sector");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      replay_squash |-> !t_next_valid && !replay_pop && !replay_push)
+  else $error("rvm_l2_slice: squashed replay changed state");
   assert property (@(posedge clk) disable iff (!rst_n)
       t_valid && t_kind == PASS_REQ && t_replay && do_replay && amo_line_hit
       |-> ##[0:7] u_issue.replay_wake)
