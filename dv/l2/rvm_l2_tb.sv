@@ -1735,6 +1735,123 @@ module rvm_l2_tb;
     scrub_interval = '0;
   endtask
 
+  // single-lane atomics to one word, back to back: each one after the first must enter the atomic
+  // unit behind the one ahead, so a stream of n takes about n cycles
+  int unsigned skipped_reads;
+  int unsigned chained_replays;
+  int unsigned squashed_replays;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      skipped_reads    <= 0;
+      chained_replays  <= 0;
+      squashed_replays <= 0;
+    end else begin
+      if (dut.t_next_valid && dut.t_next.op == rvm_l2_pkg::DOP_ATOMIC && !dut.t_next.access) skipped_reads++;
+      if (dut.replay_issue && dut.replay_behind) chained_replays++;
+      if (dut.replay_squash) squashed_replays++;
+    end
+  end
+
+  task automatic hot_stream(input string what, input rvm_line_t line, input logic [1:0] sector,
+                            input rvm_amo_e op, input bit wide, input logic [2:0] word,
+                            input int unsigned count, input int unsigned allowance);
+    int unsigned start;
+    int unsigned elapsed;
+    int unsigned skipped_start;
+    logic [1:0][2:0] words;
+    words = {3'd0, word};
+    skipped_start = skipped_reads;
+    start = cycle;
+    for (int n = 0; n < count; n++) begin
+      rvm_sector_data_t data;
+      data = '0;
+      unique case (op)
+        RVM_AMO_FADD: data[31:0] = n % 3 == 0 ? 32'h3F80_0000 : 32'h4000_0000;
+        RVM_AMO_CAS: begin
+          line_image_t image;
+          logic [63:0] current;
+          image   = reference.get(line);
+          current = wide ? image[256*sector+32*word+:64] : {32'h0, image[256*sector+32*word+:32]};
+          // a compare that matches in two of three cases
+          data[64+:64] = n % 3 == 2 ? ~current : current;
+          data[63:0]   = current + 64'd3;
+        end
+        default: data[63:0] = 64'(n + 1);
+      endcase
+      issue_atomic(line, sector, op, wide, 2'b01, words, data);
+    end
+    drain();
+    elapsed = cycle - start;
+    $display("hot word %s: %0d atomics in %0d cycles, %0d without an array read", what, count,
+             elapsed, skipped_reads - skipped_start);
+    if (elapsed > count + allowance) begin
+      $display("error: hot word %s: %0d atomics took %0d cycles, allowed %0d", what, count,
+               elapsed, count + allowance);
+      errors++;
+    end
+  endtask
+
+  task automatic hot_word_phase();
+    localparam int unsigned Set = 52;
+    localparam int unsigned Count = 400;
+    rvm_line_t line;
+    rvm_line_t cold;
+    rvm_line_t other;
+    int unsigned chained_start;
+
+    // resident word, 64-bit add, 32-bit add, fp32 add and compare-and-swap
+    line = line_in_set(Set, 1);
+    issue_atomic(line, 2'd1, RVM_AMO_ADD, 1'b1, 2'b01, {3'd0, 3'd2}, '0);
+    drain();
+    hot_stream("add64", line, 2'd1, RVM_AMO_ADD, 1'b1, 3'd2, Count, 40);
+    hot_stream("add32", line, 2'd1, RVM_AMO_ADD, 1'b0, 3'd3, Count, 40);
+    // a normal start value keeps the fp32 sums exact in the reference
+    issue_atomic(line, 2'd1, RVM_AMO_EXCH, 1'b0, 2'b01, {3'd0, 3'd5}, 256'h4120_0000);
+    hot_stream("fadd", line, 2'd1, RVM_AMO_FADD, 1'b0, 3'd5, Count, 40);
+    hot_stream("cas64", line, 2'd1, RVM_AMO_CAS, 1'b1, 3'd2, Count, 40);
+
+    // the first atomic misses and the rest wait in the replay queue, which then issues them back
+    // to back behind each other
+    cold = line_in_set(Set, 2);
+    chained_start = chained_replays;
+    hot_stream("from a miss", cold, 2'd3, RVM_AMO_ADD, 1'b1, 3'd4, Count, 200);
+    if (chained_replays == chained_start) begin
+      $display("error: hot word from a miss: no replay issued behind the head");
+      errors++;
+    end
+
+    // other sectors, two-lane atomics, a load and a store of the line in the middle of the stream
+    for (int n = 0; n < 300; n++) begin
+      unique case ($urandom_range(0, 9))
+        0: issue_read(line, 4'b0010, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_DEV, 1'b1);
+        1: issue_write(line, 2'd1, 32'h0000_0f00, random_data(), RVM_POL_NORMAL);
+        2: random_atomic(line);
+        3: issue_atomic(line, 2'd0, RVM_AMO_ADD, 1'b1, 2'b01, {3'd0, 3'd2}, 256'd5);
+        default: issue_atomic(line, 2'd1, RVM_AMO_ADD, 1'b1, 2'b01, {3'd0, 3'd2}, 256'd1);
+      endcase
+    end
+    drain();
+
+    // The array still shows the last read in a follower's result stage. Here that read met a
+    // double-bit error on another line, which must not poison the follower.
+    other = line_in_set(Set + 1, 1);
+    issue_read(other, 4'hf, RVM_POL_NORMAL);
+    drain();
+    flip_data(other, 1, 11);
+    flip_data(other, 1, 12);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(other, 1), 1'b0);
+    issue_atomic(line, 2'd1, RVM_AMO_ADD, 1'b1, 2'b01, {3'd0, 3'd2}, 256'd1);
+    issue_read(other, 4'b0010, RVM_POL_NORMAL, 4'b0010);
+    for (int n = 0; n < 4; n++) begin
+      issue_atomic(line, 2'd1, RVM_AMO_ADD, 1'b1, 2'b01, {3'd0, 3'd2}, 256'd1);
+    end
+    drain();
+    check_records();
+    $display("hot word: %0d replays issued behind the head, %0d squashed", chained_replays,
+             squashed_replays);
+  endtask
+
   task automatic check_all_lines();
     rvm_line_t lines[$];
     foreach (reference.image[line]) lines.push_back(line);
@@ -1795,6 +1912,8 @@ module rvm_l2_tb;
     $display("system phase done: %0d checks, %0d errors", checks, errors);
     scrub_phase();
     $display("scrub phase done: %0d checks, %0d errors", checks, errors);
+    hot_word_phase();
+    $display("hot word phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);

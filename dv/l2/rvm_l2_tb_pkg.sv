@@ -85,6 +85,31 @@ package rvm_l2_tb_pkg;
   endclass
 
   // independent model of one atomic lane on a 32- or 64-bit word
+  // fp32 add of normal operands and results, summed in double precision and rounded once to
+  // nearest even, which gives the correctly rounded single-precision sum
+  function automatic real fp32_to_real(input logic [31:0] value);
+    if (value[30:23] == 8'h00 || value[30:23] == 8'hff) begin
+      $fatal(1, "fp32 reference: operand %h is not a normal number", value);
+    end
+    return $bitstoreal({value[31], 11'(value[30:23]) + 11'd896, value[22:0], 29'b0});
+  endfunction
+
+  function automatic logic [31:0] fp32_add(input logic [31:0] a, input logic [31:0] b);
+    logic [63:0] sum;
+    int          exponent;
+    logic [23:0] mantissa;
+    sum = $realtobits(fp32_to_real(a) + fp32_to_real(b));
+    if (sum[62:0] == '0) return {sum[63], 31'b0};
+    exponent = int'(sum[62:52]) - 896;
+    mantissa = {1'b0, sum[51:29]};
+    if (sum[28] && (sum[27:0] != '0 || sum[29])) mantissa++;
+    if (mantissa[23]) exponent++;
+    if (exponent <= 0 || exponent >= 255) begin
+      $fatal(1, "fp32 reference: sum of %h and %h is not a normal number", a, b);
+    end
+    return {sum[63], 8'(exponent), mantissa[22:0]};
+  endfunction
+
   function automatic logic [63:0] amo_apply(input rvm_amo_e op, input bit wide,
                                             input logic [63:0] old, input logic [63:0] operand,
                                             input logic [63:0] compare);
@@ -110,6 +135,7 @@ package rvm_l2_tb_pkg;
       RVM_AMO_XOR: result = a ^ b;
       RVM_AMO_EXCH: result = b;
       RVM_AMO_CAS: result = (a == c) ? b : a;
+      RVM_AMO_FADD: result = {32'h0, fp32_add(a[31:0], b[31:0])};
       default: result = a;
     endcase
     return wide ? result : {32'h0, result[31:0]};
