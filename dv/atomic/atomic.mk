@@ -9,6 +9,7 @@ ATOMIC_JOBS    := $(shell nproc)
 
 .PHONY: build-atomic test-atomic check-fp32-vectors
 
+# the unit is built at its default forwarding window and at the slice's window of one cycle
 build-atomic:
 	@mkdir -p $(ATOMIC_BUILD)
 	verilator --binary --timing --assert \
@@ -16,11 +17,19 @@ build-atomic:
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(ATOMIC_BUILD)/obj --top-module $(ATOMIC_TOP) -o $(ATOMIC_TOP) $(ATOMIC_SRCS) \
 	  > $(ATOMIC_BUILD)/build.log 2>&1 || { tail -40 $(ATOMIC_BUILD)/build.log; exit 1; }
+	verilator --binary --timing --assert \
+	  --x-initial unique --x-assign unique --build-jobs $(ATOMIC_JOBS) \
+	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -GFwdWindow=1 \
+	  -Mdir $(ATOMIC_BUILD)/obj_slice --top-module $(ATOMIC_TOP) -o $(ATOMIC_TOP) $(ATOMIC_SRCS) \
+	  > $(ATOMIC_BUILD)/build_slice.log 2>&1 || { tail -40 $(ATOMIC_BUILD)/build_slice.log; exit 1; }
 
 test-atomic: build-atomic
 	$(ATOMIC_BUILD)/obj/$(ATOMIC_TOP) +verilator+rand+reset+2 +verilator+seed+7 \
 	  +vectors=$(ATOMIC_VECTORS) +seed=7 | tee $(ATOMIC_BUILD)/sim.log
 	@grep -q '^atomic: [1-9][0-9]* passed, 0 failed$$' $(ATOMIC_BUILD)/sim.log
+	$(ATOMIC_BUILD)/obj_slice/$(ATOMIC_TOP) +verilator+rand+reset+2 +verilator+seed+7 \
+	  +vectors=$(ATOMIC_VECTORS) +seed=7 | tee $(ATOMIC_BUILD)/sim_slice.log
+	@grep -q '^atomic: [1-9][0-9]* passed, 0 failed$$' $(ATOMIC_BUILD)/sim_slice.log
 
 # regenerates the committed vectors and fails if they differ, needs softfloatpy
 check-fp32-vectors:

@@ -211,6 +211,8 @@ module rvm_l2_atomic_tb #(
     int                                tests_failed                         = 0;
     int                                ops_issued                           = 0;
     int                                fadd_ops                             = 0;
+    bit                                garble_followers                     = 0;
+    int                                garbled                              = 0;
     key_bits_t                         keys                   [         $];
 
     // vectors
@@ -310,6 +312,14 @@ module rvm_l2_atomic_tb #(
       stored = array.read(request.key, cycle - longint'(FwdWindow) - 1);
       request.sector_data = stored.data;
       request.poison = stored.poison;
+      // the slice skips the array read of an op that has an older op on its sector in reach
+      if (garble_followers && last_op.exists(request.key)
+          && cycle - last_op[request.key] <= longint'(Latency) + longint'(FwdWindow)
+          && !(last_plain.exists(request.key) && last_plain[request.key] > last_op[request.key]))
+      begin
+        request.sector_data = random_sector();
+        garbled++;
+      end
       if (!model.apply(request, expected)) error("model cannot predict this op");
       entry.due = cycle + longint'(Latency);
       entry.expected = expected;
@@ -553,6 +563,23 @@ module rvm_l2_atomic_tb #(
       finish_test("forward_window_gaps", errors_at_start);
     endtask
 
+    // every op with an older op on its sector presented up to the forwarding reach before it gets
+    // a random sector in place of the array data, which the unit must never use
+    task automatic test_unread_followers();
+      int errors_at_start = errors;
+      garble_followers = 1;
+      for (int i = 0; i < 3000; i++) begin
+        key_bits_t key = keys[8+$urandom_range(0, 1)];
+        rvm_l2_amo_op_t request = random_op(key);
+        if (i % 3 != 0) request.lane_valid = 2'b01;
+        issue(request);
+        if ($urandom_range(0, 1) == 0) idle($urandom_range(0, Latency + FwdWindow + 1));
+      end
+      garble_followers = 0;
+      if (garbled == 0) error("no op was presented without its array data");
+      finish_test("unread_followers", errors_at_start);
+    endtask
+
     task automatic test_poison();
       int errors_at_start = errors;
       plain_write(keys[10], random_sector(), 1);
@@ -725,6 +752,7 @@ module rvm_l2_atomic_tb #(
       test_cas();
       test_signed_edges();
       test_window();
+      test_unread_followers();
       test_poison();
       test_random(20000, 3);
       test_random(20000, 12);
@@ -732,6 +760,9 @@ module rvm_l2_atomic_tb #(
       test_fp32_chains(0, 0);
       test_fp32_chains(1, 0);
       test_fp32_chains(1, 1);
+      garble_followers = 1;
+      test_fp32_chains(0, 1);
+      garble_followers = 0;
       test_reset();
       test_random(2000, 6);
 
