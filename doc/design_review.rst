@@ -477,3 +477,67 @@ crossbar allocator was split into two stages.
      - Not fixed. The write waits in the replay queue for the write
        response, which the specification allows; listed in the README.
      - probe in ``make test-l2`` (no merge counted)
+
+Sixth group
+-----------
+
+The sixth group lists the hazards of issuing single-lane atomics to one word
+at one per cycle, which lets an atomic skip its array read, take the data
+stage slot of an older atomic's result, and issue from the replay queue right
+behind the head. They were found while that change was designed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R6-1
+     - A pass issued five cycles after an atomic reads the array in the cycle
+       that the atomic's result is written, so the write or the read is lost.
+     - data corruption
+     - That slot is open only to a non-system-shared atomic to the owner's
+       line and sector, which always follows the owner into the unit and does
+       not read the array. An atomic that does not enter the unit gives its
+       slot back.
+     - ``make test-l2`` (hot word phase), top-level tests ``hot_atomics`` and
+       ``hot_atomics_all_sms``, assertions in ``rvm_l2_issue`` and
+       ``rvm_l2_slice``
+   * - R6-2
+     - An atomic skips its array read because an older atomic of its sector
+       was issued before it, but the older result has already left the unit's
+       forwarding, so the atomic works on whatever the array output holds.
+     - data corruption
+     - An atomic skips its read only when its sector entered the unit in one
+       of the five update stages before its own, which is the reach of the
+       execute, result and delay registers and the two history entries.
+     - ``make test-l2`` (hot word phase), assertion in ``rvm_l2_amo_path``
+   * - R6-3
+     - The replay entry behind the head issues while the head is in the
+       update stage. The head stays in the queue, and the entry, an atomic of
+       the same warp to the same word, is performed before it.
+     - ordering
+     - The entry is squashed in the update stage when the head did not pop.
+       It has no effect, stays in the queue and is read again, and only the
+       head can pop.
+     - ``make test-l2`` (hot word phase, squashes counted), assertions in
+       ``rvm_l2_replay`` and ``rvm_l2_slice``
+   * - R6-4
+     - An atomic that skipped its read sees in its result stage the array
+       output of an earlier read of another line, whose double-bit error
+       would poison the atomic's result.
+     - false error
+     - The array's error flags reach an atomic only when it has read the
+       array. An atomic that skipped its read takes its poison from the older
+       result and its tag entry.
+     - ``make test-l2`` (hot word phase, a read with a double-bit error
+       between two atomics of one word)
+   * - R6-5
+     - At one atomic per cycle, eight slots counted from issue to response
+       admit about eight atomics in nine cycles.
+     - throughput
+     - The unit counts sixteen slots, and its response queue holds sixteen.
+     - ``make test-l2`` (hot word phase, rate check)

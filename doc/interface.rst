@@ -1754,7 +1754,8 @@ Requests that meet
    * - atomic and a plain store to one sector
      - both take effect, in L2 arrival order, neither is lost
    * - many atomics to one word
-     - performed one after another in L2 arrival order, one per cycle
+     - performed one after another in L2 arrival order, one lane per cycle
+       whatever the number of lanes per request
    * - DEV acquire racing an L1 fill
      - the fill is not installed, and no load after the acquire joins it
    * - DEV or SYS acquire while the warp's own load is in flight
@@ -1820,6 +1821,10 @@ Performance targets
    * - DEV release response within 12 cycles of the warp's last
        acknowledgment at its L1
      - ``sm_rsp_ready`` high
+   * - one atomic lane per cycle to a single word
+     - integer (32 and 64 bit), FP32 add and compare-and-swap, one or two
+       lanes per request, a stream of n lanes ends within n plus 2,000 cycles
+       of its first request, which covers the network and the first miss
    * - every request answered within 20,000 cycles
      - 2% malformed requests, 1e-4 bit flips per L2 data read, 1e-3 AXI error
        responses

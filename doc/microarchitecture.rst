@@ -238,25 +238,65 @@ Replay wake-up
    an MSHR, a write-back buffer entry, a lock or an install pass, and also when
    the replay ahead of it has left the queue or when an atomic leaves the line
    window of the update stage, six cycles after its own update. A timer
-   retries the head after 63 cycles without such an event.
+   retries the head after 63 cycles without such an event. An entry issued
+   right behind the head (see Replay rate) needs no wake-up.
 
 Replay rate
-   The queue keeps its payload in a RAM read at the head. While the head is
-   in the update stage the RAM reads the entry behind it, so when the head
-   leaves, the next entry issues two cycles after it. A head that stays is
-   read again and can retry three cycles after its previous issue at the
-   earliest. A queue of two-lane atomics to one word thus
-   drains at one lane per cycle. The cycle between two such replays is closed
-   to atomics, so new atomics wait in the input queue meanwhile instead of
-   passing the pipeline once only to be queued. The queue also keeps the line
-   of every entry in flip-flops for the line-order check. Because the push is
-   decided late in the update stage, the free slot at the tail takes the line
-   of every pass, and the occupied slots follow from the head and the fill
-   level.
+   The queue keeps its payload in a RAM that is read one cycle ahead. An issue
+   reads the entry behind the one issued, and while the head is in the update
+   stage the entry behind the head is offered. That entry issues at once when
+   it and the head are atomics of one line and it is not system-shared, so a
+   queue of atomics to one word drains at one per cycle. Any other entry waits
+   until the head has left and issues two cycles after it. A head that stays
+   is read again and can retry three cycles after its previous issue at the
+   earliest.
+
+   An entry issued behind the head reaches the update stage when the head's
+   outcome is known. If the head has stayed in the queue, the entry is
+   squashed: the update stage sees no pass (the tag set is still written back
+   unchanged), the entry is not popped, and it is read again behind the head,
+   so two entries of the queue never swap. Only the head can pop.
+
+   The queue also keeps the line of every entry in flip-flops for the
+   line-order check. Because the push is decided late in the update stage, the
+   free slot at the tail takes the line of every pass, and the occupied slots
+   follow from the head and the fill level.
 
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
-   and writes every result back to the array.
+   and writes every result back to the array. An atomic reads its sector in
+   the data stage and enters the unit in the result stage. The unit takes the
+   sector instead from the newest older op on the same set, way and sector
+   that is still in its execute, result or delay register or was written in
+   the two cycles before, which is every op presented up to five cycles
+   earlier. An FP32 add takes its operand straight from the adder when the op
+   ahead wrote the same word, so the loop is the adder and one 2:1
+   multiplexer. The cycle after a two-lane atomic is closed to atomics,
+   because the unit executes its second lane then.
+
+Atomic result slot
+   The result of an atomic is written in the data stage of the pass issued
+   five cycles after it (the bubble). That slot is open only to an atomic that
+   follows its owner, which the issue stage recognizes by the owner's line and
+   sector, registered at the owner's update stage. System-shared atomics never
+   take it.
+
+   An atomic whose sector entered the atomic unit in one of the five update
+   stages before its own does not read the array, because the older op is
+   still within reach of the forwarding. It leaves its data stage to the
+   result, and its poison comes from the older result and the tag entry. An
+   atomic admitted into a bubble is always such a follower, because the owner
+   entered the unit four update stages before it and holds its line. An
+   atomic that did not enter the unit (it replayed or was squashed) gives its
+   slot back in its update stage. A stream of atomics to one word thus issues
+   one per cycle whatever its lane count, each in the slot of the result five
+   ahead, and ``make test-l2`` (hot word phase) measures 400 single-lane
+   atomics in 411 cycles for 64-bit add, 32-bit add, FP32 add and
+   compare-and-swap each.
+
+   The unit admits an atomic while fewer than sixteen are counted from issue
+   to response, which covers the eight cycles from issue to the response
+   queue at one per cycle and the wait for the response network.
 
 Update stage timing
    Several inputs of the update stage are prepared a cycle early so that its
@@ -332,7 +372,9 @@ System-shared atomics
    whose write has finished can still wait for an older one. A system-shared
    atomic is admitted only while fewer than eight are counted from their
    issue to their response, and once its result is queued it no longer holds
-   one of the eight slots of the atomic unit.
+   one of the sixteen slots of the atomic unit. A system-shared atomic always
+   reads the array. It never follows another into the unit, because the
+   second finds the line in the write-back buffer and replays.
 
 Patrol scrubber
    ``rvm_l2_scrub`` walks set, way and sector and asks for a pipeline pass at

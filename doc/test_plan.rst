@@ -362,6 +362,25 @@ that evict dirty lines in consecutive passes, write-throughs in a row to one
 line, and uncached stores in a row at a write latency of two cycles. Each case
 fails unless its pass met a command still waiting in the buffer.
 
+Its hot word phase sends 400 single-lane atomics back to back to one resident
+word, once each for 64-bit add, 32-bit add, FP32 add and compare-and-swap
+(two matches in three), and 400 adds to a word whose line misses first, so
+that all but the first wait in the replay queue. Each stream must end within
+40 cycles over its count (200 after the miss), and the replay stream fails
+unless an entry issued right behind the queue's head. The phase then mixes
+loads, stores, two-lane atomics and atomics to other sectors of the line into
+the stream, and sends a load that meets a double-bit error on another line
+between two atomics of the hot word, whose results must carry no error. FP32
+expected values come from double-precision sums of normal numbers rounded once
+to single precision, which are exact.
+
+The atomic unit bench under ``dv/atomic`` (``test-atomic``) runs at the unit's
+default forwarding window and at the slice's window of one cycle. Its
+``unread_followers`` case, and one run of the mixed single-lane FP32 chains,
+replace the array data of every op that has an older op on its sector within
+the forwarding reach (four cycles plus the window) by a random sector, which
+the unit must never use.
+
 Features
 --------
 
