@@ -285,10 +285,10 @@ Atomic result slot
    stages before its own does not read the array, because the older op is
    still within reach of the forwarding. It leaves its data stage to the
    result, and its poison comes from the older result and the tag entry. An
-   atomic admitted into a bubble is always such a follower, because the owner
-   entered the unit four update stages before it and holds its line. An
-   atomic that did not enter the unit (it replayed or was squashed) gives its
-   slot back in its update stage. A stream of atomics to one word thus issues
+   atomic admitted into a bubble either replays for another hazard or is such
+   a follower, because its owner entered the unit five update stages before it
+   and holds its line. An atomic that did not enter the unit (it replayed or
+   was squashed) gives its slot back in its update stage. A stream of atomics to one word thus issues
    one per cycle whatever its lane count, each in the slot of the result five
    ahead, and ``make test-l2`` (hot word phase) measures 400 single-lane
    atomics in 411 cycles for 64-bit add, 32-bit add, FP32 add and
