@@ -1794,13 +1794,16 @@ provided each SM eventually accepts its response beats and each AXI slave
 eventually accepts and answers every transfer.
 
 The crossbar keeps flits from one L1 to one slice in order, which the ordering
-rules of one SM rely on. It gives a flit at the head of its queue a grant
-within ``2**clog2(xbar_starve_limit) - 1 + xbar_buf_depth * inputs`` cycles
-(287 on either network at the default sizes, 63 at two SMs and two slices).
-On the request network only the cycles in which the flit's slice holds input
-buffer space for it (the crossbar holds a credit of that slice) are counted,
-so a slice that stops taking flits delays only the flits sent to it, and for
-as long as it holds them.
+rules of one SM rely on. It grants a flit within
+``2**clog2(xbar_starve_limit) - 1 + xbar_buf_depth * inputs`` cycles (287 on
+either network at the default sizes, 63 at two SMs and two slices), counted
+from the first cycle in which the flit is at the head of its queue, or
+directly behind a head granted in the cycle before, up to the cycle of its
+grant. The flit leaves the crossbar three cycles after its grant. On the
+request network only the cycles in which the flit's slice holds input buffer
+space for it (the crossbar holds a credit of that slice that no granted flit
+has spent) are counted, so a slice that stops taking flits delays only the
+flits sent to it, and for as long as it holds them.
 The two response ports of one L1 are separate crossbar outputs with no order
 between them, which is not visible at the SM port.
 

@@ -163,62 +163,239 @@ Fence completions
 Crossbar
 --------
 
-Allocation
-   Both networks allocate in two stages. The select stage ranks the eligible
-   queue heads of every input by arrival and registers the oldest five with
-   their outputs. A head is eligible when its output holds a credit. The
-   grant stage works from these registers in the next cycle. It drops a
-   ranked head that has left or whose output has lost its credit, and it adds
-   at most one head that has come up since the ranking (the next flit of a
-   queue granted in the cycle before, or an arrival at an empty queue) after
-   the ranked ones, so that one queue alone can still send a flit every
-   cycle. A head whose output regains a credit is ranked one cycle later.
+Both networks use the same ``rvm_xbar_net`` with one allocator. Allocation is
+split from traversal: the allocator works in one cycle from registers only,
+its grant is registered, and the queue pops the granted entry, the buffer
+reads it and the credit count takes it in the next cycle. Below, A is the
+allocation cycle, P the cycle after it and S the cycle after P. ``NUM_IN``,
+``NUM_OUT`` and ``Depth`` (``xbar_buf_depth``) are the parameters of the
+network, and ``AgeMax`` is ``2**clog2(xbar_starve_limit) - 1`` (31).
 
-   The ranking splits the outputs into two passes. An output that the oldest
-   ranked head of some input names belongs to the first pass, and every other
-   output to the second. Each input offers its oldest live head of each pass,
-   and every output grants its oldest offer, ties going round-robin. An input
-   takes the age of its oldest ranked head. At the second-pass outputs the
-   inputs without a first-pass offer go first, and an input that alone names
-   its first-pass output stays out of the second pass. An input granted in
-   both passes keeps the grant of its older head, and the other output stays
-   idle for the cycle. Every output belongs to exactly one pass, and every
-   offer and age comes from a register, so the grant path holds one arbiter
-   and no ranking.
+Registered state
+   Every input buffer keeps, per entry: ``valid``, the destination as a binary
+   index and as a one-hot vector of ``NUM_OUT`` bits, a saturating age of
+   ``clog2(xbar_starve_limit)`` bits, ``is_head`` (the entry heads its queue),
+   ``is_second`` (the entry follows the head of its queue), the link
+   ``next_entry`` with ``has_next``, and the arrival order ``older`` as today
+   (``older[e][f]`` set means entry e arrived before entry f). Per queue (per
+   output) it keeps ``busy`` and ``tail`` as today and four allocator
+   registers: ``head_valid`` and ``head_age`` of the head, and ``second_valid``
+   and ``second_age`` of the entry behind it. The network keeps, per input, the
+   grant register: ``grant_valid``, ``grant_entry`` (one-hot over the entries)
+   and ``grant_out`` (one-hot over the outputs). Per output it keeps
+   ``grant_in`` (one-hot over the inputs, the same grants seen from the
+   output), the select register ``select_in`` (``grant_in`` one cycle later),
+   the round-robin pointer of its arbiter, and on the request network the
+   credit count ``credit_count`` with the two flags ``credit_ge1`` and
+   ``credit_ge2`` (count at least one, at least two). These are all the
+   allocator reads, and none of them is written from a value that the allocator
+   forms in the same cycle except the grant registers and the pointers.
 
-   The head granted in a cycle leaves the registered ranks at the end of that
-   cycle and the later ranks move up, so the next grant stage sees the ranking
-   of the heads that remain. The first-pass outputs, and whether two inputs
-   name one of them, are taken after this correction.
+Stages
+   A flit presented in cycle p is written into the buffer at the end of p and
+   appears in the registers as the head or second of its queue in p+1, which is
+   its first possible A. In A the allocator forms the candidates, the offers,
+   the acceptances and the grant, and registers the grant at the end of A. In P
+   the grant registers drive: the queue pops ``grant_entry`` (one-hot, as
+   today's pop), moves ``is_head``, ``is_second`` and the four queue registers,
+   the buffer RAM reads the row ``grant_entry`` (its binary index is encoded in
+   P from the one-hot register), the entry's ``valid`` falls at the end of P,
+   and the credit count of every output with a ``grant_in`` bit falls by one.
+   ``select_in <= grant_in`` at the end of P. In S the read data is at the RAM
+   output, and every output register takes the AND-OR of the inputs' read data
+   under ``select_in``; ``out_valid`` is high in S+1. The input's credit goes
+   back in S (registered from the read in P), as today. The grant register
+   takes the place of today's registered pop, so the latency from presentation
+   to the output stays four cycles (p+1 is A, the flit is at the output in p+4)
+   and the input credit loop is unchanged.
+
+Candidates and the mask of granted entries
+   An entry granted in A is popped in P and gone from the registers in P+1, so
+   it is in the registers during exactly one allocation (P) after its grant. In
+   that allocation it is masked, and the entry behind it in its queue takes its
+   place. The candidate of input i for output o in a cycle is therefore the
+   second of queue o if ``grant_out[o]`` of input i is set, and the head of
+   queue o otherwise; its valid bit and age are ``second_valid``/``second_age``
+   or ``head_valid``/``head_age``, a 2-to-1 select on registers. In the entry
+   domain the same candidate set is ``is_head & ~grant_entry``, plus
+   ``is_second`` for the entry whose queue output has ``grant_out`` set.
+   Because an input has at most one grant in flight and pops it in the next
+   cycle, the mask is one entry per input and lasts one cycle, an entry is
+   never granted twice, and a queue alone can be granted in every cycle (its
+   head in A, its second in P, its third in P+1, which by then is the second of
+   the new head).
+
+Credits
+   On the request network the allocator counts, for output o, ``credit_count[o]
+   - grant_in_valid[o]`` credits, where ``grant_in_valid[o]`` is the OR of
+   ``grant_in[o]``: a flit granted in the cycle before has spent its credit
+   although the count takes it only at the end of P. An output is available
+   when this is at least one, that is ``credit_ge2 | (credit_ge1 &
+   ~grant_in_valid)``. At the end of every cycle ``credit_count <= credit_count
+   - grant_in_valid + out_credit`` and both flags are registered from that next
+   value, so a returned credit counts from the cycle after its return, and no
+   credit is counted twice.
+
+   A credit returning in the grant cycle: count 1, output o granted in A while
+   ``out_credit[o]`` is high. In A the allocator saw one credit. At the end of
+   A the count becomes 2 (the grant is not taken yet). In P the allocator sees
+   2 minus the pending grant, one credit, and may grant o again. At the end of
+   P the count becomes 2 - 1 = 1 (plus any credit returned in P), and in P+1
+   the grant of P is pending, so o is available only if a credit returned in P.
+
+   A head granted with the last credit: count 1, no grant pending, o granted in
+   A. In P the allocator sees 1 - 1 = 0 and offers o to nobody, not even the
+   second of the granted queue. At the end of P the count is 0, or 1 if a
+   credit returned in P, in which case o is available again in P+1. The
+   response network has no credits and every output is always available.
+
+Age
+   Every entry's age is 0 in the cycle after its write and goes up by one in
+   every cycle, with or without credit, until it saturates at ``AgeMax``. The
+   queue registers copy it: ``head_age`` and ``second_age`` go up with the same
+   rule, and when a pop or an arrival changes the head or the second of a
+   queue, the register takes the saturated increment of the new entry's age
+   (the age that entry has in the next cycle), or 0 for an arrival written in
+   that cycle. Ages are compared only between inputs, at an output: input j is
+   older than input k at output o when the age of j's candidate for o is
+   strictly larger, and equal ages are a tie. Within an input no age is
+   compared: the input uses the arrival order ``older``, which is exact and
+   never saturates.
+
+Offer and accept
+   The allocation is output-first, in two iterations within A. In the first
+   iteration every output with a credit takes requests from every input that
+   has a valid candidate for it, and offers itself to the oldest requester,
+   ties going round-robin from its pointer (``rvm_age_arb``). An input with
+   offers accepts the offer whose candidate entry arrived first, by ``older``,
+   over the entries that the offering outputs name. The second iteration
+   repeats this over the outputs that the first left without an accepted offer
+   and the inputs that received no offer in the first (an input with an offer
+   always accepts one), with the same ages, pointers and order. An output whose
+   first offer went to a candidate of saturated age and was declined stays out
+   of the second iteration and idles for the cycle, so that a waiting saturated
+   head is never passed by a grant that moves no pointer (see Head wait). Both
+   arbiters of an output read its one pointer, so ``rvm_age_arb`` is split into
+   a combinational pick that takes the pointer as an input and the pointer
+   register. An input is thus granted at most once in a cycle, because its
+   buffer has one read port, and an output at most once, because it sends one
+   flit. An output's pointer moves past the accepted input only when its
+   first-iteration offer is accepted. The second iteration moves no pointer. It
+   only fills a match the first left empty, so it cannot move a pointer past a
+   waiting head.
+
+   The second iteration does not wait for the first acceptance. Its requests
+   are gated by ``offered1[i]`` (the OR of the first offers to input i), which
+   comes straight from the first arbiters, so its arbiters run beside the first
+   acceptance. Only its result is gated: an output takes its second offer if
+   its first offer was not accepted and did not go to a saturated candidate
+   (the OR over inputs of the first offer and the bit that the candidate's age
+   is ``AgeMax``, formed beside the first acceptance). The acceptance works in
+   the entry domain: ``offer_entry[e] = candidate[e] & OR_o(dest_onehot[e][o] &
+   offer[o][i])``, ``accept[e] = offer_entry[e] & ~OR_f(offer_entry[f] &
+   older[f][e])``. ``accept`` is the one-hot ``grant_entry``, and
+   ``grant_out[o] = OR_e(accept[e] & dest_onehot[e][o])``.
+
+Output select
+   Each output register is written in S from the read data of the buffer RAMs:
+   bit b of output o is the OR over inputs i of ``select_in[o][i] &
+   read_flit[i][b]``, an AND-OR of ``NUM_IN`` terms under a one-hot select from
+   a register, with no binary index and no decoder. ``select_in`` has at most
+   one bit set, and ``out_valid`` in S+1 is its OR registered in S.
+
+Pops and new heads
+   The pop in P uses only ``grant_entry`` and the links, all registers, and the
+   arrival of P (``in_valid``, ``in_dest``). The second becomes the head
+   (``head_age <= sat(second_age + 1)``), and the entry behind the second, if
+   any (``next_entry`` of the second), becomes the second, with the saturated
+   increment of its entry age. An arrival in P joins the tail as today. It
+   becomes the head when its queue is empty or its only flit is the one popped,
+   and the second when its queue holds one flit that stays, or two of which the
+   head is popped. The new head and second are in the registers in P+1, so the
+   allocation of P+1 sees them without a bypass. The allocation of P itself
+   already offered the second in place of the popped head.
+
+Throughput
+   On the response network an input sends in a cycle when some output accepts
+   it. The queue heads change only through grants, so the allocation of every
+   cycle sees the same candidates that an allocator of the same cycle with a
+   combinational pop would see, with the popped head replaced by the second.
+   The registered grant costs no cycle of any queue, and an input is granted in
+   back-to-back cycles whether the grants come from one queue (head, then
+   second) or from different queue entries. With 32 outputs and a 16-entry
+   buffer an input holds candidates for about twelve outputs under uniform
+   traffic, and two output-first iterations nearly saturate: a cycle-level
+   model of this allocator (not part of the repository) gives 0.9996 flit per
+   input per cycle on the 16x32 response network, against 0.902 for one
+   iteration, and 0.885 on the 16x16 request network with eight credits per
+   slice returned four cycles after use. Keeping an output out of the second
+   iteration after a declined saturated offer changes none of these figures in
+   the model. A single queue alone sends one flit per cycle. The request
+   network at one slice needs as many credits as the credit loop is long, which
+   the current eight cover as today.
 
 Head wait
-   On the request network the wait bound of the specification counts only
-   the cycles in which the flit's output holds a credit. A slice that
-   returns no credit holds the flits sent to it for as long as it likes, so
-   no bound in plain cycles exists there. While the output of a head has no
-   credit, no input offers that output, so its arbiters and their
-   round-robin pointers keep their state, the heads that arrived before it at
-   its own input can only leave, and its age and those of its rivals go on
-   saturating. The cycles with a credit then follow the same argument as a
-   network whose outputs always sink. This is an argument and not a proof.
-   The bound is checked by a bounded formal run at 2x4 on the response
-   network and by ``make test-xbar`` in every phase, where the
-   testbench models the credit count of every slice output from the flits it
-   receives and the credits it returns.
+   A flit is a candidate from the first cycle in which it is the head of its
+   queue, or the second of a queue whose head is granted in the cycle before.
+   Counted cycles are those in which its output is available (above); on the
+   response network every cycle counts. A flit is granted within ``AgeMax +
+   Depth * NUM_IN`` counted cycles of becoming a candidate (287 at the default
+   sizes on either network, 63 at two SMs and two slices).
+
+   Derivation. Let F be the candidate of input i for output o. (1) F's age is 0
+   or more when it becomes a candidate and rises in every cycle, so after at
+   most ``AgeMax`` cycles, counted or not, no candidate is older than F at o,
+   and from then on F requests o in every counted cycle. (2) In a cycle that
+   does not count, no input requests o, so o's pointer keeps its value. (3) In
+   a counted cycle o makes a first-iteration offer, to i or to a rival j that
+   is tied with F and ahead of i in round-robin order from o's pointer. (4) An
+   input j offered o accepts an entry that arrived no later than its candidate
+   Fj for o, because it accepts by arrival order and Fj is among its offers,
+   and every accepted entry leaves. At most ``Depth - 1`` entries of j arrived
+   before Fj, so j is offered o in at most ``Depth`` counted cycles before it
+   accepts Fj, however these cycles are spread and whatever happens in between,
+   provided Fj stays j's candidate for o. (5) Fj stays until o grants it, and
+   while F waits o grants only through a first offer: its first offer goes
+   every counted cycle to a saturated candidate (F's or a tied rival's), and an
+   output whose declined first offer went to a saturated candidate takes no
+   second offer. So o sends only when its first offer is accepted, and then its
+   pointer moves past the receiver j, which stays behind i until the pointer
+   passes i. Hence at most ``NUM_IN - 1`` rivals hold o's offer ahead of F, for
+   at most ``Depth`` counted cycles each, and by (4) for i itself F is accepted
+   within ``Depth`` counted cycles of o's offers to i. The sum is ``AgeMax +
+   Depth * NUM_IN`` (the grant falls in the last counted cycle, one below it).
+   The argument does not depend on the output's credit history, unlike the
+   argument for the two-stage allocator it replaces, because an input's
+   acceptance uses arrival order and keeps no pointer. The bound is checked by
+   ``make test-xbar`` in every phase and by a bounded formal run at 2x4 on the
+   response network.
 
 Timing
-   The crossbar misses the clock by 437 ps in ``make synth``, against 720 ps
-   for the one-cycle allocator that it replaces. The failing paths run
-   through the grant stage of the response network: the head that is new
-   to the grant stage (its destination is read from the queue state in that
-   cycle), its pass, the second-pass arbiter, the choice between the two
-   grants of an input, and the pop, which ends in the queue's link of an
-   arrival to a queue whose last flit leaves in the same cycle.
+   The two-stage allocator that this design replaces misses the clock by 437 ps
+   in ``make synth`` (see Synthesis). The longest path of the new allocator,
+   all from registers, is expected to be: the 2-to-1 age select of the
+   candidate, the strict age compares and their tie terms at an output, the
+   first arbiter, ``offered1``, the second arbiter, the gate by the first
+   acceptance (which runs beside the second arbiter: entry offer, arrival-order
+   accept, output accepted), the second entry offer and accept, and the grant
+   registers. This is two arbiters and two acceptances, against the path of the
+   two-stage allocator that also held the head selection, the pass choice and
+   the queue's link logic. The link logic, the RAM read address and the credit
+   count are in P and start from the grant registers. The estimate is to be
+   confirmed by ``make synth``.
+
+Cost
+   Each output compares the candidate ages of all input pairs (120 five-bit
+   compares per output, 32 outputs on the response network and 16 on the
+   request network), and each entry gains a one-hot destination and
+   ``is_second``, each queue four registers. The AND-OR output select replaces
+   the 16-to-1 multiplexers on a binary index (about 451,000 cells).
 
 Stall output
-   ``stall`` of the request network is registered and reports the allocation
-   of the cycle before, so the late grants do not reach the event counters in
-   the same cycle.
+   ``stall`` of the request network reports the allocation of the cycle before:
+   it is the OR over inputs of a registered "had a candidate in A" and not
+   ``grant_valid``, formed in P from registers, so the grant reaches no counter
+   in A.
 
 L2 slice
 --------
