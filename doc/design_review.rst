@@ -477,3 +477,43 @@ crossbar allocator was split into two stages.
      - Not fixed. The write waits in the replay queue for the write
        response, which the specification allows; listed in the README.
      - probe in ``make test-l2`` (no merge counted)
+
+Sixth review
+------------
+
+The sixth group covers the registered-grant allocator of the crossbar, worked
+through its specification before any RTL was written. The cases were full
+buffers with an arrival in a pop cycle, a credit returning in the grant and in
+the pop cycle, a head granted with the last credit, a hotspot with and without
+saturated ages, two flits of one input to one output, the single read port and
+the second iteration, and reset in mid-traffic. The head-wait bound and its
+derivation were recomputed. Only the reset case fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R6-1
+     - The registered state of the allocator has no reset values, and
+       ``grant_in`` and ``select_in`` act as valid bits of their own (their OR
+       lowers the credit count and raises ``out_valid``) beside
+       ``grant_valid``. With only ``grant_valid`` reset, a reset taken while
+       slice output 3 holds a grant leaves ``grant_in[3]`` set in the first
+       cycle after reset. The count of slice 3 falls by one at the end of
+       that cycle, and ``select_in[3]`` raises ``out_valid`` two cycles
+       later, so slice 3 takes a flit read from a buffer row that was not
+       written since reset.
+     - spurious request
+     - The specification gives the reset values. ``grant_valid``,
+       ``grant_entry``, ``grant_out``, ``grant_in``, ``select_in``,
+       ``out_valid`` and the pointers reset to zero, and ``credit_count`` to
+       the input buffer depth of the slice with ``credit_ge1`` and
+       ``credit_ge2`` set.
+     - ``make test-xbar`` reset phase, with reset asserted while every output
+       holds a grant and from random initial state (the slice model checks
+       the credit count and that no flit leaves after reset)
