@@ -24,29 +24,24 @@ module rvm_xbar_net
 );
 
   localparam int unsigned Depth = CFG.xbar_buf_depth;
-  localparam int unsigned InW = (NUM_IN > 1) ? $clog2(NUM_IN) : 1;
   localparam int unsigned AgeW = $clog2(CFG.xbar_starve_limit);
   localparam int unsigned CreditW = (OUT_CREDITS > 0) ? $clog2(OUT_CREDITS + 1) : 1;
+  localparam int unsigned FlitW = $bits(flit_t);
 
-  logic  [ NUM_IN-1:0][Depth-1:0]            head_valid;
-  logic  [ NUM_IN-1:0][Depth-1:0][ OutW-1:0] entry_dest;
-  logic  [ NUM_IN-1:0][Depth-1:0][ AgeW-1:0] entry_age;
-  logic  [ NUM_IN-1:0][Depth-1:0][Depth-1:0] entry_older;
-  logic  [ NUM_IN-1:0]                       in_grant;
-  logic  [ NUM_IN-1:0][Depth-1:0]            in_pop;
-  flit_t                                     read_flit     [ NUM_IN];
-
-  logic  [NUM_OUT-1:0]                       out_ready;
-  logic  [NUM_OUT-1:0]                       out_grant;
-  logic  [NUM_OUT-1:0][  InW-1:0]            out_source;
-
-  // traversal pipeline, read then switch
-  logic  [NUM_OUT-1:0]                       read_fire;
-  logic  [NUM_OUT-1:0][  InW-1:0]            read_source;
-  logic  [NUM_OUT-1:0]                       switch_fire;
-  logic  [NUM_OUT-1:0][  InW-1:0]            switch_source;
-  logic  [NUM_OUT-1:0]                       out_valid_q;
-  flit_t                                     out_flit_q    [NUM_OUT];
+  logic  [ NUM_IN-1:0][  Depth-1:0]              entry_head;
+  logic  [ NUM_IN-1:0][  Depth-1:0]              entry_second;
+  logic  [ NUM_IN-1:0][  Depth-1:0][NUM_OUT-1:0] entry_dest;
+  logic  [ NUM_IN-1:0][  Depth-1:0][  Depth-1:0] entry_older;
+  logic  [ NUM_IN-1:0][NUM_OUT-1:0]              head_valid;
+  logic  [ NUM_IN-1:0][NUM_OUT-1:0][   AgeW-1:0] head_age;
+  logic  [ NUM_IN-1:0][NUM_OUT-1:0]              second_valid;
+  logic  [ NUM_IN-1:0][NUM_OUT-1:0][   AgeW-1:0] second_age;
+  logic  [ NUM_IN-1:0]                           grant_valid;
+  logic  [ NUM_IN-1:0][  Depth-1:0]              grant_entry;
+  logic  [NUM_OUT-1:0][ NUM_IN-1:0]              grant_in;
+  logic  [NUM_OUT-1:0]                           grant_in_valid;
+  logic  [NUM_OUT-1:0]                           out_ready;
+  flit_t                                         read_flit      [NUM_IN];
 
   // input buffers
   for (genvar i = 0; i < NUM_IN; i++) begin : g_in
@@ -55,19 +50,23 @@ module rvm_xbar_net
         .flit_t (flit_t),
         .NUM_OUT(NUM_OUT)
     ) u_voq (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .in_valid   (in_valid[i]),
-        .in_flit    (in_flit[i]),
-        .in_dest    (in_dest[i]),
-        .in_credit  (in_credit[i]),
-        .head_valid (head_valid[i]),
-        .entry_dest (entry_dest[i]),
-        .entry_age  (entry_age[i]),
-        .entry_older(entry_older[i]),
-        .pop_valid  (in_grant[i]),
-        .pop        (in_pop[i]),
-        .read_flit  (read_flit[i])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in_valid    (in_valid[i]),
+        .in_flit     (in_flit[i]),
+        .in_dest     (in_dest[i]),
+        .in_credit   (in_credit[i]),
+        .entry_head  (entry_head[i]),
+        .entry_second(entry_second[i]),
+        .entry_dest  (entry_dest[i]),
+        .entry_older (entry_older[i]),
+        .head_valid  (head_valid[i]),
+        .head_age    (head_age[i]),
+        .second_valid(second_valid[i]),
+        .second_age  (second_age[i]),
+        .pop_valid   (grant_valid[i]),
+        .pop         (grant_entry[i]),
+        .read_flit   (read_flit[i])
     );
   end
 
@@ -76,34 +75,55 @@ module rvm_xbar_net
       .NUM_IN (NUM_IN),
       .NUM_OUT(NUM_OUT)
   ) u_alloc (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .head_valid (head_valid),
-      .entry_dest (entry_dest),
-      .entry_age  (entry_age),
-      .entry_older(entry_older),
-      .out_ready  (out_ready),
-      .in_grant   (in_grant),
-      .in_pop     (in_pop),
-      .out_grant  (out_grant),
-      .out_source (out_source)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .entry_head  (entry_head),
+      .entry_second(entry_second),
+      .entry_dest  (entry_dest),
+      .entry_older (entry_older),
+      .head_valid  (head_valid),
+      .head_age    (head_age),
+      .second_valid(second_valid),
+      .second_age  (second_age),
+      .out_ready   (out_ready),
+      .grant_valid (grant_valid),
+      .grant_entry (grant_entry),
+      .grant_in    (grant_in),
+      .stall       (stall)
   );
 
-  // output credits
+  always_comb begin
+    for (int o = 0; o < NUM_OUT; o++) grant_in_valid[o] = |grant_in[o];
+  end
+
+  // output credits, less the one a grant of the cycle before has spent
   if (OUT_CREDITS > 0) begin : g_credit
     logic [NUM_OUT-1:0][CreditW-1:0] credit_count;
+    logic [NUM_OUT-1:0][CreditW-1:0] credit_next;
+    logic [NUM_OUT-1:0]              credit_ge1;
+    logic [NUM_OUT-1:0]              credit_ge2;
 
-    for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
-      always_ff @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          credit_count[o] <= CreditW'(OUT_CREDITS);
-        end else if (out_grant[o] != out_credit[o]) begin
-          credit_count[o] <= out_grant[o] ? credit_count[o] - 1'b1 : credit_count[o] + 1'b1;
+    always_comb begin
+      for (int o = 0; o < NUM_OUT; o++) begin
+        credit_next[o] = credit_count[o] - CreditW'(grant_in_valid[o]) + CreditW'(out_credit[o]);
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        credit_count <= {NUM_OUT{CreditW'(OUT_CREDITS)}};
+        credit_ge1   <= '1;
+        credit_ge2   <= (OUT_CREDITS >= 2) ? '1 : '0;
+      end else begin
+        for (int o = 0; o < NUM_OUT; o++) begin
+          credit_count[o] <= credit_next[o];
+          credit_ge1[o]   <= credit_next[o] >= CreditW'(1);
+          credit_ge2[o]   <= credit_next[o] >= CreditW'(2);
         end
       end
-
-      assign out_ready[o] = credit_count[o] != '0;
     end
+
+    assign out_ready = credit_ge2 | (credit_ge1 & ~grant_in_valid);
   end else begin : g_sink
     logic unused_out_credit;
 
@@ -112,56 +132,53 @@ module rvm_xbar_net
     assign unused_out_credit = |out_credit;
   end
 
+  // select register, the grant of the cycle before
+  logic [NUM_OUT-1:0][NUM_IN-1:0] select_in;
+  logic [NUM_OUT-1:0]             out_valid_q;
+  logic [NUM_OUT-1:0][ FlitW-1:0] out_data_q;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      read_fire     <= '0;
-      read_source   <= '0;
-      switch_fire   <= '0;
-      switch_source <= '0;
-      out_valid_q   <= '0;
+      select_in   <= '0;
+      out_valid_q <= '0;
     end else begin
-      read_fire     <= out_grant;
-      read_source   <= out_source;
-      switch_fire   <= read_fire;
-      switch_source <= read_source;
-      out_valid_q   <= switch_fire;
+      select_in <= grant_in;
+      for (int o = 0; o < NUM_OUT; o++) out_valid_q[o] <= |select_in[o];
     end
   end
 
-  // switch, payload not reset
+  // one-hot and-or switch, payload not reset
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_switch
-    always_ff @(posedge clk) begin
-      if (switch_fire[o]) out_flit_q[o] <= read_flit[switch_source[o]];
+    logic [FlitW-1:0] switched;
+
+    always_comb begin
+      switched = '0;
+      for (int i = 0; i < NUM_IN; i++) begin
+        switched = switched | ({FlitW{select_in[o][i]}} & FlitW'(read_flit[i]));
+      end
     end
 
-    assign out_flit[o] = out_flit_q[o];
+    always_ff @(posedge clk) out_data_q[o] <= switched;
+
+    assign out_flit[o] = flit_t'(out_data_q[o]);
   end
 
   assign out_valid = out_valid_q;
 
-  // An input with a queue head that wins nothing this cycle. It is registered, because the grant
-  // comes late in the cycle and the counters can take it one cycle later.
-  logic stall_now;
+`ifndef SYNTHESIS
+  logic [NUM_OUT-1:0] select_ok;
 
   always_comb begin
-    stall_now = 1'b0;
-    for (int i = 0; i < NUM_IN; i++) stall_now = stall_now | (|head_valid[i] && !in_grant[i]);
+    for (int o = 0; o < NUM_OUT; o++)
+    select_ok[o] = $onehot0(select_in[o]) && $onehot0(grant_in[o]);
   end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stall <= 1'b0;
-    else stall <= stall_now;
-  end
-
-`ifndef SYNTHESIS
-  logic grants_match;
-
-  assign grants_match = $countones(in_grant) == $countones(out_grant);
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid == '0 || !$isunknown(in_dest))
   else $error("rvm_xbar_net: unknown destination");
-  assert property (@(posedge clk) disable iff (!rst_n) grants_match)
-  else $error("rvm_xbar_net: input and output grants differ");
+  assert property (@(posedge clk) disable iff (!rst_n) &select_ok)
+  else $error("rvm_xbar_net: output select or grant of more than one input");
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q == $past(grant_in_valid, 2))
+  else $error("rvm_xbar_net: output valid is not the grant of two cycles before");
 
   if (OUT_CREDITS > 0) begin : g_credit_check
     for (genvar o = 0; o < NUM_OUT; o++) begin : g_out
@@ -171,6 +188,13 @@ module rvm_xbar_net
       assert property (@(posedge clk) disable iff (!rst_n)
           out_credit[o] |-> g_credit.credit_count[o] != CreditW'(OUT_CREDITS))
       else $error("rvm_xbar_net: credit returned for no flit");
+      assert property (@(posedge clk) disable iff (!rst_n)
+          grant_in_valid[o] |-> g_credit.credit_count[o] != '0)
+      else $error("rvm_xbar_net: grant spent a credit the output did not hold");
+      assert property (@(posedge clk) disable iff (!rst_n)
+          g_credit.credit_ge1[o] == (g_credit.credit_count[o] >= CreditW'(1)) &&
+          g_credit.credit_ge2[o] == (g_credit.credit_count[o] >= CreditW'(2)))
+      else $error("rvm_xbar_net: credit flags differ from the count");
     end
   end
 `endif

@@ -14,6 +14,8 @@ module rvm_age_arb_formal #(
 
   logic [N-1:0][N-1:0] older;
   logic [N-1:0]        grant;
+  logic [N-1:0]        second_request;
+  logic [N-1:0]        second_grant;
 
   // older from waiting times, as the crossbar allocator builds it
   always_comb begin
@@ -22,15 +24,20 @@ module rvm_age_arb_formal #(
     end
   end
 
+  // the winner of the first pick never bids in the second, as in the crossbar allocator
+  assign second_request = request & ~grant;
+
   rvm_age_arb #(
       .N(N)
   ) u_dut (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(request),
-      .older  (older),
-      .advance(advance),
-      .grant  (grant)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (request),
+      .second_request(second_request),
+      .older         (older),
+      .advance       (advance),
+      .grant         (grant),
+      .second_grant  (second_grant)
   );
 
 `ifdef FORMAL
@@ -44,20 +51,27 @@ module rvm_age_arb_formal #(
   end
 `endif
 
-  // a granted requester has no older rival
+  // a granted requester has no older rival, in either pick
   logic [N-1:0] passed_over;
+  logic [N-1:0] second_passed_over;
   logic         oldest_ok;
   logic         single;
+  logic         second_ok;
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
       passed_over[i] = 1'b0;
+      second_passed_over[i] = 1'b0;
       for (int j = 0; j < N; j++) begin
         if (request[j] && older[j][i]) passed_over[i] = 1'b1;
+        if (second_request[j] && older[j][i]) second_passed_over[i] = 1'b1;
       end
     end
     oldest_ok = (grant & passed_over) == '0;
     single    = (grant & (grant - 1'b1)) == '0;
+    second_ok = (second_grant & (second_grant - 1'b1)) == '0 &&
+        (second_grant & ~second_request) == '0 && (second_request == '0 || second_grant != '0) &&
+        (second_grant & second_passed_over) == '0;
   end
 
   // watched index taken in reset and held, so the counter follows one requester
@@ -93,6 +107,7 @@ module rvm_age_arb_formal #(
   assert property (@(posedge clk) !rst_n || request == '0 || grant != '0);
   assert property (@(posedge clk) !rst_n || oldest_ok);
   assert property (@(posedge clk) !rst_n || skipped < CountW'(N));
+  assert property (@(posedge clk) !rst_n || second_ok);
 `else
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant));
   assert property (@(posedge clk) disable iff (!rst_n) |grant |-> (grant & ~request) == '0);
@@ -102,6 +117,7 @@ module rvm_age_arb_formal #(
       watched_eligible && !watched_granted && rival_granted |=>
       !watched_eligible || watched_granted || skipped == $past(skipped) + 1'b1);
   assert property (@(posedge clk) disable iff (!rst_n) watched_eligible |-> skipped < CountW'(N));
+  assert property (@(posedge clk) disable iff (!rst_n) |second_request |-> second_ok);
 `endif
 
 endmodule

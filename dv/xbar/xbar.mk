@@ -2,6 +2,7 @@ XBAR_BUILD := build/xbar
 XBAR_RTL := rtl/rvm_pkg.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1r1w.sv rtl/rvm_age_arb.sv rtl/rvm_xbar_voq.sv \
 	rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_xbar.sv
 XBAR_TB := dv/xbar/rvm_xbar_tb_pkg.sv dv/xbar/rvm_xbar_bench.sv dv/xbar/rvm_xbar_tb.sv
+XBAR_JOBS ?= $(shell nproc)
 
 # waivers: SYNCASYNCNET because assertions sample rst_n in disable iff, UNUSEDPARAM for
 # package constants no crossbar file uses, DECLFILENAME because the testbench package holds
@@ -10,7 +11,7 @@ XBAR_TB := dv/xbar/rvm_xbar_tb_pkg.sv dv/xbar/rvm_xbar_bench.sv dv/xbar/rvm_xbar
 XBAR_VFLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-UNUSEDPARAM \
 	-Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
 	--x-assign unique --x-initial unique --top-module rvm_xbar_tb \
-	--unroll-count 4 -CFLAGS -O1 -j $(shell nproc)
+	--unroll-count 4 -CFLAGS -O1 -j $(XBAR_JOBS)
 
 .PHONY: test-xbar build-xbar
 
