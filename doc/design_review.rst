@@ -514,6 +514,10 @@ derivation were recomputed. Only the reset case fails.
        ``out_valid`` and the pointers reset to zero, and ``credit_count`` to
        the input buffer depth of the slice with ``credit_ge1`` and
        ``credit_ge2`` set.
-     - ``make test-xbar`` reset phase, with reset asserted while every output
-       holds a grant and from random initial state (the slice model checks
-       the credit count and that no flit leaves after reset)
+     - ``make test-xbar``, phase "reset with every output granted": reset
+       asserted in a cycle in which every request output and every response
+       input holds a grant (an input is granted once in a cycle at most, so
+       at most 16 of the 32 response outputs can hold one), and the power-on
+       reset from random initial state. The scoreboards report any flit that
+       leaves after reset, and every stopped slice must receive exactly
+       ``l2_in_depth`` flits.

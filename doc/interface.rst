@@ -1457,7 +1457,10 @@ source makes it, whether the record then reaches the queue or is counted in
    * - 10
      - ``XBAR_STALL``
      - cycles in which a request-network input buffer of the crossbar holds
-       a flit and sends none
+       a flit at the head of a queue, or directly behind a head granted in the
+       cycle before, and is granted nothing, whether or not its slice has a
+       credit. A flit granted in the cycle before is not counted, so a cycle
+       whose only flit was granted in the cycle before is not a stall cycle.
    * - 11
      - ``MAINT_DONE``
      - maintenance operations completed

@@ -164,21 +164,25 @@ Crossbar
 --------
 
 Both networks use the same ``rvm_xbar_net`` with one allocator. Allocation is
-split from traversal: the allocator works in one cycle from registers only,
+split from traversal. The allocator works in one cycle from registers only,
 its grant is registered, and the queue pops the granted entry, the buffer
 reads it and the credit count takes it in the next cycle. Below, A is the
 allocation cycle, P the cycle after it and S the cycle after P. ``NUM_IN``,
 ``NUM_OUT`` and ``Depth`` (``xbar_buf_depth``) are the parameters of the
 network, and ``AgeMax`` is ``2**clog2(xbar_starve_limit) - 1`` (31).
+``rvm_xbar_voq`` holds the entries and the queue registers of one input,
+``rvm_xbar_alloc`` the grant registers and one ``rvm_age_arb`` per output, and
+``rvm_xbar_net`` the credit counts, the select register and the output
+registers.
 
 Registered state
    Every input buffer keeps, per entry: ``valid``, the destination as a binary
    index and as a one-hot vector of ``NUM_OUT`` bits, a saturating age of
    ``clog2(xbar_starve_limit)`` bits, ``is_head`` (the entry heads its queue),
    ``is_second`` (the entry follows the head of its queue), the link
-   ``next_entry`` with ``has_next``, and the arrival order ``older`` as today
+   ``next_entry`` with ``has_next``, and the arrival order ``older``
    (``older[e][f]`` set means entry e arrived before entry f). Per queue (per
-   output) it keeps ``busy`` and ``tail`` as today and four allocator
+   output) it keeps ``busy`` and ``tail`` and four allocator
    registers: ``head_valid`` and ``head_age`` of the head, and ``second_valid``
    and ``second_age`` of the entry behind it. The network keeps, per input, the
    grant register: ``grant_valid``, ``grant_entry`` (one-hot over the entries)
@@ -191,23 +195,60 @@ Registered state
    allocator reads, and none of them is written from a value that the allocator
    forms in the same cycle except the grant registers and the pointers.
 
+Reset
+   The control registers of the crossbar reset as follows. The buffer RAM and
+   the output payload registers are not reset, because nothing reads them
+   before a valid bit is set.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 40 20 40
+
+      * - Register
+        - Held by
+        - Reset value
+      * - ``valid``, ``is_head``, ``is_second``, ``has_next``, ``older``
+        - entry
+        - 0
+      * - ``busy``, ``head_valid``, ``second_valid``, ages
+        - queue
+        - 0
+      * - ``grant_valid``, ``grant_entry``, ``grant_out``
+        - input
+        - 0
+      * - ``grant_in``, ``select_in``, ``out_valid``, round-robin pointer
+        - output
+        - 0
+      * - ``credit_count``
+        - request output
+        - ``l2_in_depth`` (8), the input buffer depth of the slice
+      * - ``credit_ge1``, ``credit_ge2``
+        - request output
+        - 1
+
+   ``grant_in`` and ``select_in`` act as valid bits of their own (their OR
+   lowers the credit count and raises ``out_valid``), so both must reset with
+   ``grant_valid``. A grant held at reset therefore spends no credit and sends
+   no flit after reset. ``make test-xbar`` asserts reset in a cycle in which
+   every request output and every response input holds a grant, and then
+   checks that no flit leaves and that each stopped slice receives exactly
+   ``l2_in_depth`` flits. The power-on reset of the testbench starts from
+   random register values and is checked the same way.
+
 Stages
    A flit presented in cycle p is written into the buffer at the end of p and
    appears in the registers as the head or second of its queue in p+1, which is
    its first possible A. In A the allocator forms the candidates, the offers,
    the acceptances and the grant, and registers the grant at the end of A. In P
-   the grant registers drive: the queue pops ``grant_entry`` (one-hot, as
-   today's pop), moves ``is_head``, ``is_second`` and the four queue registers,
+   the grant registers drive: the queue pops ``grant_entry`` (one-hot), moves ``is_head``, ``is_second`` and the four queue registers,
    the buffer RAM reads the row ``grant_entry`` (its binary index is encoded in
    P from the one-hot register), the entry's ``valid`` falls at the end of P,
    and the credit count of every output with a ``grant_in`` bit falls by one.
    ``select_in <= grant_in`` at the end of P. In S the read data is at the RAM
    output, and every output register takes the AND-OR of the inputs' read data
-   under ``select_in``; ``out_valid`` is high in S+1. The input's credit goes
-   back in S (registered from the read in P), as today. The grant register
-   takes the place of today's registered pop, so the latency from presentation
-   to the output stays four cycles (p+1 is A, the flit is at the output in p+4)
-   and the input credit loop is unchanged.
+   under ``select_in``, and ``out_valid`` is high in S+1. The input's credit
+   goes back in S, registered from the read in P. The latency from presentation
+   to the output is four cycles (p+1 is A, the flit is at the output in p+4).
 
 Candidates and the mask of granted entries
    An entry granted in A is popped in P and gone from the registers in P+1, so
@@ -308,7 +349,7 @@ Pops and new heads
    arrival of P (``in_valid``, ``in_dest``). The second becomes the head
    (``head_age <= sat(second_age + 1)``), and the entry behind the second, if
    any (``next_entry`` of the second), becomes the second, with the saturated
-   increment of its entry age. An arrival in P joins the tail as today. It
+   increment of its entry age. An arrival in P joins the tail of its queue. It
    becomes the head when its queue is empty or its only flit is the one popped,
    and the second when its queue holds one flit that stays, or two of which the
    head is popped. The new head and second are in the registers in P+1, so the

@@ -166,18 +166,25 @@ module rvm_xbar_net
   assign out_valid = out_valid_q;
 
 `ifndef SYNTHESIS
-  logic [NUM_OUT-1:0] select_ok;
+  logic [NUM_OUT-1:0]              select_ok;
+  logic [        1:0][NUM_OUT-1:0] grant_history;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) grant_history <= '0;
+    else grant_history <= {grant_history[0], grant_in_valid};
+  end
 
   always_comb begin
-    for (int o = 0; o < NUM_OUT; o++)
-    select_ok[o] = $onehot0(select_in[o]) && $onehot0(grant_in[o]);
+    for (int o = 0; o < NUM_OUT; o++) begin
+      select_ok[o] = $onehot0(select_in[o]) && $onehot0(grant_in[o]);
+    end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) in_valid == '0 || !$isunknown(in_dest))
   else $error("rvm_xbar_net: unknown destination");
   assert property (@(posedge clk) disable iff (!rst_n) &select_ok)
   else $error("rvm_xbar_net: output select or grant of more than one input");
-  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q == $past(grant_in_valid, 2))
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid_q == grant_history[1])
   else $error("rvm_xbar_net: output valid is not the grant of two cycles before");
 
   if (OUT_CREDITS > 0) begin : g_credit_check

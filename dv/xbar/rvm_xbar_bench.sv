@@ -80,6 +80,8 @@ module rvm_xbar_bench
   int unsigned     rsp_rate;
   int unsigned     hot_percent;
   int              forced_out;
+  bit              spread_out;
+  bit              rotate_out;
   bit              traffic_on;
   longint unsigned cycle;
   longint unsigned req_delivered;
@@ -103,8 +105,12 @@ module rvm_xbar_bench
     $display("ERROR %s: %s", NAME, text);
   endfunction
 
-  function automatic int pick_out(int num_out);
+  // spread traffic sends every input to an output of its own, rotating traffic to every output
+  // in turn
+  function automatic int pick_out(int src, int num_in, int num_out);
     if (forced_out >= 0) return forced_out;
+    if (spread_out) return src * num_out / num_in;
+    if (rotate_out) return int'((longint'(src) + cycle) % longint'(num_out));
     if (hot_percent != 0 && ($urandom % 100) < hot_percent) return 0;
     return int'($urandom % num_out);
   endfunction
@@ -167,7 +173,8 @@ module rvm_xbar_bench
           rsp_delivered++;
         end
       end
-      // a flit leaving now was granted latency - 1 cycles ago, with a credit
+      // A flit leaving now was granted latency - 1 cycles ago. Its credit counts as spent from
+      // the grant cycle on, so the next allocation already sees one credit fewer.
       for (int o = 0; o < NumSlices; o++) begin
         blocked[o] = credit_model[o] == 0;
         if (req_out_valid[o] && blocked[o]) begin
@@ -205,7 +212,7 @@ module rvm_xbar_bench
     for (int i = 0; i < NumSms; i++) begin
       req_in_valid[i] = 1'b0;
       if (rst_n && traffic_on && req_source[i].can_send() && ($urandom % 100) < req_rate) begin
-        int out = pick_out(NumSlices);
+        int out = pick_out(i, NumSms, NumSlices);
         req_in[i]       = make_req(i, out, req_board.next_seq(i, out));
         req_in_valid[i] = 1'b1;
         req_source[i].send();
@@ -215,7 +222,7 @@ module rvm_xbar_bench
     for (int i = 0; i < NumSlices; i++) begin
       rsp_in_valid[i] = 1'b0;
       if (rst_n && traffic_on && rsp_source[i].can_send() && ($urandom % 100) < rsp_rate) begin
-        int out = pick_out(NumRspOut);
+        int out = pick_out(i, NumSlices, NumRspOut);
         rsp_in[i]       = make_rsp(i, out, rsp_board.next_seq(i, out));
         rsp_in_valid[i] = 1'b1;
         rsp_source[i].send();
@@ -450,6 +457,104 @@ module rvm_xbar_bench
     phase_end("reset");
   endtask
 
+  // Every slice queue stopped, so that each one fills to exactly its depth. A credit count
+  // that a reset left low or high shows here.
+  task automatic check_slice_credits(string when);
+    set_sinks(0);
+    forced_out = -1;
+    spread_out = 0;
+    rotate_out = 1;
+    req_rate   = 100;
+    rsp_rate   = 0;
+    traffic_on = 1;
+    run(8 * CFG.l2_in_depth + NumSlices * CFG.xbar_buf_depth / NumSms);
+    traffic_on = 0;
+    rotate_out = 0;
+    run(32);
+    foreach (req_sink[o]) begin
+      if (req_sink[o].occupancy != CFG.l2_in_depth) begin
+        error($sformatf(
+              "%s: stopped slice %0d holds %0d flits, its queue depth is %0d",
+              when,
+              o,
+              req_sink[o].occupancy,
+              CFG.l2_in_depth
+              ));
+      end
+    end
+    drain();
+  endtask
+
+  // Reset while every request output and every response input holds a grant. The grant
+  // registers are read only to time the reset.
+  task automatic phase_reset_granted();
+    int unsigned waited;
+    phase_start("reset with every output granted");
+    check_slice_credits("after the first reset");
+    set_sinks(100);
+    spread_out = 1;
+    req_rate   = 100;
+    rsp_rate   = 100;
+    traffic_on = 1;
+    run(64);
+    waited = 0;
+    while (!all_granted() && waited < 1000) begin
+      tick();
+      waited++;
+    end
+    if (!all_granted()) error("no cycle with every request output and response input granted");
+
+    // reset in the same cycle, right after the check
+    rst_n = 1'b0;
+    req_in_valid = '0;
+    rsp_in_valid = '0;
+    req_out_credit = '0;
+    clear_models();
+    run(1 + $urandom % 3);
+    rst_n = 1'b1;
+    spread_out = 0;
+    traffic_on = 0;
+    // a flit at an output now was never sent, which the scoreboards report
+    run(8);
+    check_slice_credits("after a reset under grants");
+    check_bounds();
+    phase_end("reset with every output granted");
+  endtask
+
+  function automatic bit all_granted();
+    logic [NumSlices-1:0] req_granted;
+    foreach (req_granted[o]) req_granted[o] = |u_dut.u_req_net.u_alloc.grant_in_q[o];
+    return &req_granted && &u_dut.u_rsp_net.u_alloc.grant_valid_q;
+  endfunction
+
+  // a lone flit granted at once is never counted as a stall
+  task automatic phase_stall();
+    phase_start("stall of a lone flit");
+    set_sinks(100);
+    forced_out = -1;
+    spread_out = 0;
+    req_rate   = 0;
+    rsp_rate   = 0;
+    traffic_on = 0;
+    run(8);
+    // the flit is driven for the cycle that follows the tick
+    for (int i = 0; i < int'(NumSms); i++) begin
+      int out = int'($urandom % NumSlices);
+      tick();
+      req_in[i]       = make_req(i, out, req_board.next_seq(i, out));
+      req_in_valid[i] = 1'b1;
+      req_source[i].send();
+      req_board.sent(i, out, req_in[i], cycle);
+      for (int k = 0; k < 6; k++) begin
+        tick();
+        if (req_stall) error($sformatf("stall asserted for the lone flit of sm %0d", i));
+      end
+    end
+    drain();
+    check_bounds();
+    phase_end("stall of a lone flit");
+  endtask
+
   initial begin
     void'($urandom(SEED));
     done = 0;
@@ -460,6 +565,8 @@ module rvm_xbar_bench
     req_delivered = 0;
     rsp_delivered = 0;
     forced_out = -1;
+    spread_out = 0;
+    rotate_out = 0;
     traffic_on = 0;
     hot_percent = 0;
     req_rate = 0;
@@ -483,6 +590,8 @@ module rvm_xbar_bench
     run(4);
     rst_n = 1'b1;
 
+    phase_reset_granted();
+    phase_stall();
     phase_random();
     phase_credit();
     phase_saturation();
