@@ -365,15 +365,34 @@ Throughput
    back-to-back cycles whether the grants come from one queue (head, then
    second) or from different queue entries. With 32 outputs and a 16-entry
    buffer an input holds candidates for about twelve outputs under uniform
-   traffic, and two output-first iterations nearly saturate: a cycle-level
-   model of this allocator (not part of the repository) gives 0.9996 flit per
-   input per cycle on the 16x32 response network, against 0.902 for one
-   iteration, and 0.885 on the 16x16 request network with eight credits per
-   slice returned four cycles after use. Keeping an output out of the second
-   iteration after a declined saturated offer changes none of these figures in
-   the model. A single queue alone sends one flit per cycle. The request
-   network at one slice needs as many credits as the credit loop is long, which
-   the current eight cover as today.
+   traffic, so two output-first iterations nearly saturate the response
+   network. A single queue alone sends one flit per cycle. The request network
+   at one slice needs as many credits as the credit loop is long (a grant in
+   A, the flit at the slice in A+3, its credit counted from A+4), which the
+   eight credits of a slice cover.
+
+   ``make test-xbar`` measures the throughput over 8,000 cycles after 1,000
+   cycles of warm-up, with every input offered a flit in every cycle for a
+   uniformly random output and every slice taking a flit per cycle:
+
+   .. list-table::
+      :header-rows: 1
+
+      * - Network
+        - Flits per input per cycle
+        - Target
+      * - response, 16x32
+        - 1.000
+        - 0.9
+      * - request, 16x16, eight credits per slice
+        - 0.887
+        - none
+      * - response, 2x4
+        - 1.000
+        - 0.9
+      * - request, 2x2
+        - 0.977
+        - none
 
 Head wait
    A flit is a candidate from the first cycle in which it is the head of its
@@ -405,11 +424,12 @@ Head wait
    at most ``Depth`` counted cycles each, and by (4) for i itself F is accepted
    within ``Depth`` counted cycles of o's offers to i. The sum is ``AgeMax +
    Depth * NUM_IN`` (the grant falls in the last counted cycle, one below it).
-   The argument does not depend on the output's credit history, unlike the
-   argument for the two-stage allocator it replaces, because an input's
-   acceptance uses arrival order and keeps no pointer. The bound is checked by
-   ``make test-xbar`` in every phase and by a bounded formal run at 2x4 on the
-   response network.
+   The argument does not depend on the output's credit history, because an
+   input's acceptance uses arrival order and keeps no pointer. The bound is
+   checked by ``make test-xbar`` in every phase and by a bounded formal run at
+   2x4 on the response network. The longest counted waits that
+   ``make test-xbar`` measured over all its phases are 40 cycles on the request
+   network and 42 on the response network at 16 inputs, and 8 and 11 at two.
 
 Timing
    The two-stage allocator that this design replaces misses the clock by 437 ps
