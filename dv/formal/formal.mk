@@ -1,28 +1,25 @@
 FORMAL_BUILD := build/formal
-FORMAL_JOBS ?= $(shell nproc)
+FORMAL_JOBS ?= $(JOBS)
 
 # one proof a line: sby file under dv/formal and its task, longest first
 FORMAL_PROOFS ?= \
-	rvm_xbar_net:rsp_2x4_d2_order \
 	rvm_mem_port:write_burst \
-	rvm_mem_port:read_route \
 	rvm_mem_port:write_id \
-	rvm_mem_port:write_response \
-	rvm_xbar_net:req_2x2_d2_credit \
-	rvm_mem_port:read_id \
-	rvm_mem_port:read_budget \
-	rvm_xbar_net:req_2x2_d2_order \
 	rvm_xbar_net:rsp_2x4_d2_bound \
+	rvm_mem_port:read_route \
+	rvm_mem_port:read_budget \
+	rvm_mem_port:write_response \
 	rvm_mem_port:write_data \
 	rvm_xbar_net:rsp_2x4_d2_credit \
+	rvm_xbar_net:rsp_2x4_d2_order \
+	rvm_xbar_net:req_2x2_d2_order \
+	rvm_xbar_net:req_2x2_d2_credit \
+	rvm_mem_port:read_id \
 	rvm_fifo:depth4 \
 	rvm_maint:sequence \
 	rvm_fifo:depth3 \
 	rvm_age_arb:n4 \
 	rvm_age_arb:n3
-
-# unbounded request-network order, about 16 minutes, too long for the formal target
-FORMAL_LONG_PROOFS := rvm_xbar_net:req_2x2_d2_order_unbounded
 
 FORMAL_SVA_RTL := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_age_arb.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1r1w.sv \
 	rtl/rvm_xbar_voq.sv rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_mem_port.sv rtl/rvm_maint.sv
@@ -39,10 +36,10 @@ FORMAL_SVA_VFLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-UNU
 	-Wno-UNUSEDSIGNAL -Wno-CMPCONST \
 	--x-assign unique --x-initial unique --top-module rvm_formal_tb -CFLAGS -O1 -j $(FORMAL_JOBS)
 
-.PHONY: formal formal-long formal-sva
+.PHONY: formal formal-sva
 
-# Each proof runs in its own sby directory and leaves one result line. A timeout, an error
-# or any status other than PASS counts as failed.
+# Each proof runs in its own sby directory and leaves one result line with its wall and cpu
+# time. A timeout, an error or any status other than PASS counts as failed.
 formal:
 	@mkdir -p $(FORMAL_BUILD)
 	@rm -f $(FORMAL_BUILD)/*.result
@@ -55,7 +52,8 @@ formal:
 	  mode=$$(sed -n "s/^mode *//p" $$dir/config.sby 2>/dev/null | head -n 1); \
 	  depth=$$(sed -n "s/^depth *//p" $$dir/config.sby 2>/dev/null | head -n 1); \
 	  if [ "$$mode" = prove ]; then reach=unbounded; else reach="bounded, depth $${depth:-20}"; fi; \
-	  echo "$${status:-ERROR} $$unit $$task ($$reach) $$((end - start)) s" > $(FORMAL_BUILD)/$${unit}_$$task.result' \
+	  cpu=$$(sed -n "s/.*Elapsed process time.*(\([0-9]*\)).*/\1/p" $$dir/logfile.txt 2>/dev/null | tail -n 1); \
+	  echo "$${status:-ERROR} $$unit $$task ($$reach) $$((end - start)) s, $${cpu:-?} s cpu" > $(FORMAL_BUILD)/$${unit}_$$task.result' \
 	  sh {}
 	@pass=0; fail=0; \
 	for proof in $(FORMAL_PROOFS); do \
@@ -66,9 +64,6 @@ formal:
 	done; \
 	echo "formal: $$pass passed, $$fail failed"; \
 	test $$fail = 0
-
-formal-long:
-	@$(MAKE) --no-print-directory formal FORMAL_PROOFS="$(FORMAL_LONG_PROOFS)"
 
 $(FORMAL_BUILD)/sva/Vrvm_formal_tb: $(FORMAL_SVA_RTL) $(FORMAL_SVA_TB) dv/formal/formal.mk
 	@mkdir -p $(FORMAL_BUILD)/sva

@@ -210,6 +210,239 @@ module rvm_xbar_net_formal
     end
   end
 
+
+  // Queue, pipeline and credit state of the network, stated as invariants so that induction
+  // closes in a few steps. They name the unit's own registers, so they must follow the RTL.
+  localparam int unsigned EntryW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [NUM_IN-1:0]  queue_ok;
+  logic [NUM_IN-1:0]  count_ok;
+  logic [NUM_OUT-1:0] out_count_ok;
+  logic               alloc_ok;
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_queue
+    logic [DEPTH-1:0]                     valid;
+    logic [DEPTH-1:0]                     is_head;
+    logic [DEPTH-1:0]                     is_second;
+    logic [DEPTH-1:0]                     has_next;
+    logic [DEPTH-1:0][EntryW-1:0]         next_entry;
+    logic [DEPTH-1:0][OutW-1:0]           entry_dest;
+    logic [DEPTH-1:0][NUM_OUT-1:0]        dest_onehot;
+    logic [DEPTH-1:0][DEPTH-1:0]          older;
+    logic [NUM_OUT-1:0]                   busy;
+    logic [NUM_OUT-1:0][EntryW-1:0]       tail;
+    logic [NUM_OUT-1:0]                   queue_head;
+    logic [NUM_OUT-1:0]                   queue_second;
+    logic                                 grant_valid;
+    logic [DEPTH-1:0]                     grant_entry;
+    logic [NUM_OUT-1:0]                   grant_out;
+    logic                                 credit_q;
+    logic [DEPTH-1:0]                     linked;
+    logic [DEPTH-1:0]                     behind_head;
+    flit_t                                stored;
+    flit_t                                memory     [DEPTH];
+    int unsigned                          held_now;
+    int unsigned                          reading;
+    int unsigned                          switching;
+    int unsigned                          leaving;
+
+    assign valid        = u_dut.g_in[i].u_voq.valid;
+    assign is_head      = u_dut.g_in[i].u_voq.is_head;
+    assign is_second    = u_dut.g_in[i].u_voq.is_second;
+    assign has_next     = u_dut.g_in[i].u_voq.has_next;
+    assign next_entry   = u_dut.g_in[i].u_voq.next_entry;
+    assign entry_dest   = u_dut.g_in[i].u_voq.dest;
+    assign dest_onehot  = u_dut.g_in[i].u_voq.dest_onehot;
+    assign older        = u_dut.g_in[i].u_voq.older;
+    assign busy         = u_dut.g_in[i].u_voq.voq_busy;
+    assign tail         = u_dut.g_in[i].u_voq.voq_tail;
+    assign queue_head   = u_dut.g_in[i].u_voq.queue_head;
+    assign queue_second = u_dut.g_in[i].u_voq.queue_second;
+    assign grant_valid  = u_dut.u_alloc.grant_valid_q[i];
+    assign grant_entry  = u_dut.u_alloc.grant_entry_q[i];
+    assign grant_out    = u_dut.u_alloc.grant_out_q[i];
+    assign credit_q     = u_dut.g_in[i].u_voq.credit_q;
+    assign stored       = flit_t'(u_dut.g_in[i].u_voq.u_buffer.g_model.stored);
+
+    for (genvar e = 0; e < DEPTH; e++) begin : g_row
+      assign memory[e] = flit_t'(u_dut.g_in[i].u_voq.u_buffer.memory[e]);
+    end
+
+    // entries that another entry links to, and those linked from a head
+    always_comb begin
+      linked      = '0;
+      behind_head = '0;
+      for (int f = 0; f < DEPTH; f++) begin
+        if (valid[f] && has_next[f]) linked[next_entry[f]] = 1'b1;
+        if (valid[f] && has_next[f] && is_head[f]) behind_head[next_entry[f]] = 1'b1;
+      end
+    end
+
+    always_comb begin
+      queue_ok[i] = (is_head & ~valid) == '0 && (is_second & ~valid) == '0
+          && (is_head & is_second) == '0 && is_second == behind_head;
+      if (credit_q && stored.source != InW'(i)) queue_ok[i] = 1'b0;
+
+      // the grant register names one head, its output and nothing else
+      if ((grant_entry & (grant_entry - 1'b1)) != '0 || grant_valid != (grant_entry != '0)
+          || (grant_entry & ~is_head) != '0) begin
+        queue_ok[i] = 1'b0;
+      end
+      for (int o = 0; o < NUM_OUT; o++) begin
+        if (u_dut.u_alloc.grant_in_q[o][i] != grant_out[o]) queue_ok[i] = 1'b0;
+      end
+      for (int e = 0; e < DEPTH; e++) begin
+        if (grant_entry[e] && grant_out != dest_onehot[e]) queue_ok[i] = 1'b0;
+      end
+      if (!grant_valid && grant_out != '0) queue_ok[i] = 1'b0;
+
+      for (int e = 0; e < DEPTH; e++) begin
+        if (valid[e] && memory[e].source != InW'(i)) queue_ok[i] = 1'b0;
+        if (valid[e] && dest_onehot[e] != (NUM_OUT'(1) << entry_dest[e])) queue_ok[i] = 1'b0;
+        if (older[e][e]) queue_ok[i] = 1'b0;
+        for (int f = 0; f < DEPTH; f++) begin
+          if (e != f && valid[e] && valid[f] && older[e][f] == older[f][e]) queue_ok[i] = 1'b0;
+        end
+        if (valid[e] && has_next[e] && (int'(next_entry[e]) == e || !valid[next_entry[e]]
+            || is_head[next_entry[e]] || entry_dest[next_entry[e]] != entry_dest[e]
+            || !older[e][next_entry[e]])) begin
+          queue_ok[i] = 1'b0;
+        end
+        if (valid[e] && !busy[entry_dest[e]]) queue_ok[i] = 1'b0;
+        if (valid[e] && !is_head[e] && !linked[e]) queue_ok[i] = 1'b0;
+        for (int f = 0; f < DEPTH; f++) begin
+          if (e != f && valid[e] && valid[f] && is_head[f] && entry_dest[e] == entry_dest[f]
+              && (!older[f][e] || is_head[e])) begin
+            queue_ok[i] = 1'b0;
+          end
+        end
+      end
+      for (int d = 0; d < NUM_OUT; d++) begin
+        logic second_here;
+        second_here = 1'b0;
+        for (int e = 0; e < DEPTH; e++) begin
+          if (is_second[e] && entry_dest[e] == OutW'(d)) second_here = 1'b1;
+        end
+        if (busy[d] && (!valid[tail[d]] || has_next[tail[d]] || entry_dest[tail[d]] != OutW'(d))) begin
+          queue_ok[i] = 1'b0;
+        end
+        if (queue_head[d] != busy[d] || queue_second[d] != second_here) queue_ok[i] = 1'b0;
+      end
+    end
+
+    // every flit of the source is in its buffer, read, switched or at an output
+    always_comb begin
+      held_now  = 0;
+      reading   = 0;
+      switching = 0;
+      leaving   = 0;
+      for (int e = 0; e < DEPTH; e++) held_now += int'(valid[e]);
+      for (int o = 0; o < NUM_OUT; o++) begin
+        if (u_dut.u_alloc.grant_in_q[o][i]) reading++;
+        if (u_dut.select_in[o][i]) switching++;
+        if (u_dut.out_valid_q[o] && flit_t'(u_dut.out_data_q[o]).source == InW'(i)) leaving++;
+      end
+      count_ok[i] = int'(credits[i]) + held_now + int'(credit_q) == DEPTH
+          && int'(undelivered[i]) == held_now + switching + leaving
+          && reading == int'(grant_valid) && switching == int'(credit_q);
+    end
+  end
+
+  // Each token is in exactly one place while it is tracked: a buffer row of the watched source,
+  // the switch stage or an output. The first is ahead of the second, and only the watched pair
+  // carries marks.
+  logic [NUM_IN-1:0][1:0][CountW-1:0] row_marks;
+  logic [NUM_IN-1:0][1:0]             switch_marks;
+  logic [NUM_IN-1:0]                  marks_placed;
+  logic [NUM_IN-1:0]                  marks_ordered;
+
+  for (genvar i = 0; i < NUM_IN; i++) begin : g_marks
+    always_comb begin
+      marks_placed[i]  = 1'b1;
+      marks_ordered[i] = 1'b1;
+      for (int b = 0; b < 2; b++) begin
+        row_marks[i][b]    = '0;
+        switch_marks[i][b] = g_queue[i].credit_q && g_queue[i].stored.mark[b];
+        for (int e = 0; e < DEPTH; e++) begin
+          if (g_queue[i].valid[e] && g_queue[i].memory[e].mark[b]) begin
+            row_marks[i][b] = row_marks[i][b] + 1'b1;
+            if (InW'(i) != source || g_queue[i].entry_dest[e] != dest) marks_placed[i] = 1'b0;
+          end
+        end
+        if (switch_marks[i][b]) begin
+          if (InW'(i) != source) marks_placed[i] = 1'b0;
+          for (int o = 0; o < NUM_OUT; o++) begin
+            if (u_dut.select_in[o][i] && OutW'(o) != dest) marks_placed[i] = 1'b0;
+          end
+        end
+      end
+      for (int e = 0; e < DEPTH; e++) begin
+        for (int f = 0; f < DEPTH; f++) begin
+          if (g_queue[i].valid[e] && g_queue[i].memory[e].mark[0] && g_queue[i].valid[f]
+              && g_queue[i].memory[f].mark[1] && (e == f || !g_queue[i].older[e][f])) begin
+            marks_ordered[i] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  logic [1:0] token_ok;
+  logic [1:0][CountW-1:0] in_row;
+  logic [1:0][CountW-1:0] in_switch;
+  logic [1:0][CountW-1:0] at_out;
+  logic order_ok;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      in_row[b]    = '0;
+      in_switch[b] = '0;
+      at_out[b]    = '0;
+      token_ok[b]  = &marks_placed;
+      for (int i = 0; i < NUM_IN; i++) begin
+        in_row[b]    = in_row[b] + row_marks[i][b];
+        in_switch[b] = in_switch[b] + CountW'(switch_marks[i][b]);
+      end
+      for (int o = 0; o < NUM_OUT; o++) begin
+        if (u_dut.out_valid_q[o] && flit_t'(u_dut.out_data_q[o]).mark[b]) begin
+          at_out[b] = at_out[b] + 1'b1;
+          if (OutW'(o) != dest || flit_t'(u_dut.out_data_q[o]).source != source) token_ok[b] = 1'b0;
+        end
+      end
+      if (in_row[b] + in_switch[b] + at_out[b] != CountW'((b == 0) ? tracked : second)) token_ok[b] = 1'b0;
+    end
+    order_ok = (!second || tracked || tracked_done) && &marks_ordered;
+    if (second && tracked && (at_out[1] != '0 || (in_switch[1] != '0 && at_out[0] == '0))) order_ok = 1'b0;
+  end
+
+  // Credits of each output: held by the slice, in the switch or output stage, or still counted.
+  // A grant of the cycle before is not yet taken from the count, which still covers it.
+  for (genvar o = 0; o < NUM_OUT; o++) begin : g_out_count
+    if (OUT_CREDITS > 0) begin : g_credit
+      logic [SinkW:0] count;
+
+      assign count = (SinkW + 1)'(u_dut.g_credit.credit_count[o]);
+      assign out_count_ok[o] = int'(held[o]) + int'(count)
+          + int'(u_dut.select_in[o] != '0) + int'(u_dut.out_valid_q[o]) == OUT_CREDITS
+          && (u_dut.u_alloc.grant_in_q[o] == '0 || count != '0)
+          && u_dut.g_credit.credit_ge1[o] == (count >= 1)
+          && u_dut.g_credit.credit_ge2[o] == (count >= 2);
+    end else begin : g_free
+      assign out_count_ok[o] = 1'b1;
+    end
+  end
+
+  // one input at most behind each output grant and select
+  always_comb begin
+    alloc_ok = 1'b1;
+    for (int o = 0; o < NUM_OUT; o++) begin
+      if ((u_dut.u_alloc.grant_in_q[o] & (u_dut.u_alloc.grant_in_q[o] - 1'b1)) != '0
+          || (u_dut.select_in[o] & (u_dut.select_in[o] - 1'b1)) != '0) begin
+        alloc_ok = 1'b0;
+      end
+    end
+  end
+
   // one-expression forms of the checks
   logic [NUM_IN-1:0] credit_ok;
   logic [NUM_IN-1:0] drain_ok;
@@ -236,11 +469,20 @@ module rvm_xbar_net_formal
 `ifdef FORMAL
   // CHECK picks one group per proof run, 0 keeps all of them
   if (CHECK == 0 || CHECK == 1) begin : g_order
+    assert property (@(posedge clk) !rst_n || &queue_ok);
+    assert property (@(posedge clk) !rst_n || &count_ok);
+    assert property (@(posedge clk) !rst_n || alloc_ok);
+    assert property (@(posedge clk) !rst_n || &token_ok);
+    assert property (@(posedge clk) !rst_n || order_ok);
     assert property (@(posedge clk) !rst_n || first_ok);
     assert property (@(posedge clk) !rst_n || second_ok);
   end
 
   if (CHECK == 0 || CHECK == 2) begin : g_credit
+    assert property (@(posedge clk) !rst_n || &queue_ok);
+    assert property (@(posedge clk) !rst_n || &count_ok);
+    assert property (@(posedge clk) !rst_n || &out_count_ok);
+    assert property (@(posedge clk) !rst_n || alloc_ok);
     assert property (@(posedge clk) !rst_n || &credit_ok);
     assert property (@(posedge clk) !rst_n || &drain_ok);
     assert property (@(posedge clk) !rst_n || &sink_ok);
@@ -255,6 +497,9 @@ module rvm_xbar_net_formal
   assert property (@(posedge clk) disable iff (!rst_n) mark_out[1] |-> second_ok);
   assert property (@(posedge clk) disable iff (!rst_n) |in_credit |-> &credit_ok);
   assert property (@(posedge clk) disable iff (!rst_n) &drain_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) &queue_ok && &count_ok && alloc_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) &out_count_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) &token_ok && order_ok);
   assert property (@(posedge clk) disable iff (!rst_n) |out_valid |-> &sink_ok);
   if (OUT_CREDITS == 0) begin : g_bound
     assert property (@(posedge clk) disable iff (!rst_n)
