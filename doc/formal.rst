@@ -55,21 +55,28 @@ an unreachable state. Each invariant is proved together with the property it
 supports, and it reads the unit's registers by hierarchical name, so a change
 of the RTL that renames or restructures them must be followed in the wrapper.
 
-* Crossbar queues (``queue_ok``): a head is a valid entry, the entry being
-  read is valid and no longer a head, a queue is busy exactly while it holds a
-  member, its tail is a member without successor, every member that is not a
-  head is linked from another member, a successor is younger and in the same
-  queue, the head is the oldest member of its queue, the age order of valid
-  entries is strict, and every valid row holds its own source.
+* Crossbar queues (``queue_ok``): a head or second is a valid entry and never
+  both, an entry is second exactly when a head links to it, a queue is busy
+  exactly while it holds an entry, its head and second registers agree with
+  the entries, its tail is a valid entry without successor, every entry that
+  is not a head is linked from another entry, a successor is younger and in
+  the same queue, the head is the oldest entry of its queue, the arrival order
+  of valid entries is strict and no entry is older than itself, the one-hot
+  destination of a valid entry matches its index, and every valid row holds
+  its own source. The grant register names at most one entry, a head, and
+  ``grant_out`` and ``grant_in`` both name that entry's output.
 * Crossbar flits and credits (``count_ok``, ``out_count_ok``): the credits of
   a source, its valid entries and its credit in flight add up to
   ``xbar_buf_depth``, its undelivered flits are its valid entries plus its
-  flits in the switch stage and at the outputs, each output's credits add up
-  to ``OUT_CREDITS`` over the counter, the three pipeline stages and the
-  slice, and the read and switch stages agree with the buffer's read state.
-* Crossbar allocator (``alloc_ok``): every ranked candidate is a single
-  current head with that head's destination, and the input age order is
-  strict.
+  flits in the switch stage and at the outputs, a grant register is set
+  exactly while one output names the input in ``grant_in``, and the switch
+  stage (``select_in``) agrees with the buffer's credit in flight. Each
+  output's credits add up to ``OUT_CREDITS`` over the counter, the switch and
+  output stages and the slice, because a grant of the cycle before is not yet
+  taken from the count. An output with a pending grant holds a count of at
+  least one, and ``credit_ge1`` and ``credit_ge2`` follow the count.
+* Crossbar allocator (``alloc_ok``): at most one input is named in each
+  output's ``grant_in`` and ``select_in``.
 * Crossbar tokens (``token_ok``, ``order_ok``): a tracked token is in exactly
   one place (a buffer row of the watched source, the switch stage or its
   output), only the watched pair carries marks, and the first token is ahead
@@ -83,9 +90,9 @@ of the RTL that renames or restructures them must be followed in the wrapper.
   while tracked, with the tracked first sector and length, and its delivered
   responses, its pending response and the ID table's beat count agree.
 
-These invariants are independent of the allocator's grant logic apart from
-``alloc_ok``, which names the ranked registers of the current two-stage
-allocator and is the part to restate when the allocator changes.
+The crossbar invariants name the registers of the registered-grant
+allocator (Crossbar in the microarchitecture), and none of them constrains
+the ages, the pointers or the choice among candidates.
 
 Proofs
 ------
@@ -97,7 +104,11 @@ has a limit of 540 seconds, and a proof that reaches it counts as failed.
 The times below were measured by one ``make formal`` with ``FORMAL_JOBS=2``
 while the machine (8 cores) carried other builds at a load average of 40 to
 48. The wall time is what the limit applies to, and the cpu time is the
-process time that SymbiYosys reports for the proof and its solvers.
+process time that SymbiYosys reports for the proof and its solvers. The
+``rvm_xbar_net`` and ``rvm_age_arb`` rows come from a later ``make formal`` of
+those seven proofs alone on the registered-grant allocator, also with
+``FORMAL_JOBS=2``, at a load average of 36 to 40. The bounded starvation run is
+the longest, at 315 s of its 540 s limit.
 
 .. list-table::
    :header-rows: 1
@@ -131,16 +142,17 @@ process time that SymbiYosys reports for the proof and its solvers.
      - 4 requesters
      - at most one grant, only to a requester, some grant whenever there is a
        request; no requester older than the winner; a requester that no rival
-       is older than is passed over by fewer than ``N`` advancing grants
+       is older than is passed over by fewer than ``N`` advancing grants; the
+       second pick, which reads the same pointer, obeys the first three
      - pdr, unbounded
-     - 12 s
+     - 9 s
      - 0 s
    * - ``rvm_age_arb``
      - ``n3``
      - 3 requesters
      - as above
      - pdr, unbounded
-     - 10 s
+     - 6 s
      - 0 s
    * - ``rvm_xbar_net``
      - ``rsp_2x4_d2_order``
@@ -148,8 +160,8 @@ process time that SymbiYosys reports for the proof and its solvers.
      - per source and destination order; no flit lost, duplicated or sent to
        another output
      - k-induction, depth 6, unbounded
-     - 45 s
-     - 6 s
+     - 33 s
+     - 5 s
    * - ``rvm_xbar_net``
      - ``rsp_2x4_d2_credit``
      - 2x4, buffer depth 2
@@ -157,31 +169,31 @@ process time that SymbiYosys reports for the proof and its solvers.
        before its flit has left the buffer, every credit back once the source's
        flits have all left
      - k-induction, depth 6, unbounded
-     - 37 s
-     - 5 s
+     - 26 s
+     - 4 s
    * - ``rvm_xbar_net``
      - ``rsp_2x4_d2_bound``
      - 2x4, buffer depth 2, starve limit 4
      - a flit at the head of its queue leaves within 7 cycles (starvation
        bound, see below)
      - bmc3, depth 22
-     - 184 s
-     - 16 s
+     - 315 s
+     - 48 s
    * - ``rvm_xbar_net``
      - ``req_2x2_d2_order``
      - 2x2, buffer depth 2, 2 output credits
      - per source and destination order, as for the 2x4 network
      - k-induction, depth 6, unbounded
-     - 36 s
-     - 4 s
+     - 21 s
+     - 3 s
    * - ``rvm_xbar_net``
      - ``req_2x2_d2_credit``
      - 2x2, buffer depth 2, 2 output credits
      - input credits as above; a flit leaves an output only while the slice has
        room for it
      - k-induction, depth 6, unbounded
-     - 29 s
-     - 4 s
+     - 20 s
+     - 3 s
    * - ``rvm_mem_port``
      - ``read_id``
      - 4 read IDs, 6 sectors
@@ -329,7 +341,10 @@ Each concurrent form was shown to fail on a scratch copy of the RTL with one
 planted fault. The copies were built with ``SYNTHESIS`` defined, so that the
 RTL's own assertions were left out, and without the concurrent forms of the
 induction invariants, so that only the property checks could fail. Each copy
-ran seeds 1 to 3 and stopped at the first failure.
+ran seeds 1 to 3 and stopped at the first failure. The ``rvm_xbar_voq``,
+``rvm_xbar_net``, ``rvm_xbar_alloc`` and ``rvm_age_arb`` rows were run on the
+two-stage allocator that the registered-grant allocator replaced, and have not
+been repeated on the new RTL.
 
 .. list-table::
    :header-rows: 1

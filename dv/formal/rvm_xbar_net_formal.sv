@@ -340,7 +340,7 @@ module rvm_xbar_net_formal
       for (int o = 0; o < NUM_OUT; o++) begin
         if (u_dut.u_alloc.grant_in_q[o][i]) reading++;
         if (u_dut.select_in[o][i]) switching++;
-        if (u_dut.out_valid_q[o] && flit_t'(u_dut.out_data_q[o]).source == InW'(i)) leaving++;
+        if (u_dut.out_valid_q[o] && out_flit[o].source == InW'(i)) leaving++;
       end
       count_ok[i] = int'(credits[i]) + held_now + int'(credit_q) == DEPTH
           && int'(undelivered[i]) == held_now + switching + leaving
@@ -404,9 +404,9 @@ module rvm_xbar_net_formal
         in_switch[b] = in_switch[b] + CountW'(switch_marks[i][b]);
       end
       for (int o = 0; o < NUM_OUT; o++) begin
-        if (u_dut.out_valid_q[o] && flit_t'(u_dut.out_data_q[o]).mark[b]) begin
+        if (u_dut.out_valid_q[o] && out_flit[o].mark[b]) begin
           at_out[b] = at_out[b] + 1'b1;
-          if (OutW'(o) != dest || flit_t'(u_dut.out_data_q[o]).source != source) token_ok[b] = 1'b0;
+          if (OutW'(o) != dest || out_flit[o].source != source) token_ok[b] = 1'b0;
         end
       end
       if (in_row[b] + in_switch[b] + at_out[b] != CountW'((b == 0) ? tracked : second)) token_ok[b] = 1'b0;
