@@ -432,25 +432,26 @@ Head wait
    network and 42 on the response network at 16 inputs, and 8 and 11 at two.
 
 Timing
-   The two-stage allocator that this design replaces misses the clock by 437 ps
-   in ``make synth`` (see Synthesis). The longest path of the new allocator,
-   all from registers, is expected to be: the 2-to-1 age select of the
-   candidate, the strict age compares and their tie terms at an output, the
-   first arbiter, ``offered1``, the second arbiter, the gate by the first
-   acceptance (which runs beside the second arbiter: entry offer, arrival-order
-   accept, output accepted), the second entry offer and accept, and the grant
-   registers. This is two arbiters and two acceptances, against the path of the
-   two-stage allocator that also held the head selection, the pass choice and
-   the queue's link logic. The link logic, the RAM read address and the credit
-   count are in P and start from the grant registers. The estimate is to be
-   confirmed by ``make synth``.
+   The longest path of the allocator starts and ends at registers: the 2-to-1
+   age select of the candidate, the strict age compares and their tie terms at
+   an output, the first arbiter, ``offered1``, the second arbiter, the gate by
+   the first acceptance (which runs beside the second arbiter: entry offer,
+   arrival-order accept, output accepted), the second entry offer and accept,
+   and the grant registers. The link logic, the RAM read address and the
+   credit count are in P and start from the grant registers. The two-stage
+   allocator that this design replaced missed the clock by 437 ps in
+   ``make synth`` (see Synthesis), on a path that also held the head
+   selection, the pass choice and the queue's link logic. ``make synth`` has
+   not yet completed on the registered-grant allocator, so its slack is not
+   known.
 
 Cost
    Each output compares the candidate ages of all input pairs (120 five-bit
    compares per output, 32 outputs on the response network and 16 on the
    request network), and each entry gains a one-hot destination and
    ``is_second``, each queue four registers. The AND-OR output select replaces
-   the 16-to-1 multiplexers on a binary index (about 451,000 cells).
+   the 16-to-1 multiplexers on a binary index, which took about 451,000 of the
+   782,940 cells of the two-stage crossbar.
 
 Stall output
    ``stall`` of the request network reports the allocation of the cycle before:
@@ -1003,6 +1004,12 @@ not removed from it. ``rvm_l2_slice`` and
        second-pass arbiter, choice between the two grants of an input, pop,
        and the link of an arrival to a queue whose last flit leaves
      - -437
+
+The ``rvm_xbar`` figures are those of the two-stage allocator, taken without
+the setup uncertainty. A ``make synth`` of the registered-grant allocator that
+replaced it was started but had not reached technology mapping after 100
+minutes on a machine at a load average of 35 to 60, so its cells and slack are
+not known.
 
 In the slice every failing end point lies in the miss handler. The update
 decision is complete at 1,099 ps, and the rest of the path is spent in the
