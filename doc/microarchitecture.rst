@@ -1007,7 +1007,7 @@ not removed from it. ``rvm_l2_slice`` and
 
 The ``rvm_xbar`` figures are those of the two-stage allocator, taken without
 the setup uncertainty. A ``make synth`` of the registered-grant allocator that
-replaced it was started but had not reached technology mapping after 100
+replaced it was started but had not reached technology mapping after 95
 minutes on a machine at a load average of 35 to 60, so its cells and slack are
 not known.
 
