@@ -1007,9 +1007,9 @@ not removed from it. ``rvm_l2_slice`` and
 
 The ``rvm_xbar`` figures are those of the two-stage allocator, taken without
 the setup uncertainty. A ``make synth`` of the registered-grant allocator that
-replaced it was started but had not reached technology mapping after 95
-minutes on a machine at a load average of 35 to 60, so its cells and slack are
-not known.
+replaced it was stopped after 95 minutes on a machine at a load average of 35
+to 60, while abc was mapping the arbiters of the response network and before
+it had reached the allocator, so its cells and slack are not known.
 
 In the slice every failing end point lies in the miss handler. The update
 decision is complete at 1,099 ps, and the rest of the path is spent in the
