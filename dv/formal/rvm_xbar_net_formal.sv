@@ -214,7 +214,6 @@ module rvm_xbar_net_formal
   // Queue, pipeline and credit state of the network, stated as invariants so that induction
   // closes in a few steps. They name the unit's own registers, so they must follow the RTL.
   localparam int unsigned EntryW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
-  localparam int unsigned AllocRanks = (DEPTH < 5) ? DEPTH : 5;
 
   logic [NUM_IN-1:0]  queue_ok;
   logic [NUM_IN-1:0]  count_ok;
@@ -224,17 +223,22 @@ module rvm_xbar_net_formal
   for (genvar i = 0; i < NUM_IN; i++) begin : g_queue
     logic [DEPTH-1:0]                     valid;
     logic [DEPTH-1:0]                     is_head;
+    logic [DEPTH-1:0]                     is_second;
     logic [DEPTH-1:0]                     has_next;
     logic [DEPTH-1:0][EntryW-1:0]         next_entry;
     logic [DEPTH-1:0][OutW-1:0]           entry_dest;
+    logic [DEPTH-1:0][NUM_OUT-1:0]        dest_onehot;
     logic [DEPTH-1:0][DEPTH-1:0]          older;
     logic [NUM_OUT-1:0]                   busy;
     logic [NUM_OUT-1:0][EntryW-1:0]       tail;
-    logic                                 read_valid;
-    logic [EntryW-1:0]                    read_entry;
+    logic [NUM_OUT-1:0]                   queue_head;
+    logic [NUM_OUT-1:0]                   queue_second;
+    logic                                 grant_valid;
+    logic [DEPTH-1:0]                     grant_entry;
+    logic [NUM_OUT-1:0]                   grant_out;
     logic                                 credit_q;
-    logic [DEPTH-1:0]                     member;
     logic [DEPTH-1:0]                     linked;
+    logic [DEPTH-1:0]                     behind_head;
     flit_t                                stored;
     flit_t                                memory     [DEPTH];
     int unsigned                          held_now;
@@ -242,71 +246,87 @@ module rvm_xbar_net_formal
     int unsigned                          switching;
     int unsigned                          leaving;
 
-    assign valid      = u_dut.g_in[i].u_voq.valid;
-    assign is_head    = u_dut.g_in[i].u_voq.is_head;
-    assign has_next   = u_dut.g_in[i].u_voq.has_next;
-    assign next_entry = u_dut.g_in[i].u_voq.next_entry;
-    assign entry_dest = u_dut.g_in[i].u_voq.dest;
-    assign older      = u_dut.g_in[i].u_voq.older;
-    assign busy       = u_dut.g_in[i].u_voq.voq_busy;
-    assign tail       = u_dut.g_in[i].u_voq.voq_tail;
-    assign read_valid = u_dut.g_in[i].u_voq.read_valid;
-    assign read_entry = u_dut.g_in[i].u_voq.read_entry;
-    assign credit_q   = u_dut.g_in[i].u_voq.credit_q;
-    assign stored     = flit_t'(u_dut.g_in[i].u_voq.u_buffer.g_model.stored);
+    assign valid        = u_dut.g_in[i].u_voq.valid;
+    assign is_head      = u_dut.g_in[i].u_voq.is_head;
+    assign is_second    = u_dut.g_in[i].u_voq.is_second;
+    assign has_next     = u_dut.g_in[i].u_voq.has_next;
+    assign next_entry   = u_dut.g_in[i].u_voq.next_entry;
+    assign entry_dest   = u_dut.g_in[i].u_voq.dest;
+    assign dest_onehot  = u_dut.g_in[i].u_voq.dest_onehot;
+    assign older        = u_dut.g_in[i].u_voq.older;
+    assign busy         = u_dut.g_in[i].u_voq.voq_busy;
+    assign tail         = u_dut.g_in[i].u_voq.voq_tail;
+    assign queue_head   = u_dut.g_in[i].u_voq.queue_head;
+    assign queue_second = u_dut.g_in[i].u_voq.queue_second;
+    assign grant_valid  = u_dut.u_alloc.grant_valid_q[i];
+    assign grant_entry  = u_dut.u_alloc.grant_entry_q[i];
+    assign grant_out    = u_dut.u_alloc.grant_out_q[i];
+    assign credit_q     = u_dut.g_in[i].u_voq.credit_q;
+    assign stored       = flit_t'(u_dut.g_in[i].u_voq.u_buffer.g_model.stored);
 
     for (genvar e = 0; e < DEPTH; e++) begin : g_row
       assign memory[e] = flit_t'(u_dut.g_in[i].u_voq.u_buffer.memory[e]);
     end
 
-    // entries still in a queue, the one being read has left
+    // entries that another entry links to, and those linked from a head
     always_comb begin
-      member = valid;
-      if (read_valid) member[read_entry] = 1'b0;
-    end
-
-    // members that another member links to
-    always_comb begin
-      linked = '0;
+      linked      = '0;
+      behind_head = '0;
       for (int f = 0; f < DEPTH; f++) begin
-        if (member[f] && has_next[f]) linked[next_entry[f]] = 1'b1;
+        if (valid[f] && has_next[f]) linked[next_entry[f]] = 1'b1;
+        if (valid[f] && has_next[f] && is_head[f]) behind_head[next_entry[f]] = 1'b1;
       end
     end
 
     always_comb begin
-      queue_ok[i] = (is_head & ~valid) == '0;
-      if (read_valid && (!valid[read_entry] || is_head[read_entry])) queue_ok[i] = 1'b0;
+      queue_ok[i] = (is_head & ~valid) == '0 && (is_second & ~valid) == '0
+          && (is_head & is_second) == '0 && is_second == behind_head;
       if (credit_q && stored.source != InW'(i)) queue_ok[i] = 1'b0;
+
+      // the grant register names one head, its output and nothing else
+      if ((grant_entry & (grant_entry - 1'b1)) != '0 || grant_valid != (grant_entry != '0)
+          || (grant_entry & ~is_head) != '0) begin
+        queue_ok[i] = 1'b0;
+      end
+      for (int o = 0; o < NUM_OUT; o++) begin
+        if (u_dut.u_alloc.grant_in_q[o][i] != grant_out[o]) queue_ok[i] = 1'b0;
+      end
+      for (int e = 0; e < DEPTH; e++) begin
+        if (grant_entry[e] && grant_out != dest_onehot[e]) queue_ok[i] = 1'b0;
+      end
+      if (!grant_valid && grant_out != '0) queue_ok[i] = 1'b0;
+
       for (int e = 0; e < DEPTH; e++) begin
         if (valid[e] && memory[e].source != InW'(i)) queue_ok[i] = 1'b0;
-        if (valid[e] && older[e][e]) queue_ok[i] = 1'b0;
+        if (valid[e] && dest_onehot[e] != (NUM_OUT'(1) << entry_dest[e])) queue_ok[i] = 1'b0;
+        if (older[e][e]) queue_ok[i] = 1'b0;
         for (int f = 0; f < DEPTH; f++) begin
           if (e != f && valid[e] && valid[f] && older[e][f] == older[f][e]) queue_ok[i] = 1'b0;
         end
-        if (member[e] && has_next[e] && (int'(next_entry[e]) == e || !member[next_entry[e]]
+        if (valid[e] && has_next[e] && (int'(next_entry[e]) == e || !valid[next_entry[e]]
             || is_head[next_entry[e]] || entry_dest[next_entry[e]] != entry_dest[e]
-            || !older[next_entry[e]][e])) begin
+            || !older[e][next_entry[e]])) begin
           queue_ok[i] = 1'b0;
         end
-        if (member[e] && !busy[entry_dest[e]]) queue_ok[i] = 1'b0;
-        if (member[e] && !is_head[e] && !linked[e]) queue_ok[i] = 1'b0;
+        if (valid[e] && !busy[entry_dest[e]]) queue_ok[i] = 1'b0;
+        if (valid[e] && !is_head[e] && !linked[e]) queue_ok[i] = 1'b0;
         for (int f = 0; f < DEPTH; f++) begin
-          if (e != f && member[e] && member[f] && is_head[f] && entry_dest[e] == entry_dest[f]
-              && (!older[e][f] || is_head[e])) begin
+          if (e != f && valid[e] && valid[f] && is_head[f] && entry_dest[e] == entry_dest[f]
+              && (!older[f][e] || is_head[e])) begin
             queue_ok[i] = 1'b0;
           end
         end
       end
-      for (int o = 0; o < NUM_OUT; o++) begin
-        if (u_dut.read_fire[o] && u_dut.read_source[o] == InW'(i)
-            && (!read_valid || entry_dest[read_entry] != OutW'(o))) begin
-          queue_ok[i] = 1'b0;
-        end
-      end
       for (int d = 0; d < NUM_OUT; d++) begin
-        if (busy[d] && (!member[tail[d]] || has_next[tail[d]] || entry_dest[tail[d]] != OutW'(d))) begin
+        logic second_here;
+        second_here = 1'b0;
+        for (int e = 0; e < DEPTH; e++) begin
+          if (is_second[e] && entry_dest[e] == OutW'(d)) second_here = 1'b1;
+        end
+        if (busy[d] && (!valid[tail[d]] || has_next[tail[d]] || entry_dest[tail[d]] != OutW'(d))) begin
           queue_ok[i] = 1'b0;
         end
+        if (queue_head[d] != busy[d] || queue_second[d] != second_here) queue_ok[i] = 1'b0;
       end
     end
 
@@ -318,13 +338,13 @@ module rvm_xbar_net_formal
       leaving   = 0;
       for (int e = 0; e < DEPTH; e++) held_now += int'(valid[e]);
       for (int o = 0; o < NUM_OUT; o++) begin
-        if (u_dut.read_fire[o] && u_dut.read_source[o] == InW'(i)) reading++;
-        if (u_dut.switch_fire[o] && u_dut.switch_source[o] == InW'(i)) switching++;
-        if (u_dut.out_valid_q[o] && u_dut.out_flit_q[o].source == InW'(i)) leaving++;
+        if (u_dut.u_alloc.grant_in_q[o][i]) reading++;
+        if (u_dut.select_in[o][i]) switching++;
+        if (u_dut.out_valid_q[o] && out_flit[o].source == InW'(i)) leaving++;
       end
       count_ok[i] = int'(credits[i]) + held_now + int'(credit_q) == DEPTH
           && int'(undelivered[i]) == held_now + switching + leaving
-          && reading == int'(read_valid) && switching == int'(credit_q);
+          && reading == int'(grant_valid) && switching == int'(credit_q);
     end
   end
 
@@ -352,16 +372,14 @@ module rvm_xbar_net_formal
         if (switch_marks[i][b]) begin
           if (InW'(i) != source) marks_placed[i] = 1'b0;
           for (int o = 0; o < NUM_OUT; o++) begin
-            if (u_dut.switch_fire[o] && u_dut.switch_source[o] == InW'(i) && OutW'(o) != dest) begin
-              marks_placed[i] = 1'b0;
-            end
+            if (u_dut.select_in[o][i] && OutW'(o) != dest) marks_placed[i] = 1'b0;
           end
         end
       end
       for (int e = 0; e < DEPTH; e++) begin
         for (int f = 0; f < DEPTH; f++) begin
           if (g_queue[i].valid[e] && g_queue[i].memory[e].mark[0] && g_queue[i].valid[f]
-              && g_queue[i].memory[f].mark[1] && (e == f || !g_queue[i].older[f][e])) begin
+              && g_queue[i].memory[f].mark[1] && (e == f || !g_queue[i].older[e][f])) begin
             marks_ordered[i] = 1'b0;
           end
         end
@@ -386,9 +404,9 @@ module rvm_xbar_net_formal
         in_switch[b] = in_switch[b] + CountW'(switch_marks[i][b]);
       end
       for (int o = 0; o < NUM_OUT; o++) begin
-        if (u_dut.out_valid_q[o] && u_dut.out_flit_q[o].mark[b]) begin
+        if (u_dut.out_valid_q[o] && out_flit[o].mark[b]) begin
           at_out[b] = at_out[b] + 1'b1;
-          if (OutW'(o) != dest || u_dut.out_flit_q[o].source != source) token_ok[b] = 1'b0;
+          if (OutW'(o) != dest || out_flit[o].source != source) token_ok[b] = 1'b0;
         end
       end
       if (in_row[b] + in_switch[b] + at_out[b] != CountW'((b == 0) ? tracked : second)) token_ok[b] = 1'b0;
@@ -397,36 +415,30 @@ module rvm_xbar_net_formal
     if (second && tracked && (at_out[1] != '0 || (in_switch[1] != '0 && at_out[0] == '0))) order_ok = 1'b0;
   end
 
-  // credits of each output, granted, in the pipeline, at the slice or back
+  // Credits of each output: held by the slice, in the switch or output stage, or still counted.
+  // A grant of the cycle before is not yet taken from the count, which still covers it.
   for (genvar o = 0; o < NUM_OUT; o++) begin : g_out_count
     if (OUT_CREDITS > 0) begin : g_credit
-      assign out_count_ok[o] = int'(held[o]) + int'(u_dut.g_credit.credit_count[o])
-          + int'(u_dut.read_fire[o]) + int'(u_dut.switch_fire[o]) + int'(u_dut.out_valid_q[o])
-          == OUT_CREDITS;
+      logic [SinkW:0] count;
+
+      assign count = (SinkW + 1)'(u_dut.g_credit.credit_count[o]);
+      assign out_count_ok[o] = int'(held[o]) + int'(count)
+          + int'(u_dut.select_in[o] != '0) + int'(u_dut.out_valid_q[o]) == OUT_CREDITS
+          && (u_dut.u_alloc.grant_in_q[o] == '0 || count != '0)
+          && u_dut.g_credit.credit_ge1[o] == (count >= 1)
+          && u_dut.g_credit.credit_ge2[o] == (count >= 2);
     end else begin : g_free
       assign out_count_ok[o] = 1'b1;
     end
   end
 
-  // ranked heads are single heads with their own destination, and the input order is strict
+  // one input at most behind each output grant and select
   always_comb begin
     alloc_ok = 1'b1;
-    for (int i = 0; i < NUM_IN; i++) begin
-      for (int k = 0; k < AllocRanks; k++) begin
-        logic [DEPTH-1:0] entry;
-        entry = u_dut.u_alloc.ranked_q[i][k].entry;
-        if ((entry & (entry - 1'b1)) != '0 || u_dut.u_alloc.ranked_q[i][k].valid != (entry != '0)) begin
-          alloc_ok = 1'b0;
-        end
-        for (int e = 0; e < DEPTH; e++) begin
-          if (entry[e] && (!u_dut.head_valid[i][e]
-              || u_dut.entry_dest[i][e] != u_dut.u_alloc.ranked_q[i][k].dest)) begin
-            alloc_ok = 1'b0;
-          end
-        end
-      end
-      for (int j = 0; j < NUM_IN; j++) begin
-        if (u_dut.u_alloc.older_q[i][j] && u_dut.u_alloc.older_q[j][i]) alloc_ok = 1'b0;
+    for (int o = 0; o < NUM_OUT; o++) begin
+      if ((u_dut.u_alloc.grant_in_q[o] & (u_dut.u_alloc.grant_in_q[o] - 1'b1)) != '0
+          || (u_dut.select_in[o] & (u_dut.select_in[o] - 1'b1)) != '0) begin
+        alloc_ok = 1'b0;
       end
     end
   end
