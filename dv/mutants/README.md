@@ -23,3 +23,4 @@ Rows that left the table:
 | M04 | its line is gone: the write-back buffer's release on the final response also checks that the entry is not held for a system-shared atomic |
 | M24 | its line is gone: the crossbar allocator's second pass was rewritten to run beside the first |
 | M09 | its line is gone: the L1 pass now carries the line request as one field, so the sector mask is read as `h_pass.req.sectors` |
+| M10 | its line is gone: the crossbar queue's pop was rewritten for the registered grant |
