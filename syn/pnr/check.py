@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-FIGURES = ["cells", "macros", "area", "routed_nets", "unrouted_nets"] + [
+FIGURES = ["cells", "macros", "area", "routed_nets", "unrouted_nets", "untimed_ports"] + [
     f"{corner}_{check}_{kind}" for corner in CORNERS for check in ("setup", "hold")
     for kind in ("slack", "tns")]
 
@@ -40,15 +40,6 @@ def read_drc(log_path):
     return int(counts[-1])
 
 
-def read_io_latency():
-    """Take the latency of the virtual port clock from the SDC."""
-    path = Path(__file__).with_name("constraint.sdc")
-    found = re.search(r"^set io_latency ([0-9.]+)$", path.read_text(), re.MULTILINE)
-    if not found:
-        raise ValueError(f"no io_latency in {path}")
-    return float(found.group(1))
-
-
 def read_latency(path):
     """Take the earliest and latest clock arrival at a flop from a clock latency report."""
     if not path.is_file():
@@ -59,17 +50,17 @@ def read_latency(path):
     return float(found.group(1)), float(found.group(2))
 
 
-def block_row(build, block, io_latency):
+def block_row(build, block):
     base = Path("asap7") / block / "base"
     figures = read_figures(build / "reports" / base / "6_block.rpt")
     drc = read_drc(build / "logs" / base / "5_2_route.log")
     earliest, _ = read_latency(build / "reports" / base / "6_BC_latency.rpt")
     _, latest = read_latency(build / "reports" / base / "6_WC_latency.rpt")
     faults = []
-    # the ports are timed against a neighbour whose clock arrives no later than this block's
-    if earliest < io_latency:
-        faults.append(f"earliest fast-corner clock arrival {earliest:.1f} ps is below the "
-                      f"{io_latency:.0f} ps of the port clock")
+    # a port without its delays, or an end point without a clock, drops out of the slacks
+    if figures["untimed_ports"] > 0:
+        faults.append(f"{figures['untimed_ports']:.0f} ports or end points not timed, "
+                      f"see {build / 'reports' / base / '6_check_setup.rpt'}")
     if figures["unrouted_nets"] > 0:
         faults.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
     if figures["routed_nets"] == 0:
@@ -102,7 +93,7 @@ def main():
     failed = False
     for block in sys.argv[2:]:
         try:
-            row, faults = block_row(build, block, read_io_latency())
+            row, faults = block_row(build, block)
         except ValueError as error:
             row, faults = [block] + ["-"] * (len(header) - 1), [str(error)]
         rows.append(row)

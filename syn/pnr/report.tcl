@@ -48,6 +48,18 @@ foreach net [$block getNets] {
 puts $out "routed_nets $routed"
 puts $out "unrouted_nets $unrouted"
 
+# ports without delays, end points without a clock, loops
+set check_setup_rpt $::env(REPORTS_DIR)/6_check_setup.rpt
+set clean [check_setup -verbose -no_input_delay -no_output_delay -unconstrained_endpoints -no_clock \
+  -loops > $check_setup_rpt]
+set file [open $check_setup_rpt]
+set untimed [llength [regexp -all -inline -line {^\s+\S.*$} [read $file]]]
+close $file
+if { !$clean && $untimed == 0 } {
+  set untimed 1
+}
+puts $out "untimed_ports $untimed"
+
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set slack [sta::worst_slack -corner $corner -$delay]
