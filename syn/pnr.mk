@@ -1,7 +1,12 @@
 PNR_BUILD  := $(abspath $(BUILD))/pnr
-# whole blocks first, then sub-units of the blocks past 40,000 cells in order of timing risk
-PNR_BLOCKS ?= rvm_err_log_block rvm_csr_block rvm_mem_port_block rvm_l2_atomic_block \
-              rvm_xbar_block rvm_l2_lock rvm_l2_replay rvm_l1_mshr_block
+# every block of syn/pnr/blocks.txt, the top-level units first, then the small ones
+PNR_BLOCKS ?= rvm_err_log_block rvm_reset_sync_block rvm_maint_block rvm_csr_block \
+              rvm_mem_port_block rvm_l2_errq_block rvm_l2_scrub_block rvm_l2_replay_block \
+              rvm_l2_sweep_block rvm_l1_scope_block rvm_l2_lock_block rvm_l2_issue_block \
+              rvm_l2_tag_block rvm_l2_data_block rvm_l1_rsp_block rvm_l1_sender_block \
+              rvm_l2_rsp_block rvm_coalescer_block rvm_l2_atomic_block rvm_l2_amo_path_block \
+              rvm_xbar_block rvm_l2_wbuf_block rvm_l2_mshr_block rvm_l1_mshr_block \
+              rvm_l1_pipe_block
 PNR_CORES  ?= 4
 
 # The flow is a make of its own, so none of this make's flags or variables reach it.
@@ -19,6 +24,7 @@ pnr-layout:
 	@for block in $(PNR_BLOCKS); do \
 	  echo "pnr: $$block"; \
 	  rm -f $(PNR_BUILD)/reports/asap7/$$block/base/6_block.rpt; \
+	  python3 syn/pnr/block.py wrapper $$block $(PNR_BUILD)/wrappers/$$block.sv && \
 	  $(PNR_FLOW) PNR_BLOCK=$$block > $(PNR_BUILD)/$$block.log 2>&1 && \
 	  $(PNR_FLOW) PNR_BLOCK=$$block RUN_SCRIPT=$(abspath syn/pnr/report.tcl) \
 	    RUN_LOG_NAME_STEM=6_block run >> $(PNR_BUILD)/$$block.log 2>&1 || \

@@ -1,6 +1,6 @@
-# One configuration for every block. The block is chosen by PNR_BLOCK, the name of its wrapper in
-# this folder or of a unit whose parameter defaults are those of the two-SM build, and every path
-# is taken from this file's own place in the repository.
+# One configuration for every block. The block is chosen by PNR_BLOCK, a name from blocks.txt whose
+# wrapper block.py has written to WORK_HOME/wrappers, and every other path is taken from this
+# file's own place in the repository.
 PNR_DIR   := $(realpath $(dir $(lastword $(MAKEFILE_LIST))))
 RVM_ROOT  := $(realpath $(PNR_DIR)/../..)
 PNR_BLOCK ?= rvm_err_log_block
@@ -9,7 +9,7 @@ export PLATFORM         = asap7
 export DESIGN_NAME      = $(PNR_BLOCK)
 export DESIGN_NICKNAME  = $(PNR_BLOCK)
 export VERILOG_FILES    = $(addprefix $(RVM_ROOT)/,$(shell cat $(RVM_ROOT)/rtl/rvm_mss.f)) \
-                          $(wildcard $(PNR_DIR)/$(PNR_BLOCK).sv)
+                          $(WORK_HOME)/wrappers/$(PNR_BLOCK).sv
 export SDC_FILE         = $(PNR_DIR)/constraint.sdc
 
 # front end and mapping

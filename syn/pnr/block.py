@@ -1,0 +1,247 @@
+#!/usr/bin/env python3
+"""Write the layout wrapper or the gate-level shell of a block listed in blocks.txt.
+
+The wrapper is the layout top. It gives the unit the parameters of its block and turns every
+unpacked array port into a flat vector, element i at [i*$bits(T) +: $bits(T)]. The shell takes the
+unit's place in a simulation model. It has the unit's own header, turns the flat vectors back into
+arrays and instantiates the block's netlist. Both are written from the unit's header and this one
+table, so a port change reaches both or stops the build.
+"""
+
+import re
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TABLE = Path(__file__).with_name("blocks.txt")
+
+
+def read_table():
+    blocks = {}
+    for number, line in enumerate(TABLE.read_text().splitlines(), 1):
+        fields = line.split("#", 1)[0].split()
+        if not fields:
+            continue
+        if len(fields) < 2:
+            raise SystemExit(f"{TABLE}:{number}: a block needs a unit")
+        settings = {}
+        for field in fields[2:]:
+            name, _, value = field.partition("=")
+            if not value:
+                raise SystemExit(f"{TABLE}:{number}: '{field}' is not name=value")
+            settings[name] = value
+        blocks[fields[0]] = (fields[1], settings)
+    return blocks
+
+
+def split_top(text):
+    """Split at commas outside brackets, braces and parentheses."""
+    items, depth, start = [], 0, 0
+    for index, char in enumerate(text):
+        if char in "([{":
+            depth += 1
+        elif char in ")]}":
+            depth -= 1
+        elif char == "," and depth == 0:
+            items.append(text[start:index])
+            start = index + 1
+    items.append(text[start:])
+    return [" ".join(item.split()) for item in items if item.strip()]
+
+
+def read_header(unit):
+    source = (ROOT / "rtl" / f"{unit}.sv").read_text()
+    found = re.search(rf"^module {unit}\b.*?^\);\n", source, re.MULTILINE | re.DOTALL)
+    if not found:
+        raise SystemExit(f"no header of module {unit} in rtl/{unit}.sv")
+    header = found.group(0)
+    text = re.sub(r"/\*.*?\*/", " ", header, flags=re.DOTALL)
+    text = re.sub(r"//[^\n]*", " ", text)
+    imports = re.findall(r"\bimport\s+([^;]+);", text.split("#(")[0].split("(")[0])
+    parameters = []
+    ports_text = text[text.index("(", len(f"module {unit}")):]
+    if re.match(rf"module {unit}\s*(import[^;]*;\s*)*#\(", text):
+        start = text.index("#(") + 2
+        depth, index = 1, start
+        while depth:
+            depth += {"(": 1, ")": -1}.get(text[index], 0)
+            index += 1
+        for item in split_top(text[start:index - 1]):
+            found = re.fullmatch(r"(parameter|localparam)\s+(.*?)\s*(\w+)\s*=\s*(.+)", item)
+            if not found:
+                raise SystemExit(f"{unit}: unparsed parameter '{item}'")
+            parameters.append(found.groups())
+        ports_text = text[index:]
+    ports_text = ports_text[ports_text.index("(") + 1:ports_text.rindex(")")]
+    ports = []
+    for item in split_top(ports_text):
+        found = re.fullmatch(r"(input|output)\s+(.*?)\s*(\w+)\s*((?:\[[^\]]+\]\s*)*)", item)
+        if not found:
+            raise SystemExit(f"{unit}: unparsed port '{item}'")
+        direction, kind, name, unpacked = found.groups()
+        dims = re.findall(r"\[([^\]]+)\]", unpacked)
+        if len(dims) > 1 or (dims and ":" in dims[0]):
+            raise SystemExit(f"{unit}: port {name} needs one unpacked dimension [N]")
+        ports.append((direction, kind or "logic", name, dims[0].strip() if dims else None))
+    return header, imports, parameters, ports
+
+
+def block_values(unit, settings, parameters):
+    """Values of the unit's parameters in the block, and the struct fields changed in them."""
+    names = {name for _, _, name, _ in parameters}
+    values, fields = {}, {}
+    for key, value in settings.items():
+        name, _, field = key.partition(".")
+        if name not in names:
+            raise SystemExit(f"{unit} has no parameter {name}")
+        if field:
+            fields.setdefault(name, []).append((field, value))
+        else:
+            values[name] = value
+    return values, fields
+
+
+def cfg_function(parameters, fields):
+    lines = []
+    for _, kind, name, default in parameters:
+        if name not in fields:
+            continue
+        lines.append(f"  function automatic {kind} block_{name.lower()}();")
+        lines.append(f"    {kind} value = {default};")
+        lines += [f"    value.{field} = {value};" for field, value in fields[name]]
+        lines.append("    return value;")
+        lines.append("  endfunction")
+        lines.append("")
+    return lines
+
+
+def value_of(name, default, values, fields):
+    if name in fields:
+        return f"block_{name.lower()}()"
+    return values.get(name, default)
+
+
+def element(kind, text):
+    """An enum element needs a cast from its bits, and a named type takes one."""
+    return f"{kind}'({text})" if re.fullmatch(r"\w+", kind) else text
+
+
+def width(kind, count):
+    return f"({count})*$bits({kind})"
+
+
+def wrapper(block, unit, settings):
+    _, imports, parameters, ports = read_header(unit)
+    values, fields = block_values(unit, settings, parameters)
+    for name, _ in fields.items():
+        values.pop(name, None)
+    lines = [f"module {block}"]
+    lines += [f"  import {item};" for item in imports]
+    header_parameters = []
+    for keyword, kind, name, default in parameters:
+        header_parameters.append(f"    localparam {kind} {name} = "
+                                 f"{value_of(name, default, values, fields)}")
+    if header_parameters:
+        lines.append("#(")
+        lines.append(",\n".join(header_parameters))
+        lines.append(") (")
+    else:
+        lines.append("(")
+    header_ports = []
+    for direction, kind, name, count in ports:
+        if count is None:
+            header_ports.append(f"    {direction} {kind} {name}")
+        else:
+            header_ports.append(f"    {direction} logic [{width(kind, count)}-1:0] {name}")
+    lines.append(",\n".join(header_ports))
+    lines.append(");")
+    lines.append("")
+    lines += cfg_function(parameters, fields)
+    for direction, kind, name, count in ports:
+        if count is None:
+            continue
+        lines.append(f"  {kind} {name}_array[{count}];")
+        lines.append(f"  for (genvar i = 0; i < {count}; i++) begin : g_{name}")
+        slice_ = f"{name}[i*$bits({kind})+:$bits({kind})]"
+        if direction == "input":
+            lines.append(f"    assign {name}_array[i] = {element(kind, slice_)};")
+        else:
+            lines.append(f"    assign {slice_} = {name}_array[i];")
+        lines.append("  end")
+        lines.append("")
+    overrides = [name for keyword, _, name, _ in parameters if keyword == "parameter"]
+    if overrides:
+        lines.append(f"  {unit} #(")
+        lines.append(",\n".join(f"      .{name}({name})" for name in overrides))
+        lines.append("  ) u_unit (")
+    else:
+        lines.append(f"  {unit} u_unit (")
+    lines.append(",\n".join(f"      .{name}({name if count is None else name + '_array'})"
+                            for _, _, name, count in ports))
+    lines.append("  );")
+    lines.append("")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def shell(block, unit, settings):
+    header, _, parameters, ports = read_header(unit)
+    values, fields = block_values(unit, settings, parameters)
+    lines = [header.rstrip("\n"), ""]
+    lines += cfg_function(parameters, fields)
+    checks = []
+    for keyword, kind, name, default in parameters:
+        if keyword != "parameter" or (name not in values and name not in fields):
+            continue
+        value = value_of(name, default, values, fields)
+        if kind == "type":
+            checks.append(f"$bits({name}) != $bits({value})")
+        else:
+            checks.append(f"{name} != {value}")
+    if checks:
+        lines.append(f"  if ({' || '.join(checks)}) begin : g_size_check")
+        lines.append(f'    $error("{unit}: the netlist of {block} is mapped at other parameters");')
+        lines.append("  end")
+        lines.append("")
+    for direction, kind, name, count in ports:
+        if count is None:
+            continue
+        lines.append(f"  logic [{width(kind, count)}-1:0] {name}_bits;")
+        lines.append(f"  for (genvar i = 0; i < {count}; i++) begin : g_{name}")
+        slice_ = f"{name}_bits[i*$bits({kind})+:$bits({kind})]"
+        if direction == "input":
+            lines.append(f"    assign {slice_} = {name}[i];")
+        else:
+            lines.append(f"    assign {name}[i] = {element(kind, slice_)};")
+        lines.append("  end")
+        lines.append("")
+    lines.append(f"  {block} u_block (")
+    lines.append(",\n".join(f"      .{name}({name if count is None else name + '_bits'})"
+                            for _, _, name, count in ports))
+    lines.append("  );")
+    lines.append("")
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
+def main():
+    if len(sys.argv) != 4 or sys.argv[1] not in ("wrapper", "shell", "unit"):
+        print("usage: block.py wrapper|shell|unit BLOCK OUTPUT", file=sys.stderr)
+        return 1
+    kind, block, output = sys.argv[1:]
+    blocks = read_table()
+    if block not in blocks:
+        print(f"block.py: {block} is not in {TABLE}", file=sys.stderr)
+        return 1
+    unit, settings = blocks[block]
+    if kind == "unit":
+        text = unit + "\n"
+    else:
+        text = (wrapper if kind == "wrapper" else shell)(block, unit, settings)
+    Path(output).parent.mkdir(parents=True, exist_ok=True)
+    Path(output).write_text(text)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
