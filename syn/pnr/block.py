@@ -26,6 +26,9 @@ def read_table():
             raise SystemExit(f"{TABLE}:{number}: a block needs a unit")
         settings = {}
         for field in fields[2:]:
+            if field.startswith("data:"):
+                settings["data:"] = field[5:].split(",")
+                continue
             name, _, value = field.partition("=")
             if not value:
                 raise SystemExit(f"{TABLE}:{number}: '{field}' is not name=value")
@@ -91,6 +94,8 @@ def block_values(unit, settings, parameters):
     names = {name for _, _, name, _ in parameters}
     values, fields = {}, {}
     for key, value in settings.items():
+        if key == "data:":
+            continue
         name, _, field = key.partition(".")
         if name not in names:
             raise SystemExit(f"{unit} has no parameter {name}")
@@ -224,11 +229,70 @@ def shell(block, unit, settings):
     return "\n".join(lines) + "\n"
 
 
+def netlist_ports(block, netlist):
+    text = Path(netlist).read_text()
+    found = re.search(rf"^module {block}\s*\(.*?\);(.*?)^endmodule", text, re.MULTILINE | re.DOTALL)
+    if not found:
+        raise SystemExit(f"no module {block} in {netlist}")
+    ports = re.findall(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):0\]\s*)?(\S+?)\s*;",
+                       found.group(1), re.MULTILINE)
+    if not ports:
+        raise SystemExit(f"no ports of {block} in {netlist}")
+    return [(direction, int(high) + 1 if high else 1, name.lstrip("\\"))
+            for direction, high, name in ports]
+
+
+def reset_bench(block, settings, netlist):
+    """Icarus bench of the netlist alone: reset from unknown state, idle, random traffic, idle."""
+    data = set(settings.get("data:", []))
+    ports = netlist_ports(block, netlist)
+    names = {name for _, _, name in ports}
+    unknown = data - names
+    if unknown:
+        raise SystemExit(f"{block}: no ports {', '.join(sorted(unknown))}")
+    reset = [name for direction, _, name in ports if direction == "input" and name.startswith("rst_n")]
+    if "clk" not in names or len(reset) != 1:
+        raise SystemExit(f"{block}: needs one clk and one rst_n input")
+    inputs = [(width, name) for direction, width, name in ports
+              if direction == "input" and name not in ("clk", reset[0])]
+    checked = [(width, name) for direction, width, name in ports
+               if direction == "output" and name not in data]
+    lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
+    lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic traffic;",
+              f"  logic [{len(checked)}:0] failed;", "  int seed = 1;"]
+    lines += [f"  logic [{width - 1}:0] {name};" for direction, width, name in ports
+              if name not in ("clk", reset[0])]
+    lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK("{block}")', "  ) u_seq (",
+              "      .clk     (clk),", "      .rst_n   (rst_n),", "      .checking(checking),",
+              "      .traffic (traffic),", "      .failed  (|failed)", "  );", ""]
+    lines += ["  // control inputs low and data unknown outside the traffic, which is random",
+              "  always @(negedge clk) begin", "    if (traffic) begin"]
+    for width, name in inputs:
+        words = ", ".join(["$random(seed)"] * ((width + 31) // 32))
+        lines.append(f"      {name} = {width}'({{{words}}});")
+    lines += ["    end else begin"]
+    lines += [f"      {name} = {chr(39) + 'x' if name in data else chr(39) + '0'};"
+              for _, name in inputs]
+    lines += ["    end", "  end", ""]
+    lines += [f"  {block} u_block ("]
+    connections = [f"      .{name}({'rst_n' if name == reset[0] else name})"
+                   for _, _, name in ports]
+    lines += [",\n".join(connections), "  );", ""]
+    lines += ["  assign failed[0] = 1'b0;", ""]
+    for index, (width, name) in enumerate(checked, 1):
+        lines += ["  rvm_gates_known #(", f'      .NAME ("{name}"),', f"      .WIDTH({width})",
+                  f"  ) u_{name} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
+                  "      .checking(checking),", f"      .value   ({name}),",
+                  f"      .failed  (failed[{index}])", "  );", ""]
+    lines.append("endmodule")
+    return "\n".join(lines) + "\n"
+
+
 def main():
-    if len(sys.argv) != 4 or sys.argv[1] not in ("wrapper", "shell", "unit"):
-        print("usage: block.py wrapper|shell|unit BLOCK OUTPUT", file=sys.stderr)
+    if len(sys.argv) not in (4, 5) or sys.argv[1] not in ("wrapper", "shell", "unit", "reset"):
+        print("usage: block.py wrapper|shell|unit|reset BLOCK [NETLIST] OUTPUT", file=sys.stderr)
         return 1
-    kind, block, output = sys.argv[1:]
+    kind, block, output = sys.argv[1], sys.argv[2], sys.argv[-1]
     blocks = read_table()
     if block not in blocks:
         print(f"block.py: {block} is not in {TABLE}", file=sys.stderr)
@@ -236,6 +300,8 @@ def main():
     unit, settings = blocks[block]
     if kind == "unit":
         text = unit + "\n"
+    elif kind == "reset":
+        text = reset_bench(block, settings, sys.argv[3])
     else:
         text = (wrapper if kind == "wrapper" else shell)(block, unit, settings)
     Path(output).parent.mkdir(parents=True, exist_ok=True)
