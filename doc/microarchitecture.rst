@@ -794,40 +794,54 @@ Layout
 
 ``make pnr`` takes blocks of the two-SM build (``RVM_CFG_SMALL``) through the
 stock OpenROAD flow on ASAP7, one after another, from one flow configuration
-(``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraint.sdc``). Each block is
-a wrapper in ``syn/pnr`` that instantiates a unit with the parameters it has in
-the two-SM build and gives its unpacked array ports as packed arrays of the
-same element type, so element ``i`` sits at ``[i*$bits(T) +: $bits(T)]``. A
-unit whose parameter defaults are already those of the two-SM build is taken as
-its own top. The flow reads the RTL with its slang front end, maps it with
-Yosys (``-noabc``, so that only the flow's own abc script maps the logic),
-flattens it, places the RAM macros with a 2 µm halo, builds the clock tree, and
-routes on M2 to M7. Timing repair runs at the slow corner (WC: SS libraries,
-0.63 V, 100 °C) and the fast corner (BC: FF libraries, 0.77 V, 25 °C) is timed
-beside it. The cells are the RVT standard cells, and the macros are the
-platform's ``fakeram7_*`` and ``fakeregfile_*``, whose liberty files have one
-corner only.
+(``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraint.sdc``). The flow
+reads the RTL with its slang front end, maps it with Yosys (``-noabc``, so that
+only the flow's own abc script maps the logic), flattens it, places the RAM
+macros with a 2 µm halo, builds the clock tree, and routes on M2 to M7. Timing
+repair runs at the slow corner (WC: SS libraries, 0.63 V, 100 °C) and the fast
+corner (BC: FF libraries, 0.77 V, 25 °C) is timed beside it. The cells are the
+RVT standard cells, and the macros are the platform's ``fakeram7_*`` and
+``fakeregfile_*``, whose liberty files have one corner only.
+
+Every block is one unit, listed in ``syn/pnr/blocks.txt`` with the parameters
+that it has in the two-SM build, or with smaller ones where the unit is past
+40,000 cells. ``syn/pnr/block.py`` writes the layout top of a block from that
+line and from the unit's own header in ``rtl/``. The top has the unit's ports,
+with each unpacked array port turned into a flat vector in which element ``i``
+sits at ``[i*$bits(T) +: $bits(T)]``. The gate-level shell is written by the
+same script from the same line, so the two cannot diverge, and a port that the
+script cannot parse stops the build. ``rvm_l1`` and ``rvm_l2_slice`` are far
+past 40,000 cells even at two SMs and are covered by their units.
 
 After routing, ``syn/pnr/report.tcl`` reads the final database with the
 parasitics extracted by OpenRCX and writes the figures of each block, and
-``syn/pnr/check.py`` prints them and fails on an unrouted net, a router DRC
-violation, negative setup or hold slack at either corner, a missing report or
-an unparsed line. The results lie in ``build/pnr/results/asap7/<block>/base``,
-with the synthesized netlist in ``1_2_yosys.v`` and the routed one in
-``6_final.v``.
+``syn/pnr/check.py`` prints them. It fails on an unrouted net, a router DRC
+violation, negative setup or hold slack at either corner, a port or end point
+that is not timed, a block that did not finish, a missing report or an unparsed
+line. The results lie in ``build/pnr/results/asap7/<block>/base``, with the
+synthesized netlist in ``1_2_yosys.v`` and the routed one in ``6_final.v``.
 
 The ports face neighbouring units of the same clock, whose flops hang on the
-same clock tree. They are timed against a virtual clock ``clk_io`` with a
-source latency of 50 ps, which stands for the clock arrival at a neighbour's
-flop. The check fails when a block's earliest clock arrival at the fast corner
-is below it, because the port hold checks at that corner would then be
-optimistic. At the slow corner the tree arrives later (the last column of the
-results), so there the port hold checks are pessimistic by the difference and
-are met with hold buffers, and the setup checks from inputs are optimistic by
-the same amount while those to outputs are pessimistic. The resizer's cap on
-inserted buffers is raised from a fifth to three fifths of the instances
-because of these hold buffers. The reset is timed like any other input, by its
-recovery and removal checks, and there is no timing exception.
+same clock tree. Every port delay is given relative to the clock pin of one
+flop of the block (``-reference_pin``, the first flop that OpenSTA lists), so
+the port clock is ideal before the clock tree is built and follows the
+propagated tree at each corner after it. A neighbour's flop is thus assumed to
+see the same clock arrival as that flop. The error of this assumption is
+bounded by the skew of the block, the spread between the earliest and the
+latest arrival at one corner, which the results give. The reset is timed like
+any other input, by its recovery and removal checks, and there is no timing
+exception. The resizer's cap on inserted buffers is raised from a fifth to
+three fifths of the instances, because hold repair at the slow corner must
+cover the difference between the slow and the fast tree on paths from inputs.
+
+A port delay that does not bind leaves its paths out of every slack without an
+error. After routing, OpenSTA's ``check_setup`` therefore lists inputs without
+an input delay, outputs without an output delay, unconstrained end points,
+flops without a clock and combinational loops (``6_check_setup.rpt``), and
+``check.py`` fails on any entry. The former comparison of the earliest
+fast-corner arrival with a fixed port clock latency has no counterpart. The
+port clock is now an arrival inside the block at the same corner, so the two
+can no longer disagree.
 
 .. list-table:: Timing constraints of ``make pnr``
    :header-rows: 1
@@ -836,8 +850,8 @@ recovery and removal checks, and there is no timing exception.
      - Value
    * - clock ``clk``
      - 2,778 ps (360 MHz), propagated after the clock tree is built
-   * - port clock ``clk_io``
-     - virtual, 2,778 ps, source latency 50 ps
+   * - port clock
+     - ``clk`` at the clock pin of the first flop of the block
    * - input delay, every input except ``clk``, maximum
      - 694.5 ps (a quarter period, for the neighbour's clock-to-output and logic)
    * - input delay, minimum
@@ -920,41 +934,37 @@ Gate-level checks
 -----------------
 
 The netlists of the blocks taken through layout are simulated with the
-platform's Verilog models of the ASAP7 RVT cells. ``make pnr`` runs the checks
-after its layout runs, on the synthesized netlist (``1_2_yosys.v``) and on the
-routed netlist (``6_final.v``) of every block of ``PNR_BLOCKS``, and
-``make gates`` runs them on its own. Without netlists from the layout flow,
-``make gates`` maps the same wrappers to the RVT cells of the slow corner with
-Yosys, flattened as the layout flow maps them, and checks those netlists.
+platform's Verilog models of the ASAP7 RVT cells, and the RAM macros with the
+models in ``rtl/asap7``. ``make pnr`` runs the checks after its layout runs, on
+the synthesized netlist (``1_2_yosys.v``) and on the routed netlist
+(``6_final.v``) of every block of ``PNR_BLOCKS``, and ``make gates`` runs them
+on their own. Without netlists from the layout flow, ``make gates`` maps the
+same wrappers to the RVT cells of the slow corner with Yosys, flattened as the
+layout flow maps them, and checks those netlists.
 
 Two checks are made on each block. The top-level check (``make gates-top``)
 builds the two-SM testbench with every listed block replaced by its netlist
-and runs the top-level tests that exercise those blocks. A shell module with
-the unit's name and ports stands in for the RTL module. It packs the unpacked
-struct ports into the flat vectors of the netlist, and it stops the
-elaboration at any parameters other than those the netlist was mapped at. The
-reset check (``make gates-reset``) simulates each netlist alone in Icarus
-Verilog from unknown state and fails when a control output is unknown in
-reset or in the 64 cycles after it. Its stimulus and the outputs it checks
-are listed in the test plan (Gate-level checks).
+and runs one top-level test per block (``GATES_TEST_<block>`` in
+``syn/gates.mk``). The shell that stands in for the unit is written by
+``syn/pnr/block.py`` from the unit's header and the block's line. It turns the
+unpacked ports back into the flat vectors of the netlist and stops the
+elaboration at any parameters other than those the netlist was mapped at. A
+block laid out at reduced sizes cannot stand in for its unit in the two-SM
+model, so ``make gates-top`` fails on it.
 
-.. list-table:: Netlists of the gate-level checks
-   :header-rows: 1
+The reset check (``make gates-reset``) simulates each netlist alone in Icarus
+Verilog from unknown state. Its testbench is written from the netlist's ports.
+``rst_n`` is unknown for the first half cycle, low for 8 rising edges of a
+2,778 ps clock and then high. The inputs idle for 32 cycles (every input low,
+those listed as data in ``blocks.txt`` unknown), carry random values from a
+fixed seed for 64 cycles, and idle again for 32 cycles. An output that is
+unknown at any falling edge from the second cycle of reset to the end fails
+the check, except the data outputs listed for the block in ``blocks.txt``. The
+random traffic catches a flop without reset that matters only once requests
+arrive. It does not follow the port protocols, so a failure is read against
+them before it is taken as a fault of the block.
 
-   * - Block
-     - Netlist top
-     - Parameters
-   * - ``rvm_err_log``, ``rvm_csr``, ``rvm_mem_port``, ``rvm_l2_atomic``,
-       ``rvm_xbar``
-     - wrapper ``<unit>_block`` in ``syn/pnr``
-     - two-SM configuration (``rvm_l2_atomic`` with a forwarding window of
-       one, as in the slice)
-   * - ``rvm_l2_lock``, ``rvm_l2_replay``
-     - the unit, renamed to ``<unit>_block`` in the copy beside the model
-     - defaults, which the two-SM slice shares
-
-The RAM macros of ``rvm_xbar`` stay black boxes in its netlist and are
-simulated with the models in ``rtl/asap7``. The layout flow adds buffers on
-the inputs and outputs and on ``rst_n``, tie cells, and the clock tree to the
-routed netlist, and these are simulated as they are. The cell models carry
-no delays, so the checks show function and reset behaviour, not timing.
+The layout flow adds buffers on the inputs and outputs and on ``rst_n``, tie
+cells, and the clock tree to the routed netlist, and these are simulated as
+they are. The cell models carry no delays, so the checks show function and
+reset behaviour, not timing.
