@@ -54,8 +54,8 @@ def block_row(build, block):
     base = Path("asap7") / block / "base"
     figures = read_figures(build / "reports" / base / "6_block.rpt")
     drc = read_drc(build / "logs" / base / "5_2_route.log")
-    earliest, _ = read_latency(build / "reports" / base / "6_BC_latency.rpt")
-    _, latest = read_latency(build / "reports" / base / "6_WC_latency.rpt")
+    arrivals = {corner: read_latency(build / "reports" / base / f"6_{corner}_latency.rpt")
+                for corner in CORNERS}
     faults = []
     # a port without its delays, or an end point without a clock, drops out of the slacks
     if figures["untimed_ports"] > 0:
@@ -78,7 +78,7 @@ def block_row(build, block):
            f"{figures['routed_nets']:.0f}", f"{figures['unrouted_nets']:.0f}", str(drc)]
     row += [f"{figures[f'{corner}_{check}_slack']:.1f}" for corner in CORNERS
             for check in ("setup", "hold")]
-    row += [f"{earliest:.1f}", f"{latest:.1f}"]
+    row += [f"{arrivals[corner][0]:.1f} to {arrivals[corner][1]:.1f}" for corner in CORNERS]
     return row, faults
 
 
@@ -88,7 +88,7 @@ def main():
         return 1
     build = Path(sys.argv[1])
     header = ["block", "cells", "macros", "area um2", "routed", "unrouted", "DRC",
-              "WC setup", "WC hold", "BC setup", "BC hold", "BC clock min", "WC clock max"]
+              "WC setup", "WC hold", "BC setup", "BC hold", "WC clock", "BC clock"]
     rows = [header]
     failed = False
     for block in sys.argv[2:]:
