@@ -278,7 +278,16 @@ def reset_bench(block, settings, netlist):
     connections = [f"      .{name}({'rst_n' if name == reset[0] else name})"
                    for _, _, name in ports]
     lines += [",\n".join(connections), "  );", ""]
-    lines += ["  assign failed[0] = 1'b0;", ""]
+    # the traffic must move some output, or the check after reset would see an idle block
+    every = "{" + ", ".join(name for direction, _, name in ports if direction == "output") + "}"
+    lines += ["  int changes = 0;", f"  logic [{sum(w for d, w, _ in ports if d == 'output') - 1}:0] last;",
+              "", "  always @(negedge clk) begin",
+              f"    if (traffic && {every} !== last) changes++;", f"    last = {every};", "  end", "",
+              "  initial failed[0] = 1'b0;", "  always @(negedge traffic) begin",
+              '    $display("reset-x: outputs changed in %0d cycles of traffic", changes);',
+              "    if (changes == 0) begin",
+              '      $display("reset-x: no output changed under traffic");',
+              "      failed[0] = 1'b1;", "    end", "  end", ""]
     for index, (width, name) in enumerate(checked, 1):
         lines += ["  rvm_gates_known #(", f'      .NAME ("{name}"),', f"      .WIDTH({width})",
                   f"  ) u_{name} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
