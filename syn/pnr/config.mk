@@ -33,7 +33,13 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # floorplan
+# The synchronizer is a few cells, and a core sized from them holds no whole row of a flop.
+ifeq ($(PNR_BLOCK),rvm_reset_sync_block)
+export DIE_AREA  = 0 0 20 20
+export CORE_AREA = 2 2 18 18
+else
 export CORE_UTILIZATION  ?= 40
+endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
