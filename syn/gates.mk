@@ -1,6 +1,8 @@
 GATES_BUILD  := $(BUILD)/gates
 GATES_BLOCKS ?= $(PNR_BLOCKS)
 GATES_JOBS   ?= 2
+# a model with netlists in it runs several times slower than the RTL model
+GATES_TEST_TIMEOUT ?= 3600
 # The testbench classes take over 4 GB to compile at -O2, and the models are run for a few tests
 # only, so they are compiled without optimization.
 GATES_CFLAGS ?= -O0
@@ -91,6 +93,7 @@ gates-top: $(GATES_SHELLS) $(foreach block,$(GATES_IN_TOP),$(call gates_netlist,
 	$(if $(GATES_IN_TOP),echo "gates-top: $(GATES_IN_TOP) from $(GATES_RUN)";) \
 	$(foreach test,$(GATES_TESTS), \
 	  $(MAKE) --no-print-directory run-top TEST=$(test) CFG=small TOP_JOBS=$(GATES_JOBS) TOP_SMALL_CFLAGS=$(GATES_CFLAGS) \
+	    TOP_TEST_TIMEOUT=$(GATES_TEST_TIMEOUT) \
 	    TOP_BUILD=$(GATES_RUN)/top TOP_RTL_SRC="$(GATES_TOP_SRC)" || status=1;) \
 	exit $$status
 
