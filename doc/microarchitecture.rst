@@ -843,6 +843,106 @@ fast-corner arrival with a fixed port clock latency has no counterpart. The
 port clock is now an arrival inside the block at the same corner, so the two
 can no longer disagree.
 
+The blocks, in the order of ``PNR_BLOCKS``, and the units that each one
+contains are the following. The RAM wrappers also contain
+``rvm_sram_1p_array``, ``rvm_sram_1r1w_array`` and ``rvm_sram_fault``. The
+units are taken at the sizes of the two-SM build except three that are past
+40,000 cells whole. ``rvm_l2_mshr`` (87,484 cells in the flow's synthesis) and
+``rvm_l2_wbuf`` (152,240) are laid out with a quarter of their MSHRs or
+entries, and ``rvm_l1_mshr`` with a quarter of its MSHRs, at which it is still
+52,150 cells. The sizes are set from the same RTL through the configuration
+struct.
+
+.. list-table:: Blocks of ``make pnr``
+   :header-rows: 1
+
+   * - Block
+     - Units
+     - Sizes
+   * - ``rvm_err_log_block``
+     - ``rvm_err_log``, ``rvm_fifo``
+     - four sources (two SMs, two slices)
+   * - ``rvm_reset_sync_block``
+     - ``rvm_reset_sync``
+     - two stages
+   * - ``rvm_maint_block``
+     - ``rvm_maint``
+     - two-SM
+   * - ``rvm_csr_block``
+     - ``rvm_csr``, ``rvm_csr_counters``, ``rvm_fifo``
+     - two-SM
+   * - ``rvm_mem_port_block``
+     - ``rvm_mem_port``, ``rvm_fifo``
+     - two-SM
+   * - ``rvm_xbar_block``
+     - ``rvm_xbar``, ``rvm_xbar_net``, ``rvm_xbar_alloc``, ``rvm_xbar_voq``, ``rvm_age_arb``, ``rvm_sram_1r1w``
+     - two-SM (2 by 2)
+   * - ``rvm_coalescer_block``
+     - ``rvm_coalescer``, ``rvm_fifo``
+     - two-SM
+   * - ``rvm_l1_pipe_block``
+     - ``rvm_l1_pipe``, ``rvm_l1_access``, ``rvm_l1_banks``, ``rvm_l1_decide``, ``rvm_l1_hold``, ``rvm_l1_shared``, ``rvm_l1_tags``, ``rvm_sram_1p``, ``rvm_sram_1r1w``
+     - two-SM, sender depth 6
+   * - ``rvm_l1_mshr_block``
+     - ``rvm_l1_mshr``, ``rvm_sram_1r1w``
+     - 8 of 32 MSHRs
+   * - ``rvm_l1_sender_block``
+     - ``rvm_l1_sender``, ``rvm_fifo``
+     - two-SM, depth 7
+   * - ``rvm_l1_scope_block``
+     - ``rvm_l1_scope``
+     - two-SM, 48 warps
+   * - ``rvm_l1_rsp_block``
+     - ``rvm_l1_rsp``, ``rvm_fifo``, ``rvm_sram_1r1w``
+     - two-SM
+   * - ``rvm_l2_tag_block``
+     - ``rvm_l2_tag``, ``rvm_secded_enc``, ``rvm_secded_dec``, ``rvm_sram_1r1w``
+     - two-SM
+   * - ``rvm_l2_data_block``
+     - ``rvm_l2_data``, ``rvm_l2_ecc``, ``rvm_secded_enc``, ``rvm_secded_dec``, ``rvm_sram_1p``
+     - two-SM
+   * - ``rvm_l2_issue_block``
+     - ``rvm_l2_issue``, ``rvm_fifo``
+     - two-SM, 8 locks, 8 jobs
+   * - ``rvm_l2_sweep_block``
+     - ``rvm_l2_sweep``
+     - two-SM
+   * - ``rvm_l2_scrub_block``
+     - ``rvm_l2_scrub``
+     - two-SM
+   * - ``rvm_l2_lock_block``
+     - ``rvm_l2_lock``
+     - two-SM, 8 locks
+   * - ``rvm_l2_amo_path_block``
+     - ``rvm_l2_amo_path``, ``rvm_l2_atomic``, ``rvm_l2_atomic_fadd``, ``rvm_fifo``
+     - two-SM
+   * - ``rvm_l2_atomic_block``
+     - ``rvm_l2_atomic``, ``rvm_l2_atomic_fadd``
+     - two-SM, forwarding window 1
+   * - ``rvm_l2_replay_block``
+     - ``rvm_l2_replay``, ``rvm_sram_1r1w``
+     - two-SM, 16 entries
+   * - ``rvm_l2_mshr_block``
+     - ``rvm_l2_mshr``, ``rvm_l2_line_buffer``, ``rvm_fifo``, ``rvm_sram_1r1w``
+     - 8 of 32 MSHRs
+   * - ``rvm_l2_wbuf_block``
+     - ``rvm_l2_wbuf``, ``rvm_l2_line_buffer``
+     - 4 of 16 entries
+   * - ``rvm_l2_rsp_block``
+     - ``rvm_l2_rsp``, ``rvm_sram_1r1w``
+     - two-SM, 8 jobs
+   * - ``rvm_l2_errq_block``
+     - ``rvm_l2_errq``, ``rvm_fifo``
+     - seven sources, depth 8
+
+Two modules of the two-SM build have no block. ``rvm_mss`` is the whole
+design, and its own logic (the reset synchronizer instance, the gathering of
+``l2_ready``, error sources and event counters, and the wiring between units)
+is timed only with the units around it. ``rvm_l2_decide`` takes the slice's
+own tag entry and stage types as type parameters, which a wrapper outside
+``rvm_l2_slice`` cannot name without copying them. Paths that cross units,
+such as the failing slice path of ``make synth``, are not timed after layout.
+
 .. list-table:: Timing constraints of ``make pnr``
    :header-rows: 1
 
