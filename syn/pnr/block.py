@@ -1,12 +1,5 @@
 #!/usr/bin/env python3
-"""Write the layout wrapper or the gate-level shell of a block listed in blocks.txt.
-
-The wrapper is the layout top. It gives the unit the parameters of its block and turns every
-unpacked array port into a flat vector, element i at [i*$bits(T) +: $bits(T)]. The shell takes the
-unit's place in a simulation model. It has the unit's own header, turns the flat vectors back into
-arrays and instantiates the block's netlist. Both are written from the unit's header and this one
-table, so a port change reaches both or stops the build.
-"""
+"""Layout wrapper, gate-level shell and reset bench of a block of blocks.txt."""
 
 import re
 import sys
@@ -136,6 +129,7 @@ def width(kind, count):
 
 
 def wrapper(block, unit, settings):
+    """Layout top: the unit at the block's parameters, unpacked array ports as flat vectors."""
     _, imports, parameters, ports = read_header(unit)
     values, fields = block_values(unit, settings, parameters)
     for name, _ in fields.items():
@@ -190,6 +184,7 @@ def wrapper(block, unit, settings):
 
 
 def shell(block, unit, settings):
+    """The unit's own header around the block's netlist, for a simulation model."""
     header, _, parameters, ports = read_header(unit)
     values, fields = block_values(unit, settings, parameters)
     lines = [header.rstrip("\n"), ""]
@@ -271,8 +266,8 @@ def reset_bench(block, settings, netlist):
         words = ", ".join(["$random(seed)"] * ((width + 31) // 32))
         lines.append(f"      {name} = {width}'({{{words}}});")
     lines += ["    end else begin"]
-    lines += [f"      {name} = {chr(39) + 'x' if name in data else chr(39) + '0'};"
-              for _, name in inputs]
+    idle = {name: "'x" if name in data else "'0" for _, name in inputs}
+    lines += [f"      {name} = {idle[name]};" for _, name in inputs]
     lines += ["    end", "  end", ""]
     lines += [f"  {block} u_block ("]
     connections = [f"      .{name}({'rst_n' if name == reset[0] else name})"
