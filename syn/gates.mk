@@ -24,7 +24,7 @@ GATES_MISSING := $(filter-out $(GATES_PRESENT),$(GATES_BLOCKS))
 
 # A block laid out at reduced sizes cannot stand in for its unit in the two-SM model, so it has
 # the reset check only, and gates-top fails on it.
-GATES_REDUCED := $(foreach block,$(GATES_PRESENT),$(if $(shell grep -E '^$(block)[[:space:]].*CFG\.' $(GATES_TABLE)),$(block)))
+GATES_REDUCED := $(foreach block,$(GATES_PRESENT),$(if $(shell grep -E '^$(block)[[:space:]].*[[:space:]]reduced([[:space:]]|$$)' $(GATES_TABLE)),$(block)))
 GATES_IN_TOP  := $(filter-out $(GATES_REDUCED),$(GATES_PRESENT))
 
 GATES_CELLS       := $(FLOW_HOME)/platforms/asap7/verilog/stdcell

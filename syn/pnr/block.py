@@ -22,6 +22,9 @@ def read_table():
             if field.startswith("data:"):
                 settings["data:"] = field[5:].split(",")
                 continue
+            if field == "reduced":
+                settings["reduced"] = True
+                continue
             name, _, value = field.partition("=")
             if not value:
                 raise SystemExit(f"{TABLE}:{number}: '{field}' is not name=value")
@@ -87,7 +90,7 @@ def block_values(unit, settings, parameters):
     names = {name for _, _, name, _ in parameters}
     values, fields = {}, {}
     for key, value in settings.items():
-        if key == "data:":
+        if key in ("data:", "reduced"):
             continue
         name, _, field = key.partition(".")
         if name not in names:
