@@ -846,12 +846,14 @@ can no longer disagree.
 The blocks, in the order of ``PNR_BLOCKS``, and the units that each one
 contains are the following. The RAM wrappers also contain
 ``rvm_sram_1p_array``, ``rvm_sram_1r1w_array`` and ``rvm_sram_fault``. The
-units are taken at the sizes of the two-SM build except three that are past
-40,000 cells whole. ``rvm_l2_mshr`` (87,484 cells in the flow's synthesis) and
-``rvm_l2_wbuf`` (152,240) are laid out with a quarter of their MSHRs or
-entries, and ``rvm_l1_mshr`` with a quarter of its MSHRs, at which it is still
-52,150 cells. The sizes are set from the same RTL through the configuration
-struct.
+units are taken at the sizes of the two-SM build except those past 40,000
+cells whole in the flow's synthesis, which are marked ``reduced`` in the
+table. ``rvm_coalescer`` (169,563 cells) is laid out with 12 of its 48 warps,
+``rvm_l2_wbuf`` (152,240) with 4 of its 16 entries, ``rvm_l2_mshr`` (87,484)
+with 8 of its 32 MSHRs and ``rvm_l2_rsp`` (48,717) with 4 of its 8 jobs.
+``rvm_l1_mshr`` is laid out with 8 of its 32 MSHRs, at which it is still
+52,150 cells. The sizes are set from the same RTL, through the configuration
+struct or the unit's own parameter.
 
 .. list-table:: Blocks of ``make pnr``
    :header-rows: 1
@@ -879,7 +881,7 @@ struct.
      - two-SM (2 by 2)
    * - ``rvm_coalescer_block``
      - ``rvm_coalescer``, ``rvm_fifo``
-     - two-SM
+     - 12 of 48 warps
    * - ``rvm_l1_pipe_block``
      - ``rvm_l1_pipe``, ``rvm_l1_access``, ``rvm_l1_banks``, ``rvm_l1_decide``, ``rvm_l1_hold``, ``rvm_l1_shared``, ``rvm_l1_tags``, ``rvm_sram_1p``, ``rvm_sram_1r1w``
      - two-SM, sender depth 6
@@ -930,7 +932,7 @@ struct.
      - 4 of 16 entries
    * - ``rvm_l2_rsp_block``
      - ``rvm_l2_rsp``, ``rvm_sram_1r1w``
-     - two-SM, 8 jobs
+     - 4 of 8 jobs
    * - ``rvm_l2_errq_block``
      - ``rvm_l2_errq``, ``rvm_fifo``
      - seven sources, depth 8
