@@ -258,6 +258,8 @@ def reset_bench(block, settings, netlist):
     lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
     lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic traffic;",
               f"  logic [{len(checked)}:0] failed;", "  int seed = 1;"]
+    if not inputs:
+        lines.append("  logic reset_traffic;")
     lines += [f"  logic [{width - 1}:0] {name};" for direction, width, name in ports
               if name not in ("clk", reset[0])]
     lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK("{block}")', "  ) u_seq (",
@@ -268,12 +270,18 @@ def reset_bench(block, settings, netlist):
     for width, name in inputs:
         words = ", ".join(["$random(seed)"] * ((width + 31) // 32))
         lines.append(f"      {name} = {width}'({{{words}}});")
+    # a block with no input but its reset takes random resets as its traffic
+    reset_source = "rst_n" if inputs else "rst_n & reset_traffic"
+    if not inputs:
+        lines.append("      reset_traffic = 1'($random(seed));")
     lines += ["    end else begin"]
     idle = {name: "'x" if name in data else "'0" for _, name in inputs}
     lines += [f"      {name} = {idle[name]};" for _, name in inputs]
+    if not inputs:
+        lines.append("      reset_traffic = 1'b1;")
     lines += ["    end", "  end", ""]
     lines += [f"  {block} u_block ("]
-    connections = [f"      .{name}({'rst_n' if name == reset[0] else name})"
+    connections = [f"      .{name}({reset_source if name == reset[0] else name})"
                    for _, _, name in ports]
     lines += [",\n".join(connections), "  );", ""]
     # the traffic must move some output, or the check after reset would see an idle block
