@@ -968,9 +968,12 @@ such as the failing slice path of ``make synth``, are not timed after layout.
      - 2 fF
 
 The table gives the results of ``make pnr`` for every block that has been
-routed. Slacks are the worst over all paths at each corner with the extracted
-parasitics, and the last two columns are the earliest clock arrival at a flop
-at the fast corner and the latest at the slow corner.
+routed with the constraints above, from ``make pnr-layout PNR_BLOCKS=<block>``
+and ``syn/pnr/check.py``. Slacks are the worst over all paths at each corner
+with the extracted parasitics, and the clock arrival is the earliest and the
+latest at a flop at each corner. The cells exclude fill, tap and decap cells,
+and the area is that of the cells. Every listed block has no unrouted net and
+no port or end point left untimed.
 
 .. list-table:: Results of ``make pnr``
    :header-rows: 1
@@ -984,53 +987,48 @@ at the fast corner and the latest at the slow corner.
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-     - Clock arrival (ps)
+     - WC clock (ps)
+     - BC clock (ps)
    * - ``rvm_err_log_block``
-     - 1,595
+     - 1,572
      - 179
-     - 1,859
+     - 1,836
      - 0
-     - 1,633.6
-     - 7.3
-     - 1,871.5
-     - 27.2
-     - 51.8 to 125.4
-   * - ``rvm_csr_block``
-     - 13,591
-     - 1,804
-     - 13,652
+     - 1,637.9
+     - 17.3
+     - 1,878.0
+     - 4.7
+     - 110.2 to 126.4
+     - 52.4 to 60.1
+   * - ``rvm_maint_block``
+     - 705
+     - 81
+     - 776
      - 0
-     - 478.4
-     - 27.8
-     - 965.9
-     - 23.7
-     - 85.7 to 184.3
-   * - ``rvm_mem_port_block``
-     - 18,280
-     - 2,286
-     - 19,192
+     - 1,651.3
+     - 16.6
+     - 1,881.5
+     - 4.0
+     - 85.7 to 95.0
+     - 42.6 to 47.2
+   * - ``rvm_reset_sync_block``
+     - 13
+     - 2
+     - 15
      - 0
-     - 967.9
-     - 28.5
-     - 1,187.8
-     - 25.5
-     - 84.8 to 173.0
+     - 1,939.2
+     - 19.1
+     - 2,018.4
+     - 6.0
+     - 59.7 to 61.1
+     - 31.1 to 31.7
 
-The cells exclude fill, tap and decap cells, and the area is that of the
-cells. No net is left unrouted.
-
-``make pnr`` lists eight blocks. Only ``rvm_err_log_block``,
-``rvm_csr_block`` and ``rvm_mem_port_block`` have been routed, so
-``make pnr`` fails. The detailed router was stopped by the kernel for lack of
-memory on ``rvm_csr_block`` twice (at 4.2 GB and 3.8 GB) and on
-``rvm_mem_port_block`` once (at 4.8 GB), each after 10 to 20 minutes of
-routing on a shared machine, before the runs above. ``rvm_l2_atomic_block``,
-``rvm_xbar_block`` (the crossbar at two by two, whole), ``rvm_l2_lock``,
-``rvm_l2_replay`` and ``rvm_l1_mshr_block`` (the L1 MSHRs with a quarter of
-their entries) have not been routed. ``rvm_l2_slice`` and ``rvm_l1`` have no block
-of their own, because even at the two-SM configuration each is far past 40,000
-cells. Their units are taken one by one, so a path that crosses units, such as
-the failing slice path of ``make synth``, is not timed after layout.
+``make pnr`` fails, because the other 22 blocks have not been routed with
+these constraints. ``rvm_l2_atomic_block``, ``rvm_l1_mshr_block`` and
+``rvm_csr_block`` were still in the flow when the figures were taken, and the
+remaining blocks had not been started. The earlier figures of
+``rvm_csr_block`` and ``rvm_mem_port_block`` were taken with the former port
+clock and no longer apply.
 
 Gate-level checks
 -----------------
@@ -1070,3 +1068,38 @@ The layout flow adds buffers on the inputs and outputs and on ``rst_n``, tie
 cells, and the clock tree to the routed netlist, and these are simulated as
 they are. The cell models carry no delays, so the checks show function and
 reset behaviour, not timing.
+
+.. list-table:: Results of the gate-level checks
+   :header-rows: 1
+
+   * - Netlists
+     - Check
+     - Result
+   * - ``1_2_yosys.v`` of ``rvm_err_log_block``, ``rvm_maint_block``,
+       ``rvm_reset_sync_block``, ``rvm_csr_block``, ``rvm_l2_atomic_block``,
+       ``rvm_l1_mshr_block``
+     - ``make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys``
+     - 6 of 6 pass
+   * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_maint_block``,
+       ``rvm_reset_sync_block``
+     - ``make gates-reset GATES_FROM=pnr``
+     - 3 of 3 pass
+   * - ``1_2_yosys.v`` of ``rvm_err_log_block`` and ``rvm_l2_atomic_block``
+     - ``make gates-top GATES_FROM=pnr GATES_STAGE=1_2_yosys``
+     - fails: ``err_storm`` stopped at its 900 s limit, ``random_atomics``
+       stopped on the crossbar's assertion of a response to an SM that does
+       not exist
+
+The top-level check is not valid as it stands. Verilator 5.052 does not
+simulate the platform's flop with asynchronous set and reset
+(``DFFASRHQNx1_ASAP7_75t_R``, the cell of every flop with a reset in these
+netlists): in a shift register of three such flops it never captures, where
+Icarus Verilog shifts correctly with the same models. The flop without reset
+(``DFFHQNx1_ASAP7_75t_R``) shifts correctly in both. A lockstep run of the
+synthesized ``rvm_l2_atomic_block`` beside its RTL in Verilator, with random
+legal operations, differs from the first operation on, in ``busy_valid``,
+whose flops have a reset. Both failures above follow from it, so they say
+nothing about the netlists, and a top-level check of a netlist passes only
+once the flops are simulated correctly (for example with behavioural models
+of the sequential cells for Verilator). The reset check runs in Icarus and is
+not affected.
