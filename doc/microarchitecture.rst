@@ -1094,10 +1094,9 @@ The top-level check is not valid as it stands. Verilator 5.052 does not
 simulate the platform's flop with asynchronous set and reset
 (``DFFASRHQNx1_ASAP7_75t_R``, the cell of every flop with a reset in these
 netlists): in a shift register of three such flops it never captures, where
-Icarus Verilog shifts correctly with the same models. A flop without reset
-(``DFFHQNx1_ASAP7_75t_R``) shifts correctly in both. The netlists use
-``DFFHQx4_ASAP7_75t_R`` for the flops without reset, which was not tried
-alone. A lockstep run of the
+Icarus Verilog shifts correctly with the same models. The flops without
+reset (``DFFHQx4_ASAP7_75t_R``, and ``DFFHQNx1_ASAP7_75t_R``) shift correctly
+in Verilator. A lockstep run of the
 synthesized ``rvm_l2_atomic_block`` beside its RTL in Verilator, with random
 legal operations, differs from the first operation on, in ``busy_valid``,
 whose flops have a reset. Both failures above follow from it, so they say
