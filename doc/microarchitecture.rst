@@ -1269,40 +1269,156 @@ Layout
 
 ``make pnr`` takes blocks of the two-SM build (``RVM_CFG_SMALL``) through the
 stock OpenROAD flow on ASAP7, one after another, from one flow configuration
-(``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraint.sdc``). Each block is
-a wrapper in ``syn/pnr`` that instantiates a unit with the parameters it has in
-the two-SM build and gives its unpacked array ports as packed arrays of the
-same element type, so element ``i`` sits at ``[i*$bits(T) +: $bits(T)]``. A
-unit whose parameter defaults are already those of the two-SM build is taken as
-its own top. The flow reads the RTL with its slang front end, maps it with
-Yosys (``-noabc``, so that only the flow's own abc script maps the logic),
-flattens it, places the RAM macros with a 2 µm halo, builds the clock tree, and
-routes on M2 to M7. Timing repair runs at the slow corner (WC: SS libraries,
-0.63 V, 100 °C) and the fast corner (BC: FF libraries, 0.77 V, 25 °C) is timed
-beside it. The cells are the RVT standard cells, and the macros are the
-platform's ``fakeram7_*`` and ``fakeregfile_*``, whose liberty files have one
-corner only.
+(``syn/pnr/config.mk``) and one SDC (``syn/pnr/constraint.sdc``). The flow
+reads the RTL with its slang front end, maps it with Yosys (``-noabc``, so that
+only the flow's own abc script maps the logic), flattens it, places the RAM
+macros with a 2 µm halo, builds the clock tree, and routes on M2 to M7. Timing
+repair runs at the slow corner (WC: SS libraries, 0.63 V, 100 °C) and the fast
+corner (BC: FF libraries, 0.77 V, 25 °C) is timed beside it. The cells are the
+RVT standard cells, and the macros are the platform's ``fakeram7_*`` and
+``fakeregfile_*``, whose liberty files have one corner only.
+
+Every block is one unit, listed in ``syn/pnr/blocks.txt`` with the parameters
+that it has in the two-SM build, or with smaller ones where the unit is past
+40,000 cells. ``syn/pnr/block.py`` writes the layout top of a block from that
+line and from the unit's own header in ``rtl/``. The top has the unit's ports,
+with each unpacked array port turned into a flat vector in which element ``i``
+sits at ``[i*$bits(T) +: $bits(T)]``. The gate-level shell is written by the
+same script from the same line, so the two cannot diverge, and a port that the
+script cannot parse stops the build. ``rvm_l1`` and ``rvm_l2_slice`` are far
+past 40,000 cells even at two SMs and are covered by their units.
 
 After routing, ``syn/pnr/report.tcl`` reads the final database with the
 parasitics extracted by OpenRCX and writes the figures of each block, and
-``syn/pnr/check.py`` prints them and fails on an unrouted net, a router DRC
-violation, negative setup or hold slack at either corner, a missing report or
-an unparsed line. The results lie in ``build/pnr/results/asap7/<block>/base``,
-with the synthesized netlist in ``1_2_yosys.v`` and the routed one in
-``6_final.v``.
+``syn/pnr/check.py`` prints them. It fails on an unrouted net, a router DRC
+violation, negative setup or hold slack at either corner, a port or end point
+that is not timed, a block that did not finish, a missing report or an unparsed
+line. The results lie in ``build/pnr/results/asap7/<block>/base``, with the
+synthesized netlist in ``1_2_yosys.v`` and the routed one in ``6_final.v``.
 
 The ports face neighbouring units of the same clock, whose flops hang on the
-same clock tree. They are timed against a virtual clock ``clk_io`` with a
-source latency of 50 ps, which stands for the clock arrival at a neighbour's
-flop. The check fails when a block's earliest clock arrival at the fast corner
-is below it, because the port hold checks at that corner would then be
-optimistic. At the slow corner the tree arrives later (the last column of the
-results), so there the port hold checks are pessimistic by the difference and
-are met with hold buffers, and the setup checks from inputs are optimistic by
-the same amount while those to outputs are pessimistic. The resizer's cap on
-inserted buffers is raised from a fifth to three fifths of the instances
-because of these hold buffers. The reset is timed like any other input, by its
-recovery and removal checks, and there is no timing exception.
+same clock tree. Every port delay is given relative to the clock pin of one
+flop of the block (``-reference_pin``, the first flop that OpenSTA lists), so
+the port clock is ideal before the clock tree is built and follows the
+propagated tree at each corner after it. A neighbour's flop is thus assumed to
+see the same clock arrival as that flop. The error of this assumption is
+bounded by the skew of the block, the spread between the earliest and the
+latest arrival at one corner, which the results give. The reset is timed like
+any other input, by its recovery and removal checks, and there is no timing
+exception. The resizer's cap on inserted buffers is raised from a fifth to
+three fifths of the instances, because hold repair at the slow corner must
+cover the difference between the slow and the fast tree on paths from inputs.
+
+A port delay that does not bind leaves its paths out of every slack without an
+error. After routing, OpenSTA's ``check_setup`` therefore lists inputs without
+an input delay, outputs without an output delay, unconstrained end points,
+flops without a clock and combinational loops (``6_check_setup.rpt``), and
+``check.py`` fails on any entry. The former comparison of the earliest
+fast-corner arrival with a fixed port clock latency has no counterpart. The
+port clock is now an arrival inside the block at the same corner, so the two
+can no longer disagree.
+
+The blocks, in the order of ``PNR_BLOCKS``, and the units that each one
+contains are the following. The RAM wrappers also contain
+``rvm_sram_1p_array``, ``rvm_sram_1r1w_array`` and ``rvm_sram_fault``. The
+units are taken at the sizes of the two-SM build except those past 40,000
+cells whole in the flow's synthesis, which are marked ``reduced`` in the
+table. ``rvm_coalescer`` (169,563 cells) is laid out with 12 of its 48 warps,
+``rvm_l2_wbuf`` (152,240) with 4 of its 16 entries, ``rvm_l2_mshr`` (87,484)
+with 8 of its 32 MSHRs and ``rvm_l2_rsp`` (48,717) with 4 of its 8 jobs.
+``rvm_l1_mshr`` is laid out with 8 of its 32 MSHRs, at which it is still
+52,150 cells. The sizes are set from the same RTL, through the configuration
+struct or the unit's own parameter.
+
+.. list-table:: Blocks of ``make pnr``
+   :header-rows: 1
+
+   * - Block
+     - Units
+     - Sizes
+   * - ``rvm_err_log_block``
+     - ``rvm_err_log``, ``rvm_fifo``
+     - four sources (two SMs, two slices)
+   * - ``rvm_reset_sync_block``
+     - ``rvm_reset_sync``
+     - two stages
+   * - ``rvm_maint_block``
+     - ``rvm_maint``
+     - two-SM
+   * - ``rvm_csr_block``
+     - ``rvm_csr``, ``rvm_csr_counters``, ``rvm_fifo``
+     - two-SM
+   * - ``rvm_mem_port_block``
+     - ``rvm_mem_port``, ``rvm_fifo``
+     - two-SM
+   * - ``rvm_xbar_block``
+     - ``rvm_xbar``, ``rvm_xbar_net``, ``rvm_xbar_alloc``, ``rvm_xbar_voq``, ``rvm_age_arb``, ``rvm_sram_1r1w``
+     - two-SM (2 by 2)
+   * - ``rvm_coalescer_block``
+     - ``rvm_coalescer``, ``rvm_fifo``
+     - 12 of 48 warps
+   * - ``rvm_l1_pipe_block``
+     - ``rvm_l1_pipe``, ``rvm_l1_access``, ``rvm_l1_banks``, ``rvm_l1_decide``, ``rvm_l1_hold``, ``rvm_l1_shared``, ``rvm_l1_tags``, ``rvm_sram_1p``, ``rvm_sram_1r1w``
+     - two-SM, sender depth 6
+   * - ``rvm_l1_mshr_block``
+     - ``rvm_l1_mshr``, ``rvm_sram_1r1w``
+     - 8 of 32 MSHRs
+   * - ``rvm_l1_sender_block``
+     - ``rvm_l1_sender``, ``rvm_fifo``
+     - two-SM, depth 7
+   * - ``rvm_l1_scope_block``
+     - ``rvm_l1_scope``
+     - two-SM, 48 warps
+   * - ``rvm_l1_rsp_block``
+     - ``rvm_l1_rsp``, ``rvm_fifo``, ``rvm_sram_1r1w``
+     - two-SM
+   * - ``rvm_l2_tag_block``
+     - ``rvm_l2_tag``, ``rvm_secded_enc``, ``rvm_secded_dec``, ``rvm_sram_1r1w``
+     - two-SM
+   * - ``rvm_l2_data_block``
+     - ``rvm_l2_data``, ``rvm_l2_ecc``, ``rvm_secded_enc``, ``rvm_secded_dec``, ``rvm_sram_1p``
+     - two-SM
+   * - ``rvm_l2_issue_block``
+     - ``rvm_l2_issue``, ``rvm_fifo``
+     - two-SM, 8 locks, 8 jobs
+   * - ``rvm_l2_sweep_block``
+     - ``rvm_l2_sweep``
+     - two-SM
+   * - ``rvm_l2_scrub_block``
+     - ``rvm_l2_scrub``
+     - two-SM
+   * - ``rvm_l2_lock_block``
+     - ``rvm_l2_lock``
+     - two-SM, 8 locks
+   * - ``rvm_l2_amo_path_block``
+     - ``rvm_l2_amo_path``, ``rvm_l2_atomic``, ``rvm_l2_atomic_fadd``, ``rvm_fifo``
+     - two-SM
+   * - ``rvm_l2_atomic_block``
+     - ``rvm_l2_atomic``, ``rvm_l2_atomic_fadd``
+     - two-SM, forwarding window 1
+   * - ``rvm_l2_replay_block``
+     - ``rvm_l2_replay``, ``rvm_sram_1r1w``
+     - two-SM, 16 entries
+   * - ``rvm_l2_mshr_block``
+     - ``rvm_l2_mshr``, ``rvm_l2_line_buffer``, ``rvm_fifo``, ``rvm_sram_1r1w``
+     - 8 of 32 MSHRs
+   * - ``rvm_l2_wbuf_block``
+     - ``rvm_l2_wbuf``, ``rvm_l2_line_buffer``
+     - 4 of 16 entries
+   * - ``rvm_l2_rsp_block``
+     - ``rvm_l2_rsp``, ``rvm_sram_1r1w``
+     - 4 of 8 jobs
+   * - ``rvm_l2_errq_block``
+     - ``rvm_l2_errq``, ``rvm_fifo``
+     - seven sources, depth 8
+
+Two modules of the two-SM build have no block. ``rvm_mss`` is the whole
+design, and its own logic (the reset synchronizer instance, the gathering of
+``l2_ready``, error sources and event counters, and the wiring between units)
+is timed only with the units around it. ``rvm_l2_decide`` takes the slice's
+own tag entry and stage types as type parameters, which a wrapper outside
+``rvm_l2_slice`` cannot name without copying them. Paths that cross units,
+such as the failing slice path of ``make synth``, are not timed after layout.
 
 .. list-table:: Timing constraints of ``make pnr``
    :header-rows: 1
@@ -1311,8 +1427,8 @@ recovery and removal checks, and there is no timing exception.
      - Value
    * - clock ``clk``
      - 2,778 ps (360 MHz), propagated after the clock tree is built
-   * - port clock ``clk_io``
-     - virtual, 2,778 ps, source latency 50 ps
+   * - port clock
+     - ``clk`` at the clock pin of the first flop of the block
    * - input delay, every input except ``clk``, maximum
      - 694.5 ps (a quarter period, for the neighbour's clock-to-output and logic)
    * - input delay, minimum
@@ -1327,9 +1443,12 @@ recovery and removal checks, and there is no timing exception.
      - 2 fF
 
 The table gives the results of ``make pnr`` for every block that has been
-routed. Slacks are the worst over all paths at each corner with the extracted
-parasitics, and the last two columns are the earliest clock arrival at a flop
-at the fast corner and the latest at the slow corner.
+routed with the constraints above, from ``make pnr-layout PNR_BLOCKS=<block>``
+and ``syn/pnr/check.py``. Slacks are the worst over all paths at each corner
+with the extracted parasitics, and the clock arrival is the earliest and the
+latest at a flop at each corner. The cells exclude fill, tap and decap cells,
+and the area is that of the cells. Every listed block has no unrouted net and
+no port or end point left untimed.
 
 .. list-table:: Results of ``make pnr``
    :header-rows: 1
@@ -1343,93 +1462,120 @@ at the fast corner and the latest at the slow corner.
      - WC hold (ps)
      - BC setup (ps)
      - BC hold (ps)
-     - Clock arrival (ps)
+     - WC clock (ps)
+     - BC clock (ps)
    * - ``rvm_err_log_block``
-     - 1,595
+     - 1,572
      - 179
-     - 1,859
+     - 1,836
      - 0
-     - 1,633.6
-     - 7.3
-     - 1,871.5
-     - 27.2
-     - 51.8 to 125.4
-   * - ``rvm_csr_block``
-     - 13,591
-     - 1,804
-     - 13,652
+     - 1,637.9
+     - 17.3
+     - 1,878.0
+     - 4.7
+     - 110.2 to 126.4
+     - 52.4 to 60.1
+   * - ``rvm_maint_block``
+     - 705
+     - 81
+     - 776
      - 0
-     - 478.4
-     - 27.8
-     - 965.9
-     - 23.7
-     - 85.7 to 184.3
-   * - ``rvm_mem_port_block``
-     - 18,280
-     - 2,286
-     - 19,192
+     - 1,651.3
+     - 16.6
+     - 1,881.5
+     - 4.0
+     - 85.7 to 95.0
+     - 42.6 to 47.2
+   * - ``rvm_reset_sync_block``
+     - 13
+     - 2
+     - 15
      - 0
-     - 967.9
-     - 28.5
-     - 1,187.8
-     - 25.5
-     - 84.8 to 173.0
+     - 1,939.2
+     - 19.1
+     - 2,018.4
+     - 6.0
+     - 59.7 to 61.1
+     - 31.1 to 31.7
 
-The cells exclude fill, tap and decap cells, and the area is that of the
-cells. No net is left unrouted.
-
-``make pnr`` lists eight blocks. Only ``rvm_err_log_block``,
-``rvm_csr_block`` and ``rvm_mem_port_block`` have been routed, so
-``make pnr`` fails. The detailed router was stopped by the kernel for lack of
-memory on ``rvm_csr_block`` twice (at 4.2 GB and 3.8 GB) and on
-``rvm_mem_port_block`` once (at 4.8 GB), each after 10 to 20 minutes of
-routing on a shared machine, before the runs above. ``rvm_l2_atomic_block``,
-``rvm_xbar_block`` (the crossbar at two by two, whole), ``rvm_l2_lock``,
-``rvm_l2_replay`` and ``rvm_l1_mshr_block`` (the L1 MSHRs with a quarter of
-their entries) have not been routed. ``rvm_l2_slice`` and ``rvm_l1`` have no block
-of their own, because even at the two-SM configuration each is far past 40,000
-cells. Their units are taken one by one, so a path that crosses units, such as
-the failing slice path of ``make synth``, is not timed after layout.
+``make pnr`` fails, because the other 22 blocks have not been routed with
+these constraints. ``rvm_l2_atomic_block``, ``rvm_l1_mshr_block`` and
+``rvm_csr_block`` were still in the flow when the figures were taken, and the
+remaining blocks had not been started. The earlier figures of
+``rvm_csr_block`` and ``rvm_mem_port_block`` were taken with the former port
+clock and no longer apply.
 
 Gate-level checks
 -----------------
 
 The netlists of the blocks taken through layout are simulated with the
-platform's Verilog models of the ASAP7 RVT cells. ``make pnr`` runs the checks
-after its layout runs, on the synthesized netlist (``1_2_yosys.v``) and on the
-routed netlist (``6_final.v``) of every block of ``PNR_BLOCKS``, and
-``make gates`` runs them on its own. Without netlists from the layout flow,
-``make gates`` maps the same wrappers to the RVT cells of the slow corner with
-Yosys, flattened as the layout flow maps them, and checks those netlists.
+platform's Verilog models of the ASAP7 RVT cells, and the RAM macros with the
+models in ``rtl/asap7``. ``make pnr`` runs the checks after its layout runs, on
+the synthesized netlist (``1_2_yosys.v``) and on the routed netlist
+(``6_final.v``) of every block of ``PNR_BLOCKS``, and ``make gates`` runs them
+on their own. Without netlists from the layout flow, ``make gates`` maps the
+same wrappers to the RVT cells of the slow corner with Yosys, flattened as the
+layout flow maps them, and checks those netlists.
 
 Two checks are made on each block. The top-level check (``make gates-top``)
 builds the two-SM testbench with every listed block replaced by its netlist
-and runs the top-level tests that exercise those blocks. A shell module with
-the unit's name and ports stands in for the RTL module. It packs the unpacked
-struct ports into the flat vectors of the netlist, and it stops the
-elaboration at any parameters other than those the netlist was mapped at. The
-reset check (``make gates-reset``) simulates each netlist alone in Icarus
-Verilog from unknown state and fails when a control output is unknown in
-reset or in the 64 cycles after it. Its stimulus and the outputs it checks
-are listed in the test plan (Gate-level checks).
+and runs one top-level test per block (``GATES_TEST_<block>`` in
+``syn/gates.mk``). The shell that stands in for the unit is written by
+``syn/pnr/block.py`` from the unit's header and the block's line. It turns the
+unpacked ports back into the flat vectors of the netlist and stops the
+elaboration at any parameters other than those the netlist was mapped at. A
+block laid out at reduced sizes cannot stand in for its unit in the two-SM
+model, so ``make gates-top`` fails on it.
 
-.. list-table:: Netlists of the gate-level checks
+The reset check (``make gates-reset``) simulates each netlist alone in Icarus
+Verilog from unknown state. Its testbench is written from the netlist's ports.
+``rst_n`` is unknown for the first half cycle, low for 8 rising edges of a
+2,778 ps clock and then high. The inputs idle for 32 cycles (every input low,
+those listed as data in ``blocks.txt`` unknown), carry random values from a
+fixed seed for 64 cycles, and idle again for 32 cycles. An output that is
+unknown at any falling edge from the second cycle of reset to the end fails
+the check, except the data outputs listed for the block in ``blocks.txt``. The
+random traffic catches a flop without reset that matters only once requests
+arrive. It does not follow the port protocols, so a failure is read against
+them before it is taken as a fault of the block.
+
+The layout flow adds buffers on the inputs and outputs and on ``rst_n``, tie
+cells, and the clock tree to the routed netlist, and these are simulated as
+they are. The cell models carry no delays, so the checks show function and
+reset behaviour, not timing.
+
+.. list-table:: Results of the gate-level checks
    :header-rows: 1
 
-   * - Block
-     - Netlist top
-     - Parameters
-   * - ``rvm_err_log``, ``rvm_csr``, ``rvm_mem_port``, ``rvm_l2_atomic``,
-       ``rvm_xbar``
-     - wrapper ``<unit>_block`` in ``syn/pnr``
-     - two-SM configuration (``rvm_l2_atomic`` with a forwarding window of
-       one, as in the slice)
-   * - ``rvm_l2_lock``, ``rvm_l2_replay``
-     - the unit, renamed to ``<unit>_block`` in the copy beside the model
-     - defaults, which the two-SM slice shares
+   * - Netlists
+     - Check
+     - Result
+   * - ``1_2_yosys.v`` of ``rvm_err_log_block``, ``rvm_maint_block``,
+       ``rvm_reset_sync_block``, ``rvm_csr_block``, ``rvm_l2_atomic_block``,
+       ``rvm_l1_mshr_block``
+     - ``make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys``
+     - 6 of 6 pass
+   * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_maint_block``,
+       ``rvm_reset_sync_block``
+     - ``make gates-reset GATES_FROM=pnr``
+     - 3 of 3 pass
+   * - ``1_2_yosys.v`` of ``rvm_err_log_block`` and ``rvm_l2_atomic_block``
+     - ``make gates-top GATES_FROM=pnr GATES_STAGE=1_2_yosys``
+     - fails: ``err_storm`` stopped at its 900 s limit, ``random_atomics``
+       stopped on the crossbar's assertion of a response to an SM that does
+       not exist
 
-The RAM macros of ``rvm_xbar`` stay black boxes in its netlist and are
-simulated with the models in ``rtl/asap7``. The layout flow adds buffers on
-the inputs and outputs and on ``rst_n``, tie cells, and the clock tree to the
-routed netlist, and these are simulated as they are. The cell models carry
-no delays, so the checks show function and reset behaviour, not timing.
+The top-level check is not valid as it stands. Verilator 5.052 does not
+simulate the platform's flop with asynchronous set and reset
+(``DFFASRHQNx1_ASAP7_75t_R``, the cell of every flop with a reset in these
+netlists): in a shift register of three such flops it never captures, where
+Icarus Verilog shifts correctly with the same models. The flops without
+reset (``DFFHQx4_ASAP7_75t_R``, and ``DFFHQNx1_ASAP7_75t_R``) shift correctly
+in Verilator. A lockstep run of the
+synthesized ``rvm_l2_atomic_block`` beside its RTL in Verilator, with random
+legal operations, differs from the first operation on, in ``busy_valid``,
+whose flops have a reset. Both failures above follow from it, so they say
+nothing about the netlists, and a top-level check of a netlist passes only
+once the flops are simulated correctly (for example with behavioural models
+of the sequential cells for Verilator). The reset check runs in Icarus and is
+not affected.

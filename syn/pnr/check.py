@@ -6,7 +6,7 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-FIGURES = ["cells", "macros", "area", "routed_nets", "unrouted_nets"] + [
+FIGURES = ["cells", "macros", "area", "routed_nets", "unrouted_nets", "untimed_ports"] + [
     f"{corner}_{check}_{kind}" for corner in CORNERS for check in ("setup", "hold")
     for kind in ("slack", "tns")]
 
@@ -40,15 +40,6 @@ def read_drc(log_path):
     return int(counts[-1])
 
 
-def read_io_latency():
-    """Take the latency of the virtual port clock from the SDC."""
-    path = Path(__file__).with_name("constraint.sdc")
-    found = re.search(r"^set io_latency ([0-9.]+)$", path.read_text(), re.MULTILINE)
-    if not found:
-        raise ValueError(f"no io_latency in {path}")
-    return float(found.group(1))
-
-
 def read_latency(path):
     """Take the earliest and latest clock arrival at a flop from a clock latency report."""
     if not path.is_file():
@@ -59,17 +50,17 @@ def read_latency(path):
     return float(found.group(1)), float(found.group(2))
 
 
-def block_row(build, block, io_latency):
+def block_row(build, block):
     base = Path("asap7") / block / "base"
     figures = read_figures(build / "reports" / base / "6_block.rpt")
     drc = read_drc(build / "logs" / base / "5_2_route.log")
-    earliest, _ = read_latency(build / "reports" / base / "6_BC_latency.rpt")
-    _, latest = read_latency(build / "reports" / base / "6_WC_latency.rpt")
+    arrivals = {corner: read_latency(build / "reports" / base / f"6_{corner}_latency.rpt")
+                for corner in CORNERS}
     faults = []
-    # the ports are timed against a neighbour whose clock arrives no later than this block's
-    if earliest < io_latency:
-        faults.append(f"earliest fast-corner clock arrival {earliest:.1f} ps is below the "
-                      f"{io_latency:.0f} ps of the port clock")
+    # a port without its delays, or an end point without a clock, drops out of the slacks
+    if figures["untimed_ports"] > 0:
+        faults.append(f"{figures['untimed_ports']:.0f} ports or end points not timed, "
+                      f"see {build / 'reports' / base / '6_check_setup.rpt'}")
     if figures["unrouted_nets"] > 0:
         faults.append(f"{figures['unrouted_nets']:.0f} unrouted nets")
     if figures["routed_nets"] == 0:
@@ -87,7 +78,7 @@ def block_row(build, block, io_latency):
            f"{figures['routed_nets']:.0f}", f"{figures['unrouted_nets']:.0f}", str(drc)]
     row += [f"{figures[f'{corner}_{check}_slack']:.1f}" for corner in CORNERS
             for check in ("setup", "hold")]
-    row += [f"{earliest:.1f}", f"{latest:.1f}"]
+    row += [f"{arrivals[corner][0]:.1f} to {arrivals[corner][1]:.1f}" for corner in CORNERS]
     return row, faults
 
 
@@ -97,12 +88,12 @@ def main():
         return 1
     build = Path(sys.argv[1])
     header = ["block", "cells", "macros", "area um2", "routed", "unrouted", "DRC",
-              "WC setup", "WC hold", "BC setup", "BC hold", "BC clock min", "WC clock max"]
+              "WC setup", "WC hold", "BC setup", "BC hold", "WC clock", "BC clock"]
     rows = [header]
     failed = False
     for block in sys.argv[2:]:
         try:
-            row, faults = block_row(build, block, read_io_latency())
+            row, faults = block_row(build, block)
         except ValueError as error:
             row, faults = [block] + ["-"] * (len(header) - 1), [str(error)]
         rows.append(row)
