@@ -1108,6 +1108,23 @@ take 13 minutes at a peak of 1.4 GB (``rvm_l2_slice``), 16 minutes at 2.9 GB
      - 2 fF
    * - ``rst_n``
      - false path, because the reset tree is built in placement
+   * - setup uncertainty
+     - 277.8 ps (a tenth of the period), for wires and clock skew
+
+Connections between units are timed from the port slacks of the units. The
+timing script writes the worst slack of every data port bit of a unit and
+every path from one of its inputs straight to an output. ``syn/report.py``
+reads the port connections of ``rvm_mss`` and, for every route from a unit's
+output through any number of such paths to a unit's input (or from and to a
+port of the top), adds the slacks of its segments and takes away one
+``period / 2 - uncertainty`` for each connection on the route, because each
+unit's check charged the connection a quarter period and the uncertainty. The
+few gates in the assigns of the top are charged 60 ps. A port bit that no cell
+uses, or that a tie cell drives, has no path. The result is the slack of the
+whole path from the launching to the capturing flop with one uncertainty, and
+``make synth`` fails on a negative one, as on a negative slack inside a unit.
+The check runs only when every unit of the top was synthesized in the same run,
+and says so otherwise.
 
 The table gives the results of ``make synth``. The path delay is the arrival
 time at the end point, so a path that starts at an input includes its 694.5 ps

@@ -49,7 +49,10 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
   bank-conflict replay, parity with in-order refetch (cache) or per-lane
   errors (shared memory). A store or atomic enters the pipeline right behind
   a load of its line and waits in a hold queue in front of the sender until
-  that load's parity check.
+  that load's parity check. Stores and atomics count against six flit
+  entries and loads between tag compare and hit decision against three of
+  their own, so stores do not wait for a load that may miss. The flit, hold,
+  beat and response queues sit in RAMs.
 - L1 miss handling: 32 MSHRs with epochs and the close/no-install rule, up to
   8 waiters per sector (32 per MSHR) in a RAM list, a ninth waiter seals the
   MSHR (it still installs) and opens a new one, fill buffer installed in
@@ -60,23 +63,29 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
   completions leave as a warp mask in their own field of the SM response, so
   any number of warps complete in one transfer.
 - Crossbar: 16x16 request and 16x32 response networks, 16-entry virtual output
-  queues, two-stage age allocator (the five oldest eligible heads of each
-  input are ranked into registers a cycle ahead, and two passes over disjoint
-  outputs grant from them), credit flow, registered stall output for the
-  counters.
+  queues, an age-based output-first allocator with two iterations that works
+  from registered queue heads and credits only, registered one-hot grants that
+  pop the queue in the next cycle and drive an AND-OR output select, credit
+  flow with the pending grant subtracted, and a registered stall output for
+  the counters.
 - L2 slice: 16-way sets with sector valid, dirty and poison bits, tree
   pseudo-LRU, per-policy allocation, replay queue, SECDED on tags and data,
-  32 MSHRs with line buffers and a three-stage responder, 16-entry
-  write-back buffer that applies the update stage's command a cycle later
-  with a bypass into its lookups, byte-mask forwarding and retry of failed
-  writes, system-shared write-through of stores and atomics,
-  system-invalidate sweeps, maintenance sweeps of one set and way per pass, and
-  a patrol scrubber that reads every sector and tag at the lowest priority and
-  corrects, invalidates or poisons what it finds.
+  32 MSHRs with line buffers, a miss-handler stager that acts only on
+  registered install outcomes, and a three-stage responder, a tag set written
+  only when a pass changes it, 16-entry write-back buffer that applies the
+  update stage's command a cycle later with a bypass into its lookups, keeps a
+  store's entry open to merges for 16 cycles (system-shared atomics merge
+  too), forwards by byte mask and retries failed writes, system-shared
+  write-through of stores and atomics, system-invalidate sweeps, maintenance
+  sweeps of one set and way per pass, and a patrol scrubber that reads every
+  sector and tag at the lowest priority, takes the next slot once a read has
+  waited 64 cycles, and corrects, invalidates or poisons what it finds.
 - L2 atomic unit: 32- and 64-bit integer atomics and FP32 add with forwarding.
-  Atomics to one hot word reach one lane per cycle with two-lane flits, and
-  responses of system-shared atomics wait for their write in a queue of their
-  own.
+  An atomic right behind another on its sector skips the array read and takes
+  the older result's data slot, and atomics of one line issue from the replay
+  queue right behind its head, so atomics to one hot word reach one per cycle
+  whatever their lane count. Responses of system-shared atomics wait for
+  their write in a queue of their own.
 - Memory port: AXI4 master per two slices, unique ARIDs, 160-sector read
   admission counted per burst until RLAST, bursts of one to four beats, RRESP,
   RUSER and WUSER handling.
@@ -133,77 +142,109 @@ has run on the final tree.
 | `rvm_err_log` | 5,114 | 0 | 1,197 ps | `in_valid[22]` to `last_grant[3]` |
 | `rvm_l2_atomic` | 19,501 | 0 | 491 ps | `u_fadd.b[32]` to `r_result[236]` |
 
-`make pnr` has routed three blocks of the two-SM build (slacks at the slow (WC)
-and fast (BC) corners after routing, with extracted parasitics; details in
-`doc/microarchitecture.rst`, Layout):
+`make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
+under 40,000 cells is a block of its own at the parameters of the two-SM
+build; a larger one is laid out at a reduced size. The L1 and the slice are
+covered by their units.
+
+| block | units covered | sizes |
+|---|---|---|
+| `rvm_err_log_block` | `rvm_err_log`, `rvm_fifo` | four sources |
+| `rvm_reset_sync_block` | `rvm_reset_sync` | two stages |
+| `rvm_maint_block` | `rvm_maint` | two-SM |
+| `rvm_csr_block` | `rvm_csr`, `rvm_csr_counters`, `rvm_fifo` | two-SM |
+| `rvm_mem_port_block` | `rvm_mem_port`, `rvm_fifo` | two-SM |
+| `rvm_xbar_block` | `rvm_xbar`, `rvm_xbar_net`, `rvm_xbar_alloc`, `rvm_xbar_voq`, `rvm_age_arb`, `rvm_sram_1r1w` | 2 by 2, whole |
+| `rvm_coalescer_block` | `rvm_coalescer`, `rvm_fifo` | 12 of 48 warps |
+| `rvm_l1_pipe_block` | `rvm_l1_pipe`, `rvm_l1_access`, `rvm_l1_banks`, `rvm_l1_decide`, `rvm_l1_hold`, `rvm_l1_shared`, `rvm_l1_tags`, `rvm_sram_1p`, `rvm_sram_1r1w` | two-SM |
+| `rvm_l1_mshr_block` | `rvm_l1_mshr`, `rvm_sram_1r1w` | 8 of 32 MSHRs |
+| `rvm_l1_sender_block` | `rvm_l1_sender`, `rvm_fifo` | two-SM |
+| `rvm_l1_scope_block` | `rvm_l1_scope` | two-SM, 48 warps |
+| `rvm_l1_rsp_block` | `rvm_l1_rsp`, `rvm_fifo`, `rvm_sram_1r1w` | two-SM |
+| `rvm_l2_tag_block` | `rvm_l2_tag`, `rvm_secded_enc`, `rvm_secded_dec`, `rvm_sram_1r1w` | two-SM |
+| `rvm_l2_data_block` | `rvm_l2_data`, `rvm_l2_ecc`, `rvm_secded_enc`, `rvm_secded_dec`, `rvm_sram_1p` | two-SM |
+| `rvm_l2_issue_block` | `rvm_l2_issue`, `rvm_fifo` | two-SM, 8 locks, 8 jobs |
+| `rvm_l2_sweep_block` | `rvm_l2_sweep` | two-SM |
+| `rvm_l2_scrub_block` | `rvm_l2_scrub` | two-SM |
+| `rvm_l2_lock_block` | `rvm_l2_lock` | two-SM, 8 locks |
+| `rvm_l2_amo_path_block` | `rvm_l2_amo_path`, `rvm_l2_atomic`, `rvm_l2_atomic_fadd`, `rvm_fifo` | two-SM |
+| `rvm_l2_atomic_block` | `rvm_l2_atomic`, `rvm_l2_atomic_fadd` | two-SM, forwarding window 1 |
+| `rvm_l2_replay_block` | `rvm_l2_replay`, `rvm_sram_1r1w` | two-SM, 16 entries |
+| `rvm_l2_mshr_block` | `rvm_l2_mshr`, `rvm_l2_line_buffer`, `rvm_fifo`, `rvm_sram_1r1w` | 8 of 32 MSHRs |
+| `rvm_l2_wbuf_block` | `rvm_l2_wbuf`, `rvm_l2_line_buffer` | 4 of 16 entries |
+| `rvm_l2_rsp_block` | `rvm_l2_rsp`, `rvm_sram_1r1w` | 4 of 8 jobs |
+| `rvm_l2_errq_block` | `rvm_l2_errq`, `rvm_fifo` | seven sources, depth 8 |
+
+The ports of a block are timed against the clock arrival at one flop of the
+block at the same corner, so the port timing follows the clock tree at both
+corners. Routed so far with that SDC (`make pnr-layout` and
+`syn/pnr/check.py`, slacks after routing with extracted parasitics):
 
 | block | cells | DRC | WC setup | WC hold | BC setup | BC hold |
 |---|---|---|---|---|---|---|
-| `rvm_err_log_block` | 1,595 | 0 | 1,633.6 ps | 7.3 ps | 1,871.5 ps | 27.2 ps |
-| `rvm_csr_block` | 13,591 | 0 | 478.4 ps | 27.8 ps | 965.9 ps | 23.7 ps |
-| `rvm_mem_port_block` | 18,280 | 0 | 967.9 ps | 28.5 ps | 1,187.8 ps | 25.5 ps |
+| `rvm_err_log_block` | 1,572 | 0 | 1,637.9 ps | 17.3 ps | 1,878.0 ps | 4.7 ps |
+| `rvm_maint_block` | 705 | 0 | 1,651.3 ps | 16.6 ps | 1,881.5 ps | 4.0 ps |
+| `rvm_reset_sync_block` | 13 | 0 | 1,939.2 ps | 19.1 ps | 2,018.4 ps | 6.0 ps |
 
 ## Known issues
 
 Missed targets and tests that fail:
 
 - `l1_load_store` (small) fails its rate check and is listed in
-  `dv/tests/known_failures.txt`. A load and a store of one warp to one
-  resident line take about 5.3 cycles a pair against the 5.26 allowed (a
-  store alone, 3.76 cycles, plus 1.5), and pairs from two warps take 5.64
-  cycles, against 4.66 before the hold queue. The likely cause, from
-  reasoning only, is that a load holds a flit entry from T to H in case it
-  misses while stores to the line keep the sender full.
-- `rvm_l2_slice` misses the clock by 123 ps and `rvm_xbar` by 437 ps in
-  `make synth`, after two attempts at each (they were at -722 and -810 ps).
-  In the slice the update decision is complete at 1,099 ps and the rest of
-  the path lies in the miss handler, where the stager's take waits for the
-  install pass of the same cycle. In the crossbar the path runs from the
-  destination of a head that is new to the grant stage through its pass
-  choice, the second-pass arbiter and the choice between an input's two
-  grants, to the queue's link logic. Both are described in
-  `doc/microarchitecture.rst` (Synthesis).
-- `make pnr` fails, because only three of its eight blocks have been routed:
-  `rvm_err_log_block`, `rvm_csr_block` and `rvm_mem_port_block` pass every
-  check at both corners. `rvm_l2_atomic_block`,
-  `rvm_xbar_block` (two by two, whole), `rvm_l2_lock`, `rvm_l2_replay` and
-  `rvm_l1_mshr_block` (a quarter of the MSHRs) have not been routed.
-  `rvm_l1` and `rvm_l2_slice` are far past 40,000 cells even at two SMs and
-  have no block of their own, so paths that cross their units are not timed
-  after layout.
-- The gate-level checks of `make pnr` have run only in part. The reset check
-  from unknown state in Icarus passes on the Yosys netlists of all seven
-  blocks, and on the synthesized and the routed netlists of the error log,
-  CSR block and memory port from the layout flow. The top-level test
-  on netlists passed for `err_storm` with the routed error log, and for
-  `csr_regs` and `random` with the synthesized CSR block and memory port.
-  The atomic unit, crossbar, lock and replay netlists have not run a
-  top-level test, and there is no netlist of the whole two-SM top (its
-  generic mapping in Yosys had not finished after an hour).
-- The proof of the memory port's read-sector budget runs with two read IDs,
-  because `abc pdr` did not finish it with four in 40 minutes. With four IDs
-  the budget is checked only in simulation, by `make formal-sva`, which is not
-  part of CI.
+  `dv/tests/known_failures.txt`. Pairs of one warp now meet the bound (load
+  then store 5.20 cycles, store then load 5.28, against 5.28 allowed: a store
+  alone, 3.78 cycles, plus 1.5), because loads between tag compare and hit
+  decision no longer take one of the six flit entries that stores use. Pairs
+  from two warps take 5.59 cycles, and their cause is not found.
+- No `make synth` has run on the final tree, so the clock with the new setup
+  uncertainty of 277.8 ps is not shown for every unit. `rvm_l2_slice` was at
+  -200.4 ps (1,460 failing end points) on the slice retimed in this round,
+  before the write-back buffer merge and the single-lane atomic path added
+  logic to its update and issue stages. Its failing end points are the
+  counts of the atomic pipeline and replay queue, the sweep's system flag, the
+  MSHR waiter counts, the data bank address from the atomic result and the lock
+  allocation, all behind a victim choice and decision of about 1.3 ns from the
+  tag RAM's SECDED decode. The registered-grant `rvm_xbar` and the `rvm_l1`
+  with its queues in RAMs did not finish synthesis on the loaded machine (95
+  and 102 minutes), so their cells and slack are not known. The connection
+  check between units therefore has not run on the full set of units. The
+  `rvm_l2_atomic` unit meets the clock with the uncertainty (213.5 ps), and its
+  FP32 loop takes 2,259 ps against its 2,500 ps budget.
+- `make pnr` fails. It lists 25 blocks that together hold every unit of the
+  two-SM build except `rvm_l2_decide`, whose type parameters are typedefs of
+  the slice, and the glue of `rvm_mss`. With the per-corner port timing, only
+  `rvm_err_log_block`, `rvm_maint_block` and `rvm_reset_sync_block` have been
+  routed, and they pass every check at both corners. The other 22 blocks have
+  not finished layout, and `rvm_l1_pipe_block` stops in the flow's synthesis
+  on its 4,096-bit arrays (`SYNTH_MEMORY_MAX_BITS`).
+- The top-level test with a block's RTL replaced by its netlist cannot be
+  trusted: Verilator 5.052 does not simulate `DFFASRHQNx1_ASAP7_75t_R`, the
+  cell of every flop with a reset, which never captures in a three-flop shift
+  register while Icarus shifts it correctly. The earlier passes of `err_storm`,
+  `csr_regs` and `random` on netlists are therefore void, and both runs of this
+  round (`err_storm` on the error log, `random_atomics` on the atomic unit)
+  fail. The reset check in Icarus, with random traffic after reset, passes on
+  the synthesized netlists of the error log, maintenance sequencer, reset
+  synchronizer, CSR block, atomic unit and L1 MSHR block, and on the routed
+  netlists of the first three.
 - One mutant survives and is waived (`dv/mutants/waived.txt`): the L1
-  pseudo-LRU bit changes only the replacement order. M20 is shown equivalent
-  by netlist identity of the elaborated mutant and design, because its eqy
-  run does not finish; it is not proved by eqy.
+  pseudo-LRU bit of M06 changes only the replacement order. The replacement
+  rule is now written (`doc/microarchitecture.rst`, Design rules, L1,
+  Replacement), but the victim-order test that would kill it is not. M20 is
+  shown equivalent by netlist identity of the elaborated mutant and design,
+  because its eqy run does not finish; it is not proved by eqy.
 
 Weaknesses found by reasoning or by probes:
 
-- The two-stage crossbar allocator lowered the request-network saturation
-  rate of `make test-xbar` from 0.809 to 0.727 flit per input per cycle (no
-  target is set) and the response network's from 0.972 to 0.949. A head whose
-  output regains a credit is offered a cycle later, and an input's age is
-  taken from its ranking of the cycle before. The head-wait bound counts only
-  cycles in which the slice holds a credit, and it is checked in simulation
-  only. The proof `rsp_2x4_d2_order` takes about 165 s alone but reached its
-  540 s limit once on a machine at load 20.
-- The crossbar's output switches select each output bit with a 16-to-1
-  multiplexer on a binary index, about 451,000 of its 782,940 cells.
-- The L1 grew by 187,312 cells to 1,039,073. Its retry queue (97,419 cells)
-  stores the whole pass with the line request's data, which a retry never
-  uses.
+- `rsp_2x4_d2_bound`, the bounded proof of the crossbar's head-wait bound
+  (depth 22), took 315 s on a machine at load 40 against its 540 s limit, above
+  the third of the limit that the other proofs keep. The head-wait bound
+  counts only cycles in which the slice holds a credit, and it is checked by
+  that bounded proof and in simulation.
+- The L1's flit, hold, beat and response queues sit in RAMs, which the wrapper
+  tiles into about 156 more `fakeregfile_32x46` macros per L1 (computed, not
+  measured), probably more area than the flip-flops they replace, and their
+  reads add the macro's clock-to-output delay to the queue heads (not timed).
 - A line refetched after a parity error on a load hit is not installed, and
   flits behind a held store wait about two cycles. The older fill of a sealed
   L1 MSHR can install after the newer fill of the MSHR that replaced it,
@@ -213,21 +254,26 @@ Weaknesses found by reasoning or by probes:
 - `sm_req_ready` depends on `sm_req.op` and, for a fence, on its malformed
   check, so that a fence passes stalled line requests. The SM must not derive
   `sm_req_valid` or `sm_req` from it.
-- A second write to a line in the write-back buffer always waits for the
-  write response. The merge into an entry before its AW is never taken,
-  because every update command marks its entry queued, so the buffer's merge
-  logic is unused. A partial write or atomic to a buffered line also waits
-  for the write response instead of merging.
-- The replay queue is strict first-in first-out per slice and issues one
-  replay every second cycle. Single-lane atomics to one word should reach only
-  about half a lane per cycle, because each atomic pass takes a second data
-  slot (not measured). Responses of system-shared atomics wait in arrival
-  order, at most eight per slice.
+- System-shared stores are acknowledged and uncached write misses reach AW up
+  to about 20 cycles later, because a store's write-back buffer entry stays
+  open to merges for 16 cycles. A non-system-shared atomic to a buffered
+  line, a system-shared atomic that meets a closed entry, a second atomic and
+  a store that meets an eviction still wait for the write response.
+- A system-shared atomic never follows another into the atomic unit, so
+  system-shared atomics to one word stay at about half a lane per cycle, and
+  an atomic issued behind a replay head that then stays costs one squashed
+  pass. Responses of system-shared atomics wait in arrival order, at most
+  eight per slice.
+- Each L2 miss spends at least five cycles in the stager instead of three, and
+  the tag unit holds about 624 more flip-flops per slice for the entries it
+  compares against.
 - A system-invalidate sweep holds the slice input for about 128 cycles, and a
-  maintenance sweep for about 2,048 passes plus its write-backs. A saturated
-  slice can hold the patrol scrubber off for any time, and an error whose
+  maintenance sweep for about 2,048 passes plus its write-backs. An urgent
+  scrub read can take a cycle from a lock pass or an install. An error whose
   correction is refused because the line holds a lock is found again in the
-  next pass.
+  next pass. At two SMs neither loads alone nor loads mixed with atomics keep
+  the slice pipeline busy enough, so `scrub_saturated` does not show the
+  starvation that the scrubber's 64-cycle rule removes; `make test-l2` does.
 - After a write-back-all a dirty sector that meets a new double-bit error
   becomes clean without its poison bit, and a later read refetches the
   poisoned copy from memory. A read with errors in several sectors starts a
@@ -235,7 +281,6 @@ Weaknesses found by reasoning or by probes:
 - A second uncontained record that meets a full slice record queue while the
   first waits in the holding register is lost and counted in `ERR_OVERFLOW`.
   FATAL is raised when the first is delivered.
-- Every L2 pipeline pass writes its tag set back, which costs tag RAM power.
 - `tag_merge_drop`, the directed test of an acknowledged write under a tag
   error, reaches the lock-pass rebuild in one of its 48 rounds, and
   `scrub_store_race` checks data only, so it does not show a store meeting a
@@ -247,16 +292,14 @@ Weaknesses found by reasoning or by probes:
   with its hierarchy kept was stopped at 16.5 GB after 11 minutes in `proc`.
   The units cannot be read as black boxes because they have type parameters.
   Verilator lint and slang read the full top.
-- `make synth` times each unit alone against a quarter period on its ports,
-  before placement and without wires or high-fanout buffering, so paths
-  between units are not timed end to end.
-- `make pnr` times the ports against one virtual clock with a 50 ps latency,
-  which cannot follow both corners: at the slow corner the port hold checks
-  are pessimistic (hence many hold buffers) and the input setup checks
-  optimistic. The RAM macros have liberty files of one corner only.
-- The reset check of the gate-level netlists holds every input idle, so a
-  flop without reset that matters only once traffic starts is not caught,
-  and the cell models have no delays.
+- `make synth` times the connections between units from each unit's port
+  slacks before placement, without wires or high-fanout buffering. `make pnr`
+  times a block's ports against the clock arrival at one of its own flops, so
+  the skew between that flop and a neighbour's is not counted, and the RAM
+  macros have liberty files of one corner only.
+- The reset check of the gate-level netlists drives random values from a fixed
+  seed after reset, not a directed sequence, and the cell models have no
+  delays.
 
 ## Layout
 
@@ -291,8 +334,8 @@ from `nproc`. One test runs alone with `make run-top TEST=name CFG=full` (or
 `small`). `make model` runs the Murphi models (it installs `rumur` with apt),
 `make synth` maps and times every unit with the ASAP7 libraries of the
 OpenROAD flow, and `make pnr` takes the blocks of the two-SM build (units
-whole where they are under 40,000 cells, otherwise units inside them, listed
-in `PNR_BLOCKS` of `syn/pnr.mk`) through the OpenROAD flow from one
+whole where they are under 40,000 cells, otherwise at reduced sizes, listed
+in `syn/pnr/blocks.txt`) through the OpenROAD flow from one
 configuration and one SDC and then runs the gate-level checks on their
 netlists (`make gates`); none of these is part of CI. The FP32 vectors are regenerated and
 compared by `make check-fp32-vectors`, which needs the PyPI package
