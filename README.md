@@ -247,7 +247,7 @@ Missed targets and tests that fail:
   synchronizer, CSR block, atomic unit and L1 MSHR block, and on the routed
   netlists of the first three.
 - `make check` takes 170.6 CPU-minutes in `.ci/run` (lint and elaboration 10,
-  proofs and their twins 2.5, tests 90, mutants 64), against the 120 aimed at
+  proofs and their twins 2.5, tests 92, mutants 64), against the 120 aimed at
   for a two-core machine, and no run under `taskset` on two cores has been
   made, so the 80-minute bound there is not shown. The suite grew in this
   round by six top-level tests, two crossbar phases, the second atomic bench
