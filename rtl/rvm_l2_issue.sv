@@ -145,6 +145,7 @@ module rvm_l2_issue
                     || (amo_admit_ok && (!in_flit.sys_shared || amo_admit_sys_ok));
   assign amo_replay_ok = replay_flit.kind != RVM_REQ_ATOMIC
                        || (amo_admit_ok && (!replay_flit.sys_shared || amo_admit_sys_ok));
+
   // the data stage slot of an atomic result is open only to an atomic that follows it
   assign follow_replay = replay_flit.kind == RVM_REQ_ATOMIC && !replay_flit.sys_shared
                        && replay_flit.line == amo_bubble_line
