@@ -54,7 +54,6 @@ def unit_row(build, unit):
             f"{arrival:.0f}", start, end]
 
 
-
 # Connections between units. The top only wires units together, apart from a few gates in its
 # assigns, which are charged this much.
 TOP = Path("rtl/rvm_mss.sv")
@@ -174,6 +173,8 @@ def check_connections(build, units):
             # a route that joins no two units is timed by the unit checks alone
             joins = crossed or (module != "top" and not route[-1].startswith("top."))
             if in_slack < UNCONSTRAINED and joins:
+                # each unit's check charged every connection of the route a quarter period on
+                # each side and the uncertainty, so side is taken off once per connection
                 total = slack_sum + in_slack - (depth + 1) * side - glue_sum - glue_ps
                 results.append((total, " -> ".join(hops)))
             if module == "top":
@@ -194,8 +195,6 @@ def check_connections(build, units):
             if direction(module, port) == "output" and out_slack < UNCONSTRAINED:
                 follow([f"{module}.{port}"], out_slack, 0.0, signal, 0, False)
 
-    # each unit's check charged the connection a port budget and the uncertainty, so the sum of
-    # the slacks along a route counts side = period / 2 - uncertainty once per connection too many
     if not results:
         fail("no connection between units was timed")
     results.sort()
@@ -203,6 +202,7 @@ def check_connections(build, units):
     for total, route in results[:10]:
         print(f"  {total:7.0f} ps  {route}")
     return results[0][0] >= 0
+
 
 def main():
     if len(sys.argv) < 3:

@@ -12,7 +12,8 @@ link_design $unit
 create_clock -name clk -period $period [get_ports clk]
 
 # a tenth of the period stands for wires and clock skew, which are not built before placement
-set_clock_uncertainty -setup [expr {$period / 10.0}] [get_clocks clk]
+set uncertainty [expr {$period / 10.0}]
+set_clock_uncertainty -setup $uncertainty [get_clocks clk]
 
 # a quarter period on each side of a unit, so a path from port to port gets half a cycle
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
@@ -31,7 +32,7 @@ report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -forma
 # Port slacks for the connections between units: the worst slack of every data port bit, and every
 # path from an input straight to an output, because such a path joins two connections into one.
 set ports_out [open $out/ports.rpt w]
-puts $ports_out "clock $period [expr {$period / 10.0}]"
+puts $ports_out "clock $period $uncertainty"
 foreach port [concat $data_inputs [all_outputs]] {
   set net [get_nets -quiet [get_full_name $port]]
   set pins [get_pins -quiet -of_objects $net]
