@@ -127,6 +127,8 @@ module rvm_l2_amo_path
   logic               [ CountW-1:0]           outstanding;
   logic               [  HeldW-1:0]           held_count;
   logic                                       issued_sys;
+  logic                                       dropped_late;
+  logic                                       dropped_sys_late;
   logic                                       push_ready;
   response_t                                  result_response;
   response_t                                  response;
@@ -177,31 +179,36 @@ module rvm_l2_amo_path
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      recent        <= '0;
-      recent_line   <= '0;
-      recent_set    <= '0;
-      recent_way    <= '0;
-      recent_sector <= '0;
-      bubbles       <= '0;
-      bubble_pass   <= 1'b0;
-      pair_block    <= 1'b0;
-      outstanding   <= '0;
-      held_count    <= '0;
-      issued_sys    <= 1'b0;
+      recent           <= '0;
+      recent_line      <= '0;
+      recent_set       <= '0;
+      recent_way       <= '0;
+      recent_sector    <= '0;
+      bubbles          <= '0;
+      bubble_pass      <= 1'b0;
+      pair_block       <= 1'b0;
+      outstanding      <= '0;
+      held_count       <= '0;
+      issued_sys       <= 1'b0;
+      dropped_late     <= 1'b0;
+      dropped_sys_late <= 1'b0;
     end else begin
       recent <= {recent[History-2:0], update_valid};
       recent_line <= {recent_line[History-2:0], lookup_line};
       recent_set <= {recent_set[History-2:0], lookup_set};
       recent_way <= {recent_way[History-2:0], update_way};
       recent_sector <= {recent_sector[History-2:0], lookup_sector};
-      // an atomic that did not enter the unit gives its slot back
-      bubbles <= {issue, bubbles[4] && !dropped, bubbles[3:1]};
+      // An atomic that did not enter the unit gives its slots back one cycle after its update
+      // stage, because the drop is decided late there. The counts are high for that cycle only.
+      dropped_late <= dropped;
+      dropped_sys_late <= dropped && issued_sys;
+      bubbles <= {issue, bubbles[4], bubbles[3] && !dropped_late, bubbles[2:1]};
       bubble_pass <= bubbles[0];
       pair_block <= issue && issue_pair;
       issued_sys <= issue && issue_sys;
-      outstanding <= outstanding + CountW'(issue) - CountW'(dropped)
+      outstanding <= outstanding + CountW'(issue) - CountW'(dropped_late)
                    - CountW'(rsp_sent && !pick_held) - CountW'(result_valid && result_through.through);
-      held_count <= held_count + HeldW'(issue && issue_sys) - HeldW'(dropped && issued_sys)
+      held_count <= held_count + HeldW'(issue && issue_sys) - HeldW'(dropped_sys_late)
                   - HeldW'(rsp_sent && pick_held);
     end
   end
@@ -392,6 +399,10 @@ module rvm_l2_amo_path
   else $error("rvm_l2_amo_path: system-shared atomic answered before its write response");
   assert property (@(posedge clk) disable iff (!rst_n) dropped |-> $past(issue))
   else $error("rvm_l2_amo_path: dropped atomic was not issued the cycle before");
+  assert property (@(posedge clk) disable iff (!rst_n) dropped_late |-> outstanding != '0)
+  else $error("rvm_l2_amo_path: late drop of an atomic that holds no slot");
+  assert property (@(posedge clk) disable iff (!rst_n) dropped_sys_late |-> held_count != '0)
+  else $error("rvm_l2_amo_path: late drop of a system-shared atomic that holds no held slot");
   assert property (@(posedge clk) disable iff (!rst_n)
       result_valid && result_through.through |-> held_count != '0)
   else $error("rvm_l2_amo_path: write-through result without a held slot");

@@ -45,9 +45,17 @@ module rvm_l2_data
   // bank {way[2:0], sector}
   for (genvar w = 0; w < BankWays; w++) begin : gen_way
     for (genvar s = 0; s < RVM_SECTORS; s++) begin : gen_sector
-      logic enable;
+      logic            enable;
+      logic            bank_write;
+      logic [RowW-1:0] bank_row;
 
       assign enable = access_valid && access_sectors[s] && access_way[BankWayW-1:0] == BankWayW'(w);
+
+      // Each bank takes its row and write flag through gates of its own, cleared while the bank
+      // is not enabled. One shared driver of the 64 macro pins is not buffered in synthesis,
+      // because the pins lie in other modules.
+      assign bank_row = enable ? row : '0;
+      assign bank_write = enable && access_write;
 
       rvm_sram_1p #(
           .DEPTH(Rows),
@@ -55,8 +63,8 @@ module rvm_l2_data
       ) u_bank (
           .clk       (clk),
           .enable    (enable),
-          .write     (access_write),
-          .addr      (row),
+          .write     (bank_write),
+          .addr      (bank_row),
           .write_data({write_check[s], write_data[s]}),
           .read_data (bank_read[w][s])
       );

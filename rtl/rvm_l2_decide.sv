@@ -2,11 +2,11 @@ module rvm_l2_decide
   import rvm_pkg::*;
   import rvm_l2_pkg::*;
 #(
-    parameter rvm_cfg_t    CFG        = RVM_CFG_DEFAULT,
-    parameter type         req_flit_t = rvm_req_flit_t,
-    parameter type         entry_t    = logic,
-    parameter type         stage_t    = logic,
-    parameter int unsigned LOCK_W     = 3
+    parameter  rvm_cfg_t    CFG        = RVM_CFG_DEFAULT,
+    parameter  type         req_flit_t = rvm_req_flit_t,
+    parameter  int unsigned LOCK_W     = 3,
+    localparam type         entry_t    = rvm_l2_slice_types#(CFG, LOCK_W)::entry_t,
+    localparam type         stage_t    = rvm_l2_slice_types#(CFG, LOCK_W)::stage_t
 ) (
     // clock and reset of the assertions only
     input logic clk,

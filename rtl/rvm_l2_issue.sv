@@ -62,6 +62,7 @@ module rvm_l2_issue
     output logic                           amo_issue,
     output logic                           amo_issue_pair,
     output logic                           amo_issue_sys,
+    output logic                           replay_woken,
     output logic                           tag_read,
     output logic [$clog2(CFG.l2_sets)-1:0] tag_read_set,
 
@@ -221,6 +222,8 @@ module rvm_l2_issue
   always_ff @(posedge clk) begin
     if (a_lock) t_lock_line <= lock_line;
   end
+
+  assign replay_woken = replay_wake;
 
   // replay wake-up on any freed resource
   // A head that went back behind an atomic of its line must be woken when the atomic leaves the

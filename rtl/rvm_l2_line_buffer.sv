@@ -64,13 +64,13 @@ module rvm_l2_line_buffer
     end
   end
 
+  // a merge is taken in every cycle without an enable, because its valid comes late from the
+  // update stage. The fields are used only with merge_reading
   always_ff @(posedge clk) begin
-    if (merge_valid) begin
-      merge_read_index  <= merge_index;
-      merge_read_sector <= merge_sector;
-      merge_read_mask   <= merge_mask;
-      merge_read_data   <= merge_data;
-    end
+    merge_read_index  <= merge_index;
+    merge_read_sector <= merge_sector;
+    merge_read_mask   <= merge_mask;
+    merge_read_data   <= merge_data;
     if (merge_reading) begin
       merge_write_index  <= merge_read_index;
       merge_write_sector <= merge_read_sector;

@@ -88,6 +88,19 @@ module rvm_l2_lock
   logic                                     correct_hit;
   logic                                     correct_alloc;
 
+  // a new lock from the update stage, written one cycle late
+  logic                                     taken;
+  logic               [LockW-1:0]           taken_index;
+  logic                                     taken_ready;
+  rvm_line_t                                taken_line;
+  logic               [ SetW-1:0]           taken_set;
+  logic               [ WayW-1:0]           taken_way;
+  logic               [      1:0]           taken_sector;
+  logic                                     taken_dirty;
+  logic                                     taken_allocate;
+  logic                                     taken_fix;
+  rvm_sector_data_t                         taken_data;
+
   // lookups
   always_comb begin
     free_valid = 1'b0;
@@ -97,7 +110,7 @@ module rvm_l2_lock
     line_hit   = 1'b0;
     held_ways  = '0;
     for (int i = LOCKS - 1; i >= 0; i--) begin
-      if (state[i] == LOCK_FREE) begin
+      if (state[i] == LOCK_FREE && !(taken && taken_index == LockW'(i))) begin
         free_valid = 1'b1;
         free_index = LockW'(i);
       end
@@ -110,6 +123,8 @@ module rvm_l2_lock
       if (state[i] != LOCK_FREE && line[i] == lookup_line) line_hit = 1'b1;
       if (state[i] != LOCK_FREE && set[i] == lookup_set) held_ways[way[i]] = 1'b1;
     end
+    if (taken && taken_line == lookup_line) line_hit = 1'b1;
+    if (taken && taken_set == lookup_set) held_ways[taken_way] = 1'b1;
   end
 
   assign pick_set      = set[pick];
@@ -130,6 +145,7 @@ module rvm_l2_lock
     for (int i = 0; i < LOCKS; i++) begin
       if (state[i] != LOCK_FREE && line[i] == correct_line) correct_hit = 1'b1;
     end
+    if (taken && taken_line == correct_line) correct_hit = 1'b1;
     correct_alloc = correct_valid && !correct_hit && free_valid && !alloc_valid;
   end
 
@@ -153,16 +169,16 @@ module rvm_l2_lock
       if (pass_valid && pass_retry) begin
         state[pass_index] <= state[pass_index] == LOCK_READING ? LOCK_ISSUE_READ : LOCK_WRITE_READY;
       end
-      if (alloc_valid) begin
-        state[free_index]    <= alloc_ready ? LOCK_WRITE_READY : LOCK_READING;
-        line[free_index]     <= alloc_line;
-        set[free_index]      <= alloc_set;
-        way[free_index]      <= alloc_way;
-        sector[free_index]   <= alloc_sector;
-        poison[free_index]   <= 1'b0;
-        dirty[free_index]    <= alloc_dirty;
-        allocate[free_index] <= alloc_allocate;
-        fix[free_index]      <= alloc_fix;
+      if (taken) begin
+        state[taken_index]    <= taken_ready ? LOCK_WRITE_READY : LOCK_READING;
+        line[taken_index]     <= taken_line;
+        set[taken_index]      <= taken_set;
+        way[taken_index]      <= taken_way;
+        sector[taken_index]   <= taken_sector;
+        poison[taken_index]   <= 1'b0;
+        dirty[taken_index]    <= taken_dirty;
+        allocate[taken_index] <= taken_allocate;
+        fix[taken_index]      <= taken_fix;
       end
       if (result_rmw) begin
         state[result_index]  <= LOCK_WRITE_READY;
@@ -191,8 +207,28 @@ module rvm_l2_lock
     end
   end
 
+  // The lock taken in the update stage is held here for a cycle. The lookups see it, and the free
+  // entry it took is not offered again. Only the valid bit waits for the late decision.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) taken <= 1'b0;
+    else taken <= alloc_valid;
+  end
+
   always_ff @(posedge clk) begin
-    if (alloc_valid) data[free_index] <= alloc_data;
+    taken_index    <= free_index;
+    taken_ready    <= alloc_ready;
+    taken_line     <= alloc_line;
+    taken_set      <= alloc_set;
+    taken_way      <= alloc_way;
+    taken_sector   <= alloc_sector;
+    taken_dirty    <= alloc_dirty;
+    taken_allocate <= alloc_allocate;
+    taken_fix      <= alloc_fix;
+    taken_data     <= alloc_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (taken) data[taken_index] <= taken_data;
     if (result_rmw) data[result_index] <= result_merged;
     if (result_fix_read) data[result_index] <= result_read;
   end
@@ -200,6 +236,7 @@ module rvm_l2_lock
   always_comb begin
     idle = 1'b1;
     for (int i = 0; i < LOCKS; i++) if (state[i] != LOCK_FREE) idle = 1'b0;
+    if (taken) idle = 1'b0;
   end
 
   assign released = (pass_valid && pass_done)
@@ -209,6 +246,8 @@ module rvm_l2_lock
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_valid)
   else $error("rvm_l2_lock: lock table overflow");
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) taken |-> state[taken_index] == LOCK_FREE)
+  else $error("rvm_l2_lock: late lock write into an entry already in use");
   assert property (@(posedge clk) disable iff (!rst_n)
       result_rmw |-> state[result_index] == LOCK_READING)
   else $error("rvm_l2_lock: merged write for a lock that is not reading");

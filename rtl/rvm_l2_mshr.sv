@@ -143,6 +143,29 @@ module rvm_l2_mshr
   logic             [               1:0]                     written_sector;
   rvm_sector_be_t                                            written_mask;
 
+  // The count and masks of a command are applied one cycle late, because the command is decided
+  // late in the update stage. A free entry holds them at zero, so an allocation need not clear
+  // them, and the lookups add the late command to the entry it names.
+  logic                                                      late_valid;
+  logic             [        IndexW-1:0]                     late_index;
+  rvm_sector_mask_t                                          late_need;
+  logic                                                      late_waiter;
+  rvm_sector_mask_t                                          late_sectors;
+  logic                                                      late_match;
+  logic             [        CountW-1:0]                     match_waiters;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) late_valid <= 1'b0;
+    else late_valid <= cmd_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    late_index   <= cmd_index;
+    late_need    <= cmd_need;
+    late_waiter  <= cmd_waiter_valid;
+    late_sectors <= cmd_waiter_sectors;
+  end
+
   // lookup
   always_comb begin
     match       = 1'b0;
@@ -166,8 +189,10 @@ module rvm_l2_mshr
     match_open         = !closed[match_index] && !owned[match_index];
     match_install      = install[match_index];
     match_sys          = sys[match_index];
-    match_waiters_full = waiters[match_index] == CountW'(Waiters);
-    match_readers      = readers[match_index];
+    late_match         = late_valid && late_index == match_index;
+    match_waiters      = waiters[match_index] + CountW'(late_match && late_waiter);
+    match_waiters_full = match_waiters == CountW'(Waiters);
+    match_readers      = readers[match_index] | (late_match && late_waiter ? late_sectors : '0);
   end
 
   // The set of the update stage is held in a register of its own here, because t_set drives many
@@ -254,7 +279,7 @@ module rvm_l2_mshr
     pick_found = 1'b0;
     pick_next  = '0;
     for (int m = 0; m < Mshrs; m++) begin
-      finished[m] = valid[m] && !installed[m] && !owned[m]
+      finished[m] = valid[m] && !installed[m] && !owned[m] && !(late_valid && late_index == IndexW'(m))
                   && ((need[m] | requested[m]) & ~arrived[m]) == '0;
     end
     for (int m = Mshrs - 1; m >= 0; m--) begin
@@ -367,7 +392,7 @@ module rvm_l2_mshr
 
   always_ff @(posedge clk) begin
     if (cmd_valid && cmd_waiter_valid) begin
-      waiter_write_addr <= {cmd_index, WaiterW'(cmd_alloc ? '0 : waiters[match_index])};
+      waiter_write_addr <= {cmd_index, WaiterW'(cmd_alloc ? '0 : match_waiters)};
       waiter_write_data <= {cmd_waiter_src, cmd_waiter_id, cmd_waiter_sectors};
     end
   end
@@ -463,17 +488,19 @@ module rvm_l2_mshr
       waiters   <= '0;
       readers   <= '0;
     end else begin
+      // an allocation always takes the first free entry, so its fields are enabled by the early
+      // free index and only the late command valid
       if (cmd_valid && cmd_alloc) begin
-        valid[cmd_index]     <= 1'b1;
-        installed[cmd_index] <= 1'b0;
-        closed[cmd_index]    <= 1'b0;
-        owned[cmd_index]     <= 1'b0;
-        install[cmd_index]   <= cmd_install;
-        way[cmd_index]       <= cmd_way;
-        requested[cmd_index] <= '0;
-        arrived[cmd_index]   <= '0;
-        failed[cmd_index]    <= '0;
-        poison[cmd_index]    <= cmd_forward ? cmd_forward_poison : '0;
+        valid[free_index]     <= 1'b1;
+        installed[free_index] <= 1'b0;
+        closed[free_index]    <= 1'b0;
+        owned[free_index]     <= 1'b0;
+        install[free_index]   <= cmd_install;
+        way[free_index]       <= cmd_way;
+        requested[free_index] <= '0;
+        arrived[free_index]   <= '0;
+        failed[free_index]    <= '0;
+        poison[free_index]    <= cmd_forward ? cmd_forward_poison : '0;
       end
       if (written_valid && written_alloc) begin
         written[written_index] <= written_forward ? written_forward_mask : '0;
@@ -486,12 +513,11 @@ module rvm_l2_mshr
         line[free_index] <= cmd_line;
         set[free_index]  <= cmd_set;
       end
-      // each entry updates from its own count and masks, so the late index only enables it
       for (int m = 0; m < Mshrs; m++) begin
-        if (cmd_valid && cmd_index == IndexW'(m)) begin
-          need[m] <= (cmd_alloc ? '0 : need[m]) | cmd_need;
-          waiters[m] <= (cmd_alloc ? '0 : waiters[m]) + CountW'(cmd_waiter_valid);
-          readers[m] <= (cmd_alloc ? '0 : readers[m]) | (cmd_waiter_valid ? cmd_waiter_sectors : '0);
+        if (late_valid && late_index == IndexW'(m)) begin
+          need[m]    <= need[m] | late_need;
+          waiters[m] <= waiters[m] + CountW'(late_waiter);
+          readers[m] <= readers[m] | (late_waiter ? late_sectors : '0);
         end
       end
       if (written_valid && written_write) begin
@@ -524,7 +550,12 @@ module rvm_l2_mshr
           || (stage_state == STAGE_LOAD && !stage_install)) begin
         installed[stage_index] <= 1'b1;
       end
-      if (walk_finish) valid[walk_index] <= 1'b0;
+      if (walk_finish) begin
+        valid[walk_index]   <= 1'b0;
+        need[walk_index]    <= '0;
+        waiters[walk_index] <= '0;
+        readers[walk_index] <= '0;
+      end
     end
   end
 
@@ -765,7 +796,21 @@ module rvm_l2_mshr
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && !cmd_alloc |-> valid[cmd_index])
   else $error("rvm_l2_mshr: merge into a free entry");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_waiter_valid && !cmd_alloc
-                   |-> waiters[cmd_index] < CountW'(Waiters));
+                   |-> match_waiters < CountW'(Waiters));
+
+  // a late count or mask lands on the entry of its command, before the entry is staged or freed
+  assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> valid[late_index])
+  else $error("rvm_l2_mshr: late command update for a free entry");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      take |-> !(late_valid && late_index == pick_index))
+  else $error("rvm_l2_mshr: entry staged with a command update still pending");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      walk_finish |-> !(late_valid && late_index == walk_index))
+  else $error("rvm_l2_mshr: entry freed with a command update still pending");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd_valid && cmd_alloc |-> need[cmd_index] == '0 && waiters[cmd_index] == '0
+      && readers[cmd_index] == '0)
+  else $error("rvm_l2_mshr: new entry holds counts or masks of an earlier one");
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
       rd_req
   ));

@@ -1,4 +1,5 @@
 package rvm_l2_pkg;
+  import rvm_pkg::*;
 
   // passes through the tag pipeline
   typedef enum logic [2:0] {
@@ -30,5 +31,60 @@ package rvm_l2_pkg;
     LOCK_WRITE_READY,
     LOCK_WRITING
   } rvm_l2_lock_state_e;
+
+  // tag entry and data stage pass of a slice, sized by the configuration. The class only scopes
+  // these types inside the package, so its name need not match the file.
+  // verilator lint_off DECLFILENAME
+  virtual class rvm_l2_slice_types #(
+      parameter rvm_cfg_t    CFG    = RVM_CFG_DEFAULT,
+      parameter int unsigned LOCK_W = 3
+  );
+    localparam int unsigned SetW = $clog2(CFG.l2_sets);
+    localparam int unsigned WayW = $clog2(CFG.l2_ways);
+    localparam int unsigned TagW = RVM_LINE_W - SetW;
+
+    typedef struct packed {
+      logic [TagW-1:0]  tag;
+      logic             sys;
+      rvm_sector_mask_t poison;
+      rvm_sector_mask_t dirty;
+      rvm_sector_mask_t valid;
+    } entry_t;
+
+    // everything a pass carries past the update stage
+    typedef struct packed {
+      rvm_l2_data_op_e            op;
+      logic access;
+      logic                       write;
+      logic [SetW-1:0]            set;
+      logic [WayW-1:0]            way;
+      rvm_sector_mask_t           sectors;
+      rvm_line_t                  line;
+      rvm_sector_mask_t           poison;
+      logic [LOCK_W-1:0]          lock;
+      logic [1:0]                 sector;
+      rvm_sector_be_t             byte_mask;
+      logic                       job;
+      rvm_rsp_kind_e              job_kind;
+      logic [RVM_SM_W-1:0]        job_dst;
+      logic [RVM_FLIT_ID_W-1:0]   job_id;
+      rvm_warp_t                  job_warp;
+      rvm_sector_mask_t           job_sectors;
+      rvm_err_e [RVM_SECTORS-1:0] job_status;
+      logic                       wb_line;
+      logic                       wb_from_install;
+      logic                       through;
+      logic [RVM_L2_WB_W-1:0]     wb_index;
+      rvm_sector_mask_t           wb_sectors;
+      logic                       forward;
+      logic [RVM_L2_WB_W-1:0]     forward_wb;
+      logic [RVM_L2_MSHR_W-1:0]   forward_mshr;
+      rvm_amo_e                   amo;
+      logic                       amo_wide;
+      logic [1:0]                 amo_valid;
+      logic [1:0][2:0]            amo_word;
+    } stage_t;
+  endclass
+  // verilator lint_on DECLFILENAME
 
 endpackage

@@ -45,16 +45,26 @@ module rvm_l2_replay
   logic                   popped;
   logic      [  PtrW-1:0] behind;
   logic      [ FlitW-1:0] read_data;
+  logic                   pushed;
+  logic      [  PtrW-1:0] tail_now;
+  logic      [CountW-1:0] fill_now;
 
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
+
+  // A push is added to the tail and the fill one cycle late, because it is decided late in the
+  // update stage. The entry is written at once, and every use takes the tail and fill with the
+  // late push added.
+  assign tail_now = pushed ? next_ptr(tail) : tail;
+  assign fill_now = fill + CountW'(pushed);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head          <= '0;
       tail          <= '0;
       fill          <= '0;
+      pushed        <= 1'b0;
       line          <= '0;
       read_ptr      <= '0;
       read_clean    <= 1'b0;
@@ -63,12 +73,13 @@ module rvm_l2_replay
     end else begin
       // the free slot at the tail takes the line of every pass, because the push is decided late
       // in the update stage, and a pass is pushed only while the queue has room
-      if (fill != CountW'(Depth)) line[tail] <= push_flit.line;
-      if (push) tail <= next_ptr(tail);
+      if (fill_now != CountW'(Depth)) line[tail_now] <= push_flit.line;
       if (pop) head <= next_ptr(head);
-      fill          <= fill + CountW'(push) - CountW'(pop);
+      tail          <= tail_now;
+      pushed        <= push;
+      fill          <= pop ? fill_now - 1'b1 : fill_now;
       read_ptr      <= read_addr;
-      read_clean    <= !(push && tail == read_addr);
+      read_clean    <= !(push && tail_now == read_addr);
       issued_behind <= issue && offer_behind;
       popped        <= pop;
     end
@@ -98,7 +109,7 @@ module rvm_l2_replay
       .read_addr   (read_addr),
       .read_data   (read_data),
       .write_enable(push),
-      .write_addr  (tail),
+      .write_addr  (tail_now),
       .write_data  (push_flit)
   );
 
@@ -107,12 +118,12 @@ module rvm_l2_replay
   assign head_valid = offer_head || offer_behind;
   assign head_behind = offer_behind;
   assign head_flit = read_data;
-  assign count = fill;
+  assign count = fill_now;
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin
       occupied[i] = (PtrW'(i) >= head ? CountW'(PtrW'(i) - head) : CountW'(i + Depth) - CountW'(head))
-                  < fill;
+                  < fill_now;
     end
   end
 
@@ -124,9 +135,9 @@ module rvm_l2_replay
   end
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> fill != CountW'(Depth))
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> fill_now != CountW'(Depth))
   else $error("rvm_l2_replay: push into a full queue");
-  assert property (@(posedge clk) disable iff (!rst_n) pop |-> fill != '0)
+  assert property (@(posedge clk) disable iff (!rst_n) pop |-> fill_now != '0)
   else $error("rvm_l2_replay: pop of an empty queue");
   assert property (@(posedge clk) disable iff (!rst_n)
       head_valid |-> occupied[read_ptr] && head_flit.line == line[read_ptr])

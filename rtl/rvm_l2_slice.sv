@@ -54,56 +54,17 @@ module rvm_l2_slice
   localparam int unsigned Sets = CFG.l2_sets;
   localparam int unsigned SetW = $clog2(Sets);
   localparam int unsigned WayW = $clog2(Ways);
-  localparam int unsigned TagW = RVM_LINE_W - SetW;
   localparam int unsigned Locks = 8;
   localparam int unsigned LockW = $clog2(Locks);
   localparam int unsigned Jobs = 8;
   localparam int unsigned JobCountW = $clog2(Jobs + 1);
   localparam int unsigned ReplayCountW = $clog2(CFG.l2_replay_depth + 1);
 
-  typedef struct packed {
-    logic [TagW-1:0]  tag;
-    logic             sys;
-    rvm_sector_mask_t poison;
-    rvm_sector_mask_t dirty;
-    rvm_sector_mask_t valid;
-  } tag_entry_t;
+  typedef rvm_l2_slice_types#(CFG, LockW)::entry_t tag_entry_t;
+  typedef rvm_l2_slice_types#(CFG, LockW)::stage_t stage_t;
 
-  localparam int unsigned EntryW = $bits(tag_entry_t);
-
-  // everything a pass carries past the update stage
-  typedef struct packed {
-    rvm_l2_data_op_e            op;
-    logic access;
-    logic                       write;
-    logic [SetW-1:0]            set;
-    logic [WayW-1:0]            way;
-    rvm_sector_mask_t           sectors;
-    rvm_line_t                  line;
-    rvm_sector_mask_t           poison;
-    logic [LockW-1:0]           lock;
-    logic [1:0]                 sector;
-    rvm_sector_be_t             byte_mask;
-    logic                       job;
-    rvm_rsp_kind_e              job_kind;
-    logic [RVM_SM_W-1:0]        job_dst;
-    logic [RVM_FLIT_ID_W-1:0]   job_id;
-    rvm_warp_t                  job_warp;
-    rvm_sector_mask_t           job_sectors;
-    rvm_err_e [RVM_SECTORS-1:0] job_status;
-    logic                       wb_line;
-    logic                       wb_from_install;
-    logic                       through;
-    logic [RVM_L2_WB_W-1:0]     wb_index;
-    rvm_sector_mask_t           wb_sectors;
-    logic                       forward;
-    logic [RVM_L2_WB_W-1:0]     forward_wb;
-    logic [RVM_L2_MSHR_W-1:0]   forward_mshr;
-    rvm_amo_e                   amo;
-    logic                       amo_wide;
-    logic [1:0]                 amo_valid;
-    logic [1:0][2:0]            amo_word;
-  } stage_t;
+  // tag, system-shared bit, then poison, dirty and valid masks
+  localparam int unsigned EntryW = RVM_LINE_W - SetW + 1 + 3 * RVM_SECTORS;
 
 
   // update stage registers and pass issue
@@ -127,6 +88,9 @@ module rvm_l2_slice
   logic                                           amo_issue;
   logic                                           amo_issue_pair;
   logic                                           amo_issue_sys;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by an assertion only
+  logic                                           replay_woken;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic             [RVM_SECTORS+2:0]             record_room;
 
 
@@ -453,6 +417,7 @@ module rvm_l2_slice
       .amo_issue     (amo_issue),
       .amo_issue_pair(amo_issue_pair),
       .amo_issue_sys (amo_issue_sys),
+      .replay_woken  (replay_woken),
       .tag_read      (tag_read),
       .tag_read_set  (tag_read_set),
       .t_valid       (t_valid),
@@ -537,8 +502,6 @@ module rvm_l2_slice
   rvm_l2_decide #(
       .CFG       (CFG),
       .req_flit_t(req_flit_t),
-      .entry_t   (tag_entry_t),
-      .stage_t   (stage_t),
       .LOCK_W    (LockW)
   ) u_decide (
       .clk                    (clk),
@@ -718,9 +681,10 @@ module rvm_l2_slice
         if (!wr_rsp.error || wb_errors[wr_rsp.entry] == 2'd2) wb_busy[wr_rsp.entry] <= 1'b0;
         wb_errors[wr_rsp.entry] <= wb_errors[wr_rsp.entry] + 1'b1;
       end
+      // an allocation takes the free entry of the lookup, which selects the bits early
       if (t_valid && wb_cmd && wb_cmd_alloc) begin
-        wb_busy[wb_cmd_index]   <= 1'b1;
-        wb_errors[wb_cmd_index] <= '0;
+        wb_busy[wb_free_index]   <= 1'b1;
+        wb_errors[wb_free_index] <= '0;
       end
     end
   end
@@ -761,11 +725,11 @@ module rvm_l2_slice
     end
   end
 
+  // the data stage takes every pass without an enable, because the valid is decided late and
+  // the write data is wide. Its fields are used only with d_valid
   always_ff @(posedge clk) begin
-    if (t_next_valid) begin
-      d_stage      <= t_next;
-      d_write_data <= t_write_data;
-    end
+    d_stage      <= t_next;
+    d_write_data <= t_write_data;
     if (d_valid) r_stage <= d_stage;
   end
 
@@ -1197,12 +1161,22 @@ module rvm_l2_slice
 
   always_comb begin
     logic       [WayW-1:0] way;
+    logic       [Ways-1:0] failing;
+    logic       [Ways-1:0] first;
+    logic       [Ways-1:0] lost_dirty;
     /* verilator lint_off UNUSEDSIGNAL */  // only the dirty bits of a failed entry matter
     tag_entry_t            raw;
     /* verilator lint_on UNUSEDSIGNAL */
-    way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (tag_single[w] || tag_double[w]) way = WayW'(w);
+
+    // The lowest failing way is found as a one-hot vector, and its uncontained bit is an AND-OR
+    // over the ways, because that bit decides a drop at the record queue late in the cycle.
+    failing = tag_single | tag_double;
+    way     = '0;
+    for (int w = 0; w < Ways; w++) begin
+      first[w]      = failing[w] && (failing & ((Ways'(1) << w) - Ways'(1))) == '0;
+      raw           = tag_entry_t'(tag_entry_raw[w]);
+      lost_dirty[w] = tag_double[w] && raw.dirty != '0;
+      if (first[w]) way = way | WayW'(w);
     end
     tag_rec_valid = t_valid && tag_error;
     tag_rec = '0;
@@ -1211,8 +1185,7 @@ module rvm_l2_slice
     tag_rec.index = slice_id;
     tag_rec.addr = RVM_ADDR_W'({t_set, way});
     tag_rec.syndrome = tag_syndrome[way];
-    raw = tag_entry_t'(tag_entry_raw[way]);
-    tag_rec.uncontained = tag_double[way] && raw.dirty != '0;
+    tag_rec.uncontained = (first & lost_dirty) != '0;
 
     // one record per failing sector. the correction read repeats an error that its first read has
     // logged, and a poisoned sector is not logged again
@@ -1327,6 +1300,29 @@ module rvm_l2_slice
 
 
 `ifndef SYNTHESIS
+  initial assert ($bits(tag_entry_t) == EntryW)
+    else $fatal(1, "rvm_l2_slice: tag entry width differs from the tag unit's");
+
+  // a request never passes a replay entry of its line pushed the cycle before
+  logic      pushed_before;
+  rvm_line_t pushed_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pushed_before <= 1'b0;
+    else pushed_before <= replay_push;
+  end
+
+  always_ff @(posedge clk) pushed_line <= t_flit.line;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && t_kind == PASS_REQ && !t_replay && t_flit.kind != RVM_REQ_SYSINV && pushed_before
+      && pushed_line == t_flit.line |-> do_replay || do_park)
+  else $error("rvm_l2_slice: request passed the replay entry of its line pushed the cycle before");
+
+  // the atomic counts lower late, but never below an atomic still in the update stage
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && t_kind == PASS_REQ && t_flit.kind == RVM_REQ_ATOMIC |-> !amo_idle)
+  else $error("rvm_l2_slice: atomic unit idle with an atomic in the update stage");
   assert property (@(posedge clk) disable iff (!rst_n) amo_result_valid |-> !(d_valid && d_stage.access))
   else $error("rvm_l2_slice: atomic result met a data stage access");
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -1341,7 +1337,7 @@ module rvm_l2_slice
   else $error("rvm_l2_slice: squashed replay changed state");
   assert property (@(posedge clk) disable iff (!rst_n)
       t_valid && t_kind == PASS_REQ && t_replay && do_replay && amo_line_hit
-      |-> ##[0:7] u_issue.replay_wake)
+      |-> ##[0:7] replay_woken)
   else $error("rvm_l2_slice: replay head not woken after the atomic ahead of it left its line");
   for (genvar i = 0; i < 4; i++) begin : gen_amo_busy
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -64,7 +64,23 @@ module rvm_l2_sweep
   logic         [               Sets-1:0] set_has_sys;
 
   assign issue_valid = active && !issue_done;
-  assign sys_present = set_has_sys != '0;
+  // The flag of a set is written one cycle after its update stage, because the entries that set it
+  // are decided late there. A flag raised in that cycle already counts as present.
+  logic            set_write_late;
+  logic [SetW-1:0] set_late;
+  logic            set_sys_late;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) set_write_late <= 1'b0;
+    else set_write_late <= set_write;
+  end
+
+  always_ff @(posedge clk) begin
+    set_late     <= t_set;
+    set_sys_late <= set_sys;
+  end
+
+  assign sys_present = set_has_sys != '0 || (set_write_late && set_sys_late);
   assign close_sys   = t_valid && (sysinv_start || (finish && next != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -103,7 +119,7 @@ module rvm_l2_sweep
           active <= 1'b0;
         end
       end
-      if (set_write) set_has_sys[t_set] <= set_sys;
+      if (set_write_late) set_has_sys[set_late] <= set_sys_late;
     end
   end
 
@@ -157,6 +173,17 @@ module rvm_l2_sweep
   assert property (@(posedge clk) disable iff (!rst_n) sweep_start |-> maint_state == MAINT_IDLE)
   else $error("rvm_l2_sweep: maintenance sweep started while one runs");
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> issue_valid);
+
+  // flags as they would be if written in the update stage itself
+  logic [Sets-1:0] set_has_sys_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) set_has_sys_now <= '0;
+    else if (set_write) set_has_sys_now[t_set] <= set_sys;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (set_has_sys_now != '0) |-> sys_present)
+  else $error("rvm_l2_sweep: system-shared line present but not flagged");
 `endif
 
 endmodule

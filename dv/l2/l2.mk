@@ -18,7 +18,7 @@ build-l2: $(L2_BIN)
 $(L2_BIN): $(L2_SRCS) $(wildcard dv/l2/*.svh) dv/l2/l2.mk
 	@mkdir -p $(L2_BUILD)
 	verilator --binary --timing --assert -Wno-fatal \
-	  --x-initial unique --x-assign unique --build-jobs $(JOBS) -Idv/l2 \
+	  --x-initial unique --x-assign unique --build-jobs $(JOBS) $(MUTANT_SPLIT) -Idv/l2 \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(L2_BUILD)/obj --top-module $(L2_TOP) -o $(L2_TOP) $(L2_SRCS) \
 	  > $(L2_BUILD)/build.log 2>&1 || { tail -40 $(L2_BUILD)/build.log; exit 1; }
@@ -31,5 +31,6 @@ test-l2: $(L2_BIN)
 	  if grep -q '^1 passed, 0 failed$$' $(L2_BUILD)/sim_$$seed.log; then passed=$$((passed+1)); \
 	  else failed=$$((failed+1)); tail -20 $(L2_BUILD)/sim_$$seed.log; fi; \
 	  grep 'l2 slice test' $(L2_BUILD)/sim_$$seed.log; \
+	  [ -z "$(STOP_AT_FAILURE)" ] || [ $$failed = 0 ] || break; \
 	done; \
 	echo "l2: $$passed passed, $$failed failed"; test $$failed -eq 0

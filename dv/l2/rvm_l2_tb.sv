@@ -129,6 +129,7 @@ module rvm_l2_tb;
   endfunction
 
 `include "rvm_l2_merge_tests.svh"
+`include "rvm_l2_late_tests.svh"
 
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -1066,9 +1067,9 @@ module rvm_l2_tb;
     issue_read(line, 4'hf, RVM_POL_NORMAL);
     drain();
 
-    // full-sector write that allocates the way of a dirty victim. its lock pass reads the set while
-    // the new entry is still being written, takes the forwarded entry and writes the whole set again,
-    // so the flip is overwritten without a record and the written data survives
+    // full-sector write that allocates the way of a dirty victim. its lock pass reads the set after
+    // the new entry has been written, finds the double error, records it and rebuilds the entry
+    // with its own sector, so the written data survives
     for (int t = 1; t <= CFG.l2_ways; t++) begin
       issue_write(line_in_set(14, t), 2'd2, '1, random_data(), RVM_POL_NORMAL);
     end
@@ -1076,7 +1077,7 @@ module rvm_l2_tb;
     line          = line_in_set(14, CFG.l2_ways + 1);
     flips         = window_flips;
     window_line   = line;
-    window_record = 1'b0;
+    window_record = 1'b1;
     window_armed  = 1'b1;
     issue_write(line, 2'd3, '1, random_data(), RVM_POL_NORMAL);
     drain();
@@ -2078,6 +2079,8 @@ module rvm_l2_tb;
     $display("scrub progress phase done: %0d checks, %0d errors", checks, errors);
     hot_word_phase();
     $display("hot word phase done: %0d checks, %0d errors", checks, errors);
+    late_command_phase();
+    $display("late command phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
