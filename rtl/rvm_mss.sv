@@ -368,6 +368,208 @@ module rvm_mss
   );
 
 `ifndef SYNTHESIS
+  localparam int unsigned AxiIds = 1 << RVM_AXI_ID_W;
+  localparam int unsigned WriteIdW = $clog2(CFG.wr_ids);
+  localparam int unsigned OrderW = $clog2(CFG.wr_ids);
+  localparam int unsigned ReadSectorW = $clog2(CFG.rd_sectors + RVM_SECTORS + 1);
+  localparam logic [1:0] AxiExokay = 2'b01;
+
+  // The hold checks compare against flop copies of the previous cycle, so that an input the
+  // testbench changes between clock edges and an output of a flop are seen at the same edge.
+  logic    [NumSms-1:0] req_held;
+  logic    [NumSms-1:0] req_broken;
+  sm_req_t              req_last   [NumSms];
+  logic    [NumSms-1:0] rsp_held;
+  sm_rsp_t              rsp_last   [NumSms];
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      req_held   <= '0;
+      req_broken <= '0;
+      rsp_held   <= '0;
+    end else begin
+      for (int sm = 0; sm < NumSms; sm++) begin
+        req_held[sm]   <= sm_req_valid[sm] && !sm_req_ready[sm];
+        req_broken[sm] <= req_held[sm] && !(sm_req_valid[sm] && sm_req[sm] == req_last[sm]);
+        rsp_held[sm]   <= sm_rsp_valid[sm] && !sm_rsp_ready[sm];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int sm = 0; sm < NumSms; sm++) begin
+      req_last[sm] <= sm_req[sm];
+      rsp_last[sm] <= sm_rsp[sm];
+    end
+  end
+
+  // sm ports
+  for (genvar sm = 0; sm < NumSms; sm++) begin : g_sm_check
+    assert property (@(posedge clk) disable iff (!rst_n_sync) !req_broken[sm])
+    else $error("rvm_mss: sm %0d dropped or changed a request before sm_req_ready", sm);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        rsp_held[sm] |-> sm_rsp_valid[sm] && sm_rsp[sm] == rsp_last[sm])
+    else $error("rvm_mss: sm %0d response dropped or changed before sm_rsp_ready", sm);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        sm_rsp_valid[sm] |-> sm_rsp[sm].beat_valid || sm_rsp[sm].fence_done != '0)
+    else $error("rvm_mss: sm %0d response with neither a beat nor a fence completion", sm);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        sm_rsp_valid[sm] |-> (sm_rsp[sm].fence_error & ~sm_rsp[sm].fence_done) == '0)
+    else $error("rvm_mss: sm %0d fence error without its completion", sm);
+  end
+
+  // axi ports
+  for (genvar port = 0; port < NumPorts; port++) begin : g_axi_check
+    logic                               aw_held;
+    logic                               w_held;
+    logic                               ar_held;
+    rvm_axi_aw_t                        aw_last;
+    rvm_axi_w_t                         w_last;
+    rvm_axi_ar_t                        ar_last;
+    logic                               aw_take;
+    logic                               w_take;
+    logic                               ar_take;
+    logic                               r_done;
+    logic                               b_take;
+    logic        [     AxiIds-1:0]      read_busy;
+    logic        [     AxiIds-1:0][1:0] read_len;
+    logic        [ReadSectorW-1:0]      read_sectors;
+    logic        [ReadSectorW-1:0]      sectors_freed;
+    logic        [     AxiIds-1:0]      write_busy;
+    logic        [ CFG.wr_ids-1:0][1:0] aw_len;
+    logic        [ CFG.wr_ids-1:0][1:0] w_len;
+    logic        [       OrderW:0]      aw_count;
+    logic        [       OrderW:0]      w_count;
+    logic        [       OrderW:0]      matched;
+    logic                               match_now;
+    logic        [            2:0]      w_beat;
+
+    assign aw_take = axi_aw_valid[port] && axi_aw_ready[port];
+    assign w_take = axi_w_valid[port] && axi_w_ready[port];
+    assign ar_take = axi_ar_valid[port] && axi_ar_ready[port];
+    assign r_done = axi_r_valid[port] && axi_r_ready[port] && axi_r[port].last &&
+        read_busy[axi_r[port].id];
+    assign b_take = axi_b_valid[port] && axi_b_ready[port];
+    assign sectors_freed = r_done ? ReadSectorW'(read_len[axi_r[port].id]) + 1'b1 : '0;
+    assign match_now = aw_count != matched && w_count != matched;
+
+    always_ff @(posedge clk) begin
+      aw_last <= axi_aw[port];
+      w_last  <= axi_w[port];
+      ar_last <= axi_ar[port];
+    end
+
+    // outstanding ids and sectors, and the aw and w burst lengths in order
+    always_ff @(posedge clk or negedge rst_n_sync) begin
+      if (!rst_n_sync) begin
+        aw_held      <= 1'b0;
+        w_held       <= 1'b0;
+        ar_held      <= 1'b0;
+        read_busy    <= '0;
+        read_len     <= '0;
+        read_sectors <= '0;
+        write_busy   <= '0;
+        aw_len       <= '0;
+        w_len        <= '0;
+        aw_count     <= '0;
+        w_count      <= '0;
+        matched      <= '0;
+        w_beat       <= '0;
+      end else begin
+        aw_held <= axi_aw_valid[port] && !axi_aw_ready[port];
+        w_held  <= axi_w_valid[port] && !axi_w_ready[port];
+        ar_held <= axi_ar_valid[port] && !axi_ar_ready[port];
+
+        if (r_done) read_busy[axi_r[port].id] <= 1'b0;
+        if (ar_take) begin
+          read_busy[axi_ar[port].id] <= 1'b1;
+          read_len[axi_ar[port].id]  <= axi_ar[port].len[1:0];
+        end
+        read_sectors <= read_sectors - sectors_freed +
+            (ar_take ? ReadSectorW'(axi_ar[port].len[1:0]) + 1'b1 : '0);
+
+        if (b_take) write_busy[axi_b[port].id] <= 1'b0;
+        if (aw_take) begin
+          write_busy[axi_aw[port].id] <= 1'b1;
+          aw_len[aw_count[OrderW-1:0]] <= axi_aw[port].len[1:0];
+          aw_count <= aw_count + 1'b1;
+        end
+
+        if (w_take) begin
+          w_beat <= axi_w[port].last ? '0 : w_beat + 1'b1;
+          if (axi_w[port].last) begin
+            w_len[w_count[OrderW-1:0]] <= w_beat[1:0];
+            w_count <= w_count + 1'b1;
+          end
+        end
+        if (match_now) matched <= matched + 1'b1;
+      end
+    end
+
+    // valid and payload held until ready
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        aw_held |-> axi_aw_valid[port] && axi_aw[port] == aw_last)
+    else $error("rvm_mss: port %0d aw dropped or changed before awready", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        w_held |-> axi_w_valid[port] && axi_w[port] == w_last)
+    else $error("rvm_mss: port %0d w dropped or changed before wready", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        ar_held |-> axi_ar_valid[port] && axi_ar[port] == ar_last)
+    else $error("rvm_mss: port %0d ar dropped or changed before arready", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_r_ready[port] && axi_b_ready[port])
+    else $error("rvm_mss: port %0d rready or bready low outside reset", port);
+
+    // bursts of one to four sectors inside one line
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_ar_valid[port] |-> axi_ar[port].len <= 8'd3 &&
+        axi_ar[port].size == RVM_AXI_SIZE_32B && axi_ar[port].burst == RVM_AXI_INCR &&
+        axi_ar[port].addr[4:0] == '0 && 3'(axi_ar[port].addr[6:5]) + 3'(axi_ar[port].len) <= 3'd3)
+    else $error("rvm_mss: port %0d read burst outside the burst rules", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_aw_valid[port] |-> axi_aw[port].len <= 8'd3 &&
+        axi_aw[port].size == RVM_AXI_SIZE_32B && axi_aw[port].burst == RVM_AXI_INCR &&
+        axi_aw[port].addr[4:0] == '0 && 3'(axi_aw[port].addr[6:5]) + 3'(axi_aw[port].len) <= 3'd3)
+    else $error("rvm_mss: port %0d write burst outside the burst rules", port);
+
+    // ids in range and free, read sectors within the budget
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_ar_valid[port] |-> int'(axi_ar[port].id) < int'(CFG.rd_ids) &&
+        !read_busy[axi_ar[port].id])
+    else $error("rvm_mss: port %0d arid out of range or outstanding", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_aw_valid[port] |-> axi_aw[port].id[RVM_AXI_ID_W-1:WriteIdW] == '0 &&
+        !write_busy[axi_aw[port].id])
+    else $error("rvm_mss: port %0d awid out of range or outstanding", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_ar_valid[port] |-> int'(read_sectors) - int'(sectors_freed) + int'(axi_ar[port].len) + 1
+        <= int'(CFG.rd_sectors))
+    else $error("rvm_mss: port %0d read issued past the outstanding sector budget", port);
+
+    // w bursts match the aw lengths in order, whichever channel leads
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        match_now |-> w_len[matched[OrderW-1:0]] == aw_len[matched[OrderW-1:0]])
+    else $error("rvm_mss: port %0d w burst length or wlast disagrees with awlen", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync) axi_w_valid[port] |-> w_beat <= 3'd3)
+    else $error("rvm_mss: port %0d w burst longer than four beats", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        aw_count - matched <= (OrderW + 1)'(CFG.wr_ids) &&
+        w_count - matched <= (OrderW + 1)'(CFG.wr_ids))
+    else $error("rvm_mss: port %0d aw and w bursts apart by more than wr_ids", port);
+
+    // the memory never answers exokay
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_r_valid[port] |-> axi_r[port].resp != AxiExokay)
+    else $error("rvm_mss: port %0d memory answered a read with exokay", port);
+  end
+
+  // apb completer without wait states
+  assert property (@(posedge clk) disable iff (!rst_n_sync) apb_pready)
+  else $error("rvm_mss: apb_pready low outside reset");
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      apb_psel && apb_penable && (apb_pwrite || apb_pslverr) |-> apb_prdata == '0)
+  else $error("rvm_mss: apb_prdata not 0 on a write or an error");
+
   initial begin
     assert (CFG.num_slices == 2 * CFG.num_ports)
     else $fatal(1, "rvm_mss: two slices per memory port");
