@@ -1,6 +1,7 @@
 GATES_BUILD  := $(BUILD)/gates
 GATES_BLOCKS ?= $(PNR_BLOCKS)
 GATES_JOBS   ?= 2
+GATES_TEST_JOBS ?= 1
 # a model with netlists in it runs several times slower than the RTL model
 GATES_TEST_TIMEOUT ?= 3600
 # The testbench classes take over 4 GB to compile at -O2, and the models are run for a few tests
@@ -14,6 +15,8 @@ GATES_STAGE       ?= 6_final
 GATES_PNR_RESULTS ?= $(BUILD)/pnr/results/asap7
 GATES_RUN         := $(GATES_BUILD)/$(if $(filter pnr,$(GATES_FROM)),$(GATES_STAGE),yosys)
 GATES_TABLE       := syn/pnr/blocks.txt
+# a separate folder per group of blocks lets several top-level models be built side by side
+GATES_TOP_DIR     ?= $(GATES_RUN)/top
 
 gates_unit    = $(word 2,$(shell grep -E '^$(1)[[:space:]]' $(GATES_TABLE)))
 gates_netlist = $(if $(filter pnr,$(GATES_FROM)),$(GATES_PNR_RESULTS)/$(1)/base/$(GATES_STAGE).v,$(GATES_BUILD)/yosys/$(1).v)
@@ -31,6 +34,14 @@ GATES_CELLS       := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATES_CELL_MODELS := $(sort $(wildcard $(GATES_CELLS)/asap7sc7p5t_*RVT*.v)) $(GATES_CELLS)/empty.v
 GATES_MACRO_MODELS := $(filter rtl/asap7/%,$(shell cat $(RTL_F)))
 
+# Verilator 5.052 runs the table primitives of the platform's flop models as combinational logic,
+# so its builds take the own models of the sequential cells, checked against the platform's by
+# gates-cells in Icarus.
+GATES_SEQ_MODEL       := $(wildcard $(GATES_CELLS)/asap7sc7p5t_SEQ_RVT*.v)
+GATES_OWN_SEQ_MODEL   := syn/gates/asap7_seq_cells.v
+GATES_TOP_CELL_MODELS := $(filter-out $(GATES_SEQ_MODEL),$(GATES_CELL_MODELS)) $(GATES_OWN_SEQ_MODEL)
+GATES_CELL_SEED       ?= 1
+
 # the top-level test that exercises each block
 GATES_TEST_rvm_err_log_block     := err_storm
 GATES_TEST_rvm_csr_block         := csr_regs
@@ -47,6 +58,7 @@ GATES_TEST_rvm_l1_rsp_block      := random
 GATES_TEST_rvm_l2_tag_block      := scrub_tag_single
 GATES_TEST_rvm_l2_data_block     := ecc_single
 GATES_TEST_rvm_l2_issue_block    := random
+GATES_TEST_rvm_l2_decide_block   := random
 GATES_TEST_rvm_l2_sweep_block    := maint_inv_range
 GATES_TEST_rvm_l2_scrub_block    := scrub_single
 GATES_TEST_rvm_l2_lock_block     := atomic_lock
@@ -62,11 +74,23 @@ GATES_TESTS := $(sort $(foreach block,$(GATES_IN_TOP),$(GATES_TEST_$(block))))
 # each shell takes its unit's place in the model and instantiates the block's netlist
 GATES_SHELLS  := $(foreach block,$(GATES_IN_TOP),$(GATES_RUN)/shell/$(block).sv)
 GATES_TOP_SRC := $(filter-out $(foreach block,$(GATES_IN_TOP),rtl/$(call gates_unit,$(block)).sv),$(shell cat $(RTL_F))) \
-  $(GATES_SHELLS) $(foreach block,$(GATES_IN_TOP),$(call gates_netlist,$(block))) $(GATES_CELL_MODELS)
+  $(GATES_SHELLS) $(foreach block,$(GATES_IN_TOP),$(call gates_netlist,$(block))) $(GATES_TOP_CELL_MODELS)
 
-.PHONY: gates gates-top gates-reset gates-missing pnr-gates
+.PHONY: gates gates-top gates-reset gates-cells gates-missing pnr-gates
 
-gates: gates-reset gates-top
+gates: gates-cells gates-reset gates-top
+
+# own sequential cell models against the platform's, on random single-input changes
+gates-cells:
+	@dir=$(GATES_BUILD)/cells; mkdir -p $$dir; rm -f $$dir/run.log; \
+	test -n "$(GATES_SEQ_MODEL)" || { echo "cells: FAIL, no sequential cell model in $(GATES_CELLS)"; exit 1; }; \
+	python3 syn/gates/cell_check.py $(GATES_SEQ_MODEL) $(GATES_OWN_SEQ_MODEL) $$dir \
+	  && iverilog -g2012 -o $$dir/sim -s rvm_gates_cell_check $$dir/rvm_gates_cell_check.v $$dir/own_cells.v \
+	    $(GATES_CELL_MODELS) > $$dir/build.log 2>&1 \
+	  && vvp -n $$dir/sim +seed=$(GATES_CELL_SEED) > $$dir/run.log 2>&1; \
+	cat $$dir/run.log 2>/dev/null | grep "^cells:"; \
+	grep -q "^cells: PASS" $$dir/run.log 2>/dev/null \
+	  || { grep -v "sorry: ifnone" $$dir/build.log | tail -n 20; echo "cells: FAIL, logs in $$dir"; exit 1; }
 
 gates-missing:
 	@$(foreach block,$(GATES_MISSING),echo "gates: $(block) FAIL, no netlist at $(call gates_netlist,$(block))";) \
@@ -85,16 +109,26 @@ $(GATES_BUILD)/yosys/%.v: syn/gates/synth.tcl syn/pnr/block.py $(GATES_TABLE) $(
 $(GATES_RUN)/shell/%.sv: syn/pnr/block.py $(GATES_TABLE) $(shell cat $(RTL_F))
 	@python3 syn/pnr/block.py shell $* $@
 
-# one model with every present block in gates, then the test of each
-gates-top: $(GATES_SHELLS) $(foreach block,$(GATES_IN_TOP),$(call gates_netlist,$(block)))
-	@status=0; \
+GATES_TOP_ARGS = CFG=small TOP_JOBS=$(GATES_JOBS) TOP_SMALL_CFLAGS=$(GATES_CFLAGS) \
+  TOP_TEST_TIMEOUT=$(GATES_TEST_TIMEOUT) TOP_BUILD=$(GATES_TOP_DIR) TOP_RTL_SRC="$(GATES_TOP_SRC)"
+
+# one model with every present block in gates, then the tests, GATES_TEST_JOBS at a time
+gates-top: gates-cells $(GATES_SHELLS) $(foreach block,$(GATES_IN_TOP),$(call gates_netlist,$(block)))
+	@status=0; mkdir -p $(GATES_TOP_DIR)/results; rm -f $(GATES_TOP_DIR)/results.txt $(GATES_TOP_DIR)/results/*; \
 	$(MAKE) --no-print-directory gates-missing || status=1; \
 	$(foreach block,$(GATES_REDUCED),echo "gates-top: $(block) FAIL, laid out at reduced sizes, no two-SM model"; status=1;) \
 	$(if $(GATES_IN_TOP),echo "gates-top: $(GATES_IN_TOP) from $(GATES_RUN)";) \
+	$(if $(GATES_TESTS),if $(MAKE) --no-print-directory build-small $(GATES_TOP_ARGS); then \
+	  printf '%s\n' $(GATES_TESTS) | xargs -P $(GATES_TEST_JOBS) -I@ sh -c \
+	    '$(MAKE) --no-print-directory run-top TEST=@ $(GATES_TOP_ARGS) > $(GATES_TOP_DIR)/results/@.out 2>&1; \
+	     echo $$? > $(GATES_TOP_DIR)/results/@.rc'; \
+	else echo "gates-top: FAIL as the model did not build"; status=1; fi;) \
 	$(foreach test,$(GATES_TESTS), \
-	  $(MAKE) --no-print-directory run-top TEST=$(test) CFG=small TOP_JOBS=$(GATES_JOBS) TOP_SMALL_CFLAGS=$(GATES_CFLAGS) \
-	    TOP_TEST_TIMEOUT=$(GATES_TEST_TIMEOUT) \
-	    TOP_BUILD=$(GATES_RUN)/top TOP_RTL_SRC="$(GATES_TOP_SRC)" || status=1;) \
+	  cat $(GATES_TOP_DIR)/results/$(test).out 2>/dev/null; result=FAIL; \
+	  [ "$$(cat $(GATES_TOP_DIR)/results/$(test).rc 2>/dev/null)" = 0 ] && result=PASS; \
+	  [ $$result = PASS ] || status=1; \
+	  $(foreach block,$(GATES_IN_TOP),$(if $(filter $(test),$(GATES_TEST_$(block))), \
+	    echo "$(block) $(test) $$result $(call gates_netlist,$(block))" | tee -a $(GATES_TOP_DIR)/results.txt;))) \
 	exit $$status
 
 # Icarus from unknown state, one bench per block, written from its netlist's ports

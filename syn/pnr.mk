@@ -3,6 +3,7 @@ PNR_BUILD  := $(abspath $(BUILD))/pnr
 PNR_BLOCKS ?= rvm_err_log_block rvm_reset_sync_block rvm_maint_block rvm_csr_block \
               rvm_mem_port_block rvm_l2_errq_block rvm_l2_scrub_block rvm_l2_replay_block \
               rvm_l2_sweep_block rvm_l1_scope_block rvm_l2_lock_block rvm_l2_issue_block \
+              rvm_l2_decide_block \
               rvm_l2_tag_block rvm_l2_data_block rvm_l1_rsp_block rvm_l1_sender_block \
               rvm_l2_rsp_block rvm_coalescer_block rvm_l2_atomic_block rvm_l2_amo_path_block \
               rvm_xbar_block rvm_l2_wbuf_block rvm_l2_mshr_block rvm_l1_mshr_block \

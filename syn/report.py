@@ -104,6 +104,8 @@ def identifiers(expression):
 def read_top():
     """Each top signal with the unit ports on it, and the signals that feed each assign."""
     text = re.sub(r"//.*", "", read(TOP))
+    # the assertions and their bookkeeping are not part of the netlist
+    text = re.sub(r"`ifndef SYNTHESIS.*?`endif", "", text, flags=re.DOTALL)
     signals = {}
     for module, body in re.findall(r"^\s*(rvm_\w+)\s*(?:#\s*\(.*?\))?\s*u_\w+\s*\((.*?)\);",
                                    text, re.MULTILINE | re.DOTALL):

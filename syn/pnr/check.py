@@ -54,8 +54,12 @@ def block_row(build, block):
     base = Path("asap7") / block / "base"
     figures = read_figures(build / "reports" / base / "6_block.rpt")
     drc = read_drc(build / "logs" / base / "5_2_route.log")
-    arrivals = {corner: read_latency(build / "reports" / base / f"6_{corner}_latency.rpt")
-                for corner in CORNERS}
+    # a block without flops has no clock tree (reports before the flop count have flops)
+    if figures.get("flops", 1) == 0:
+        arrivals = {corner: None for corner in CORNERS}
+    else:
+        arrivals = {corner: read_latency(build / "reports" / base / f"6_{corner}_latency.rpt")
+                    for corner in CORNERS}
     faults = []
     # a port without its delays, or an end point without a clock, drops out of the slacks
     if figures["untimed_ports"] > 0:
@@ -78,7 +82,8 @@ def block_row(build, block):
            f"{figures['routed_nets']:.0f}", f"{figures['unrouted_nets']:.0f}", str(drc)]
     row += [f"{figures[f'{corner}_{check}_slack']:.1f}" for corner in CORNERS
             for check in ("setup", "hold")]
-    row += [f"{arrivals[corner][0]:.1f} to {arrivals[corner][1]:.1f}" for corner in CORNERS]
+    row += ["no flops" if arrivals[corner] is None else
+            f"{arrivals[corner][0]:.1f} to {arrivals[corner][1]:.1f}" for corner in CORNERS]
     return row, faults
 
 

@@ -37,6 +37,10 @@ export MACRO_PLACE_HALO = 2 2
 ifeq ($(PNR_BLOCK),rvm_reset_sync_block)
 export DIE_AREA  = 0 0 20 20
 export CORE_AREA = 2 2 18 18
+# The decision unit has 5,521 pins, more than the edge of a core sized from its cells can hold.
+else ifeq ($(PNR_BLOCK),rvm_l2_decide_block)
+export DIE_AREA  = 0 0 140 140
+export CORE_AREA = 2 2 138 138
 else
 export CORE_UTILIZATION  ?= 40
 endif

@@ -13,7 +13,11 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
     break
   }
 }
-if { $reference eq "" } {
+# A block without flops (rvm_l2_decide) has no tree, so its ports take the ideal clock.
+set reference_pin {}
+if { $reference ne "" } {
+  set reference_pin [list -reference_pin $reference]
+} elseif { [llength [all_registers]] > 0 } {
   error "no flop to take the port clock from"
 }
 
@@ -21,10 +25,10 @@ if { $reference eq "" } {
 # path from port to port keeps half of it. At least, a neighbour's flop drives a port with no logic
 # after it, and a receiving flop needs 20 ps of hold.
 set inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay -max [expr {$period * 0.25}] -clock clk -reference_pin $reference $inputs
-set_input_delay -min 0 -clock clk -reference_pin $reference $inputs
-set_output_delay -max [expr {$period * 0.25}] -clock clk -reference_pin $reference [all_outputs]
-set_output_delay -min -20 -clock clk -reference_pin $reference [all_outputs]
+set_input_delay -max [expr {$period * 0.25}] -clock clk {*}$reference_pin $inputs
+set_input_delay -min 0 -clock clk {*}$reference_pin $inputs
+set_output_delay -max [expr {$period * 0.25}] -clock clk {*}$reference_pin [all_outputs]
+set_output_delay -min -20 -clock clk {*}$reference_pin [all_outputs]
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
 set_load 2.0 [all_outputs]

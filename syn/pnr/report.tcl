@@ -26,6 +26,7 @@ foreach inst [$block getInsts] {
   set area [expr { $area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu }]
 }
 puts $out "cells $cells"
+puts $out "flops [llength [all_registers -edge_triggered]]"
 puts $out "macros $macros"
 puts $out [format "area %.1f" $area]
 
