@@ -22,7 +22,10 @@ TOP_DEFINES ?=
 #   -Wno-TIMESCALEMOD: RTL files carry no timescale, --timescale supplies it
 # -fno-inline keeps one copy of each module's code
 # random initial state: --x-initial unique here and +verilator+rand+reset+2 at run time
-TOP_VFLAGS := --binary --timing --assert -O3 --x-initial unique --x-assign unique -j $(TOP_JOBS) \
+# The generated C++ is compiled as eight files whatever the job count. Verilator otherwise
+# groups it by -j, and on two cores the 16-SM model would be compiled as two files that each
+# hold half of its code.
+TOP_VFLAGS := --binary --timing --assert -O3 --x-initial unique --x-assign unique -j $(TOP_JOBS) --output-groups 8 \
   --top-module rvm_tb_top --timescale 1ns/100ps -fno-inline \
   -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT -Wno-TIMESCALEMOD $(TOP_DEFINES)
 
@@ -55,9 +58,10 @@ $(TOP_FULL_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS)
 	$(TOP_VERILATOR) $(TOP_FULL_VFLAGS) --Mdir $(TOP_FULL_DIR) -o Vrvm_tb_top \
 	  $(TOP_RTL_SRC) $(TOP_TB_SRC) > $(TOP_FULL_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(TOP_FULL_DIR)/build.log; exit 1; }; \
-	echo "build-full: $$(( $$(date +%s) - start )) s"
+	times > $(TOP_FULL_DIR)/build.times; \
+	echo "build-full: $$(( $$(date +%s) - start )) s, user and system cpu $$(tail -n 1 $(TOP_FULL_DIR)/build.times)"
 
-.PHONY: test-top perf-top build-small build-full run-top
+.PHONY: test-top perf-top build-small build-full run-top top-times
 
 build-small: $(TOP_SMALL_BIN)
 
@@ -115,12 +119,13 @@ test-top:
 	    rm -f $$log.rc; start=$$(date +%s); \
 	    timeout $$limit $$bin +test=$$name +seed=$$seed \
 	      +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; \
-	    echo $$? > $$log.rc; echo $$(( $$(date +%s) - start )) > $$log.time'
+	    echo $$? > $$log.rc; echo $$(( $$(date +%s) - start )) > $$log.time; times > $$log.cpu'
 	@case " $(TOP_CONFIGS) " in *" small "*) \
 	  grep -v '^\s*#' $(TOP_TEST_LIST) | awk '$$2 == "small" { print $$1 }' | \
 	    while read name; do echo "$$(cat $(TOP_SMALL_LOGS)/$$name.log.time 2>/dev/null || echo 100000) $$name"; done \
 	    > $(COV_BUILD)/durations.txt; \
 	  touch $(COV_BUILD)/small.stamp;; esac
+	@$(MAKE) --no-print-directory top-times
 	@pass=0; fail=0; skip=0; status=0; \
 	while read name cfg seed rest; do \
 	  case "$$name" in ''|'#'*) continue;; esac; \
@@ -143,6 +148,23 @@ test-top:
 	done < $(TOP_TEST_LIST); \
 	echo "test-top: $$pass passed, $$fail failed, $$skip not run"; \
 	exit $$status
+
+# wall and cpu seconds of every run of the last test-top, and the cpu of each configuration
+TOP_TIMES = $(TOP_BUILD)/top-times.txt
+
+top-times:
+	@mkdir -p $(TOP_BUILD); : > $(TOP_TIMES)
+	@while read name cfg seed rest; do \
+	  case "$$name" in ''|'#'*) continue;; esac; \
+	  case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) continue;; esac; \
+	  if [ $$cfg = small ]; then log=$(TOP_SMALL_LOGS)/$$name.log; else log=$(TOP_FULL_LOGS)/$$name.log; fi; \
+	  [ -f $$log.cpu ] || continue; \
+	  echo "$$name $$cfg $$(cat $$log.time) $$(tail -n 1 $$log.cpu)"; \
+	done < $(TOP_TEST_LIST) | \
+	awk -v out=$(TOP_TIMES) '{ cpu = 0; for (i = 4; i <= 5; i++) { split($$i, part, "m"); cpu += part[1] * 60 + part[2] } \
+	    printf "%s %s %d s wall %.0f s cpu\n", $$1, $$2, $$3, cpu > out; total[$$2] += cpu; runs[$$2]++ } \
+	  END { for (cfg in total) printf "top-times: %d %s runs, %.1f cpu-minutes\n", runs[cfg], cfg, total[cfg] / 60 }'
+	@sort -k6,6nr $(TOP_TIMES) | head -n 12
 
 # the throughput measurements alone, on the full model
 perf-top:

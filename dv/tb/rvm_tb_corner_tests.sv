@@ -161,58 +161,7 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
 
   // a global load that meets a parity error in the L1, then a store of the same warp to its bytes
   task l1_parity_order();
-    int warps = 16;
-    int rounds = 24;
-    rvm_tb_op loads[$];
-    logic [63:0] expect_value[$];
-    require_flips(34);
-    env.set_backpressure(0, 100, 100);
-    foreach (env.sms[s]) env.sms[s].sticky = 1;
-    env.start_collector();
-    for (int s = 0; s < env.num_sms; s++) begin
-      for (int w = 0; w < warps; w++) begin
-        rvm_tb_prog p = new();
-        longint unsigned line = 40'h00_0140_0000 + 40'h1000 * (s * warps + w);
-        logic [63:0] value = 64'h1000 * (s * warps + w);
-        p.add(line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, value));
-        for (int r = 0; r < rounds; r++) begin
-          rvm_tb_op fill = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
-          rvm_tb_op ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
-
-          // the first load refills the L1 after the store, so the second one reads the L1 banks
-          p.add(make_item(ITEM_DRAIN, 0));
-          p.add(fill);
-          p.add(make_item(ITEM_DRAIN, 0));
-          p.add(ld);
-          p.add(line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, value + 64'h100 * (r + 1)));
-          loads.push_back(fill);
-          loads.push_back(ld);
-          expect_value.push_back(value + 64'h100 * r);
-          expect_value.push_back(value + 64'h100 * r);
-        end
-        env.start_prog(s, w, p);
-      end
-    end
-    env.wait_idle();
-    env.stop_collector();
-    env.show_records();
-    foreach (loads[k]) begin
-      for (int i = 0; i < RVM_LANES; i++) begin
-        logic [63:0] want = (expect_value[k] + 64'(i)) & 64'hFFFF_FFFF;
-        if (loads[k].result_err[i] != RVM_ERR_NONE || loads[k].result[i] != want) begin
-          env.fail($sformatf(
-                   "%s: lane %0d err %0d data %h, expected %h from before the next store",
-                   loads[k].describe(),
-                   i,
-                   loads[k].result_err[i],
-                   loads[k].result[i],
-                   want
-                   ));
-          break;
-        end
-      end
-    end
-    if (env.count_records(RVM_EV_L1_PARITY) == 0) env.fail("no L1_PARITY record");
+    parity_rounds(40'h00_0140_0000, 64'h1000, 0, 16, 24, 1, "the next store");
     parity_mshrs_busy();
   endtask
 

@@ -684,57 +684,6 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
   // Loads that meet L1 parity errors with five stores of the same warp and bytes right behind
   // them. Each load returns the value from before the stores.
   task l1_parity_stores();
-    int warps = 12;
-    int rounds = 16;
-    int stores = 5;
-    rvm_tb_op loads[$];
-    logic [63:0] expect_value[$];
-    require_flips(34);
-    env.set_backpressure(0, 100, 100);
-    foreach (env.sms[s]) env.sms[s].sticky = 1;
-    env.start_collector();
-    for (int s = 0; s < env.num_sms; s++) begin
-      for (int w = 0; w < warps; w++) begin
-        rvm_tb_prog p = new();
-        longint unsigned line = 40'h00_03C0_0000 + 40'h1000 * (s * warps + w);
-        logic [63:0] value = 64'h10_0000 * (s * warps + w + 1);
-        p.add(line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, value));
-        for (int r = 0; r < rounds; r++) begin
-          rvm_tb_op fill = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
-          rvm_tb_op ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
-          p.add(make_item(ITEM_DRAIN, 0));
-          p.add(fill);
-          p.add(make_item(ITEM_DRAIN, 0));
-          p.add(ld);
-          for (int k = 1; k <= stores; k++)
-          p.add(line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, value + 64'h100 * (stores * r + k)));
-          loads.push_back(fill);
-          loads.push_back(ld);
-          expect_value.push_back(value + 64'h100 * (stores * r));
-          expect_value.push_back(value + 64'h100 * (stores * r));
-        end
-        env.start_prog(s, w, p);
-      end
-    end
-    env.wait_idle();
-    env.stop_collector();
-    env.show_records();
-    foreach (loads[k]) begin
-      for (int i = 0; i < RVM_LANES; i++) begin
-        logic [63:0] want = (expect_value[k] + 64'(i)) & 64'hFFFF_FFFF;
-        if (loads[k].result_err[i] != RVM_ERR_NONE || loads[k].result[i] != want) begin
-          env.fail($sformatf(
-                   "%s: lane %0d err %0d data %h, expected %h from before the stores behind it",
-                   loads[k].describe(),
-                   i,
-                   loads[k].result_err[i],
-                   loads[k].result[i],
-                   want
-                   ));
-          break;
-        end
-      end
-    end
-    if (env.count_records(RVM_EV_L1_PARITY) == 0) env.fail("no L1_PARITY record");
+    parity_rounds(40'h00_03C0_0000, 64'h10_0000, 1, 12, 16, 5, "the stores behind it");
   endtask
 endclass

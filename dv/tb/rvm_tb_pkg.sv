@@ -164,6 +164,7 @@ package rvm_tb_pkg;
   `include "dv/tb/rvm_tb_prog_mp_consumer.sv"
   `include "dv/tb/rvm_tb_lock_state.sv"
   `include "dv/tb/rvm_tb_prog_lock.sv"
+  `include "dv/tb/rvm_tb_l1_set.sv"
   `include "dv/tb/rvm_tb_suite.sv"
   `include "dv/tb/rvm_tb_corner_tests.sv"
   `include "dv/tb/rvm_tb_hazard_tests.sv"

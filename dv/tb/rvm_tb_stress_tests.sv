@@ -111,6 +111,8 @@ class rvm_tb_stress_tests extends rvm_tb_suite;
       "scrub_saturated": scrub_saturated(0);
       "scrub_saturated_ecc": scrub_saturated(1);
       "l1_stream_victim": l1_stream_victim();
+      "l1_victim_order": l1_victim_order(0);
+      "l1_victim_order_carve": l1_victim_order(1);
       default: found = 0;
     endcase
   endtask
@@ -628,21 +630,7 @@ class rvm_tb_stress_tests extends rvm_tb_suite;
     foreach (env.sms[i]) env.sms[i].max_outstanding = 4;
 
     // warm the footprint into the L2
-    for (int s = 0; s < env.num_sms; s++) begin
-      for (int w = 0; w < env.num_warps; w++) begin
-        rvm_tb_prog p = new();
-        for (int l = s * env.num_warps + w; l < lines; l += env.num_sms * env.num_warps) begin
-          rvm_tb_op ld = make_req(
-              RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_DEV, RVM_POL_NORMAL
-          );
-          for (int i = 0; i < RVM_LANES; i++) set_lane(ld, i, base + 128 * l + 4 * i);
-          ld.no_data_check = 1;
-          p.add(ld);
-        end
-        env.start_prog(s, w, p);
-      end
-    end
-    env.wait_idle();
+    warm_lines(base, lines);
     env.wait_cycles(200);
     env.drain_records(recs);
     env.csr_write(CSR_ERR_OVERFLOW, 0);
@@ -782,6 +770,64 @@ class rvm_tb_stress_tests extends rvm_tb_suite;
         env.fail($sformatf("round %0d: STREAM line still resident after %s", round,
                            round == 0 ? "the next miss in its set" :
                                         "a second STREAM line and a NORMAL miss"));
+    end
+  endtask
+
+  // one load of the victim order check, false when the L1 disagrees with the model
+  task victim_step(rvm_tb_l1_set model, longint unsigned line, int sector, bit stream,
+                   string round_name, int step, output bit agreed);
+    bit hit;
+    int way;
+    bit expected = model.load(line, sector, stream, way);
+    l1_probe(line + 32 * sector, stream ? RVM_POL_STREAM : RVM_POL_NORMAL, hit);
+    agreed = hit == expected;
+    if (!agreed)
+      env.fail($sformatf("%s, load %0d: %s load of line %h sector %0d %s, the model %s (way %0d)",
+                         round_name, step, stream ? "STREAM" : "NORMAL", line, sector,
+                         hit ? "hit" : "missed", expected ? "hits" : "installs it", way));
+  endtask
+
+  // Lines 32 KiB apart share an L1 set. Each round loads two lines more than the set's cache
+  // ways hold: first each line in turn, a hit on the first and one more miss, then random lines
+  // and sectors, a fifth of them STREAM. The replacement model says whether every load hits, so
+  // a wrong victim shows as an unexpected hit or miss later on. The carve-out rounds run with
+  // three, two and one cache ways, the others with four after a DEV acquire.
+  task l1_victim_order(bit carve);
+    longint unsigned way_size = 32 * 1024;
+    int round_ways[$];
+    rvm_tb_l1_set model;
+    env.set_backpressure(0, 100, 100);
+    if (carve) round_ways = '{3, 2, 1};
+    else round_ways = '{4, 4, 4};
+
+    foreach (round_ways[r]) begin
+      longint unsigned first = 40'h00_00a6_0000 + 40'h180 * r;
+      int ways = round_ways[r];
+      string round_name = $sformatf("round %0d, %0d cache ways", r, ways);
+      longint unsigned lines[$];
+      int order[$];
+      bit agreed = 1;
+      // each round uses a set of its own, whose tree is still as reset left it
+      model = new();
+      model.reset();
+      if (carve) env.set_carve(0, ways);
+      else env.run_op(0, 12, make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV));
+      model.cache_ways = ways;
+      for (int k = 0; k < ways + 2; k++) lines.push_back(first + k * way_size);
+
+      // fill, hit the first line, miss once more, then look back
+      for (int k = 0; k < ways; k++) order.push_back(k);
+      order.push_back(0);
+      order.push_back(ways);
+      for (int k = ways - 1; k >= 0; k--) order.push_back(k);
+      foreach (order[n]) begin
+        victim_step(model, lines[order[n]], 0, 0, round_name, n, agreed);
+        if (!agreed) break;
+      end
+
+      for (int n = order.size(); agreed && n < order.size() + 64; n++)
+        victim_step(model, lines[rng.below(lines.size())], rng.below(2), rng.percent(20),
+                    round_name, n, agreed);
     end
   endtask
 endclass

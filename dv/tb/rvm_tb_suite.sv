@@ -120,6 +120,87 @@ virtual class rvm_tb_suite;
     env.wait_cycles(300);
   endtask
 
+  // DEV line loads of every line of a footprint, spread over every warp of every SM
+  task warm_lines(longint unsigned base, longint unsigned lines);
+    for (int s = 0; s < env.num_sms; s++) begin
+      for (int w = 0; w < env.num_warps; w++) begin
+        rvm_tb_prog p = new();
+        for (
+            longint unsigned l = s * env.num_warps + w;
+            l < lines;
+            l += env.num_sms * env.num_warps
+        ) begin
+          rvm_tb_op ld = make_req(
+              RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_DEV, RVM_POL_NORMAL
+          );
+          for (int i = 0; i < RVM_LANES; i++) set_lane(ld, i, base + 128 * l + 4 * i);
+          ld.no_data_check = 1;
+          p.add(ld);
+        end
+        env.start_prog(s, w, p);
+      end
+    end
+    env.wait_idle();
+  endtask
+
+  // L1 parity flips on loads with stores of the same warp right behind them. Each warp stores
+  // its line, then in every round loads it twice and stores to it again. The first load refills
+  // the L1 after the stores, so the second one reads the L1 banks. Every load returns the value
+  // from before the stores behind it, one word per lane, and an L1_PARITY record is made.
+  task parity_rounds(longint unsigned base, logic [63:0] value_step, int first_value, int warps,
+                     int rounds, int stores, string stores_text);
+    rvm_tb_op loads[$];
+    logic [63:0] expect_value[$];
+    require_flips(34);
+    env.set_backpressure(0, 100, 100);
+    foreach (env.sms[s]) env.sms[s].sticky = 1;
+    env.start_collector();
+    for (int s = 0; s < env.num_sms; s++) begin
+      for (int w = 0; w < warps; w++) begin
+        rvm_tb_prog p = new();
+        longint unsigned line = base + 40'h1000 * (s * warps + w);
+        logic [63:0] value = value_step * (s * warps + w + first_value);
+        p.add(line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, value));
+        for (int r = 0; r < rounds; r++) begin
+          rvm_tb_op fill = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
+          rvm_tb_op ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_WG);
+          p.add(make_item(ITEM_DRAIN, 0));
+          p.add(fill);
+          p.add(make_item(ITEM_DRAIN, 0));
+          p.add(ld);
+          for (int k = 1; k <= stores; k++)
+          p.add(line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, value + 64'h100 * (stores * r + k)));
+          loads.push_back(fill);
+          loads.push_back(ld);
+          expect_value.push_back(value + 64'h100 * (stores * r));
+          expect_value.push_back(value + 64'h100 * (stores * r));
+        end
+        env.start_prog(s, w, p);
+      end
+    end
+    env.wait_idle();
+    env.stop_collector();
+    env.show_records();
+    foreach (loads[k]) begin
+      for (int i = 0; i < RVM_LANES; i++) begin
+        logic [63:0] want = (expect_value[k] + 64'(i)) & 64'hFFFF_FFFF;
+        if (loads[k].result_err[i] != RVM_ERR_NONE || loads[k].result[i] != want) begin
+          env.fail($sformatf(
+                   "%s: lane %0d err %0d data %h, expected %h from before %s",
+                   loads[k].describe(),
+                   i,
+                   loads[k].result_err[i],
+                   loads[k].result[i],
+                   want,
+                   stores_text
+                   ));
+          break;
+        end
+      end
+    end
+    if (env.count_records(RVM_EV_L1_PARITY) == 0) env.fail("no L1_PARITY record");
+  endtask
+
   // index of the last logged write beat of a sector, or -1
   function int last_write(longint unsigned sector, longint unsigned after);
     int found = -1;

@@ -1781,25 +1781,7 @@ class rvm_tb_tests extends rvm_tb_suite;
     foreach (env.sms[i]) env.sms[i].max_outstanding = 4;
 
     // warm the footprint into the L2
-    for (int s = 0; s < env.num_sms; s++) begin
-      for (int w = 0; w < env.num_warps; w++) begin
-        rvm_tb_prog p = new();
-        for (
-            longint unsigned l = s * env.num_warps + w;
-            l < lines;
-            l += env.num_sms * env.num_warps
-        ) begin
-          rvm_tb_op ld = make_req(
-              RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_DEV, RVM_POL_NORMAL
-          );
-          for (int i = 0; i < RVM_LANES; i++) set_lane(ld, i, base + 128 * l + 4 * i);
-          ld.no_data_check = 1;
-          p.add(ld);
-        end
-        env.start_prog(s, w, p);
-      end
-    end
-    env.wait_idle();
+    warm_lines(base, lines);
     env.note("footprint warm");
 
     // measured window
