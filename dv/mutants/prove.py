@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Prove a surviving mutant equivalent to the design with eqy, or with --identical show that
-Yosys elaborates the mutant and the design to the same netlist."""
+Yosys elaborates the mutant and the design to the same netlist, or with --sequential prove with
+abc pdr that the mutant's outputs equal the design's in every cycle after a reset."""
 import pathlib
 import re
 import subprocess
@@ -30,6 +31,40 @@ write_rtlil {out}
 """
 
 
+# the miter starts from the state that one cycle of reset leaves, and rst_n stays free after it
+SEQUENTIAL = """read_slang -DSYNTHESIS --unroll-limit 100000 {gold} --top {top}
+prep -top {top}
+rename {top} gold
+design -stash gold
+read_slang -DSYNTHESIS --unroll-limit 100000 {gate} --top {top}
+prep -top {top}
+rename {top} gate
+design -stash gate
+design -copy-from gold -as gold gold
+design -copy-from gate -as gate gate
+miter -equiv -flatten -make_assert gold gate miter
+hierarchy -top miter
+async2sync
+dffunmap
+sim -clock in_clk -resetn in_rst_n -rstlen 1 -n 1 -w
+write_rtlil {out}
+"""
+
+
+def sequential(work, gold_files, gate_files, top):
+    """Unbounded proof that no input sequence after reset tells the mutant from the design."""
+    script = work / "miter.ys"
+    miter = work / "miter.il"
+    script.write_text(SEQUENTIAL.format(gold=gold_files, gate=gate_files, top=top, out=miter))
+    subprocess.run(["yosys", "-q", "-s", str(script)], cwd=work, check=True)
+    config = work / "miter.sby"
+    config.write_text("[options]\nmode prove\n\n[engines]\nabc pdr\n\n"
+                      "[script]\nread_rtlil miter.il\nprep -top miter\n\n"
+                      f"[files]\n{miter}\n")
+    result = subprocess.run(["sby", "-f", str(config), "-d", str(work / "miter")], cwd=work)
+    return result.returncode == 0
+
+
 def elaborate(work, name, files, top):
     """Elaborated netlist of one side, without source locations."""
     script = work / f"{name}.ys"
@@ -57,6 +92,10 @@ def main():
     listed = [ROOT / name for name in (ROOT / "rtl/rvm_mss.f").read_text().split()]
     gold_files = " ".join(str(path) for path in listed)
     gate_files = " ".join(str(gate if path == ROOT / file_name else path) for path in listed)
+    if "--sequential" in sys.argv[1:]:
+        proved = sequential(work, gold_files, gate_files, top)
+        print(f"{ident}: {'equivalent from reset' if proved else 'not proved'}")
+        sys.exit(0 if proved else 1)
     if identical:
         same = elaborate(work, "gold", gold_files, top) == elaborate(work, "gate", gate_files, top)
         print(f"{ident}: {'identical netlists' if same else 'netlists differ'}")

@@ -7,6 +7,8 @@ import shutil
 import signal
 import subprocess
 import sys
+import threading
+import time
 
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv/mutants/mutants.tsv"
@@ -48,6 +50,36 @@ def build_target(test):
     return test.replace("test-", "build-")
 
 
+def timed(command, limit=None):
+    """Run a command in its own process group, return its status, whether the limit stopped it,
+    and the cpu and wall seconds of the command and everything it started."""
+    start = time.monotonic()
+    process = subprocess.Popen(command, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                               start_new_session=True)
+    expired = threading.Event()
+
+    def stop():
+        expired.set()
+        os.killpg(process.pid, signal.SIGKILL)
+
+    timer = threading.Timer(limit, stop) if limit else None
+    if timer:
+        timer.start()
+    _, status, usage = os.wait4(process.pid, 0)
+    if timer:
+        timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return (process.returncode, expired.is_set(), usage.ru_utime + usage.ru_stime,
+            time.monotonic() - start)
+
+
+def build_design(target):
+    """Build the unmutated bench, which fills the object cache that every mutant copy reads."""
+    returncode, _, cpu, wall = timed(["make", "-C", str(ROOT), "--no-print-directory", target])
+    print(f"mutants: {target} of the design, {cpu:.0f} s cpu, {wall:.0f} s wall", flush=True)
+    return returncode == 0
+
+
 def run_one(row):
     ident, file_name, number, _, old, new, test = row
     copy = WORK / ident
@@ -61,22 +93,21 @@ def run_one(row):
     source = copy / file_name
     mutated = mutate(source.read_text(), number, old, new)
     if mutated is None:
-        return ident, "line-gone"
+        return ident, "line-gone", "not built"
     source.write_text(mutated)
-    # one compile job per mutant, the pool runs MUTANT_JOBS of them side by side
-    make = ["make", "-C", str(copy), "--no-print-directory", "JOBS=1"]
-    built = subprocess.run(make + [build_target(test)], capture_output=True, text=True)
-    if built.returncode != 0:
-        return ident, "no-build"
-    process = subprocess.Popen(make + test.split(), stdout=subprocess.DEVNULL,
-                               stderr=subprocess.DEVNULL, start_new_session=True)
-    try:
-        returncode = process.wait(timeout=TIME_LIMIT)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return ident, "survived (wall-clock limit)"
-    return ident, "killed" if returncode != 0 else "survived"
+    # One compile job per mutant, and the pool runs MUTANT_JOBS of them side by side. A mutant
+    # changes a few of the generated C++ files, and ccache supplies the objects of the others.
+    # The test stops at its first failing run, because any failure kills the mutant.
+    make = ["make", "-C", str(copy), "--no-print-directory", "JOBS=1", "STOP_AT_FAILURE=1"]
+    returncode, _, build_cpu, build_wall = timed(make + [build_target(test)])
+    times = f"build {build_cpu:.0f} s cpu, {build_wall:.0f} s wall"
+    if returncode != 0:
+        return ident, "no-build", times
+    returncode, expired, test_cpu, test_wall = timed(make + test.split(), TIME_LIMIT)
+    times += f"; test {test_cpu:.0f} s cpu, {test_wall:.0f} s wall"
+    if expired:
+        return ident, "survived (wall-clock limit)", times
+    return ident, "killed" if returncode != 0 else "survived", times
 
 
 def main():
@@ -94,17 +125,28 @@ def main():
         sys.exit(1)
     WORK.mkdir(parents=True, exist_ok=True)
     jobs = int(os.environ.get("MUTANT_JOBS", "4"))
+
+    # Each design build is made once before its mutants run, so that they do not all compile
+    # the whole bench at the same time. A design that does not build fails the target.
     failed = 0
+    for target in sorted({build_target(row[6]) for row in selected}):
+        if not build_design(target):
+            print(f"mutants: the unmutated design of {target} does not build")
+            failed += 1
+    if failed:
+        print(f"mutants: 0 passed, {failed} failed")
+        sys.exit(1)
+
     killed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        for ident, status in pool.map(run_one, selected):
+        for ident, status, times in pool.map(run_one, selected):
             note = ""
             if status.startswith("survived") and ident in waived:
                 note = f" (waived: {waived[ident]})"
             elif status != "killed":
                 failed += 1
             killed += status == "killed"
-            print(f"{ident}: {status}{note}")
+            print(f"{ident}: {status}{note} ({times})", flush=True)
     print(f"mutants: {killed} passed, {failed} failed")
     sys.exit(1 if failed else 0)
 

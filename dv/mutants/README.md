@@ -14,6 +14,13 @@ wall-clock time-out does not. Rows run in CI once they are listed in `joined.txt
 the landing where the unit's own tests first pass. A survivor fails the target unless it is listed
 in `waived.txt` with its reason (at most two).
 
+A survivor that no test can catch is proved equivalent with `prove.py` and listed in
+`equivalent.txt`. Without options it runs eqy, which compares the two netlists register by
+register. `--identical` compares the elaborated netlists. `--sequential` builds a miter of the
+design and the mutant, starts it from the state that a reset leaves and proves with abc pdr that
+their outputs agree in every later cycle, which also covers a register that differs only in
+states that are never reached.
+
 Rows that left the table:
 
 | row | reason |
