@@ -16,6 +16,11 @@ endif
 # every parallel build or pool takes its width from here
 JOBS ?= $(shell nproc)
 
+# The benches that mutants are run against are generated as many small C++ files, never
+# grouped by the job count. A mutant then changes two or three of them, and its copy takes
+# the objects of the others from ccache whatever JOBS it was built with.
+MUTANT_SPLIT := --output-groups 0 --output-split 5000
+
 # waiver: assertions sample rst_n in `disable iff` while the flops use it as an asynchronous reset
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
 

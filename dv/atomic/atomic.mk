@@ -16,7 +16,7 @@ build-atomic: $(ATOMIC_BIN) $(ATOMIC_SLICE_BIN)
 $(ATOMIC_BIN): $(ATOMIC_SRCS) dv/atomic/atomic.mk
 	@mkdir -p $(ATOMIC_BUILD)
 	verilator --binary --timing --assert \
-	  --x-initial unique --x-assign unique --build-jobs $(JOBS) \
+	  --x-initial unique --x-assign unique --build-jobs $(JOBS) $(MUTANT_SPLIT) \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
 	  -Mdir $(ATOMIC_BUILD)/obj --top-module $(ATOMIC_TOP) -o $(ATOMIC_TOP) $(ATOMIC_SRCS) \
 	  > $(ATOMIC_BUILD)/build.log 2>&1 || { tail -40 $(ATOMIC_BUILD)/build.log; exit 1; }
@@ -24,7 +24,7 @@ $(ATOMIC_BIN): $(ATOMIC_SRCS) dv/atomic/atomic.mk
 $(ATOMIC_SLICE_BIN): $(ATOMIC_SRCS) dv/atomic/atomic.mk
 	@mkdir -p $(ATOMIC_BUILD)
 	verilator --binary --timing --assert \
-	  --x-initial unique --x-assign unique --build-jobs $(JOBS) \
+	  --x-initial unique --x-assign unique --build-jobs $(JOBS) $(MUTANT_SPLIT) \
 	  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0" -GFwdWindow=1 \
 	  -Mdir $(ATOMIC_BUILD)/obj_slice --top-module $(ATOMIC_TOP) -o $(ATOMIC_TOP) $(ATOMIC_SRCS) \
 	  > $(ATOMIC_BUILD)/build_slice.log 2>&1 || { tail -40 $(ATOMIC_BUILD)/build_slice.log; exit 1; }

@@ -23,7 +23,8 @@ $(COV_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS) $(COV_BIND) $(COV_VLT)
 	  --Mdir $(abspath $(COV_BUILD))/tb_small -o Vrvm_tb_top $(COV_VLT) $(TOP_RTL_SRC) $(TOP_TB_SRC) $(COV_BIND) \
 	  > $(abspath $(COV_BUILD))/tb_small/build.log 2>&1 \
 	  || (tail -n 40 $(abspath $(COV_BUILD))/tb_small/build.log; exit 1); \
-	echo "coverage: build took $$(( $$(date +%s) - start )) s"
+	times > $(abspath $(COV_BUILD))/tb_small/build.times; \
+	echo "coverage: build took $$(( $$(date +%s) - start )) s, user and system cpu $$(tail -n 1 $(abspath $(COV_BUILD))/tb_small/build.times)"
 
 .PHONY: coverage build-coverage
 

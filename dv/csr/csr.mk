@@ -15,7 +15,7 @@ build-errq: $(ERRQ_BINS)
 $(CSR_BUILD)/errq%/rvm_l2_errq_tb: $(ERRQ_SRCS) dv/csr/csr.mk
 	@mkdir -p $(CSR_BUILD)/errq$*
 	verilator --binary --timing --assert -Wno-fatal \
-	  --x-initial unique --x-assign unique --build-jobs $(JOBS) -GSources=$* \
+	  --x-initial unique --x-assign unique --build-jobs $(JOBS) $(MUTANT_SPLIT) -GSources=$* \
 	  -Mdir $(CSR_BUILD)/errq$* --top-module rvm_l2_errq_tb -o rvm_l2_errq_tb $(ERRQ_SRCS) \
 	  > $(CSR_BUILD)/errq$*/build.log 2>&1 || { tail -40 $(CSR_BUILD)/errq$*/build.log; exit 1; }
 
@@ -29,6 +29,7 @@ test-errq: $(ERRQ_BINS)
 	      +seed=$$seed > $$log 2>&1; \
 	    if grep -q '^errq: 1 passed, 0 failed$$' $$log; then passed=$$((passed+1)); \
 	    else failed=$$((failed+1)); tail -20 $$log; fi; \
+	    [ -z "$(STOP_AT_FAILURE)" ] || [ $$failed = 0 ] || break 2; \
 	  done; \
 	done; \
 	echo "test-errq: $$passed passed, $$failed failed"; \

@@ -7,7 +7,7 @@ L1_TB_SRC := rtl/rvm_pkg.sv rtl/rvm_l1_pipe_pkg.sv rtl/rvm_sram_pkg.sv rtl/rvm_s
 # the bench drives the pipeline's structs as plain data, so lint and style warnings of the
 # bench are not findings of the rtl, which the lint target checks
 L1_TB_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -O1 -j $(JOBS) \
-                -I$(L1_TB_DIR) \
+                $(MUTANT_SPLIT) -I$(L1_TB_DIR) \
                 --top-module tb_l1_core -Mdir $(L1_TB_OUT)/obj
 
 .PHONY: build-l1 test-l1
