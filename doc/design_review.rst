@@ -798,3 +798,67 @@ derivation were recomputed. Only the reset case fails.
        reset from random initial state. The scoreboards report any flit that
        leaves after reset, and every stopped slice must receive exactly
        ``l2_in_depth`` flits.
+
+Eleventh review
+---------------
+
+The eleventh group covers the hazards of applying five more results of the
+L2 update decision one cycle late (Late commands in the microarchitecture),
+worked through before the change was tested. The cases were a pass to the same
+line or entry in the next cycle, two allocations in a row, an allocation of an
+entry freed just before, a full waiter list, and a system invalidation right
+behind an install.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R11-1
+     - A read joins a miss entry in the cycle after the entry took its first
+       waiter. With the waiter count applied late, the second waiter record
+       overwrites the first, whose read is never answered, and a full list
+       takes a seventeenth waiter.
+     - hang
+     - The lookup adds the waiting command to the matched entry's count and
+       readers, and the record address uses that sum.
+     - ``make test-l2`` (late command phase), assertions in ``rvm_l2_mshr``
+   * - R11-2
+     - A new MSHR keeps the needed sectors of the entry's last use for one
+       cycle. Its issuer reads those sectors too, and the install writes
+       memory data over dirty sectors of a line that is present.
+     - data corruption
+     - Counts and masks are cleared when an entry is freed, so a free entry
+       holds zeros and an allocation applies only its own.
+     - ``make test-l2`` (late command phase, random phases), assertion in
+       ``rvm_l2_mshr``
+   * - R11-3
+     - A partial write takes a lock, and a read of the line follows in the
+       next cycle. With the lock written late, the read finds no lock, reads
+       the old sector and is answered before the merge. Two locks taken in a
+       row take the same entry.
+     - data corruption
+     - The waiting lock is part of the line and way lookups and is skipped by
+       the free search.
+     - ``make test-l2`` (late command phase), assertion in ``rvm_l2_lock``
+   * - R11-4
+     - A request goes to the replay queue, and the next request to the line
+       passes the update stage in the next cycle. With the push counted late,
+       the line-order check misses the entry and the younger request is
+       served first, and a second push in that cycle writes the same slot.
+     - ordering
+     - The tail and fill used by every lookup and by the issue stage include
+       the waiting push.
+     - ``make test-l2`` (late command phase), assertion in ``rvm_l2_slice``
+   * - R11-5
+     - A system-shared line is installed, and a system invalidation is in
+       the update stage in the next cycle. With the flag of the set written
+       late, the invalidation finds no system-shared line, is answered at
+       once, and the line stays.
+     - stale data
+     - A waiting raised flag counts as a present line.
+     - ``make test-l2`` (late command phase), assertion in ``rvm_l2_sweep``

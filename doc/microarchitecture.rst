@@ -558,7 +558,7 @@ Atomic result slot
    atomic admitted into a bubble either replays for another hazard or is such
    a follower, because its owner entered the unit five update stages before it
    and holds its line. An atomic that did not enter the unit (it replayed or
-   was squashed) gives its slot back in its update stage. A stream of atomics to one word thus issues
+   was squashed) gives its slot back one cycle after its update stage. A stream of atomics to one word thus issues
    one per cycle whatever its lane count, each in the slot of the result five
    ahead, and ``make test-l2`` (hot word phase) measures 400 single-lane
    atomics in 411 cycles for 64-bit add, 32-bit add, FP32 add and
@@ -614,6 +614,19 @@ Update stage timing
    * The hit, miss and replay events leave the slice through a register.
    * The write-back buffer registers the command of the update stage and
      applies it to its entry one cycle later (see Write-back buffer command).
+     The miss handler's counts and masks, a new lock, the replay queue's tail
+     and fill, the atomic unit's slot counts and the system-shared flag of a
+     set do the same (see Late commands).
+   * An allocation always takes the first free MSHR, so the fields of a new
+     entry are selected by the free index of the lookup and not by the
+     command's index, and the data stage register takes every pass without
+     an enable. Only the late valid reaches those registers. The same holds
+     for the write-back buffer's busy and error bits of a new entry and for
+     the merge registers of both line buffers.
+   * Each of the 32 data array banks gates the row and the write flag with
+     its own enable. A shared row would reach the 64 macro address pins from
+     one gate of the slice's result multiplexer, which synthesis does not
+     buffer because the pins lie in other modules.
    * The line of every way is looked up in the write-back buffer while the
      victim is chosen, and the victim's result is then selected by the victim,
      so the buffer compare does not follow the victim choice.
@@ -659,6 +672,58 @@ Write-back buffer command
 
    Assertions in ``rvm_l2_wbuf`` check each of these rules, and that the
    bypassed mask and poison equal the entry after the command is applied.
+
+Late commands
+   Besides the write-back buffer command, five results of the update decision
+   are held in a register and applied at the end of the next cycle, when the
+   next pass is in the update stage. Each unit shows the waiting result to its
+   own lookups, so the pass right behind decides as if it had been applied.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 22 39 39
+
+      * - unit
+        - applied one cycle late
+        - seen by the pass behind
+      * - ``rvm_l2_mshr``
+        - the needed sectors, waiter count and reader sectors of the
+          commanded entry
+        - the waiter count and readers of the matched entry, which also give
+          the address of its next waiter record
+      * - ``rvm_l2_lock``
+        - the state, line, way, sector and data of a new lock
+        - the line and way lookups, and the free search, which skips the
+          entry taken
+      * - ``rvm_l2_replay``
+        - the tail and fill of a push (the entry and its line are written at
+          once)
+        - the occupied entries for the line-order check, the fill level for
+          the issue stage's room check, and the next free entry
+      * - ``rvm_l2_amo_path``
+        - the slot, held-slot and bubble counts returned by an atomic that did
+          not enter the unit
+        - nothing, because the counts are high for that cycle only and admit
+          fewer atomics
+      * - ``rvm_l2_sweep``
+        - the system-shared flag of the set
+        - the shortcut of a system invalidation, which counts a raised
+          waiting flag as a present line
+
+   A free MSHR holds its counts and masks at zero, because they are cleared
+   when the entry is freed and not when it is allocated. An allocation
+   therefore never shows the counts of an earlier entry in the cycle before its
+   own are applied, and in particular its issuer never reads sectors that the
+   earlier entry needed. An entry whose update waits is not offered to the
+   picker, and an entry is staged and freed no earlier than the third cycle
+   after its last merge, so these steps see the applied counts.
+
+   The waiting system-shared flag can only add a present line. A flag that is
+   cleared late shows a line that has already gone for one cycle, and a system
+   invalidation then sweeps instead of answering at once. Assertions in each
+   unit check that the entry a late result lands on is still in the state the
+   decision saw, and ``make test-l2`` (late command phase) makes the pass right
+   behind meet each waiting result and fails if one of them was never met.
 
 System-shared atomics
    An atomic to a system-shared line takes a free write-back buffer entry in the
@@ -894,6 +959,65 @@ Event counters
    per-counter sums, and the 48-bit add. Freeze and clear act on the last
    stage, which gives the cycle rule of the specification.
 
+Top level
+---------
+
+``rvm_mss`` only wires the units together. Its assertions check the rules of
+its own ports as the specification gives them (Ports, SM request and
+response, AXI4 master, APB4 slave, Reset). They are written on the ports of
+the top, so they hold for any unit behind them.
+
+.. list-table:: Port assertions of ``rvm_mss``
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Port
+     - Rule checked
+   * - SM request (input)
+     - valid and the whole request held from a cycle with ``sm_req_valid`` high
+       and ``sm_req_ready`` low to the next cycle
+   * - SM response
+     - valid and the whole response held while ``sm_rsp_ready`` is low, a
+       transfer carries a beat or a fence completion, no ``fence_error`` bit
+       without its ``fence_done`` bit
+   * - AXI AW, W, AR
+     - valid and payload held until ready
+   * - AXI AR, AW
+     - AxLEN 0 to 3, AxSIZE 5, INCR, sector-aligned address, no burst past its
+       line
+   * - AXI AR
+     - ARID below ``rd_ids`` and not outstanding (AR transfer to RLAST), the
+       sectors of the outstanding reads plus the new burst within
+       ``rd_sectors``
+   * - AXI AW
+     - AWID bits above bit 4 zero, AWID not outstanding (AW transfer to B)
+   * - AXI W
+     - the beats of each W burst, in order, number AWLEN + 1 of the AW in the
+       same position, whichever channel leads, at most four beats to a burst
+   * - AXI R (input)
+     - no EXOKAY
+   * - AXI R, B ready
+     - high in every cycle outside reset
+   * - APB
+     - ``apb_pready`` high outside reset, ``apb_prdata`` 0 in the access phase
+       of a write or of a transfer with ``apb_pslverr``
+
+Every hold check compares the port with a flop copy of the previous cycle
+taken in ``always_ff``, not with ``$stable``. The check of the SM request
+forms its result in a flop as well and asserts that flop, one cycle late. The
+request and its ready are then both read at the clock edge by the flop, so
+the check does not depend on how the simulator samples an input that the
+testbench changes between edges. The W check keeps the AWLEN of every AW and
+the beat count of every W burst in two queues of ``wr_ids`` entries with
+free-running counts, and compares them once both sides have an entry, so a W
+burst that leads its AW is compared when the AW arrives. A third assertion
+fails if either side runs more than ``wr_ids`` bursts ahead, where the queues
+would overflow. The memory-side rules of R and B other than EXOKAY are not
+asserted, because the specification does not state them for the memory. The
+outputs during reset are not asserted. A check of them fired at the first
+clock edge of most two-SM tests, which start from random flop state, and was
+taken out before the cause was found.
+
 RAMs
 ----
 
@@ -944,11 +1068,11 @@ fetched line whole.
      - 64
    * - L1
      - MSHR waiters
-     - 256 x 42
+     - 1024 x 42
      - 1R1W
-     - 2 ``fakeregfile_128x64``
+     - 8 ``fakeregfile_128x64``
      - 1
-     - 32
+     - 128
    * - L1
      - MSHR fill sectors
      - 16 x 256
@@ -1062,7 +1186,7 @@ fetched line whole.
      - 4
      - 0
 
-The full configuration holds 7,120 macros: 3,072 one-port and 4,048 register
+The full configuration holds 7,216 macros: 3,072 one-port and 4,144 register
 files.
 
 The L1 queues (``rvm_l1_queue``) read the entry that will be the head in the
@@ -1073,6 +1197,14 @@ head in the same way and needs no bypass, because it never pops an entry in
 the cycle after its push. The retry queue keeps only the fields that a retry
 uses (its load's line, sectors, lanes, warp, scope, policy and response
 table index), 8 entries of 86 bits, and stays in flip-flops.
+
+Apart from the wrappers, the memories that Yosys infers in ``rvm_l1_pipe`` are
+the retry queue (688 bits) and the two parity record queues (120 and 96 bits).
+The largest register array left is the tags' sector valid bits, 4,096 bits at
+256 sets. They cannot move into a RAM, because an acquire or a carve-out
+change clears all of them in one cycle. The replacement tree holds 768 bits.
+The layout flow's memory check (``SYNTH_MEMORY_MAX_BITS``, 4,096 bits) passes
+on ``rvm_l1_pipe_block`` in the synthesis step of ``make pnr-layout``.
 
 Synthesis
 ---------
@@ -1090,8 +1222,8 @@ without wires, so the figures are taken before placement. The atomic unit is
 also reported alone, although it is part of the slice, so that its FP32
 forwarding loop can be read. The reset synchronizer holds only the reset chain
 and is not reported. The units are synthesized one after another. The largest
-take 13 minutes at a peak of 1.4 GB (``rvm_l2_slice``), 16 minutes at 2.9 GB
-(``rvm_l1``) and 21 minutes at 2.4 GB (``rvm_xbar``) on a loaded machine.
+take 13 minutes at a peak of 1.4 GB (``rvm_l2_slice``), 102 minutes at 1.5 GB
+(``rvm_l1``) and 170 minutes at 2.4 GB (``rvm_xbar``) on a loaded machine.
 
 .. list-table:: Timing constraints of ``make synth``
    :header-rows: 1
@@ -1126,9 +1258,12 @@ whole path from the launching to the capturing flop with one uncertainty, and
 The check runs only when every unit of the top was synthesized in the same run,
 and says so otherwise.
 
-The table gives the results of ``make synth``. The path delay is the arrival
-time at the end point, so a path that starts at an input includes its 694.5 ps
-input delay.
+The table gives the results of ``make synth`` with the setup uncertainty.
+The path delay is the arrival time at the end point, so a path that starts at
+an input includes its 694.5 ps input delay. The rows come from runs on three
+trees, not from one run: ``rvm_xbar`` and ``rvm_l1`` on RTL that is unchanged
+since, ``rvm_l2_slice`` on the intermediate tree of its fourth run (below),
+and the other units on RTL that is unchanged since.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -1144,61 +1279,115 @@ input delay.
      - 5,114
      - 545
      - 0
-     - 1,197
+     - 920
      - 1,546
      - ``in_valid[22]`` to ``last_grant[3]``
    * - ``rvm_csr``
      - 12,050
      - 1,786
      - 0
-     - 476
+     - 198
      - 2,267
      - ``paddr[5]`` to ``u_counters/value[382]``
-   * - ``rvm_mem_port``
-     - 11,481
-     - 1,719
+   * - ``rvm_maint``
+     - 523
+     - 78
      - 0
-     - 1,410
-     - 1,334
-     - ``rd_id_busy[62]`` to ``read_table[427]``
+     - 1,459
+     - 1,006
+     - ``errors[0]`` to ``errors[1]``
+   * - ``rvm_mem_port``
+     - 11,982
+     - 1,808
+     - 0
+     - 1,147
+     - 1,319
+     - ``rd_id_busy[61]`` to ``read_table[376]``
    * - ``rvm_xbar``
-     - 782,940
-     - 105,354
+     - 660,518
+     - 104,477
      - 240
-     - -437
-     - 3,180
-     - ``u_rsp_net/g_in[12].u_voq/entry_dest[2]`` to ``u_rsp_net/g_in[0].u_voq/next_entry[60]``
+     - 16
+     - 2,445
+     - ``u_rsp_net/u_alloc/grant_in[81]`` to ``u_rsp_net/u_alloc/grant_in[133]``
    * - ``rvm_l2_atomic``
      - 19,501
      - 2,794
      - 0
-     - 491
+     - 214
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 435,425
-     - 168,700
+     - 440,475
+     - 169,617
      - 136
-     - -200
-     - 2,666
-     - ``u_issue/t_set[1]`` to ``u_amo/outstanding[3]``
+     - -64
+     - 2,514
+     - ``u_amo/u_atomic/d_valid`` to the address of a data bank macro
    * - ``rvm_l1``
-     - 1,039,073
-     - 195,442
-     - 144
-     - 400
-     - 2,366
-     - ``u_coalescer/b_remaining[2]`` to ``u_rsp/count[265]``
+     - 804,166
+     - 171,476
+     - 300
+     - -552
+     - 3,004
+     - ``u_pipe/h_pass[2736]`` to ``u_sender/u_queue/write_ptr[1]``
 
-The area includes the macros. The ``rvm_l1`` figures were taken with a hold
-queue of four entries and a sender of five, before the setup uncertainty was
-added, and the L1 then met the clock. Of that count the retry queue took
-97,419 cells and the hold queue 25,351, because the retry queue held the whole
-pass with the line request's data. The present L1 keeps 86 bits per retry
-entry, holds its flit, hold, beat and response queues in register-file macros
-(RAMs) and has a flit budget of ten entries (L1, Flit budget). ``make synth``
-has not been completed on it, so its cells, macros and slack are not known.
-``rvm_l2_slice`` and ``rvm_xbar`` do not meet the clock, and their failing
+The connection check over these reports times 73 connections between units
+and finds none negative. The tightest is ``rvm_l2_slice.err_dropped`` to
+``rvm_err_log.in_dropped`` at 643 ps, and the tightest through the crossbar is
+``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,203 ps.
+
+The area includes the macros. The ``rvm_l1`` figures come from ``make synth
+SYNTH_UNITS=rvm_l1`` on the present RTL with the setup uncertainty. An earlier
+run, with a hold queue of four entries, a sender of five, a retry queue that
+held the whole pass and no uncertainty, gave 1,039,073 cells and met the clock
+by 400 ps. The largest parts of the present L1 are the following (standard
+cells including submodules, and macros):
+
+.. list-table:: Parts of ``rvm_l1`` in ``make synth``
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Macros
+   * - ``rvm_l1_pipe`` (whole)
+     - 292,085
+     - 209
+   * - ``rvm_l1_shared`` (bank planner and lane crossbar of shared memory)
+     - 141,613
+     - 0
+   * - ``rvm_l1_pipe`` own logic (stage registers and admission)
+     - 73,442
+     - 0
+   * - ``rvm_l1_access`` (with the beat queue, 12,216, and the bank wrappers, 8,672)
+     - 34,882
+     - 177
+   * - ``rvm_l1_tags`` (valid bits, replacement tree, tag compare)
+     - 29,772
+     - 4
+   * - ``rvm_l1_mshr`` (whole)
+     - 186,943
+     - 8
+   * - MSHR fill sectors, eight arrays of 4,096 bits that the wrapper keeps in flip-flops
+     - 169,232
+     - 0
+   * - ``rvm_coalescer``
+     - 154,397
+     - 0
+   * - ``rvm_l1_rsp`` (with the response queue, 12,736)
+     - 106,769
+     - 55
+   * - ``rvm_l1_sender`` (with the flit queue, 7,124)
+     - 48,968
+     - 28
+   * - ``rvm_l1_scope``
+     - 13,478
+     - 0
+
+The smaller parts are ``rvm_l1_decide`` (5,879 cells), ``rvm_l1_hold`` (3,485
+cells, 28 macros), the retry queue (3,012) and the error record queue (1,282).
+
+``rvm_l2_slice`` and ``rvm_l1`` do not meet the clock, and their failing
 paths are the following:
 
 .. list-table:: Failing paths of ``make synth``
@@ -1208,24 +1397,37 @@ paths are the following:
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - set of the update stage, ways held by the atomic pipeline, victim
-       choice, update decision, atomic drop, count of outstanding atomics
-     - -200
-   * - ``rvm_xbar``
-     - destination of a head new to the grant stage, choice of its pass,
-       second-pass arbiter, choice between the two grants of an input, pop,
-       and the link of an arrival to a queue whose last flit leaves
-     - -437
+     - valid bit of the atomic unit's result stage, result select, address
+       of a data bank macro, through one gate that drives 64 macro pins
+     - -64
+   * - ``rvm_l1``
+     - line of the pass in H, the set's sector valid bits (a select of one
+       set out of 256), hit decision, flit toward the hold queue, push into
+       the sender's flit queue and its write pointer
+     - -552
 
-The ``rvm_xbar`` figures are those of the two-stage allocator, taken without
-the setup uncertainty. A ``make synth`` of the registered-grant allocator that
-replaced it was stopped after 95 minutes on a machine at a load average of 35
-to 60, while abc was mapping the arbiters of the response network and before
-it had reached the allocator, so its cells and slack are not known.
+The L1 path fails by 552 ps with a total negative slack of 23,707 ps. Its
+end points are the sender queue's write pointer and the hold queue's fill count
+and wait counts, all written in the cycle in which H decides that a flit
+leaves. The path spends 1,035 ps from ``h_pass`` through the select of the
+set's valid bits in ``rvm_l1_tags``, 600 ps more in the hit decision of
+``rvm_l1_decide``, and 912 ps in one inverter with a fanout of 29 on the push
+of the sender queue, which the mapping left unbuffered. The valid bits are
+flip-flops read in H, so that every pass sees the changes of the passes ahead
+(L1, Forwarding). Reading them in C into a register, with the write of the pass
+in H and the flash clear forwarded as for the tag row, would take the select
+off this path. That change is not made.
 
-The slice figures are taken with the setup uncertainty of 277.8 ps, which the
-other rows predate. Three runs of ``make synth SYNTH_UNITS=rvm_l2_slice``
-were made in this round, and the counts of failing end points below come from
+The ``rvm_xbar`` figures are those of the registered-grant allocator. Its
+worst path runs inside the response network's allocator, from one grant
+register through the age compare, an output arbiter and both accept steps to
+another grant register, and meets the clock by 16 ps before wires. The
+synthesis took 2 hours 50 minutes at a peak of 2.4 GB on a loaded machine.
+The two-stage allocator that it replaced missed by 437 ps without the
+uncertainty.
+
+Three runs of ``make synth SYNTH_UNITS=rvm_l2_slice``
+were made in the round before, and a fourth in this one. The counts of failing end points below come from
 further OpenSTA reports on their netlists with the same constraints (at most
 3,000 end points were listed):
 
@@ -1258,8 +1460,16 @@ further OpenSTA reports on their netlists with the same constraints (at most
      - 1,460
      - ``u_issue/t_set[1]`` through the atomic pipeline's held ways and the
        victim choice to ``u_amo/outstanding[3]``
+   * - as above, with the miss handler's counts, a new lock, the replay
+       push, the atomic drop and the system-shared flag applied one cycle
+       late (L2 slice, Late commands)
+     - -63.8
+     - -44,737
+     - 881
+     - ``u_amo/u_atomic/d_valid`` through the result select to the address
+       pin of a data bank macro
 
-In the last run the merge RAM's read enable and the rest of the stager meet
+In the third run the merge RAM's read enable and the rest of the stager meet
 the clock. The failing end points are the counts of the atomic pipeline and
 replay queue that follow the update decision (``u_amo/outstanding``
 -200 ps, ``u_replay/count`` -177 ps), ``u_sweep/set_has_sys`` (-145 ps), the
@@ -1271,6 +1481,18 @@ held-way lookups, into a victim choice and decision of about 1.3 ns. The
 update decision and the write-back buffer do not make a round trip in one
 cycle, because the buffer applies the decision's command a cycle later (L2
 slice, Write-back buffer command).
+
+The fourth run (440,475 cells) has no failing path through the update
+decision into the counts above. Its failing end points are the data bank
+addresses (-63.8 ps), which one gate of the result select drove to all 64
+macro pins without a buffer, the merge registers of the write-back buffer's
+line buffer (-47.9 ps), the MSHR entry bits written on allocation (-32.8 ps),
+the slice output ``err_dropped`` (-21.3 ps, from the tag RAM through the way
+of the tag record) and the write-back busy and error bits of the slice
+(-9.4 ps). The present RTL gates each bank's row with its own enable, loads
+the line buffer's merge registers without an enable, selects the new MSHR
+and write-back entry by the free index of the lookup, and finds the way of
+the tag record as a one-hot vector. ``make synth`` has not been run on it.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
@@ -1398,6 +1620,9 @@ struct or the unit's own parameter.
    * - ``rvm_l2_issue_block``
      - ``rvm_l2_issue``, ``rvm_fifo``
      - two-SM, 8 locks, 8 jobs
+   * - ``rvm_l2_decide_block``
+     - ``rvm_l2_decide``
+     - two-SM, 8 locks
    * - ``rvm_l2_sweep_block``
      - ``rvm_l2_sweep``
      - two-SM
@@ -1429,13 +1654,19 @@ struct or the unit's own parameter.
      - ``rvm_l2_errq``, ``rvm_fifo``
      - seven sources, depth 8
 
-Two modules of the two-SM build have no block. ``rvm_mss`` is the whole
-design, and its own logic (the reset synchronizer instance, the gathering of
-``l2_ready``, error sources and event counters, and the wiring between units)
-is timed only with the units around it. ``rvm_l2_decide`` takes the slice's
-own tag entry and stage types as type parameters, which a wrapper outside
-``rvm_l2_slice`` cannot name without copying them. Paths that cross units,
-such as the failing slice path of ``make synth``, are not timed after layout.
+``rvm_mss`` has no block. It is the whole design, and its own logic (the
+reset synchronizer instance, the gathering of ``l2_ready``, error sources and
+event counters, and the wiring between units) is timed only with the units
+around it. Paths that cross units, such as the failing slice path of
+``make synth``, are not timed after layout.
+
+``rvm_l2_decide`` has no flops, so it has no clock tree to take a port clock
+from. The ports of its block are timed against the ideal clock, with the same
+budgets as every other block, so a path from an input to an output has half
+the period. Its tag entry and stage types come from ``rvm_l2_pkg``, sized by
+the configuration, which lets the wrapper name them. Its 5,521 pins do not fit
+on the edge of a core sized from its 15,640 cells at 40 % utilization, so its
+die is set to 140 µm by 140 µm.
 
 .. list-table:: Timing constraints of ``make pnr``
    :header-rows: 1
@@ -1445,7 +1676,8 @@ such as the failing slice path of ``make synth``, are not timed after layout.
    * - clock ``clk``
      - 2,778 ps (360 MHz), propagated after the clock tree is built
    * - port clock
-     - ``clk`` at the clock pin of the first flop of the block
+     - ``clk`` at the clock pin of the first flop of the block, the ideal
+       ``clk`` in a block without flops
    * - input delay, every input except ``clk``, maximum
      - 694.5 ps (a quarter period, for the neighbour's clock-to-output and logic)
    * - input delay, minimum
@@ -1515,29 +1747,57 @@ no port or end point left untimed.
      - 59.7 to 61.1
      - 31.1 to 31.7
 
-``make pnr`` fails, because the other 22 blocks have not been routed with
-these constraints. ``rvm_l2_atomic_block``, ``rvm_l1_mshr_block`` and
-``rvm_csr_block`` were still in the flow when the figures were taken, and the
-remaining blocks had not been started. The earlier figures of
-``rvm_csr_block`` and ``rvm_mem_port_block`` were taken with the former port
-clock and no longer apply.
+``make pnr`` fails, because the other 23 blocks have not been routed with
+these constraints. When the figures were taken, ``rvm_csr_block``,
+``rvm_l1_rsp_block`` and ``rvm_l2_decide_block`` were still in the flow, and
+the remaining blocks had not been started. ``rvm_l1_pipe_block`` maps to
+301,544 cells in the flow's synthesis, far past 40,000, so it is not expected
+to route whole. The earlier figures of ``rvm_csr_block`` and
+``rvm_mem_port_block`` were taken with the former port clock and no longer
+apply.
 
 Gate-level checks
 -----------------
 
-The netlists of the blocks taken through layout are simulated with the
-platform's Verilog models of the ASAP7 RVT cells, and the RAM macros with the
-models in ``rtl/asap7``. ``make pnr`` runs the checks after its layout runs, on
-the synthesized netlist (``1_2_yosys.v``) and on the routed netlist
-(``6_final.v``) of every block of ``PNR_BLOCKS``, and ``make gates`` runs them
-on their own. Without netlists from the layout flow, ``make gates`` maps the
-same wrappers to the RVT cells of the slow corner with Yosys, flattened as the
-layout flow maps them, and checks those netlists.
+The netlists of the blocks taken through layout are simulated with cell
+models, and the RAM macros with the models in ``rtl/asap7``. ``make pnr`` runs
+the checks after its layout runs, on the synthesized netlist
+(``1_2_yosys.v``) and on the routed netlist (``6_final.v``) of every block of
+``PNR_BLOCKS``, and ``make gates`` runs them on their own. Without netlists
+from the layout flow, ``make gates`` maps the same wrappers to the RVT cells of
+the slow corner with Yosys, flattened as the layout flow maps them, and checks
+those netlists.
+
+Icarus Verilog runs the platform's Verilog models of the ASAP7 RVT cells.
+Verilator runs the platform's models of the combinational cells and the models
+in ``syn/gates/asap7_seq_cells.v`` for the 33 sequential cells (flops, latches,
+clock gates and scan flops). Verilator 5.052 evaluates the table primitives of
+the platform's sequential models as if they were combinational. In a shift
+register of three ``DFFASRHQNx1_ASAP7_75t_R`` cells, the cell of every flop
+with a reset in these netlists, the first clock edge after reset moves the
+input through two stages, where Icarus moves it through one. The own models
+are behavioural, with non-blocking assignments. In the flop with asynchronous
+set and reset, set wins when both are low, and releasing set while reset is
+held resets the cell, as in the platform's model.
+
+``make gates-cells`` compares the own models with the platform's in Icarus.
+The two models of each cell get the same inputs, which change one at a time at
+random from a fixed seed (``GATES_CELL_SEED``, 1 by default) for 40,000 steps,
+and their outputs are compared after every step. A step at which the
+platform's output is unknown, before the first clock edge or reset of the
+cell, is not compared. The check fails on any difference, on a cell of the
+platform's model without an own model or with other ports, on a cell compared
+at fewer than nine steps in ten and on a cell whose output changed fewer than
+200 times. Inputs never change together, because the platform's timing checks
+forbid it, so simultaneous clock and reset edges are not compared.
+``make gates-top`` runs the comparison first and stops when it fails.
 
 Two checks are made on each block. The top-level check (``make gates-top``)
 builds the two-SM testbench with every listed block replaced by its netlist
 and runs one top-level test per block (``GATES_TEST_<block>`` in
-``syn/gates.mk``). The shell that stands in for the unit is written by
+``syn/gates.mk``). Each block's result is written to ``results.txt`` in the
+model's folder, ``GATES_TOP_DIR``, which lets groups of blocks be built in
+separate models. The shell that stands in for the unit is written by
 ``syn/pnr/block.py`` from the unit's header and the block's line. It turns the
 unpacked ports back into the flat vectors of the netlist and stops the
 elaboration at any parameters other than those the netlist was mapped at. A
@@ -1561,38 +1821,52 @@ cells, and the clock tree to the routed netlist, and these are simulated as
 they are. The cell models carry no delays, so the checks show function and
 reset behaviour, not timing.
 
+The results below were measured on the layout runs of the two-SM blocks
+(routed netlists ``6_final.v``) and, for the blocks whose layout had not
+finished, on netlists mapped by ``make gates`` with Yosys. Each top-level model
+was built once with the netlists of a group of blocks in place, at ``-O0``
+(``GATES_CFLAGS``), and its tests were run on that model.
+
 .. list-table:: Results of the gate-level checks
    :header-rows: 1
+   :widths: 40 30 30
 
    * - Netlists
      - Check
      - Result
-   * - ``1_2_yosys.v`` of ``rvm_err_log_block``, ``rvm_maint_block``,
-       ``rvm_reset_sync_block``, ``rvm_csr_block``, ``rvm_l2_atomic_block``,
-       ``rvm_l1_mshr_block``
-     - ``make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys``
-     - 6 of 6 pass
-   * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_maint_block``,
-       ``rvm_reset_sync_block``
+   * - own models of the 33 sequential cells against the platform's
+     - ``make gates-cells``, seeds 1, 7 and 12,345
+     - no difference in 40,000 steps
+   * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
+       ``rvm_maint_block``
      - ``make gates-reset GATES_FROM=pnr``
      - 3 of 3 pass
-   * - ``1_2_yosys.v`` of ``rvm_err_log_block`` and ``rvm_l2_atomic_block``
-     - ``make gates-top GATES_FROM=pnr GATES_STAGE=1_2_yosys``
-     - fails: ``err_storm`` stopped at its 900 s limit, ``random_atomics``
-       stopped on the crossbar's assertion of a response to an SM that does
-       not exist
+   * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
+       ``rvm_maint_block`` in one model
+     - ``make gates-top GATES_FROM=pnr``
+     - 3 of 3 pass: ``err_storm`` (240 s of simulation), ``reset_mid``
+       (349 s), ``maint_wb_all`` (22 s)
+   * - Yosys, ``rvm_err_log_block``, ``rvm_reset_sync_block``,
+       ``rvm_csr_block``, ``rvm_maint_block``, ``rvm_mem_port_block`` in one
+       model
+     - ``make gates-top``
+     - 5 of 5 pass: ``err_storm``, ``reset_mid``, ``csr_regs``,
+       ``maint_wb_all``, ``port_sector_limit``
+   * - Yosys, ``rvm_l2_errq_block``, ``rvm_l2_scrub_block``,
+       ``rvm_l2_replay_block``, ``rvm_l2_sweep_block``,
+       ``rvm_l2_lock_block`` in one model
+     - ``make gates-top``
+     - 5 of 5 pass: ``ecc_double``, ``scrub_single``, ``write_order``,
+       ``maint_inv_range``, ``atomic_lock``
 
-The top-level check is not valid as it stands. Verilator 5.052 does not
-simulate the platform's flop with asynchronous set and reset
-(``DFFASRHQNx1_ASAP7_75t_R``, the cell of every flop with a reset in these
-netlists): in a shift register of three such flops it never captures, where
-Icarus Verilog shifts correctly with the same models. The flops without
-reset (``DFFHQx4_ASAP7_75t_R``, and ``DFFHQNx1_ASAP7_75t_R``) shift correctly
-in Verilator. A lockstep run of the
-synthesized ``rvm_l2_atomic_block`` beside its RTL in Verilator, with random
-legal operations, differs from the first operation on, in ``busy_valid``,
-whose flops have a reset. Both failures above follow from it, so they say
-nothing about the netlists, and a top-level check of a netlist passes only
-once the flops are simulated correctly (for example with behavioural models
-of the sequential cells for Verilator). The reset check runs in Icarus and is
-not affected.
+The top-level tests of ``rvm_l1_scope_block``, ``rvm_l1_rsp_block``,
+``rvm_l1_sender_block``, ``rvm_xbar_block``, ``rvm_l2_tag_block``,
+``rvm_l2_data_block``, ``rvm_l2_atomic_block`` and ``rvm_l2_amo_path_block``
+have not been run on any netlist with the present cell models. Their model
+with the eight Yosys netlists was stopped during its Verilator build, which had
+not finished after 50 minutes on the shared machine. ``rvm_l2_issue_block``
+cannot stand in for its unit at all: an assertion of ``rvm_l2_slice`` reads the
+internal signal ``u_issue.replay_wake``, which the netlist does not have, so
+the model does not build. The five blocks at reduced sizes have no top-level
+test, and ``rvm_l1_pipe_block`` and ``rvm_l2_decide_block`` have no netlist
+yet.

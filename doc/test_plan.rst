@@ -259,6 +259,18 @@ Tests
        replaced. A second round puts two STREAM lines in a row before the
        NORMAL miss, and both must be replaced. Hits and misses are read from
        ``L1_HIT`` and ``L1_MISS`` around each load
+   * - ``l1_victim_order``, ``l1_victim_order_carve``
+     - 170, 171
+     - one L1 set of SM0 in three rounds, each with two lines more than its
+       cache ways: every line loaded in turn, a hit on the first, one more
+       miss and each line loaded again in reverse, then 64 loads of random
+       lines and sectors, a fifth of them STREAM. A model of the replacement
+       rule (Design rules, L1, Replacement, in the microarchitecture
+       document) gives every load's hit or miss, which ``L1_HIT`` and
+       ``L1_MISS`` must match. The rounds of ``l1_victim_order`` start with a
+       DEV acquire and use four cache ways, and those of
+       ``l1_victim_order_carve`` start with a carve-out change to three, two
+       and one cache way
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
@@ -609,6 +621,10 @@ Corner cases
    * - a STREAM line as the next victim of its L1 set
      - ``l1_stream_victim``
      - none
+   * - the victim order of the L1 pseudo-LRU tree in a full set, with four
+       cache ways and folded into three, two and one
+     - ``l1_victim_order``, ``l1_victim_order_carve``
+     - none
    * - all 32 MSHRs of an L1 or a slice busy
      - ``carve_traffic``, ``random``
      - ``rvm_cover_l1_mshr.cov_l1_mshr_full``,
@@ -667,128 +683,41 @@ Gate-level checks
 -----------------
 
 The blocks taken through layout are also simulated as netlists of ASAP7
-cells. ``make gates`` runs two checks on each block of ``GATES_BLOCKS``, and
-``make pnr`` runs them on the netlists it made, after synthesis
-(``1_2_yosys.v``) and after routing (``6_final.v``). Without the layout flow,
-``make gates`` maps the same block wrappers to the ASAP7 RVT cells with Yosys
-(``syn/gates/synth.tcl``) and checks those netlists. The cells are simulated
-with the platform's Verilog models of the RVT cells, and the RAM macros with
-the models in ``rtl/asap7``.
+cells, by the checks described in the "Gate-level checks" section of the
+microarchitecture document. ``make gates-top`` runs each block's top-level test
+on the two-SM model with the block's netlist in place of its RTL,
+``make gates-reset`` runs each netlist alone in Icarus Verilog from unknown
+state, and ``make gates-cells`` compares the sequential cell models that
+Verilator runs (``syn/gates/asap7_seq_cells.v``) with the platform's models.
 
-The top-level check (``make gates-top``) builds the two-SM testbench once,
-with every block of the list replaced by its netlist, and runs the tests of
-those blocks with their list seeds. A shell module in ``syn/gates/shell`` takes
-the unit's name and ports, refuses to elaborate at any parameters other than
-those of the netlist, and packs its unpacked struct ports into the flat vectors
-of the netlist. The netlist is copied beside the model, and a netlist whose
-module carries the unit's own name is renamed to ``<unit>_block`` in the copy.
-
-The reset check (``make gates-reset``) runs each netlist alone in Icarus
-Verilog, with no initial value anywhere. ``rst_n`` is unknown for the first
-half cycle, low for 8 rising edges of a 2,778 ps clock and then high for 64
-cycles. Every valid input is held low, every ready input low for the first 32
-cycles after reset and high for the rest, and every payload input unknown. A
-control output that is unknown at any falling edge from the second cycle of
-reset to the end of the run fails the check. Payload outputs are not checked,
-nor is ``maint_op``, which carries the write data of a maintenance start.
+The cell comparison was shown to fail on scratch copies of the own models,
+each with one change, at ``GATES_CELL_SEED=7``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 28 56
+   :widths: 60 40
 
-   * - block
-     - top-level tests
-     - control outputs checked from reset
-   * - ``rvm_err_log``
-     - ``err_storm``
-     - ``in_ready``, ``out_valid``
-   * - ``rvm_csr``
-     - ``csr_regs``, ``irq_sources``
-     - ``pready``, ``pslverr``, ``irq``, ``mode_request``, ``maint_start``,
-       ``hash_request``, ``err_ready``, and the register outputs
-       ``carve_ways_shadow``, ``aperture_base_shadow``,
-       ``aperture_limit_shadow``, ``maint_range_base``,
-       ``maint_range_limit``, ``scrub_interval``
-   * - ``rvm_mem_port``
-     - ``random``, ``port_sector_limit``
-     - ``rd_req_ready``, ``rd_rsp_valid``, ``wr_req_ready``,
-       ``wr_data_ready``, ``wr_rsp_valid``, ``axi_aw_valid``,
-       ``axi_w_valid``, ``axi_b_ready``, ``axi_ar_valid``, ``axi_r_ready``
-   * - ``rvm_l2_atomic``
-     - ``atomics``, ``random_atomics``
-     - ``result_valid``, ``busy_valid``
-   * - ``rvm_xbar``
-     - ``random``
-     - ``req_in_credit``, ``req_out_valid``, ``rsp_in_credit``,
-       ``rsp_out_valid``, ``stall``
-   * - ``rvm_l2_lock``
-     - ``ecc_single``, ``atomic_lock``
-     - ``line_hit``, ``held_ways``, ``free_valid``, ``pick_valid``,
-       ``released``, ``idle``
-   * - ``rvm_l2_replay``
-     - ``write_order``
-     - ``head_valid``, ``count``, ``lookup_hit``
-
-The five blocks with a wrapper are the units at the two-SM parameters.
-``rvm_l2_lock`` and ``rvm_l2_replay`` are laid out at their default
-parameters, which the two-SM slice shares. A block whose netlist is missing
-fails both checks, and the other blocks are still checked.
-
-The figures below were measured on 2026-12-21 on a loaded machine. The
-netlists of the layout flow came from ``make pnr`` runs of the same
-source, and the blocks it had not yet routed were not checked at that stage.
-The top-level models were compiled at ``-O0`` (``GATES_CFLAGS``), because the
-testbench classes at ``-O2`` were stopped three times by the kernel for lack
-of memory on the shared machine.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 26 52
-
-   * - netlists
-     - check
+   * - change in the copy
      - result
-   * - Yosys, all seven blocks
-     - ``make gates-reset``
-     - 7 of 7 pass
-   * - ``1_2_yosys.v`` of ``rvm_err_log``, ``rvm_csr``, ``rvm_mem_port``
-     - ``make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys``
-     - 3 of 3 pass
-   * - ``6_final.v`` of ``rvm_err_log``
-     - ``make gates-reset GATES_FROM=pnr``
-     - pass
-   * - ``6_final.v`` of ``rvm_csr`` and ``rvm_mem_port``
-     - ``make gates-reset GATES_FROM=pnr GATES_BLOCKS="rvm_csr rvm_mem_port"``
-     - 2 of 2 pass
-   * - ``6_final.v`` of ``rvm_err_log``
-     - ``make gates-top GATES_FROM=pnr``
-     - ``err_storm`` passes (151 s of simulation at ``-O0``)
-   * - ``1_2_yosys.v`` of ``rvm_csr`` and ``rvm_mem_port`` in one model
-     - ``make gates-top GATES_FROM=pnr GATES_STAGE=1_2_yosys``, one test
-       each
-     - ``csr_regs`` passes, ``random`` passes (543 s of simulation at
-       ``-O0``)
-   * - Yosys, ``rvm_err_log`` alone, earlier script
-     - ``make gates-top``
-     - ``err_storm`` passes
-   * - Yosys, ``rvm_csr`` alone, earlier script
-     - ``make gates-top``
-     - ``csr_regs`` and ``irq_sources`` pass
+   * - ``DFFASRHQNx1``: reset wins over set
+     - 1,593 differences
+   * - ``DFFASRHQNx1``: no wake on the rising edge of ``SETN``
+     - 982 differences
+   * - ``DFFASRHQNx1``: a rising edge of ``SETN`` is taken as a clock edge
+     - 577 differences
+   * - ``DLLx3``: transparent while the clock is high
+     - 2,849 differences
+   * - ``SDFHx4``: scan and data inputs swapped
+     - 20,365 differences
 
-The top-level tests of ``rvm_l2_atomic``, ``rvm_xbar``, ``rvm_l2_lock`` and
-``rvm_l2_replay`` have not been run on any of their netlists, nor
-``port_sector_limit`` and ``irq_sources`` on the netlists of the layout flow. A build with all seven Yosys netlists did not finish, because its
-compiler was stopped each time by the kernel. ``rvm_l1``, ``rvm_l2_slice`` as a
-whole, ``rvm_maint`` and the top-level glue have no netlist and so no
-gate-level check.
-
-Both checks were shown to fail on a scratch copy of the routed
-``rvm_err_log`` netlist with one cell changed. With the reset pin of the flop
-of bit 0 of the output buffer's fill count tied to its tie-high net, the reset
-check reports ``out_valid`` unknown in reset. With the AO21 cell that drives
-bit 63 of ``out_rec`` (bit 1 of the event type) replaced by an OA21 cell,
-``err_storm`` fails, because 7 of the 16 records it reads carry event types
-that the test did not cause.
+The reset check was shown to fail on a scratch copy of the routed
+``rvm_err_log`` netlist with the reset pin of the flop of bit 0 of the output
+buffer's fill count tied to its tie-high net: it reports ``out_valid`` unknown
+in reset. The top-level check, with the own sequential models, was shown to fail on a
+scratch copy of the same netlist with the AO21 cell that drives bit 63 of
+``out_rec`` (bit 1 of the event type) replaced by an OA21 cell. ``err_storm``
+fails, because 3 of the 16 records it reads carry event types that the test did
+not cause, where the unchanged netlist passes.
 
 Running the checks
 ------------------
@@ -829,8 +758,26 @@ the check fails when any step failed.
 
 The unit testbench models are file targets, so a test target or a mutant
 that builds first and tests afterwards compiles once. Builds compile through
-ccache when it is installed, with the cache in ``build/ccache``, so the
-mutant copies reuse the objects of every module they leave unchanged.
+ccache when it is installed, with the cache in ``build/ccache``.
+
+The benches that mutants run against (``test-l1``, ``test-l2``,
+``test-errq`` and ``test-atomic``) are generated as ungrouped C++ files of at
+most 5,000 statements each (``MUTANT_SPLIT`` in the Makefile). Verilator
+otherwise groups its output by the job count, so a copy built with one job
+shares no object with the design built with ``JOBS``. Split this way, the
+write-back buffer mutant M01 changes two of the 123 files of the L2 bench,
+and its copy takes the other objects from the cache. ``dv/mutants/run.py`` builds each
+unmutated bench before its mutants start, which in ``make check`` is already
+done by the ``test`` step. A mutant's test runs with ``STOP_AT_FAILURE=1``,
+which ends ``test-l2`` and ``test-errq`` at their first failing seed, because
+one failure kills the mutant. The script prints the cpu and wall time of
+each mutant's build and test.
+
+The top-level models are compiled as eight C++ files whatever ``JOBS`` is, so
+that a two-core build does not compile the 16-SM model as two files of half
+its code each. ``make test-top`` ends with ``make top-times``, which writes
+the wall and cpu seconds of every run to ``build/top-times.txt`` and prints
+the cpu of each configuration and the twelve longest runs.
 
 ``.ci/run`` runs ``apt-get update`` and installs the distribution packages
 that the check uses (make, g++, perl, python3, coreutils, git and ccache)

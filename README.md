@@ -112,18 +112,18 @@ two-SM build (`small`).
 | request-network saturation throughput, 16x16 | 0.887 flit per input per cycle | none | `test-xbar` |
 | longest head-of-queue wait over every phase, 16x16, counting request cycles with a slice credit | 40 cycles request, 42 response | stated bound 287 | `test-xbar` |
 | L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | 493.3 B per cycle, 96.3% of 512 B | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
-| streaming reads, memory latency 144 plus up to 32 cycles | 92.3% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
+| streaming reads, memory latency 144 plus up to 32 cycles | 92.2% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
 | device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | 2 cycles at most | 12 cycles | `test-top` (`release_burst`, full and small) |
 | adds to one 64-bit word with two-lane flits | 4,096 lanes from two SMs in 4,432 cycles; 8,192 lanes from 16 SMs in 8,535 cycles | one lane per cycle (the tests allow 2,000 cycles over the lane count) | `test-top` (`hot_atomics` small, `hot_atomics_all_sms` full) |
-| single-lane atomics to one 64-bit word, every warp of every SM | 64-bit add: 4,128 lanes from two SMs in 4,468 cycles, 4,608 from 16 SMs in 4,954; FP32 add: 4,128 in 4,156 and 4,608 in 4,636; CAS loops exact | one atomic per cycle (the tests allow 2,000 cycles over the count) | `test-top` (`hot_atomics_single_lane`, small and full) |
+| single-lane atomics to one 64-bit word, every warp of every SM | 64-bit add: 4,128 lanes from two SMs in 4,457 cycles, 4,608 from 16 SMs in 4,940; FP32 add: 4,128 in 4,156 and 4,608 in 4,636; CAS loops exact | one atomic per cycle (the tests allow 2,000 cycles over the count) | `test-top` (`hot_atomics_single_lane`, small and full) |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
-| top-level tests | 90 of 92 pass (78 two-SM, 14 full); `l1_load_store` and `scrub_traffic` (small) fail and are listed | all | `test-top` |
-| RTL line and branch coverage, two-SM tests | 99.4% line, 98.8% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
-| proofs | 17 of 17 (14 unbounded, 3 bounded with stated depth), the longest 29 s | all | `formal` |
+| top-level tests | 93 of 94 pass (80 two-SM, 14 full); `l1_load_store` (small) fails and is listed | all | `test-top` |
+| RTL line and branch coverage, two-SM tests | 99.3% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
+| proofs | 17 of 17 (14 unbounded, 3 bounded with stated depth), 64 s for all | all | `formal` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
-| mutants | 30 rows: 21 joined, 20 killed and 1 waived survivor (M06); M20 equivalent by identical elaborated netlists, M26 and M30 proved equivalent by eqy; M31 to M36, drawn in this round, have not joined | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
-| 16-SM testbench model build | 212 s during a `.ci/run` on 8 cores | about ten minutes on 2 cores | `build-full` |
-| `.ci/run` on 8 cores, clean clone, empty HOME | 2,135 s (35.6 minutes) wall, 170.6 CPU-minutes (user and system); it failed only on `scrub_traffic`, which the tree now lists | about 30 minutes, 120 CPU-minutes, 80 minutes on 2 cores | `check` |
+| mutants | 30 rows: 26 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by a sequential proof from reset), none waived; M06, M31 to M34 and M36 killed in their own runs of this round, the older rows in the last round's `.ci/run`; in the final tree's `.ci/run` all 26 joined rows are killed | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| 16-SM testbench model build | 226 s wall, 13.8 CPU-minutes, during a `.ci/run` on 8 cores | about ten minutes on 2 cores | `build-full` |
+| `.ci/run` on 8 cores, clean clone, empty HOME, beside two layout routes | 3,152 s (52.5 minutes) wall, 173.5 CPU-minutes (lint and elaboration 13.8, proofs 2.4, SVA twins 1.2, tests 94.4, mutants 55.3, of which the two-SM model build for the mutants 16.2); passed | about 30 minutes, 120 CPU-minutes, 80 minutes on 2 cores | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
 `make synth` maps each unit once at full size, keeps the hierarchy below it,
@@ -131,20 +131,29 @@ takes the RAM macros as black boxes with their liberty timing, and times it
 with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
 of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
-(`doc/microarchitecture.rst`, Synthesis). One run on the final tree took the
-units below; the crossbar and the L1 did not finish synthesis on the loaded
-machine, so the connection check has not run.
+(`doc/microarchitecture.rst`, Synthesis). The figures below come from runs of
+this round on three trees, not from one run: the crossbar and the L1 on the
+tree before this round's changes (their RTL is unchanged since), the slice on
+an intermediate tree of its second redesign (below), and the other units on
+the tree before this round's changes plus the top's connection-map change.
 
 | unit | cells | macros | worst setup slack | worst path |
 |---|---|---|---|---|
-| `rvm_l2_slice` | 441,828 | 136 | -235 ps | a tag RAM macro to `u_amo/outstanding[4]` |
+| `rvm_l1` | 804,166 | 300 | -551.9 ps | `u_pipe/h_pass[2736]` to `u_sender/u_queue/write_ptr[1]` |
+| `rvm_xbar` | 660,518 | 240 | 15.9 ps | `u_rsp_net/u_alloc/grant_in[81]` to `grant_in[133]` |
+| `rvm_l2_slice` | 440,475 | 136 | -63.8 ps | `u_amo/u_atomic/d_valid` to a data bank macro's address |
 | `rvm_l2_atomic` | 19,501 | 0 | 214 ps | `u_fadd.b[32]` to `r_result[236]` |
-| `rvm_mem_port` | 11,982 | 0 | 1,147 ps | `rd_id_busy[61]` to `read_table[376]` |
 | `rvm_csr` | 12,050 | 0 | 198 ps | `paddr[5]` to `u_counters/value[382]` |
+| `rvm_mem_port` | 11,982 | 0 | 1,147 ps | `rd_id_busy[61]` to `read_table[376]` |
 | `rvm_err_log` | 5,114 | 0 | 920 ps | `in_valid[22]` to `last_grant[3]` |
 | `rvm_maint` | 523 | 0 | 1,459 ps | `errors[0]` to `errors[1]` |
-| `rvm_xbar` | not finished | | | |
-| `rvm_l1` | not finished | | | |
+
+The connection check over those eight units' reports (`syn/report.py`, as
+`make synth` runs it) times 73 connections between units, and none is
+negative. The tightest is `rvm_l2_slice.err_dropped` to
+`rvm_err_log.in_dropped` at 643 ps, then `rvm_l1.events` to `rvm_csr` at
+756 ps; the first through the crossbar is `rvm_xbar.rsp_out` to
+`rvm_l1.net_rsp` at 1,203 ps.
 
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
@@ -181,100 +190,121 @@ covered by their units.
 
 The ports of a block are timed against the clock arrival at one flop of the
 block at the same corner, so the port timing follows the clock tree at both
-corners. Routed so far with that SDC (`make pnr-layout` and
-`syn/pnr/check.py`, slacks after routing with extracted parasitics):
+corners. A block for `rvm_l2_decide` (no flops, ports timed against the ideal
+clock) has been added. Routed so far (`make pnr-layout` and
+`syn/pnr/check.py`, slacks after routing with extracted parasitics; reset
+from X by `make gates-reset GATES_FROM=pnr`; the top-level test by
+`make gates-top`, with the netlist in place of the unit in the two-SM model):
 
-| block | cells | DRC | WC setup | WC hold | BC setup | BC hold |
-|---|---|---|---|---|---|---|
-| `rvm_err_log_block` | 1,572 | 0 | 1,637.9 ps | 17.3 ps | 1,878.0 ps | 4.7 ps |
-| `rvm_maint_block` | 705 | 0 | 1,651.3 ps | 16.6 ps | 1,881.5 ps | 4.0 ps |
-| `rvm_reset_sync_block` | 13 | 0 | 1,939.2 ps | 19.1 ps | 2,018.4 ps | 6.0 ps |
+| block | cells | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
+|---|---|---|---|---|---|---|---|---|
+| `rvm_err_log_block` | 1,572 | 0 | 1,637.9 ps | 17.3 ps | 1,878.0 ps | 4.7 ps | pass | `err_storm` pass |
+| `rvm_maint_block` | 705 | 0 | 1,651.3 ps | 16.6 ps | 1,881.5 ps | 4.0 ps | pass | `maint_wb_all` pass |
+| `rvm_reset_sync_block` | 13 | 0 | 1,939.2 ps | 19.1 ps | 2,018.4 ps | 6.0 ps | pass | `reset_mid` pass |
+| `rvm_csr_block` | 12,878 | 0 | 496.9 ps | 11.3 ps | 981.4 ps | 3.9 ps | pass | not run on the routed netlist |
+The top-level tests run on the project's own models of the ASAP7 sequential
+cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
+simulate the library's model of `DFFASRHQNx1_ASAP7_75t_R`. `make gates-cells`
+compares the 33 own models with the library's in Icarus on 40,000 random
+steps and finds no difference. On netlists mapped by Yosys in the same way
+(`make gates-top`), `csr_regs`, `port_sector_limit`, `maint_inv_range`,
+`scrub_single`, `atomic_lock`, `write_order` and `ecc_double` pass with the
+CSR block, memory port, sweep, scrubber, lock, replay queue and record queue
+in place.
 
 ## Known issues
 
 Missed targets and tests that fail:
 
 - `l1_load_store` (small) fails its rate check and is listed in
-  `dv/tests/known_failures.txt`. Pairs of one warp now meet the bound (load
-  then store 5.20 cycles, store then load 5.28, against 5.28 allowed: a store
-  alone, 3.78 cycles, plus 1.5), because loads between tag compare and hit
-  decision no longer take one of the six flit entries that stores use. Pairs
-  from two warps take 5.59 cycles, and their cause is not found.
-- `scrub_traffic` (small), which passed before this round, fails and is
-  listed: no scrub pass completes while the fault traffic of seed 309 runs
-  (about 75,000 cycles, and a pass takes at least 32,768). The specification
-  bounds a pass under load only at `292 * l2_sets * l2_ways` cycles, so the
-  test expects more than it promises. Which change of this round (the
-  write-back buffer merge, the scrubber's 64-cycle rule, the single-lane
-  atomic path or the slice retiming) slowed the pass or shortened the traffic
-  is not established. The test's data and record checks pass.
-- The assertions that the SM, AXI and APB ports of `rvm_mss` were to carry
-  (valid and payload held until ready, the AXI burst and ID rules on what the
-  block sends) are not in the design. A first version fired its SM request
-  and response checks in nearly every two-SM test, although the testbench's
-  own checks of both handshakes pass, and it was taken out again before the
-  cause was found. The units' own assertions on the AXI channels and IDs
-  (`rvm_mem_port`) remain.
-- `rvm_l2_slice` misses the clock with the new setup uncertainty of 277.8 ps
-  by 235 ps in `make synth` on the final tree. The retiming of this round took
-  it from -400.7 ps to -200.4 ps (1,460 failing end points) before the
-  write-back buffer merge and the single-lane atomic path added logic to its
-  update and issue stages. Its failing end points are the counts of the atomic
-  pipeline and replay queue, the sweep's system flag, the MSHR waiter counts,
-  the data bank address from the atomic result and the lock allocation, all
-  behind a victim choice and decision of about 1.3 ns from the tag RAM's
-  SECDED decode. The registered-grant `rvm_xbar` and the `rvm_l1` with its
-  queues in RAMs did not finish synthesis on the loaded machine (95 and 102
-  minutes), so their cells and slack are not known, and the connection check
-  between units has not run on the full set of units. The `rvm_l2_atomic` unit
-  meets the clock with the uncertainty (214 ps), and its FP32 loop takes
-  2,259 ps against its 2,500 ps budget.
-- `make pnr` fails. It lists 25 blocks that together hold every unit of the
-  two-SM build except `rvm_l2_decide`, whose type parameters are typedefs of
-  the slice, and the glue of `rvm_mss`. With the per-corner port timing, only
-  `rvm_err_log_block`, `rvm_maint_block` and `rvm_reset_sync_block` have been
-  routed, and they pass every check at both corners. The other 22 blocks have
-  not finished layout, and `rvm_l1_pipe_block` stops in the flow's synthesis
-  on its 4,096-bit arrays (`SYNTH_MEMORY_MAX_BITS`).
-- The top-level test with a block's RTL replaced by its netlist cannot be
-  trusted: Verilator 5.052 does not simulate `DFFASRHQNx1_ASAP7_75t_R`, the
-  cell of every flop with a reset, which never captures in a three-flop shift
-  register while Icarus shifts it correctly. The earlier passes of `err_storm`,
-  `csr_regs` and `random` on netlists are therefore void, and both runs of this
-  round (`err_storm` on the error log, `random_atomics` on the atomic unit)
-  fail. The reset check in Icarus, with random traffic after reset, passes on
-  the synthesized netlists of the error log, maintenance sequencer, reset
-  synchronizer, CSR block, atomic unit and L1 MSHR block, and on the routed
-  netlists of the first three.
-- `make check` takes 170.6 CPU-minutes in `.ci/run` (lint and elaboration 10,
-  proofs and their twins 2.5, tests 92, mutants 64), against the 120 aimed at
-  for a two-core machine, and no run under `taskset` on two cores has been
-  made, so the 80-minute bound there is not shown. The suite grew in this
-  round by six top-level tests, two crossbar phases, the second atomic bench
-  build and `formal-sva`, while the proofs fell from minutes to seconds.
-- The six mutant rows drawn in this round (M31 to M36, maintenance, memory
-  port, scope engine and issue stage) have not joined CI. Their first runs
-  were made on a copy that still held the port assertions described above,
-  which stop every top-level test, so the kills of M31, M32 and M34 prove
-  nothing; M33 (`test-coalescer`) was killed.
-- One mutant survives and is waived (`dv/mutants/waived.txt`): the L1
-  pseudo-LRU bit of M06 changes only the replacement order. The replacement
-  rule is now written (`doc/microarchitecture.rst`, Design rules, L1,
-  Replacement), but the victim-order test that would kill it is not. M20 is
-  shown equivalent by netlist identity of the elaborated mutant and design,
-  because its eqy run does not finish; it is not proved by eqy.
+  `dv/tests/known_failures.txt`: load and store pairs to one resident line
+  take 5.20 cycles (load then store), 5.28 (store then load) and 5.59 (two
+  warps) against 5.27 allowed, a store alone (3.77) plus 1.5. The L1 is not
+  what limits the rate. From about the 50th store on, the SM's sender gets a
+  request credit back once every 6.0 cycles and sends in the cycle it arrives,
+  and the test starts each mixed phase with the stores of the stores-only
+  phase still in the crossbar and the slice, while the stores-only phase
+  starts empty and puts its first 49 stores there in 75 cycles. Where the
+  crossbar or the slice holds same-line stores to one per 6 cycles has not
+  been traced.
+- `rvm_l1` misses the clock by 551.9 ps in `make synth` (804,166 cells, 300
+  macros, total negative slack 23,706.9 ps). The worst path runs from the
+  pass register `u_pipe/h_pass` through the select of the set's valid bits
+  (1,035 ps), the hit decision (about 600 ps) and one inverter that drives 29
+  loads of the sender queue's push (912 ps) to `u_sender/u_queue/write_ptr`.
+  The proposed fix, reading the valid bits in C into a register with the
+  forwarding that the tag row already has, is not made.
+- `rvm_l2_slice` misses the clock after two attempts at its redesign. The
+  second applies five results of the update decision one cycle late with
+  bypasses (the MSHR counts and readers, a new lock, the replay push, the
+  atomic drop and the sweep's system-shared flag), and took the slack from
+  -235 ps to -63.8 ps in `make synth` (440,475 cells, 881 failing end points)
+  on a tree with those five late commands only. The worst path is
+  `u_amo/u_atomic/d_valid` to a data bank macro's address, through one AO21
+  gate that drives 64 macro pins (2,062 ps). The fixes of the other failing
+  end points that followed (per-bank row gating, early free index, merge
+  registers without enable, one-hot tag way) are in the design but were not
+  synthesized, so the slack of the design as it stands is not known.
+- `make synth` has not been run once on the final tree. The figures in
+  Measured results come from runs of this round on the trees named there.
+- `make pnr` fails. Of the 26 blocks of `syn/pnr/blocks.txt`, four are routed and pass every
+  check at both corners (Measured results).
+  `rvm_l1_rsp_block` (99,213 cells), `rvm_l1_pipe_block` (301,544) and
+  probably `rvm_l1_sender_block` and `rvm_coalescer_block` are past the
+  40,000-cell rule at the sizes listed and must be laid out at smaller sizes
+  or unit by unit; the layout of `rvm_l1_rsp_block` was stopped in placement
+  after two hours. The others did not get a layout slot in this round.
+- Eight blocks (`rvm_l1_scope`, `rvm_l1_rsp`, `rvm_l1_sender`, `rvm_xbar`,
+  `rvm_l2_tag`, `rvm_l2_data`, `rvm_l2_atomic`, `rvm_l2_amo_path`) have no
+  top-level test with their netlist in place yet, and the five blocks laid
+  out at reduced sizes cannot have one.
+- `make check` is not shown within 120 CPU-minutes or within 80 minutes on two
+  cores. A `.ci/run` under `taskset -c 0,1` on a machine whose other six cores
+  were busy (branch tree of this round before the mutant change was reached)
+  was stopped after 1 hour 46 minutes and 125.4 CPU-minutes, still in
+  `test-top`: lint and elaboration 14.0 CPU-minutes, proofs 2.7, SVA twins
+  1.2, coverage model build 11.7, 16-SM model build 19.9 and 13 of the 14
+  full-size tests 44.2. The 8-core `.ci/run` of the final tree, beside two
+  layout routes, took 173.5 CPU-minutes (Measured results).
 
 Weaknesses found by reasoning or by probes:
 
+- `scrub_traffic` (small) passes again, but narrowly: the test needs one
+  scrub pass within its fixed fault traffic, which ends about when the pass
+  does (cycle 76,522 with the present slice; the tree before it ended the
+  traffic at 76,174 with 7,941 and 8,067 of 8,192 scrub reads done, and
+  failed). The specification bounds a pass under load only at
+  `292 * l2_sets * l2_ways` cycles and leaves out the pauses that this
+  traffic makes, so the test assumes more than the specification promises.
+- The port assertions of `rvm_mss` (`doc/microarchitecture.rst`, Top level)
+  pass in the two-SM tests of the check and in `random` at full size, but no
+  run with a planted fault has shown each of them fire.
+- M35 is shown equivalent by a sequential proof from reset of a miter of the
+  design and the mutant with abc pdr (`prove.py --sequential`), not by eqy or
+  mcy, which cannot prove it; the proof finds M31 at step 2.
+- With the slice's late update commands, every L2 miss requests memory one
+  cycle later, a lock pass is picked one cycle later (same-line partial stores
+  may go from about one per 6 cycles to one per 7), the cycle after an atomic
+  drop admits fewer atomics, and a system invalidation in the cycle after a
+  system-shared flag clears may sweep instead of answering at once.
+- `rvm_csr` has a combinational path from `paddr` to `maint_start`, which
+  feeds `rvm_maint`.
+- Any edit of `syn/pnr/blocks.txt` remaps every gate-level netlist and
+  rebuilds every gate-level model. The own model of a flop with asynchronous
+  set and reset misses one capture on its first clock edge when it starts
+  from a random state (reset hides this), and clock and reset edges in the
+  same time step are not compared with the library's model.
 - `rsp_2x4_d2_bound`, the bounded proof of the crossbar's head-wait bound
   (depth 22), took 315 s on a machine at load 40 against its 540 s limit, above
   the third of the limit that the other proofs keep. The head-wait bound
   counts only cycles in which the slice holds a credit, and it is checked by
   that bounded proof and in simulation.
-- The L1's flit, hold, beat and response queues sit in RAMs, which the wrapper
-  tiles into about 156 more `fakeregfile_32x46` macros per L1 (computed, not
-  measured), probably more area than the flip-flops they replace, and their
-  reads add the macro's clock-to-output delay to the queue heads (not timed).
+- The L1's flit, hold, beat and response queues sit in RAMs, tiled into 156
+  `fakeregfile_32x46` macros per L1 (49, 51, 28 and 28, counted in
+  `make synth`), probably more area than the flip-flops they replace, and
+  their reads add the macro's clock-to-output delay to the queue heads. The
+  eight 4,096-bit fill arrays of the L1 MSHRs sit exactly at the wrapper's
+  threshold and stay in flip-flops, 169,232 cells or about a fifth of the L1.
 - A line refetched after a parity error on a load hit is not installed, and
   flits behind a held store wait about two cycles. The older fill of a sealed
   L1 MSHR can install after the newer fill of the MSHR that replaced it,
