@@ -1,5 +1,5 @@
 SYNTH_BUILD  := $(BUILD)/synth
-SYNTH_UNITS  ?= rvm_err_log rvm_csr rvm_maint rvm_mem_port rvm_xbar rvm_l2_atomic rvm_l2_slice rvm_l1
+SYNTH_UNITS  ?= rvm_l1 rvm_xbar rvm_l2_slice rvm_l2_atomic rvm_mem_port rvm_maint rvm_csr rvm_err_log
 SYNTH_PERIOD := 2778
 SYNTH_SCRIPT ?= syn/synth.tcl
 ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
@@ -19,17 +19,18 @@ $(SYNTH_BUILD)/lib/%.lib: $(ASAP7_LIB)/%.lib.gz
 	@mkdir -p $(@D)
 	gunzip -c $< > $@
 
-# units one after another to keep memory low, then one summary that fails on a missing figure
-synth: $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
-	@set -e; for unit in $(SYNTH_UNITS); do \
-	  mkdir -p $(SYNTH_BUILD)/$$unit; \
-	  echo "synth: $$unit"; \
-	  SYNTH_UNIT=$$unit SYNTH_OUT=$(SYNTH_BUILD)/$$unit SYNTH_PERIOD=$(SYNTH_PERIOD) \
-	  SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_DFF_LIB=$(ASAP7_LIB)/$(ASAP7_DFF).lib \
-	  SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-	    yosys -q -l $(SYNTH_BUILD)/$$unit/yosys.log -c $(SYNTH_SCRIPT) > /dev/null; \
-	  SYNTH_UNIT=$$unit SYNTH_OUT=$(SYNTH_BUILD)/$$unit SYNTH_PERIOD=$(SYNTH_PERIOD) \
-	  SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
-	    sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_BUILD)/$$unit/sta.log 2>&1; \
-	done
+# one target per unit, so that make -j maps several side by side where memory allows, then one
+# summary that fails on a missing figure
+synth: $(foreach unit,$(SYNTH_UNITS),synth-$(unit))
 	python3 syn/report.py $(SYNTH_BUILD) $(SYNTH_UNITS)
+
+synth-%: $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
+	@mkdir -p $(SYNTH_BUILD)/$*
+	@echo "synth: $*"
+	SYNTH_UNIT=$* SYNTH_OUT=$(SYNTH_BUILD)/$* SYNTH_PERIOD=$(SYNTH_PERIOD) \
+	SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_DFF_LIB=$(ASAP7_LIB)/$(ASAP7_DFF).lib \
+	SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	  yosys -q -l $(SYNTH_BUILD)/$*/yosys.log -c $(SYNTH_SCRIPT) > /dev/null
+	SYNTH_UNIT=$* SYNTH_OUT=$(SYNTH_BUILD)/$* SYNTH_PERIOD=$(SYNTH_PERIOD) \
+	SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
+	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_BUILD)/$*/sta.log 2>&1
