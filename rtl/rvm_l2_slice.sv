@@ -677,15 +677,18 @@ module rvm_l2_slice
     end else begin
       mshr_count <= mshr_count + MshrCountW'(t_valid && mshr_cmd && mshr_cmd_alloc)
                   - MshrCountW'(mshr_released);
+      // the error count is cleared by the final response, not by the allocation, to keep the
+      // update decision off its flops
       if (wr_rsp_valid) begin
-        if (!wr_rsp.error || wb_errors[wr_rsp.entry] == 2'd2) wb_busy[wr_rsp.entry] <= 1'b0;
-        wb_errors[wr_rsp.entry] <= wb_errors[wr_rsp.entry] + 1'b1;
+        if (!wr_rsp.error || wb_errors[wr_rsp.entry] == 2'd2) begin
+          wb_busy[wr_rsp.entry]   <= 1'b0;
+          wb_errors[wr_rsp.entry] <= '0;
+        end else begin
+          wb_errors[wr_rsp.entry] <= wb_errors[wr_rsp.entry] + 1'b1;
+        end
       end
       // an allocation takes the free entry of the lookup, which selects the bits early
-      if (t_valid && wb_cmd && wb_cmd_alloc) begin
-        wb_busy[wb_free_index]   <= 1'b1;
-        wb_errors[wb_free_index] <= '0;
-      end
+      if (t_valid && wb_cmd && wb_cmd_alloc) wb_busy[wb_free_index] <= 1'b1;
     end
   end
 
