@@ -6,23 +6,26 @@
 
 // async set and reset
 module DFFASRHQNx1_ASAP7_75t_R (
-    output reg QN,
+    output QN,
     input D,
     input RESETN,
     input SETN,
     input CLK
 );
-  // Set wins over reset. Releasing set while reset is held must reset the cell, so the block also
-  // wakes on the rising edge of SETN, and it tells that edge from a clock edge by SETN's value at
-  // its last run.
-  reg setn_seen;
+  // Set wins over reset at the output, while the stored value gives reset the priority, so that
+  // releasing set under reset leaves the cell reset. The block wakes on entering set without
+  // reset rather than on a release of SETN or RESETN, because a release cannot be told from a
+  // clock edge without a record of the last pin values, and such a record starts random.
+  reg  clocked;
+  wire set_only = RESETN & !SETN;
 
-  always @(posedge CLK or negedge RESETN or negedge SETN or posedge SETN) begin
-    if (!SETN) QN <= 1'b0;
-    else if (!RESETN) QN <= 1'b1;
-    else if (setn_seen) QN <= !D;
-    setn_seen = SETN;
+  always @(posedge CLK or negedge RESETN or posedge set_only) begin
+    if (!RESETN) clocked <= 1'b1;
+    else if (!SETN) clocked <= 1'b0;
+    else clocked <= !D;
   end
+
+  assign QN = !SETN ? 1'b0 : !RESETN ? 1'b1 : clocked;
 endmodule
 
 // rising edge
@@ -97,7 +100,7 @@ module DHLx1_ASAP7_75t_R (
     input D,
     input CLK
 );
-  always @(CLK or D) if (CLK) Q <= D;
+  always_latch if (CLK) Q = D;
 endmodule
 
 module DHLx2_ASAP7_75t_R (
@@ -105,7 +108,7 @@ module DHLx2_ASAP7_75t_R (
     input D,
     input CLK
 );
-  always @(CLK or D) if (CLK) Q <= D;
+  always_latch if (CLK) Q = D;
 endmodule
 
 module DHLx3_ASAP7_75t_R (
@@ -113,7 +116,7 @@ module DHLx3_ASAP7_75t_R (
     input D,
     input CLK
 );
-  always @(CLK or D) if (CLK) Q <= D;
+  always_latch if (CLK) Q = D;
 endmodule
 
 module DLLx1_ASAP7_75t_R (
@@ -121,7 +124,7 @@ module DLLx1_ASAP7_75t_R (
     input D,
     input CLK
 );
-  always @(CLK or D) if (!CLK) Q <= D;
+  always_latch if (!CLK) Q = D;
 endmodule
 
 module DLLx2_ASAP7_75t_R (
@@ -129,7 +132,7 @@ module DLLx2_ASAP7_75t_R (
     input D,
     input CLK
 );
-  always @(CLK or D) if (!CLK) Q <= D;
+  always_latch if (!CLK) Q = D;
 endmodule
 
 module DLLx3_ASAP7_75t_R (
@@ -137,7 +140,7 @@ module DLLx3_ASAP7_75t_R (
     input D,
     input CLK
 );
-  always @(CLK or D) if (!CLK) Q <= D;
+  always_latch if (!CLK) Q = D;
 endmodule
 
 // clock gates
@@ -148,7 +151,7 @@ module ICGx1_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
@@ -159,7 +162,7 @@ module ICGx2_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
@@ -170,7 +173,7 @@ module ICGx2p67DC_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
@@ -181,7 +184,7 @@ module ICGx3_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
@@ -192,7 +195,7 @@ module ICGx4DC_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
@@ -203,7 +206,7 @@ module ICGx4_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
@@ -214,7 +217,7 @@ module ICGx5_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
@@ -225,7 +228,7 @@ module ICGx5p33DC_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
@@ -236,7 +239,7 @@ module ICGx6p67DC_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
@@ -247,7 +250,7 @@ module ICGx8DC_ASAP7_75t_R (
     input CLK
 );
   reg enable;
-  always @(CLK or ENA or SE) if (!CLK) enable <= ENA | SE;
+  always_latch if (!CLK) enable = ENA | SE;
   assign GCLK = CLK & enable;
 endmodule
 
