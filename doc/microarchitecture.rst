@@ -1776,21 +1776,35 @@ the platform's sequential models as if they were combinational. In a shift
 register of three ``DFFASRHQNx1_ASAP7_75t_R`` cells, the cell of every flop
 with a reset in these netlists, the first clock edge after reset moves the
 input through two stages, where Icarus moves it through one. The own models
-are behavioural, with non-blocking assignments. In the flop with asynchronous
-set and reset, set wins when both are low, and releasing set while reset is
-held resets the cell, as in the platform's model.
+are behavioural. Flops use non-blocking assignments, and latches and clock
+gates are ``always_latch`` blocks, so that an open latch passes its input from
+time zero whatever its start value. In the flop with asynchronous set and
+reset, set wins when both are low, and releasing set while reset is held
+resets the cell, as in the platform's model. Its stored value is written at a
+clock edge, when reset falls and when the cell enters set without reset, and
+the output takes set and reset from the pin levels. It keeps no record of
+earlier pin values, because such a record starts random in Verilator and a
+wrong start value would cost the first capture.
 
 ``make gates-cells`` compares the own models with the platform's in Icarus.
-The two models of each cell get the same inputs, which change one at a time at
-random from a fixed seed (``GATES_CELL_SEED``, 1 by default) for 40,000 steps,
-and their outputs are compared after every step. A step at which the
-platform's output is unknown, before the first clock edge or reset of the
-cell, is not compared. The check fails on any difference, on a cell of the
-platform's model without an own model or with other ports, on a cell compared
-at fewer than nine steps in ten and on a cell whose output changed fewer than
-200 times. Inputs never change together, because the platform's timing checks
-forbid it, so simultaneous clock and reset edges are not compared.
-``make gates-top`` runs the comparison first and stops when it fails.
+Every cell has one instance of the platform's model and five of the own
+model, all on the same inputs. The inputs start at their declared values
+without an edge, so no model has been woken before the first step, which is a
+rising clock edge. One own copy starts unknown, and in the other four every
+register of the model is set to a random value at time zero. The inputs then
+change at random from a fixed seed (``GATES_CELL_SEED``, 1 by default) for
+40,000 steps, and every own copy is compared with the platform's model after
+every step. In most steps one input changes. In about one step in seven the
+clock and ``RESETN`` or ``SETN`` change in the same time step, the clock first
+or the other pin first. The second change waits behind ``#0``, so both models
+take the two edges in the same order. Changes of two inputs in one step in no
+set order are not made, because the platform's table primitives then depend
+on the simulator's order of evaluation. A step at which the platform's output
+is unknown is not compared. The check fails on any difference, on a cell of
+the platform's model without an own model or with other ports, on a cell
+compared at fewer than nine steps in ten and on a cell whose output changed
+fewer than 200 times. ``make gates-top`` runs the comparison first and stops
+when it fails.
 
 Two checks are made on each block. The top-level check (``make gates-top``)
 builds the two-SM testbench with every listed block replaced by its netlist
@@ -1836,7 +1850,9 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
      - Result
    * - own models of the 33 sequential cells against the platform's
      - ``make gates-cells``, seeds 1, 7 and 12,345
-     - no difference in 40,000 steps
+     - no difference in 40,000 steps with five own copies per cell, of
+       which 5,575 to 5,752 move the clock and ``RESETN`` or ``SETN``
+       together
    * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
        ``rvm_maint_block``
      - ``make gates-reset GATES_FROM=pnr``

@@ -691,7 +691,9 @@ state, and ``make gates-cells`` compares the sequential cell models that
 Verilator runs (``syn/gates/asap7_seq_cells.v``) with the platform's models.
 
 The cell comparison was shown to fail on scratch copies of the own models,
-each with one change, at ``GATES_CELL_SEED=7``.
+each with one change, at ``GATES_CELL_SEED=7``. The steps that move the
+clock and ``RESETN`` or ``SETN`` together have not been shown to find a
+change that the other steps miss.
 
 .. list-table::
    :header-rows: 1
@@ -700,15 +702,23 @@ each with one change, at ``GATES_CELL_SEED=7``.
    * - change in the copy
      - result
    * - ``DFFASRHQNx1``: reset wins over set
-     - 1,593 differences
-   * - ``DFFASRHQNx1``: no wake on the rising edge of ``SETN``
-     - 982 differences
+     - 33,175 differences
+   * - ``DFFASRHQNx1``: no wake on entering set without reset
+     - 1,825 differences
    * - ``DFFASRHQNx1``: a rising edge of ``SETN`` is taken as a clock edge
-     - 577 differences
+     - 5,405 differences
+   * - ``DFFASRHQNx1``: a rising edge of ``RESETN`` is taken as a clock edge
+     - 5,605 differences
+   * - ``DFFASRHQNx1``: the earlier model, which told a rising ``SETN`` from
+       a clock edge by a record of ``SETN`` and missed the first capture when
+       the record started low
+     - 15 differences
+   * - ``DLLx1``: an event-controlled block instead of ``always_latch``
+     - 3 differences
    * - ``DLLx3``: transparent while the clock is high
-     - 2,849 differences
+     - 11,070 differences
    * - ``SDFHx4``: scan and data inputs swapped
-     - 20,365 differences
+     - 98,545 differences
 
 The reset check was shown to fail on a scratch copy of the routed
 ``rvm_err_log`` netlist with the reset pin of the flop of bit 0 of the output

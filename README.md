@@ -206,7 +206,9 @@ The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
 simulate the library's model of `DFFASRHQNx1_ASAP7_75t_R`. `make gates-cells`
 compares the 33 own models with the library's in Icarus on 40,000 random
-steps and finds no difference. On netlists mapped by Yosys in the same way
+steps, five own copies per cell of which four start from random register
+values, with about one step in seven moving the clock and `RESETN` or `SETN`
+in the same time step, and finds no difference (seeds 1, 7 and 12,345). On netlists mapped by Yosys in the same way
 (`make gates-top`), `csr_regs`, `port_sector_limit`, `maint_inv_range`,
 `scrub_single`, `atomic_lock`, `write_order` and `ecc_double` pass with the
 CSR block, memory port, sweep, scrubber, lock, replay queue and record queue
@@ -290,10 +292,9 @@ Weaknesses found by reasoning or by probes:
 - `rvm_csr` has a combinational path from `paddr` to `maint_start`, which
   feeds `rvm_maint`.
 - Any edit of `syn/pnr/blocks.txt` remaps every gate-level netlist and
-  rebuilds every gate-level model. The own model of a flop with asynchronous
-  set and reset misses one capture on its first clock edge when it starts
-  from a random state (reset hides this), and clock and reset edges in the
-  same time step are not compared with the library's model.
+  rebuilds every gate-level model. `make gates-cells` does not change two
+  inputs of a cell in one time step in no set order, because the library's
+  table primitives then depend on the simulator's order of evaluation.
 - `rsp_2x4_d2_bound`, the bounded proof of the crossbar's head-wait bound
   (depth 22), took 315 s on a machine at load 40 against its 540 s limit, above
   the third of the limit that the other proofs keep. The head-wait bound
