@@ -169,6 +169,8 @@ module rvm_csr
   logic                                            record_uncorrectable;
   logic                                            slice_uncorrectable;
 
+  logic                                            maint_command;
+  rvm_maint_op_e                                   maint_command_op;
   logic                                            maint_busy;
   rvm_maint_op_e                                   maint_last_op;
   logic                                            maint_finished;
@@ -325,8 +327,21 @@ module rvm_csr
   assign hash_request = hash_shadow;
 
   // maintenance command and status, busy and done change at the same edge
-  assign maint_start = write_ok && word == AddrMaintCmd;
-  assign maint_op    = rvm_maint_op_e'(pwdata[1:0]);
+  assign maint_command = write_ok && word == AddrMaintCmd;
+  assign maint_command_op = rvm_maint_op_e'(pwdata[1:0]);
+
+  // The start reaches the sequencer a cycle after the transfer, so that no path runs from the
+  // apb inputs into it. Busy is set at the transfer itself, and the sequencer samples the range
+  // and hash registers before any later apb write can land.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_start <= 1'b0;
+      maint_op    <= RVM_MAINT_WB_ALL;
+    end else begin
+      maint_start <= maint_command;
+      if (maint_command) maint_op <= maint_command_op;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -339,8 +354,8 @@ module rvm_csr
       range_limit_high <= '0;
       scrub_interval   <= '0;
     end else begin
-      if (maint_start) begin
-        maint_last_op  <= maint_op;
+      if (maint_command) begin
+        maint_last_op  <= maint_command_op;
         maint_busy     <= 1'b1;
         maint_finished <= 1'b0;
       end else if (maint_done) begin
@@ -515,8 +530,12 @@ module rvm_csr
   else $error("rvm_csr: record dropped with room in the queue");
   assert property (@(posedge clk) disable iff (!rst_n) record_drop || err_lost != '0 |=> overflow_count != '0)
   else $error("rvm_csr: dropped record not counted");
-  assert property (@(posedge clk) disable iff (!rst_n) maint_start |-> !maint_busy)
-  else $error("rvm_csr: maintenance started while busy");
+  assert property (@(posedge clk) disable iff (!rst_n) maint_command |-> !maint_busy)
+  else $error("rvm_csr: maintenance command accepted while busy");
+  assert property (@(posedge clk) disable iff (!rst_n) maint_command |=> maint_start && maint_busy)
+  else $error("rvm_csr: maintenance command not passed on in the next cycle");
+  assert property (@(posedge clk) disable iff (!rst_n) maint_start |-> $past(maint_command))
+  else $error("rvm_csr: maintenance started without a command");
   assert property (@(posedge clk) disable iff (!rst_n) maint_done |-> maint_busy)
   else $error("rvm_csr: maintenance done without an operation");
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -276,6 +276,7 @@ module rvm_csr_tb;
     logic [31:0] value;
     int unsigned started;
     int unsigned wait_cycles;
+    int unsigned hold_wait;
     bit          hash_old;
     bit          change;
     rvm_sweep_cmd_t expected;
@@ -301,7 +302,12 @@ module rvm_csr_tb;
 
     started = sweeps_started;
     write_reg(RegMaintCmd, 32'(op), 1'b0);
-    check(maint_hold, "hold not raised in the cycle after the command");
+    hold_wait = 0;
+    while (!maint_hold && hold_wait < 3) begin
+      @(negedge clk);
+      hold_wait++;
+    end
+    check(maint_hold, "hold not raised within three cycles of the command");
     read_reg(RegMaintStatus, value);
     check(value[0] == 1'b1 && value[1] == 1'b0, $sformatf("MAINT_STATUS 0x%08h right after the start", value));
     write_reg(RegMaintCmd, 32'(op), 1'b1);
