@@ -919,6 +919,15 @@ Read admission
 Maintenance and hash change
 ---------------------------
 
+``rvm_csr`` passes the start of an operation and its ``OP`` to ``rvm_maint``
+from flops, one cycle after the APB transfer, so no path runs from the APB
+inputs into the sequencer. ``BUSY`` is set at the transfer itself. The
+sequencer takes the range registers and ``HASH.SELECT`` at the next edge, and
+a later APB write completes two edges after the command at the earliest, so
+it cannot change the command of the operation it follows. The hold rises in
+the second cycle after the command, and an SM request can still be accepted in
+the first.
+
 ``rvm_maint`` runs one operation at a time through seven states (idle, hold,
 drain, start, settle, sweep, release). The hold and the sweep start are flops.
 The AND of every ``drained`` and the OR of every ``sweep_busy`` are registered

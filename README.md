@@ -289,8 +289,11 @@ Weaknesses found by reasoning or by probes:
   may go from about one per 6 cycles to one per 7), the cycle after an atomic
   drop admits fewer atomics, and a system invalidation in the cycle after a
   system-shared flag clears may sweep instead of answering at once.
-- `rvm_csr` has a combinational path from `paddr` to `maint_start`, which
-  feeds `rvm_maint`.
+- The `rvm_csr` figures of `make synth` and the routed `rvm_csr_block` were
+  taken before the maintenance start and operation were moved into flops, so
+  they do not describe the present `rvm_csr`. A maintenance operation now
+  starts one cycle later, and its hold rises in the second cycle after the
+  command.
 - Any edit of `syn/pnr/blocks.txt` remaps every gate-level netlist and
   rebuilds every gate-level model. `make gates-cells` does not change two
   inputs of a cell in one time step in no set order, because the library's
