@@ -1724,7 +1724,9 @@ The cycle after that edge is the first cycle after reset.
 During reset every valid and ready output is low: ``sm_req_ready``,
 ``sm_rsp_valid``, ``axi_aw_valid``, ``axi_w_valid``, ``axi_ar_valid``,
 ``axi_r_ready``, ``axi_b_ready`` and ``apb_pready``. ``irq`` and
-``apb_pslverr`` are low as well.
+``apb_pslverr`` are low as well. In the first cycle after reset
+``sm_req_ready``, ``sm_rsp_valid``, ``axi_aw_valid``, ``axi_w_valid``,
+``axi_ar_valid`` and ``irq`` are still low.
 
 A reset in mid-traffic discards every request, response and AXI transaction in
 flight, the contents of every L1, the contents of the L2 including dirty data

@@ -1010,6 +1010,11 @@ the top, so they hold for any unit behind them.
    * - APB
      - ``apb_pready`` high outside reset, ``apb_prdata`` 0 in the access phase
        of a write or of a transfer with ``apb_pslverr``
+   * - Reset
+     - ``sm_req_ready``, ``sm_rsp_valid``, ``axi_aw_valid``, ``axi_w_valid``,
+       ``axi_ar_valid`` and ``irq`` low in reset and in the first cycle after,
+       ``axi_r_ready``, ``axi_b_ready``, ``apb_pready`` and ``apb_pslverr``
+       low in reset
 
 Every hold check compares the port with a flop copy of the previous cycle
 taken in ``always_ff``, not with ``$stable``. The check of the SM request
@@ -1022,10 +1027,24 @@ free-running counts, and compares them once both sides have an entry, so a W
 burst that leads its AW is compared when the AW arrives. A third assertion
 fails if either side runs more than ``wr_ids`` bursts ahead, where the queues
 would overflow. The memory-side rules of R and B other than EXOKAY are not
-asserted, because the specification does not state them for the memory. The
-outputs during reset are not asserted. A check of them fired at the first
-clock edge of most two-SM tests, which start from random flop state, and was
-taken out before the cause was found.
+asserted, because the specification does not state them for the memory.
+
+"In reset" means that the synchronized reset is low, and the first cycle after
+reset is marked by a flop that this reset sets. The reset checks start at the
+first clock edge of the simulation only when the synchronized reset has fallen
+before it, and otherwise at the second. The testbench starts every flop at a
+random value and lowers ``rst_n`` 1 ns after time zero. When the second flop of
+``rvm_reset_sync`` starts at 0, ``rst_n_sync`` is already low, so lowering
+``rst_n`` makes no falling edge on it. No flop with an asynchronous reset
+takes its reset branch before the first rising clock edge at 5 ns, where the
+check samples the random start values. The outputs that then show them are
+those that come from flops: ``irq`` (status and enable), ``sm_req_ready``
+(coalescer state and the slices' tag-sweep flags), ``sm_rsp_valid`` (response
+state of the L1) and the AXI valids (queue fill counts). ``axi_r_ready``, ``axi_b_ready``, ``apb_pready``
+and ``apb_pslverr`` are formed from the synchronized reset and stay low. In
+silicon the reset acts on the level, so the outputs are low from the
+assertion of ``rst_n``, and the design and the specification are not
+changed.
 
 RAMs
 ----

@@ -563,6 +563,39 @@ module rvm_mss
     else $error("rvm_mss: port %0d memory answered a read with exokay", port);
   end
 
+  // outputs in reset and in the first cycle after
+  //
+  // The simulation starts every flop at a random value. When the synchronized reset starts low,
+  // the assertion of rst_n makes no falling edge on it, and the flops behind it keep their start
+  // values until the first clock edge takes the reset branch. The checks therefore start after
+  // the first clock edge or the first falling edge of the synchronized reset.
+  logic reset_seen;
+  logic leaving_reset;
+
+  initial reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n_sync) reset_seen <= 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n_sync) begin
+    if (!rst_n_sync) begin
+      leaving_reset <= 1'b1;
+    end else begin
+      leaving_reset <= 1'b0;
+    end
+  end
+
+  assert property (@(posedge clk) reset_seen && (!rst_n_sync || leaving_reset) |->
+      sm_req_ready == '0 && sm_rsp_valid == '0)
+  else $error("rvm_mss: sm_req_ready or sm_rsp_valid high in reset or in the first cycle after");
+  assert property (@(posedge clk) reset_seen && (!rst_n_sync || leaving_reset) |->
+      axi_aw_valid == '0 && axi_w_valid == '0 && axi_ar_valid == '0)
+  else $error("rvm_mss: axi valid high in reset or in the first cycle after");
+  assert property (@(posedge clk) reset_seen && (!rst_n_sync || leaving_reset) |-> !irq)
+  else $error("rvm_mss: irq high in reset or in the first cycle after");
+  assert property (@(posedge clk) reset_seen && !rst_n_sync |->
+      axi_r_ready == '0 && axi_b_ready == '0 && !apb_pready && !apb_pslverr)
+  else $error("rvm_mss: rready, bready, apb_pready or apb_pslverr high in reset");
+
   // apb completer without wait states
   assert property (@(posedge clk) disable iff (!rst_n_sync) apb_pready)
   else $error("rvm_mss: apb_pready low outside reset");
