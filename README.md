@@ -280,7 +280,10 @@ Weaknesses found by reasoning or by probes:
   traffic makes, so the test assumes more than the specification promises.
 - The port assertions of `rvm_mss` (`doc/microarchitecture.rst`, Top level)
   pass in the two-SM tests of the check and in `random` at full size, but no
-  run with a planted fault has shown each of them fire.
+  run with a planted fault has shown each of them fire. The reset-output
+  assertions have run in the two-SM tests only. When the synchronized reset
+  starts low in simulation, they do not look at the outputs before the first
+  clock edge, because the flops have not taken their reset yet.
 - M35 is shown equivalent by a sequential proof from reset of a miter of the
   design and the mutant with abc pdr (`prove.py --sequential`), not by eqy or
   mcy, which cannot prove it; the proof finds M31 at step 2.
