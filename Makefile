@@ -88,8 +88,9 @@ include syn/gates.mk
 # one mutant per job, each built and run single-threaded
 MUTANT_JOBS ?= $(JOBS)
 
+# MUTANT_ROWS names rows to run alone, for example MUTANT_ROWS="M06 M31"
 mutants:
-	MUTANT_JOBS=$(MUTANT_JOBS) python3 dv/mutants/run.py
+	MUTANT_JOBS=$(MUTANT_JOBS) python3 dv/mutants/run.py $(MUTANT_ROWS)
 
 clean:
 	rm -rf $(BUILD)

@@ -67,15 +67,23 @@ build-small: $(TOP_SMALL_BIN)
 
 build-full: $(TOP_FULL_BIN)
 
-# one test of the list: make run-top TEST=name [CFG=small|full]
+# One test of the list: make run-top TEST=name [CFG=small|full]. With RUN_TOP_SMALL_MODEL=coverage
+# a two-SM test runs on the coverage model, the one that test-top runs the two-SM lines on.
+RUN_TOP_SMALL_MODEL ?= plain
+
 run-top:
 	@line=$$(grep -E "^$(TEST)[[:space:]]+$(or $(CFG),[a-z]+)[[:space:]]" $(TOP_TEST_LIST) | head -n 1); \
 	if [ -z "$(TEST)" ] || [ -z "$$line" ]; then echo "run-top: no test '$(TEST)' in $(TOP_TEST_LIST)"; exit 2; fi; \
 	set -- $$line; name=$$1; cfg=$$2; seed=$$3; shift 3; \
-	$(MAKE) --no-print-directory build-$$cfg || exit 3; \
-	mkdir -p $(TOP_BUILD)/tb_$$cfg/logs; log=$(TOP_BUILD)/tb_$$cfg/logs/$$name.log; \
+	target=build-$$cfg; dir=$(TOP_BUILD)/tb_$$cfg; bin=$$dir/Vrvm_tb_top; \
+	if [ $$cfg = small ] && [ "$(RUN_TOP_SMALL_MODEL)" = coverage ]; then \
+	  target=build-coverage; dir=$(COV_BUILD)/run-top; bin=$(COV_BIN); \
+	  set -- "$$@" +verilator+coverage+file+$$dir/logs/$$name.dat; \
+	fi; \
+	$(MAKE) --no-print-directory $$target || exit 3; \
+	mkdir -p $$dir/logs; log=$$dir/logs/$$name.log; \
 	limit=$(TOP_TEST_TIMEOUT); [ $$cfg = full ] && limit=$(TOP_FULL_TEST_TIMEOUT); \
-	timeout $$limit $(TOP_BUILD)/tb_$$cfg/Vrvm_tb_top +test=$$name +seed=$$seed \
+	timeout $$limit $$bin +test=$$name +seed=$$seed \
 	  +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; rc=$$?; \
 	grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log; \
 	if [ $$rc = 0 ] && grep -q "^test-top: $$name PASS" $$log; then echo "PASS $$name ($$cfg)"; \

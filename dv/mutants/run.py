@@ -46,8 +46,15 @@ def mutate(text, number, old, new):
 
 def build_target(test):
     if test.startswith("run-top"):
-        return "build-small"
+        return "build-full" if "CFG=full" in test.split() else "build-coverage"
     return test.replace("test-", "build-")
+
+
+def test_command(test):
+    # Two-SM tests run on the coverage model, which test-top has already built in make check
+    if test.startswith("run-top"):
+        return test.split() + ["RUN_TOP_SMALL_MODEL=coverage"]
+    return test.split()
 
 
 def timed(command, limit=None):
@@ -103,7 +110,7 @@ def run_one(row):
     times = f"build {build_cpu:.0f} s cpu, {build_wall:.0f} s wall"
     if returncode != 0:
         return ident, "no-build", times
-    returncode, expired, test_cpu, test_wall = timed(make + test.split(), TIME_LIMIT)
+    returncode, expired, test_cpu, test_wall = timed(make + test_command(test), TIME_LIMIT)
     times += f"; test {test_cpu:.0f} s cpu, {test_wall:.0f} s wall"
     if expired:
         return ident, "survived (wall-clock limit)", times
@@ -118,8 +125,15 @@ def main():
     for row in rows:
         if row[0] in equivalent:
             print(f"{row[0]}: equivalent, {equivalent[row[0]]}")
+    # named rows run alone, for example "run.py M06 M31"
+    named = [arg for arg in sys.argv[1:] if arg != "all"]
+    unknown = [name for name in named if name not in {row[0] for row in rows}]
+    if unknown:
+        print(f"mutants: no row {' '.join(unknown)} in the table")
+        sys.exit(2)
     selected = [row for row in rows
-                if (row[0] in joined or "all" in sys.argv[1:]) and row[0] not in equivalent]
+                if (row[0] in joined or "all" in sys.argv[1:]) and row[0] not in equivalent
+                and (not named or row[0] in named)]
     if not selected:
         print("mutants: no mutant has joined")
         sys.exit(1)
