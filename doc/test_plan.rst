@@ -761,17 +761,25 @@ that builds first and tests afterwards compiles once. Builds compile through
 ccache when it is installed, with the cache in ``build/ccache``.
 
 The benches that mutants run against (``test-l1``, ``test-l2``,
-``test-errq`` and ``test-atomic``) are generated as ungrouped C++ files of at
-most 5,000 statements each (``MUTANT_SPLIT`` in the Makefile). Verilator
-otherwise groups its output by the job count, so a copy built with one job
-shares no object with the design built with ``JOBS``. Split this way, the
-write-back buffer mutant M01 changes two of the 123 files of the L2 bench,
-and its copy takes the other objects from the cache. ``dv/mutants/run.py`` builds each
-unmutated bench before its mutants start, which in ``make check`` is already
-done by the ``test`` step. A mutant's test runs with ``STOP_AT_FAILURE=1``,
-which ends ``test-l2`` and ``test-errq`` at their first failing seed, because
-one failure kills the mutant. The script prints the cpu and wall time of
-each mutant's build and test.
+``test-errq``, ``test-atomic`` and ``test-coalescer``) are generated as
+ungrouped C++ files of at most 5,000 statements each (``MUTANT_SPLIT`` in the
+Makefile). Verilator otherwise groups its output by the job count, so a copy
+built with one job shares no object with the design built with ``JOBS``.
+Split this way, the write-back buffer mutant M01 changes two of the 123 files
+of the L2 bench, and its copy takes the other objects from the cache.
+``dv/mutants/run.py`` builds each unmutated bench before its mutants start,
+which in ``make check`` is already done by the ``test`` step. A mutant's test
+runs with ``STOP_AT_FAILURE=1``, which ends ``test-l2``, ``test-errq`` and
+``test-coalescer`` at their first failing run, because one failure kills the
+mutant. The script prints the cpu and wall time of each mutant's build and
+test, and rows named on its command line (``make mutants MUTANT_ROWS="M06
+M31"``) run alone.
+
+Rows whose test is a two-SM top-level test run it on the coverage model
+(``make run-top RUN_TOP_SMALL_MODEL=coverage``), which ``test-top`` has
+already built, so the check builds no plain two-SM model. The copy of such a
+row compiles only the one or two of the model's eight C++ groups that hold
+the mutated module.
 
 The top-level models are compiled as eight C++ files whatever ``JOBS`` is, so
 that a two-core build does not compile the 16-SM model as two files of half

@@ -20,7 +20,7 @@ COALESCER_SRC   := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_sram_pkg.sv rtl/rvm_sr
 # the testbench reads the structs as plain packed data, so width warnings of the testbench
 # are not lint findings of the rtl
 COALESCER_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-WIDTH -Wno-UNUSED \
-                    --x-initial unique --x-assign unique -O2 -j $(JOBS) \
+                    --x-initial unique --x-assign unique -O2 -j $(JOBS) $(MUTANT_SPLIT) \
                     --top-module tb_coalescer -Mdir $(COALESCER_OUT)/obj
 
 .PHONY: test-coalescer build-coalescer
@@ -41,4 +41,5 @@ test-coalescer: $(COALESCER_OUT)/obj/Vtb_coalescer
 	     ! grep -qE "^ERROR|%Error|Assertion failed" $(COALESCER_OUT)/$$name.log; then \
 	    echo "PASS coalescer $$name $$(grep -o 'stream .*cycles' $(COALESCER_OUT)/$$name.log)"; \
 	  else echo "FAIL coalescer $$name (see $(COALESCER_OUT)/$$name.log)"; rc=1; fi; \
+	  [ -z "$(STOP_AT_FAILURE)" ] || [ $$rc = 0 ] || break; \
 	done; exit $$rc
