@@ -8,10 +8,13 @@ COV_EXCLUSIONS := $(COV_DIR)/exclusions.txt
 COV_BIN := $(COV_BUILD)/tb_small/Vrvm_tb_top
 COV_TARGET := 90
 
-# -O1 because the instrumented build, not the simulations, dominates the run time
+# -O1 because the instrumented build, not the simulations, dominates the run time. The code that
+# runs once at start-up (constructors, coverage point setup, initial settle) is compiled without
+# optimization, which halves its compile time.
 COV_CFLAGS ?= -O1
 
-COV_VFLAGS := $(TOP_VFLAGS) --coverage-line --coverage-user
+COV_VFLAGS := $(TOP_VFLAGS) --coverage-line --coverage-user \
+  -MAKEFLAGS OPT_FAST=$(COV_CFLAGS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(COV_CFLAGS)
 
 # the sources are copied first, so that exclusions and annotation read the text that was built
 $(COV_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS) $(COV_BIND) $(COV_VLT)
@@ -19,7 +22,7 @@ $(COV_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS) $(COV_BIND) $(COV_VLT)
 	@mkdir -p $(COV_BUILD)/src $(COV_BUILD)/tb_small
 	@cp --parents $^ $(COV_BUILD)/src/
 	@echo "building $@"
-	@start=$$(date +%s); cd $(COV_BUILD)/src && $(TOP_VERILATOR) $(COV_VFLAGS) -CFLAGS $(COV_CFLAGS) \
+	@start=$$(date +%s); cd $(COV_BUILD)/src && $(TOP_VERILATOR) $(COV_VFLAGS) \
 	  --Mdir $(abspath $(COV_BUILD))/tb_small -o Vrvm_tb_top $(COV_VLT) $(TOP_RTL_SRC) $(TOP_TB_SRC) $(COV_BIND) \
 	  > $(abspath $(COV_BUILD))/tb_small/build.log 2>&1 \
 	  || (tail -n 40 $(abspath $(COV_BUILD))/tb_small/build.log; exit 1); \
