@@ -778,10 +778,10 @@ M31"``) run alone.
 Rows whose test is a two-SM top-level test run it on the coverage model
 (``make run-top RUN_TOP_SMALL_MODEL=coverage``), which ``test-top`` has
 already built, so the check builds no plain two-SM model. The model's C++ is
-compiled as eight groups of fast code and seven of start-up code. After
-verilation, M06 and M31 change one of the fifteen groups and M32 and M34 two,
+compiled as eighteen files, eight groups of fast code and ten of start-up
+code. After verilation, M06 and M31 change one of them and M32 and M34 two,
 8% to 15% of the generated text, so the copy of such a row takes the other
-groups' objects from the cache.
+objects from the cache.
 
 The top-level models are compiled as eight C++ files whatever ``JOBS`` is, so
 that a two-core build does not compile the 16-SM model as two files of half
