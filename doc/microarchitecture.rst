@@ -1037,11 +1037,10 @@ random value and lowers ``rst_n`` 1 ns after time zero. When the second flop of
 ``rvm_reset_sync`` starts at 0, ``rst_n_sync`` is already low, so lowering
 ``rst_n`` makes no falling edge on it. No flop with an asynchronous reset
 takes its reset branch before the first rising clock edge at 5 ns, where the
-check samples the random start values. The outputs that then show them are
-those that come from flops: ``irq`` (status and enable), ``sm_req_ready``
-(coalescer state and the slices' tag-sweep flags), ``sm_rsp_valid`` (response
-state of the L1) and the AXI valids (queue fill counts). ``axi_r_ready``, ``axi_b_ready``, ``apb_pready``
-and ``apb_pslverr`` are formed from the synchronized reset and stay low. In
+check samples the random start values. They show on ``sm_rsp_valid``
+(response state of the L1), the AXI valids (queue fill counts) and ``irq``
+(status and enable). ``axi_r_ready``, ``axi_b_ready``, ``apb_pready`` and
+``apb_pslverr`` are formed from the synchronized reset and stay low. In
 silicon the reset acts on the level, so the outputs are low from the
 assertion of ``rst_n``, and the design and the specification are not
 changed.

@@ -281,7 +281,10 @@ Weaknesses found by reasoning or by probes:
 - The port assertions of `rvm_mss` (`doc/microarchitecture.rst`, Top level)
   pass in the two-SM tests of the check and in `random` at full size, but no
   run with a planted fault has shown each of them fire. The reset-output
-  assertions have run in the two-SM tests only. When the synchronized reset
+  assertions have run in the two-SM tests only, and of them only the check of
+  the ready outputs has been shown to fire, on a copy with `axi_b_ready` tied
+  high. A copy without the `l2_ready` term of `sm_req_ready` did not make
+  that output high in the cycle after reset. When the synchronized reset
   starts low in simulation, they do not look at the outputs before the first
   clock edge, because the flops have not taken their reset yet.
 - M35 is shown equivalent by a sequential proof from reset of a miter of the
