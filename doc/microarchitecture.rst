@@ -10,12 +10,14 @@ L1
 
 Stages
    A pass goes through five stages. T reads the tag row of its set. C compares
-   the tags with the pass's line, compares the MSHR lines and reads the MSHR
-   waiter list and fill buffer, and registers all of it. H reads the set's
-   valid bits, decides hit, miss, merge or install, and makes every tag,
-   valid, replacement and MSHR change. D accesses the data banks and R checks
-   parity and hands the beat on. The compare and the decision are thus in
-   different cycles, and the tag RAM's read time is not part of H.
+   the tags with the pass's line, reads the set's valid bits, compares the
+   MSHR lines and reads the MSHR waiter list and fill buffer, and registers
+   all of it. H reads the replacement tree, decides hit, miss, merge or
+   install, and makes every tag, valid, replacement and MSHR change. D
+   accesses the data banks and R checks parity and hands the beat on. The
+   compare and the decision are thus in different cycles, and neither the tag
+   RAM's read time nor the select of one set's valid bits out of all sets is
+   part of H.
 
 Misses
    An L1 MSHR is open when it carries no no-install mark and its epoch equals
@@ -65,11 +67,20 @@ No stall in H
    would be enough to admit a stream of hits every cycle.
 
 Forwarding
-   Every tag, valid, replacement and MSHR change is made in H. The valid bits
-   and the replacement tree are flip-flops read in H, so every pass sees the
-   changes of all passes ahead of it. An invalidation one stage ahead (an
-   atomic, a parity retry, a tag with a parity error or the flash clear of an
-   acquire) changes only valid bits and needs no forwarding.
+   Every tag, valid, replacement and MSHR change is made in H. The
+   replacement tree is made of flip-flops read in H, so every pass sees the
+   changes of all passes ahead of it.
+
+   The valid bits are flip-flops as well, but they are read in C and
+   registered for H. The register takes the bits as they will be after the
+   cycle: a flash clear in that cycle (an acquire or a carve-out change)
+   clears them, and otherwise a valid write of the same set by the pass in H
+   replaces them. The pass in H is the only one that writes valid bits, so
+   the pass in C cannot miss any other change. Such a write comes from an
+   atomic, a parity retry, a tag with a parity error or an install one stage
+   ahead of a pass of the same set. An assertion in ``rvm_l1_tags`` compares
+   the registered bits with those of the set in every cycle in which H holds
+   a tag pass.
 
    The tag row is read in T and compared in C, so it can miss two tag writes
    of the same set: the write made by the pass that was in H during the read,

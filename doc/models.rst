@@ -219,7 +219,8 @@ The protocol that both models implement, and that the design must follow, is:
 * The coalescer counts a write when it emits it, and a fence passes the
   coalescer in order.
 * An acquire clears the valid bits and increments the epoch in H. An
-  operation reads the valid bits in H, so it sees that clear, an install, a
+  operation reads the valid bits in C with the clear and the change of the
+  operation then in H applied, so in H it sees that clear, an install, a
   store update and an atomic invalidation of every operation ahead of it. The
   tag compare in C sees every tag write of H up to its own cycle.
 * A slice sweep invalidates every system-shared line and closes every pending

@@ -43,22 +43,24 @@ module rvm_l1_tags
   localparam int unsigned RowW = Ways * EntryW;
   localparam int unsigned TreeW = Ways - 1;
 
-  logic [ Sets-1:0][ Ways-1:0][RVM_SECTORS-1:0] valid_bits;
-  logic [ Sets-1:0][TreeW-1:0]                  tree;
-  logic [ RowW-1:0]                             ram_row;
-  logic [ SetW-1:0]                             compare_set;
-  logic [ TagW-1:0]                             compare_tag;
-  logic [ RowW-1:0]                             compare_row;
-  logic [ RowW-1:0]                             row;
-  logic [ RowW-1:0]                             new_row;
-  logic                                         forward_valid;
-  logic [ SetW-1:0]                             forward_set;
-  logic [ RowW-1:0]                             forward_row;
-  logic [ Ways-1:0]                             usable;
-  logic [ Ways-1:0]                             empty;
-  logic [TreeW-1:0]                             bits;
-  logic [ WayW-1:0]                             tree_way;
-  logic [      2:0]                             carve_last;
+  logic [ Sets-1:0][       Ways-1:0][RVM_SECTORS-1:0] valid_bits;
+  logic [ Sets-1:0][      TreeW-1:0]                  tree;
+  logic [ RowW-1:0]                                   ram_row;
+  logic [ SetW-1:0]                                   compare_set;
+  logic [ TagW-1:0]                                   compare_tag;
+  logic [ RowW-1:0]                                   compare_row;
+  logic [ RowW-1:0]                                   row;
+  logic [ RowW-1:0]                                   new_row;
+  logic                                               forward_valid;
+  logic [ SetW-1:0]                                   forward_set;
+  logic [ RowW-1:0]                                   forward_row;
+  logic [ Ways-1:0]                                   usable;
+  logic [ Ways-1:0]                                   empty;
+  logic [TreeW-1:0]                                   bits;
+  logic [ WayW-1:0]                                   tree_way;
+  logic [      2:0]                                   carve_last;
+  logic                                               clear;
+  logic [ Ways-1:0][RVM_SECTORS-1:0]                  set_valid;
 
   // tag ram, all ways in one row
   rvm_sram_1r1w #(
@@ -106,10 +108,22 @@ module rvm_l1_tags
     new_row[tag_write_way*EntryW+:EntryW] = {^tag_write_tag, tag_write_tag};
   end
 
+  // c: the valid bits of the set are registered for H as they will be after this cycle, so the
+  // flash clear and the write of the pass now in H are applied to the bits read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_valid <= '0;
+    end else if (compare_valid) begin
+      if (clear) set_valid <= '0;
+      else if (valid_write && set == compare_set) set_valid <= valid_write_data;
+      else set_valid <= valid_bits[compare_set];
+    end
+  end
+
   for (genvar way = 0; way < Ways; way++) begin : g_way
-    assign valid[way]  = valid_bits[set][way];
+    assign valid[way]  = set_valid[way];
     assign usable[way] = 3'(way) < carve_ways;
-    assign empty[way]  = usable[way] && valid_bits[set][way] == '0;
+    assign empty[way]  = usable[way] && set_valid[way] == '0;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -149,10 +163,12 @@ module rvm_l1_tags
     end
   end
 
+  assign clear = invalidate || carve_ways != carve_last;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_bits <= '0;
-    end else if (invalidate || carve_ways != carve_last) begin
+    end else if (clear) begin
       valid_bits <= '0;
     end else if (valid_write) begin
       valid_bits[set] <= valid_write_data;
@@ -177,6 +193,15 @@ module rvm_l1_tags
   if (Ways != 4) begin : g_ways_check
     $error("rvm_l1_tags: the replacement tree is built for four ways");
   end
+  // the bits registered in C must be those the pass would read in H
+  logic compared;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) compared <= 1'b0;
+    else compared <= compare_valid;
+  end
+  assert property (@(posedge clk) disable iff (!rst_n) compared |-> valid == valid_bits[set])
+  else $error("rvm_l1_tags: valid bits in H differ from those of the set");
+
   assert property (@(posedge clk) disable iff (!rst_n) tag_write |-> usable[tag_write_way])
   else $error("rvm_l1_tags: tag written into a shared-memory way");
   for (genvar way = 0; way < Ways; way++) begin : g_valid_check

@@ -548,6 +548,14 @@ module tb_l1_core;
           && u_pipe.t_pass.req.line == evicted) behind_two++;
     end
   end
+  // passes whose valid bits, read in C, took the write or the flash clear of that cycle
+  int valid_forwards, clear_forwards;
+  always @(posedge clk) begin
+    if (rst_n && u_pipe.u_tags.compare_valid) begin
+      if (u_pipe.u_tags.clear) clear_forwards++;
+      else if (u_pipe.valid_write && u_pipe.h_set == u_pipe.c_pass.req.line[SetW-1:0]) valid_forwards++;
+    end
+  end
   int hits_before, misses_before;
   int hit_events, miss_events, parity_events, dropped_records;
   always @(posedge clk) begin
@@ -1087,6 +1095,12 @@ module tb_l1_core;
     end
     $display("parity events %0d, dropped records %0d", parity_events, dropped_records);
 
+    $display("valid bits read in C with the write of H %0d times, with the flash clear %0d times",
+             valid_forwards, clear_forwards);
+    if (valid_forwards == 0 || clear_forwards == 0) begin
+      $display("ERROR the valid bits read in C never took a write or a clear of the same cycle");
+      errors++;
+    end
     $display("events: hits %0d merges %0d allocations %0d closes %0d merge writes %0d shared passes %0d retries %0d installs %0d",
              hits, merges, allocs, closes, rmw_writes, shared_passes, retries, installs);
     $display("done: %0d requests, %0d beats, %0d checked, %0d reads, %0d writes, %0d errors",
