@@ -4,7 +4,8 @@ Formal checks
 The formal checks prove, at small sizes, the properties of the crossbar, the
 memory port and their building blocks that random simulation reaches least
 often: ordering, nothing lost or duplicated, credit and ID conservation, and
-progress within a bound. Every unit is checked unmodified. A wrapper module
+progress within a bound. One more proof covers the forwarding of the L1 valid
+bits into the register read in C. Every unit is checked unmodified. A wrapper module
 ``rvm_<unit>_formal`` in ``dv/formal`` instantiates it with a small
 configuration, drives its inputs from free signals, keeps the reference
 counters and tagged items, and states each property twice:
@@ -262,8 +263,18 @@ the longest, at 315 s of its 540 s limit.
      - pdr, unbounded
      - 19 s
      - 1 s
+   * - ``rvm_l1_tags``
+     - ``sets4``
+     - 4 sets, 4 ways
+     - the sector valid bits that H sees for a pass compared in C equal a
+       reference copy of the set's bits, which a flash clear or a carve-out
+       change clears and the valid write of H replaces
+     - pdr, unbounded
+     - 2 s
+     - 1 s
 
-The whole run took 8 minutes 50 seconds and 2.0 cpu-minutes (121 s user and
+The ``rvm_l1_tags`` row comes from ``make formal FORMAL_PROOFS=rvm_l1_tags:sets4``
+run alone. The whole run took 8 minutes 50 seconds and 2.0 cpu-minutes (121 s user and
 system, ``/usr/bin/time``). The longest proof, the bounded starvation bound,
 took 184 s of wall time at that load for 16 s of cpu. Within a ``make check`` at a load average of 35 to 44
 (``JOBS=3``), the ``formal`` step took 138 s and its longest proof, the same
@@ -323,6 +334,12 @@ The wrappers model the neighbours of each unit as follows.
        again. A slice is busy from the cycle after
        ``sweep_start`` for one or more cycles and reports write-back errors
        only while busy.
+   * - ``rvm_l1_tags``
+     - The set of the pass in H is taken from the compared line whenever a
+       pass moves from C, with or without a compare, as a shared pass does.
+       Flash clears, carve-out changes and valid writes come at any time. In
+       simulation, tag and valid writes are kept out of the shared ways, as
+       the tags' own checks require.
 
 Simulation of the concurrent forms
 ----------------------------------
@@ -336,7 +353,8 @@ concurrent assertions of the wrappers and the RTL's own assertions are active.
 The invariants of the k-induction proofs are checked there as concurrent
 assertions too. A run fails on the first assertion that fails, and also when
 a tagged item of the FIFO, either network or the memory port, or a delayed
-winner of the four-input arbiter, never reached the end of its check.
+winner of the four-input arbiter, never reached the end of its check, or when
+no valid write of H was forwarded to the bits read in C.
 ``make formal-sva`` is a step of ``make check``.
 
 Each concurrent form was shown to fail on a scratch copy of the RTL with one
@@ -382,6 +400,10 @@ been repeated on the new RTL.
      - write-response check
    * - ``rvm_maint``: the hash may change while a slice still sweeps
      - hash change only while no slice sweeps
+   * - ``rvm_l1_tags``: the valid write of H is not forwarded to the bits read in C
+     - valid bits in H, seed 1 (built without ``SYNTHESIS``; the wrapper's check
+       failed first). The proof fails too, and also on a copy whose flash
+       clear is not forwarded.
    * - ``rvm_xbar_alloc``: the ranked heads are never loaded
      - starvation bound of the response network
 

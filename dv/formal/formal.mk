@@ -19,12 +19,15 @@ FORMAL_PROOFS ?= \
 	rvm_maint:sequence \
 	rvm_fifo:depth3 \
 	rvm_age_arb:n4 \
-	rvm_age_arb:n3
+	rvm_age_arb:n3 \
+	rvm_l1_tags:sets4
 
 FORMAL_SVA_RTL := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_age_arb.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1r1w.sv \
-	rtl/rvm_xbar_voq.sv rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_mem_port.sv rtl/rvm_maint.sv
+	rtl/rvm_xbar_voq.sv rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_mem_port.sv rtl/rvm_maint.sv \
+	rtl/rvm_l1_tags.sv
 FORMAL_SVA_TB := dv/formal/rvm_fifo_formal.sv dv/formal/rvm_age_arb_formal.sv \
 	dv/formal/rvm_xbar_net_formal.sv dv/formal/rvm_mem_port_formal.sv dv/formal/rvm_maint_formal.sv \
+	dv/formal/rvm_l1_tags_formal.sv \
 	dv/formal/rvm_formal_tb.sv
 FORMAL_SVA_SEEDS ?= 1 2 3
 

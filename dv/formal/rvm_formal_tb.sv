@@ -180,6 +180,45 @@ module rvm_formal_tb;
       .error_free  (mt_error)
   );
 
+  // l1 valid bits of four sets, read in C
+  logic [2:0]         lt_carve;
+  logic               lt_invalidate;
+  logic               lt_read_valid;
+  logic [7:0]         lt_read_set;
+  logic               lt_compare_valid;
+  rvm_pkg::rvm_line_t lt_compare_line;
+  logic               lt_move;
+  logic               lt_tag_write;
+  logic [1:0]         lt_tag_write_way;
+  rvm_pkg::rvm_line_t lt_tag_write_tag;
+  logic               lt_valid_write;
+  logic [3:0][3:0]    lt_valid_data;
+  logic               lt_touch;
+  logic [1:0]         lt_touch_way;
+  logic               lt_touch_last;
+
+  rvm_l1_tags_formal #(
+      .SETS(4)
+  ) u_l1_tags (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .carve_ways      (lt_carve),
+      .invalidate      (lt_invalidate),
+      .read_valid      (lt_read_valid),
+      .read_set        (lt_read_set),
+      .compare_valid   (lt_compare_valid),
+      .compare_line    (lt_compare_line),
+      .move            (lt_move),
+      .tag_write       (lt_tag_write),
+      .tag_write_way   (lt_tag_write_way),
+      .tag_write_tag   (lt_tag_write_tag),
+      .valid_write     (lt_valid_write),
+      .valid_write_data(lt_valid_data),
+      .touch           (lt_touch),
+      .touch_way       (lt_touch_way),
+      .touch_last      (lt_touch_last)
+  );
+
   // stimulus, drawn after each rising edge
   int unsigned load;
   logic        f4_hold;
@@ -234,6 +273,25 @@ module rvm_formal_tb;
     mp_b_slot     = 2'($urandom);
     mp_b_resp     = 2'b00;
 
+    // the tags take writes only into the cache ways, as H makes them
+    if (chance(2)) lt_carve = 3'($urandom % 5);
+    lt_invalidate    = chance(3);
+    lt_read_valid    = chance(load);
+    lt_read_set      = 8'($urandom);
+    lt_compare_valid = chance(load);
+    lt_compare_line  = 33'($urandom);
+    lt_move          = chance(10);
+    lt_tag_write     = lt_carve != '0 && chance(20);
+    lt_tag_write_way = lt_carve != '0 ? 2'($urandom % lt_carve) : '0;
+    lt_tag_write_tag = 33'($urandom);
+    lt_valid_write   = chance(40);
+    for (int way = 0; way < 4; way++) begin
+      lt_valid_data[way] = 3'(way) < lt_carve ? 4'($urandom) : '0;
+    end
+    lt_touch         = chance(20);
+    lt_touch_way     = 2'($urandom);
+    lt_touch_last    = chance(20);
+
     mt_start      = chance(5);
     mt_op         = rvm_pkg::rvm_maint_op_e'($urandom % 4);
     mt_base       = 33'($urandom);
@@ -262,6 +320,7 @@ module rvm_formal_tb;
   int unsigned port_tracked;
   int unsigned arb_skips;
   int unsigned maint_done;
+  int unsigned valid_forwards;
 
   task automatic tally();
     if (!rst_n) return;
@@ -272,6 +331,7 @@ module rvm_formal_tb;
       port_tracked++;
     if (u_arb4.skipped != '0 && u_arb4.watched_granted) arb_skips++;
     if (u_maint.done) maint_done++;
+    if (lt_compare_valid && lt_valid_write && u_l1_tags.set == lt_compare_line[1:0]) valid_forwards++;
   endtask
 
   initial begin
@@ -284,6 +344,8 @@ module rvm_formal_tb;
     port_tracked = 0;
     arb_skips    = 0;
     maint_done   = 0;
+    valid_forwards = 0;
+    lt_carve     = 3'd4;
     load  = 50;
     rst_n = 1'b0;
     f4_hold = 1'b0;
@@ -306,10 +368,11 @@ module rvm_formal_tb;
       end
       draw();
     end
-    $display("formal-sva: %0d cycles, tagged items completed: fifo %0d, response network %0d, request network %0d, memory port %0d, arbiter waits %0d, maintenance operations %0d",
-             Cycles, fifo_tracked, rsp_tracked, req_tracked, port_tracked, arb_skips, maint_done);
+    $display("formal-sva: %0d cycles, tagged items completed: fifo %0d, response network %0d, request network %0d, memory port %0d, arbiter waits %0d, maintenance operations %0d, forwarded valid writes %0d",
+             Cycles, fifo_tracked, rsp_tracked, req_tracked, port_tracked, arb_skips, maint_done,
+             valid_forwards);
     if (fifo_tracked == 0 || rsp_tracked == 0 || req_tracked == 0 || port_tracked == 0 || arb_skips == 0
-        || maint_done == 0) begin
+        || maint_done == 0 || valid_forwards == 0) begin
       $fatal(1, "formal-sva: a tagged check never completed");
     end
     $display("formal-sva: passed");
