@@ -1423,11 +1423,12 @@ and wait counts, all written in the cycle in which H decides that a flit
 leaves. The path spends 1,035 ps from ``h_pass`` through the select of the
 set's valid bits in ``rvm_l1_tags``, 600 ps more in the hit decision of
 ``rvm_l1_decide``, and 912 ps in one inverter with a fanout of 29 on the push
-of the sender queue, which the mapping left unbuffered. The valid bits are
-flip-flops read in H, so that every pass sees the changes of the passes ahead
-(L1, Forwarding). Reading them in C into a register, with the write of the pass
-in H and the flash clear forwarded as for the tag row, would take the select
-off this path. That change is not made.
+of the sender queue, which the mapping left unbuffered. These figures come
+from the RTL in which H read the valid bits. The valid bits are now read in C
+into a register, with the write of the pass in H and the flash clear
+forwarded (L1, Forwarding), which takes the select off this path. The L1 has
+not been synthesized at full size since, so its slack is not known. The
+inverter on the push of the sender queue is unchanged.
 
 The ``rvm_xbar`` figures are those of the registered-grant allocator. Its
 worst path runs inside the response network's allocator, from one grant

@@ -119,7 +119,7 @@ two-SM build (`small`).
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
 | top-level tests | 93 of 94 pass (80 two-SM, 14 full); `l1_load_store` (small) fails and is listed | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.3% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
-| proofs | 17 of 17 (14 unbounded, 3 bounded with stated depth), 64 s for all | all | `formal` |
+| proofs | 18: the 17 older ones pass (14 unbounded, 3 bounded with stated depth), 64 s for all, and the L1 valid-bit proof (`rvm_l1_tags`, `sets4`, unbounded) passes alone in 2 s | all | `formal` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | mutants | 30 rows: 26 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by a sequential proof from reset), none waived; M06, M31 to M34 and M36 killed in their own runs of this round, the older rows in the last round's `.ci/run`; in the final tree's `.ci/run` all 26 joined rows are killed | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 226 s wall, 13.8 CPU-minutes, during a `.ci/run` on 8 cores | about ten minutes on 2 cores | `build-full` |
@@ -133,7 +133,8 @@ of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
 (`doc/microarchitecture.rst`, Synthesis). The figures below come from runs of
 this round on three trees, not from one run: the crossbar and the L1 on the
-tree before this round's changes (their RTL is unchanged since), the slice on
+tree before this round's changes (the crossbar's RTL is unchanged since, and
+the L1 has since moved its read of the valid bits into C), the slice on
 an intermediate tree of its second redesign (below), and the other units on
 the tree before this round's changes plus the top's connection-map change.
 
@@ -232,8 +233,11 @@ Missed targets and tests that fail:
   pass register `u_pipe/h_pass` through the select of the set's valid bits
   (1,035 ps), the hit decision (about 600 ps) and one inverter that drives 29
   loads of the sender queue's push (912 ps) to `u_sender/u_queue/write_ptr`.
-  The proposed fix, reading the valid bits in C into a register with the
-  forwarding that the tag row already has, is not made.
+  These figures are of the RTL in which H read the valid bits. They are now
+  read in C into a register, with the write of H and the flash clear
+  forwarded, which takes the select off the path. `rvm_l1` has not been
+  synthesized at full size since, so its slack is not known. The inverter on
+  the push of the sender queue is unchanged.
 - `rvm_l2_slice` misses the clock after two attempts at its redesign. The
   second applies five results of the update decision one cycle late with
   bypasses (the MSHR counts and readers, a new lock, the replay push, the
