@@ -1431,9 +1431,10 @@ not been synthesized at full size since, so its slack is not known. The
 inverter on the push of the sender queue is unchanged.
 
 Since the change, ``rvm_l1_pipe`` alone was mapped with ``SEND_DEPTH=6`` (as
-``rvm_l1`` sets it) by ``make synth-rvm_l1_pipe`` through a copy of
-``syn/synth.tcl`` that passes the parameter to ``read_slang``, and timed by
-``syn/timing.tcl`` with the same constraints (290,017 cells). Its worst
+``rvm_l1`` sets it) by ``make synth-rvm_l1_pipe SYNTH_PARAMS="-G
+SEND_DEPTH=6"`` and timed by ``syn/timing.tcl`` (290,017 cells). The
+register-to-register figures come from a further OpenSTA report on that
+netlist with the same constraints. Its worst
 register-to-register slack is 242 ps, on the beat queue's write pointer
 through one inverter with a fanout of 51 (1,594 ps). The hold queue's fill
 count and wait counts, end points of the old path, have 384 ps. A path from
@@ -1442,7 +1443,7 @@ reached the hold queue at 1,673 ps. The unit's worst slack is -214 ps, on
 paths from the ``carve_ways`` input, which the unit constraints take to
 arrive a quarter period late. Inside ``rvm_l1`` that input is a register of
 the scope engine. ``rvm_l1_sender`` mapped alone in the same way (48,919
-cells, ``DEPTH=10``) meets the clock by 165 ps, and its ``push_valid`` input
+cells, ``SYNTH_PARAMS="-G DEPTH=10"``) meets the clock by 165 ps, and its ``push_valid`` input
 has 414 ps with the quarter-period input delay. Added together, the two
 reports put the path from ``h_pass`` to the sender queue's write pointer at
 about +354 ps. That sum is an estimate from two runs and not a timing of

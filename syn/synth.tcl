@@ -29,12 +29,19 @@ foreach lib $macro_libs {
   lappend blackboxes --blackboxed-module [file rootname [file tail $lib]]
 }
 
+# SYNTH_PARAMS sets parameters of the top unit (-G NAME=VALUE), to map a submodule as its parent
+# instantiates it
+set params {}
+if {[info exists ::env(SYNTH_PARAMS)]} {
+  set params [split [string trim $::env(SYNTH_PARAMS)]]
+}
+
 # The hierarchy is kept, one module per instance, so abc maps each submodule on its own. A
 # flattened slice gives abc about 280,000 gates, which it had not mapped after 18 minutes, and
 # logic of one submodule can no longer slow a loop in another. The shared-memory bank planner
 # unrolls past slang's default loop limit.
 read_slang -DSYNTHESIS --best-effort-hierarchy --unroll-limit 100000 {*}$blackboxes \
-  -f rtl/rvm_mss.f --top $unit
+  -f rtl/rvm_mss.f --top $unit {*}$params
 
 # the macros take their ports and timing from their liberty files
 foreach lib $macro_libs {
