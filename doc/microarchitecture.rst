@@ -1432,7 +1432,9 @@ inverter on the push of the sender queue is unchanged.
 
 Since the change, ``rvm_l1_pipe`` alone was mapped with ``SEND_DEPTH=6`` (as
 ``rvm_l1`` sets it) by ``make synth-rvm_l1_pipe SYNTH_PARAMS="-G
-SEND_DEPTH=6"`` and timed by ``syn/timing.tcl`` (290,017 cells). The
+SEND_DEPTH=6"`` and timed by ``syn/timing.tcl`` (290,017 cells). The run
+took the parameter through a working copy of ``syn/synth.tcl`` that read
+``SYNTH_PARAMS`` in the same way. The
 register-to-register figures come from a further OpenSTA report on that
 netlist with the same constraints. Its worst
 register-to-register slack is 242 ps, on the beat queue's write pointer
