@@ -10,12 +10,14 @@ L1
 
 Stages
    A pass goes through five stages. T reads the tag row of its set. C compares
-   the tags with the pass's line, compares the MSHR lines and reads the MSHR
-   waiter list and fill buffer, and registers all of it. H reads the set's
-   valid bits, decides hit, miss, merge or install, and makes every tag,
-   valid, replacement and MSHR change. D accesses the data banks and R checks
-   parity and hands the beat on. The compare and the decision are thus in
-   different cycles, and the tag RAM's read time is not part of H.
+   the tags with the pass's line, reads the set's valid bits, compares the
+   MSHR lines and reads the MSHR waiter list and fill buffer, and registers
+   all of it. H reads the replacement tree, decides hit, miss, merge or
+   install, and makes every tag, valid, replacement and MSHR change. D
+   accesses the data banks and R checks parity and hands the beat on. The
+   compare and the decision are thus in different cycles, and neither the tag
+   RAM's read time nor the select of one set's valid bits out of all sets is
+   part of H.
 
 Misses
    An L1 MSHR is open when it carries no no-install mark and its epoch equals
@@ -65,11 +67,20 @@ No stall in H
    would be enough to admit a stream of hits every cycle.
 
 Forwarding
-   Every tag, valid, replacement and MSHR change is made in H. The valid bits
-   and the replacement tree are flip-flops read in H, so every pass sees the
-   changes of all passes ahead of it. An invalidation one stage ahead (an
-   atomic, a parity retry, a tag with a parity error or the flash clear of an
-   acquire) changes only valid bits and needs no forwarding.
+   Every tag, valid, replacement and MSHR change is made in H. The
+   replacement tree is made of flip-flops read in H, so every pass sees the
+   changes of all passes ahead of it.
+
+   The valid bits are flip-flops as well, but they are read in C and
+   registered for H. The register takes the bits as they will be after the
+   cycle: a flash clear in that cycle (an acquire or a carve-out change)
+   clears them, and otherwise a valid write of the same set by the pass in H
+   replaces them. The pass in H is the only one that writes valid bits, so
+   the pass in C cannot miss any other change. Such a write comes from an
+   atomic, a parity retry, a tag with a parity error or an install one stage
+   ahead of a pass of the same set. An assertion in ``rvm_l1_tags`` compares
+   the registered bits with those of the set in every cycle in which H holds
+   a tag pass.
 
    The tag row is read in T and compared in C, so it can miss two tag writes
    of the same set: the write made by the pass that was in H during the read,
@@ -1439,11 +1450,33 @@ and wait counts, all written in the cycle in which H decides that a flit
 leaves. The path spends 1,035 ps from ``h_pass`` through the select of the
 set's valid bits in ``rvm_l1_tags``, 600 ps more in the hit decision of
 ``rvm_l1_decide``, and 912 ps in one inverter with a fanout of 29 on the push
-of the sender queue, which the mapping left unbuffered. The valid bits are
-flip-flops read in H, so that every pass sees the changes of the passes ahead
-(L1, Forwarding). Reading them in C into a register, with the write of the pass
-in H and the flash clear forwarded as for the tag row, would take the select
-off this path. That change is not made.
+of the sender queue, which the mapping left unbuffered. These figures come
+from the RTL in which H read the valid bits. The valid bits are now read in C
+into a register, with the write of the pass in H and the flash clear
+forwarded (L1, Forwarding), which takes the select off this path. The L1 has
+not been synthesized at full size since, so its slack is not known. The
+inverter on the push of the sender queue is unchanged.
+
+Since the change, ``rvm_l1_pipe`` alone was mapped with ``SEND_DEPTH=6`` (as
+``rvm_l1`` sets it) by ``make synth-rvm_l1_pipe SYNTH_PARAMS="-G
+SEND_DEPTH=6"`` and timed by ``syn/timing.tcl`` (290,017 cells). The run
+took the parameter through a working copy of ``syn/synth.tcl`` that read
+``SYNTH_PARAMS`` in the same way. The
+register-to-register figures come from a further OpenSTA report on that
+netlist with the same constraints. Its worst
+register-to-register slack is 242 ps, on the beat queue's write pointer
+through one inverter with a fanout of 51 (1,594 ps). The hold queue's fill
+count and wait counts, end points of the old path, have 384 ps. A path from
+an ``h_pass`` register reaches ``send_valid`` at 755 ps, where the old path
+reached the hold queue at 1,673 ps. The unit's worst slack is -214 ps, on
+paths from the ``carve_ways`` input, which the unit constraints take to
+arrive a quarter period late. Inside ``rvm_l1`` that input is a register of
+the scope engine. ``rvm_l1_sender`` mapped alone in the same way (48,919
+cells, ``SYNTH_PARAMS="-G DEPTH=10"``) meets the clock by 165 ps, and its ``push_valid`` input
+has 414 ps with the quarter-period input delay. Added together, the two
+reports put the path from ``h_pass`` to the sender queue's write pointer at
+about +354 ps. That sum is an estimate from two runs and not a timing of
+``rvm_l1``.
 
 The ``rvm_xbar`` figures are those of the registered-grant allocator. Its
 worst path runs inside the response network's allocator, from one grant
