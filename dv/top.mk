@@ -171,3 +171,15 @@ perf-top:
 	@$(MAKE) --no-print-directory run-top TEST=perf_l2_hit CFG=full; a=$$?; \
 	$(MAKE) --no-print-directory run-top TEST=perf_stream CFG=full; b=$$?; \
 	test $$a = 0 && test $$b = 0
+
+# Negative tests of the port assertions on what rvm_mss receives. Every line of the list breaks
+# one rule on one port of the two-SM model and passes only if the run stops on that rule's own
+# assertion. PORT_FAULT_BIN may name another two-SM model with assertions, such as COV_BIN.
+PORT_FAULT_LIST := dv/tests/cases/port_faults.txt
+PORT_FAULT_BIN ?= $(TOP_SMALL_BIN)
+
+.PHONY: test-port-assertions
+
+test-port-assertions: $(PORT_FAULT_BIN)
+	@python3 dv/tests/port_faults.py --list $(PORT_FAULT_LIST) --binary $(PORT_FAULT_BIN) \
+	  --logs $(TOP_BUILD)/port_faults --jobs $(TOP_JOBS)

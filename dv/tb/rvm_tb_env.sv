@@ -65,6 +65,9 @@ class rvm_tb_env;
   longint unsigned data_sectors[$];
   string data_lane_text[$];
 
+  // a port fault of the top that has not been applied yet
+  bit port_fault_pending;
+
   // AXI write beats per sector with WUSER and full strobes, in arrival order
   bit log_writes;
   longint unsigned written_sector[$];
@@ -673,6 +676,7 @@ class rvm_tb_env;
   task finish_test(int min_checked = 1);
     wait_idle();
     if (sb.pending() != 0) fail($sformatf("%0d requests never answered", sb.pending()));
+    if (port_fault_pending) fail("the port fault was never applied");
     if (sb.checked_requests < min_checked)
       fail($sformatf(
            "only %0d responses checked, at least %0d needed", sb.checked_requests, min_checked));

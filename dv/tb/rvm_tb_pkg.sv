@@ -9,6 +9,7 @@ package rvm_tb_pkg;
   localparam int unsigned AXI_LATENCY = 144;
   localparam int unsigned AXI_LATENCY_RANDOM = 32;
   localparam int unsigned RESET_SWEEP_LIMIT = 256;
+  localparam logic [1:0] AXI_EXOKAY = 2'b01;
 
   // register offsets
   localparam logic [11:0] CSR_ID = 12'h000;

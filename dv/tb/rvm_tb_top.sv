@@ -87,12 +87,20 @@ module rvm_tb_top;
       .irq(irq)
   );
 
-  always #5 clk = ~clk;
+  localparam realtime ClockPeriod = 10ns;
+
+  always #(ClockPeriod / 2) clk = ~clk;
 
   rvm_tb_env   env;
   rvm_tb_tests tests;
   rvm_tb_feature_tests features;
   rvm_tb_stress_tests stress;
+
+  // one broken port rule, selected by +port_fault
+  string port_fault = "";
+  int port_fault_index;
+  longint unsigned port_fault_cycle;
+  logic [NS-1:0] sm_req_held;
 
   // inputs toward the design
   task automatic apply_inputs();
@@ -118,11 +126,113 @@ module rvm_tb_top;
     apb_pwdata = env.apb.pwdata;
     apb_pstrb = env.apb.pstrb;
     apb_pprot = 3'b000;
+    if (env.port_fault_pending) break_port_rule();
   endtask
+
+  // The fault is applied to the port only, for one cycle, so the SM, memory and APB models keep
+  // their own state and the next cycle drives the port correctly again. A request is taken as
+  // held when valid was high and ready low at the last edge.
+  task automatic break_port_rule();
+    int i = port_fault_index;
+    if (env.in_reset || env.cycle < port_fault_cycle) return;
+
+    case (port_fault)
+      "sm_req_valid": begin
+        if (!sm_req_held[i]) return;
+        sm_req_valid[i] = 1'b0;
+      end
+      "sm_req_warp", "sm_req_tag", "sm_req_op", "sm_req_space", "sm_req_size", "sm_req_scope",
+          "sm_req_policy", "sm_req_sys_shared", "sm_req_amo", "sm_req_sem", "sm_req_lane_mask",
+          "sm_req_addr", "sm_req_data", "sm_req_compare", "sm_req_unused": begin
+        if (!sm_req_held[i]) return;
+        sm_req[i] = flipped_request(sm_req[i], port_fault.substr(7, port_fault.len() - 1));
+      end
+
+      "axi_r_exokay": begin
+        if (!axi_r_valid[i]) return;
+        axi_r[i].resp = AXI_EXOKAY;
+      end
+
+      // probes of rules that no port assertion covers
+      "axi_r_id": begin
+        if (axi_r_valid[i]) return;
+        axi_r_valid[i] = 1'b1;
+        axi_r[i] = '0;
+        axi_r[i].id = 8'(free_read_id(i));
+        axi_r[i].last = 1'b1;
+      end
+      "axi_b_id": begin
+        if (axi_b_valid[i]) return;
+        axi_b_valid[i] = 1'b1;
+        axi_b[i] = '0;
+        axi_b[i].id = 8'(free_write_id(i));
+      end
+      "apb_penable": begin
+        if (apb_psel || apb_penable) return;
+        apb_penable = 1'b1;
+        apb_pwrite = 1'b1;
+        apb_paddr = CSR_IRQ_ENABLE;
+        apb_pwdata = '1;
+        apb_pstrb = 4'hF;
+      end
+
+      default: $fatal(1, "unknown port fault %s", port_fault);
+    endcase
+
+    env.port_fault_pending = 0;
+    $display("port fault %s on %0d at time %0t, cycle %0d, clock period %0t", port_fault, i, $time,
+             env.cycle, ClockPeriod);
+  endtask
+
+  // the highest read and write ids that the memory model holds no burst of
+  function automatic int free_read_id(int port);
+    for (int id = int'(CFG.rd_ids) - 1; id >= 0; id--) begin
+      bit busy = 0;
+      foreach (env.axis[port].reads[k]) if (env.axis[port].reads[k].id == id) busy = 1;
+      if (!busy) return id;
+    end
+    $fatal(1, "every read id outstanding");
+  endfunction
+
+  function automatic int free_write_id(int port);
+    for (int id = int'(CFG.wr_ids) - 1; id >= 0; id--) begin
+      bit busy = 0;
+      foreach (env.axis[port].aws[k]) if (env.axis[port].aws[k].id == id) busy = 1;
+      foreach (env.axis[port].bq[k]) if (env.axis[port].bq[k].id == id) busy = 1;
+      if (!busy) return id;
+    end
+    $fatal(1, "every write id outstanding");
+  endfunction
+
+  // one bit of one field, or of a field that the request's operation ignores
+  function automatic rvm_sm_req_t flipped_request(rvm_sm_req_t req, string field);
+    case (field)
+      "warp": req.warp[0] = !req.warp[0];
+      "tag": req.tag[0] = !req.tag[0];
+      "op": req.op = rvm_op_e'(req.op ^ 3'd1);
+      "space": req.space = rvm_space_e'(req.space ^ 1'b1);
+      "size": req.size[0] = !req.size[0];
+      "scope": req.scope = rvm_scope_e'(req.scope ^ 2'd1);
+      "policy": req.policy = rvm_policy_e'(req.policy ^ 2'd1);
+      "sys_shared": req.sys_shared = !req.sys_shared;
+      "amo": req.amo = rvm_amo_e'(req.amo ^ 4'd1);
+      "sem": req.sem = rvm_sem_e'(req.sem ^ 2'd1);
+      "lane_mask": req.lane_mask[0] = !req.lane_mask[0];
+      "addr": req.lane[0].addr[0] = !req.lane[0].addr[0];
+      "data": req.lane[0].data[0] = !req.lane[0].data[0];
+      "compare": req.lane[0].compare[0] = !req.lane[0].compare[0];
+      "unused":
+      if (req.op == RVM_OP_ATOMIC) req.sem = rvm_sem_e'(req.sem ^ 2'd1);
+      else req.lane[0].compare[0] = !req.lane[0].compare[0];
+      default: $fatal(1, "unknown request field %s", field);
+    endcase
+    return req;
+  endfunction
 
   // outputs of the design
   task automatic collect_outputs();
     for (int i = 0; i < NS; i++) begin
+      sm_req_held[i] = sm_req_valid[i] && !sm_req_ready[i];
       env.sms[i].req_ready_in = sm_req_ready[i];
       env.sms[i].rsp_valid_in = sm_rsp_valid[i];
       env.sms[i].rsp_in = sm_rsp[i];
@@ -155,6 +265,9 @@ module rvm_tb_top;
     if (!$value$plusargs("test=%s", name)) name = "single_access";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 400000;
+    void'($value$plusargs("port_fault=%s", port_fault));
+    if (!$value$plusargs("port_fault_index=%d", port_fault_index)) port_fault_index = 0;
+    if (!$value$plusargs("port_fault_cycle=%d", port_fault_cycle)) port_fault_cycle = 0;
     env = new(
         NS,
         CFG.num_slices,
@@ -168,6 +281,7 @@ module rvm_tb_top;
     );
     env.test_name = name;
     env.reset_request = 10;
+    env.port_fault_pending = port_fault != "";
     tests = new(env);
     features = new(env, tests);
     tests.suites.push_back(features);
