@@ -175,6 +175,10 @@ module rvm_tb_top;
         apb_pwdata = '1;
         apb_pstrb = 4'hF;
       end
+      "apb_paddr": begin
+        if (!(apb_psel && apb_penable)) return;
+        apb_paddr[2] = !apb_paddr[2];
+      end
 
       default: $fatal(1, "unknown port fault %s", port_fault);
     endcase
@@ -186,21 +190,17 @@ module rvm_tb_top;
 
   // the highest read and write ids that the memory model holds no burst of
   function automatic int free_read_id(int port);
-    for (int id = int'(CFG.rd_ids) - 1; id >= 0; id--) begin
-      bit busy = 0;
-      foreach (env.axis[port].reads[k]) if (env.axis[port].reads[k].id == id) busy = 1;
-      if (!busy) return id;
-    end
+    bit busy[int];
+    foreach (env.axis[port].reads[k]) busy[int'(env.axis[port].reads[k].id)] = 1;
+    for (int id = int'(CFG.rd_ids) - 1; id >= 0; id--) if (!busy.exists(id)) return id;
     $fatal(1, "every read id outstanding");
   endfunction
 
   function automatic int free_write_id(int port);
-    for (int id = int'(CFG.wr_ids) - 1; id >= 0; id--) begin
-      bit busy = 0;
-      foreach (env.axis[port].aws[k]) if (env.axis[port].aws[k].id == id) busy = 1;
-      foreach (env.axis[port].bq[k]) if (env.axis[port].bq[k].id == id) busy = 1;
-      if (!busy) return id;
-    end
+    bit busy[int];
+    foreach (env.axis[port].aws[k]) busy[int'(env.axis[port].aws[k].id)] = 1;
+    foreach (env.axis[port].bq[k]) busy[int'(env.axis[port].bq[k].id)] = 1;
+    for (int id = int'(CFG.wr_ids) - 1; id >= 0; id--) if (!busy.exists(id)) return id;
     $fatal(1, "every write id outstanding");
   endfunction
 
