@@ -1,6 +1,5 @@
 #!/usr/bin/env python3
-"""Run the top-level testbench once per line of the port fault list and check that each run
-stops on the port assertion that covers the broken rule, at the expected clock edge."""
+"""Run each line of the port fault list and check that it stops on the broken rule's assertion."""
 
 import argparse
 import concurrent.futures
