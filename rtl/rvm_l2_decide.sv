@@ -33,6 +33,11 @@ module rvm_l2_decide
     input logic [CFG.l2_ways-1:0] held_ways,
     input logic [CFG.l2_ways-1:0] scrub_held_ways,
 
+    // lock of an earlier store to the same sector, open to a merge
+    input logic                           lock_merge_hit,
+    input logic [             LOCK_W-1:0] lock_merge_index,
+    input logic [$clog2(CFG.l2_ways)-1:0] lock_merge_way,
+
     // position of a scrub pass
     input logic [$clog2(CFG.l2_ways)-1:0] scrub_way,
     input logic [                    1:0] scrub_sector,
@@ -131,6 +136,7 @@ module rvm_l2_decide
     output logic                                       lock_alloc_ready,
     output logic             [                    1:0] lock_alloc_sector,
     output logic             [$clog2(CFG.l2_ways)-1:0] lock_alloc_way,
+    output logic                                       lock_merge,
     output logic                                       lock_done,
     output logic                                       lock_retry,
     output logic                                       lock_rebuild,
@@ -334,6 +340,7 @@ module rvm_l2_decide
     lock_alloc_ready        = 1'b0;
     lock_alloc_sector       = t_flit.sector;
     lock_alloc_way          = hit_way;
+    lock_merge              = 1'b0;
     lock_done               = 1'b0;
     install_done            = 1'b0;
     install_retry           = 1'b0;
@@ -441,7 +448,20 @@ module rvm_l2_decide
             end
 
             RVM_REQ_WRITE: begin
-              if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit)) begin
+              if (lock_merge_hit && present && !full && !t_flit.sys_shared && !amo_line_hit
+                  && (t_replay || !replay_hit)) begin
+                // a partial store joins the pending write of an earlier store to its sector, and
+                // its acknowledgment takes the lock's poison in the result stage
+                lock_merge        = 1'b1;
+                t_next_valid      = 1'b1;
+                t_next.way        = hit_way;
+                t_next.lock       = lock_merge_index;
+                t_next.lock_merge = 1'b1;
+                t_next.job        = 1'b1;
+                t_next.job_kind   = RVM_RSP_ACK;
+                lru_new           = plru_update(lru, hit_way, 1'b0);
+                lru_write         = t_flit.policy == RVM_POL_NORMAL;
+              end else if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit)) begin
                 do_replay = 1'b1;
               end else if (t_flit.sys_shared) begin
                 // written through: the array if present, and the buffer in every case
@@ -807,6 +827,7 @@ module rvm_l2_decide
       mshr_cmd     = 1'b0;
       wb_cmd       = 1'b0;
       lock_alloc   = 1'b0;
+      lock_merge   = 1'b0;
     end
     victim_taken = allocate_victim && !do_replay;
   end
@@ -814,7 +835,8 @@ module rvm_l2_decide
 `ifndef SYNTHESIS
   // a replayed pass leaves no trace
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && do_replay |->
-      !mshr_cmd && !wb_cmd && !lock_alloc && !t_next_valid && !lru_write && next_entry == entry)
+      !mshr_cmd && !wb_cmd && !lock_alloc && !lock_merge && !t_next_valid && !lru_write
+      && next_entry == entry)
   else $error("rvm_l2_decide: replayed pass changed state");
   assert property (@(posedge clk) disable iff (!rst_n) t_valid |-> $onehot0(
       {
@@ -858,6 +880,10 @@ module rvm_l2_decide
   else $error("rvm_l2_decide: write-back entry allocated with none free");
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && lock_alloc |-> lock_free_valid)
   else $error("rvm_l2_decide: lock allocated with none free");
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid && lock_merge |->
+      t_kind == PASS_REQ && t_flit.kind == RVM_REQ_WRITE && lock_merge_hit && lock_line_hit
+      && hit_way == lock_merge_way && !lock_alloc && !mshr_cmd && !wb_cmd && next_entry == entry)
+  else $error("rvm_l2_decide: store merged into a lock of another way, or with other commands");
 `endif
 
 endmodule

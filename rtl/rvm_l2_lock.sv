@@ -16,6 +16,12 @@ module rvm_l2_lock
     output logic                                free_valid,
     output logic      [      $clog2(LOCKS)-1:0] free_index,
 
+    // pending write of a store to the same sector, open to merges
+    input  logic [                    1:0] lookup_sector,
+    output logic                           merge_hit,
+    output logic [      $clog2(LOCKS)-1:0] merge_index,
+    output logic [$clog2(CFG.l2_ways)-1:0] merge_way,
+
     // lock pass issue
     output logic                           pick_valid,
     output logic [      $clog2(LOCKS)-1:0] pick,
@@ -49,6 +55,14 @@ module rvm_l2_lock
     input logic                                       alloc_allocate,
     input logic                                       alloc_fix,
     input rvm_sector_data_t                           alloc_data,
+
+    // partial store merged into the lock found by the lookup, with the data of alloc_data, and
+    // the poison of that lock for its acknowledgment in the result stage
+    input  logic           merge_valid,
+    input  rvm_sector_be_t merge_mask,
+    input  logic           result_merge,
+    input  rvm_line_t      result_line,
+    output logic           result_lock_poison,
 
     // result stage: merged read-modify-writes, correction reads and new corrections
     input logic                                       result_rmw,
@@ -101,7 +115,14 @@ module rvm_l2_lock
   logic                                     taken_fix;
   rvm_sector_data_t                         taken_data;
 
+  // a store merged in the update stage, written one cycle late with the data of taken_data
+  logic                                     merged;
+  logic               [LockW-1:0]           merged_index;
+  rvm_sector_be_t                           merged_mask;
+
   // lookups
+  // A read-modify-write is offered in its result cycle, because its merged sector is written at
+  // that clock edge and its pass reads the sector one cycle later.
   always_comb begin
     free_valid = 1'b0;
     free_index = '0;
@@ -114,7 +135,8 @@ module rvm_l2_lock
         free_valid = 1'b1;
         free_index = LockW'(i);
       end
-      if (state[i] == LOCK_ISSUE_READ || state[i] == LOCK_WRITE_READY) begin
+      if (state[i] == LOCK_ISSUE_READ || state[i] == LOCK_WRITE_READY
+          || (result_rmw && result_index == LockW'(i))) begin
         pick_valid = 1'b1;
         pick       = LockW'(i);
       end
@@ -127,6 +149,29 @@ module rvm_l2_lock
     if (taken && taken_set == lookup_set) held_ways[taken_way] = 1'b1;
   end
 
+  // merge lookup
+  // A partial store may join the lock of an earlier store to its sector until that lock is
+  // picked. Its bytes are newer than the read-modify-write result, which they overwrite.
+  always_comb begin
+    merge_hit   = 1'b0;
+    merge_index = '0;
+    merge_way   = '0;
+    for (int i = 0; i < LOCKS; i++) begin
+      if ((state[i] == LOCK_READING || state[i] == LOCK_WRITE_READY) && dirty[i] && !allocate[i]
+          && !fix[i] && line[i] == lookup_line && sector[i] == lookup_sector) begin
+        merge_hit   = 1'b1;
+        merge_index = LockW'(i);
+        merge_way   = way[i];
+      end
+    end
+    if (taken && !taken_ready && taken_dirty && !taken_allocate && !taken_fix
+        && taken_line == lookup_line && taken_sector == lookup_sector) begin
+      merge_hit   = 1'b1;
+      merge_index = taken_index;
+      merge_way   = taken_way;
+    end
+  end
+
   assign pick_set      = set[pick];
   assign pick_line     = line[pick];
   assign pass_line     = line[pass_index];
@@ -137,7 +182,18 @@ module rvm_l2_lock
   assign pass_fix      = fix[pass_index];
   assign pass_dirty    = dirty[pass_index];
   assign pass_poison   = poison[pass_index];
-  assign pass_data     = data[pass_index];
+
+  // the store merged in the cycle of the pick reaches the pass through a bypass
+  always_comb begin
+    pass_data = data[pass_index];
+    if (merged && merged_index == pass_index) begin
+      for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
+        if (merged_mask[b]) pass_data[8*b+:8] = taken_data[8*b+:8];
+      end
+    end
+  end
+
+  assign result_lock_poison = poison[result_index];
 
   // a correction is not taken while the line already has a lock or the update stage takes the free one
   always_comb begin
@@ -181,7 +237,7 @@ module rvm_l2_lock
         fix[taken_index]      <= taken_fix;
       end
       if (result_rmw) begin
-        state[result_index]  <= LOCK_WRITE_READY;
+        state[result_index]  <= pick_take && pick == result_index ? LOCK_WRITING : LOCK_WRITE_READY;
         poison[result_index] <= result_poison || result_double;
       end
       if (result_fix_read) begin
@@ -210,8 +266,13 @@ module rvm_l2_lock
   // The lock taken in the update stage is held here for a cycle. The lookups see it, and the free
   // entry it took is not offered again. Only the valid bit waits for the late decision.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) taken <= 1'b0;
-    else taken <= alloc_valid;
+    if (!rst_n) begin
+      taken  <= 1'b0;
+      merged <= 1'b0;
+    end else begin
+      taken  <= alloc_valid;
+      merged <= merge_valid;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -225,12 +286,19 @@ module rvm_l2_lock
     taken_allocate <= alloc_allocate;
     taken_fix      <= alloc_fix;
     taken_data     <= alloc_data;
+    merged_index   <= merge_index;
+    merged_mask    <= merge_mask;
   end
 
   always_ff @(posedge clk) begin
     if (taken) data[taken_index] <= taken_data;
     if (result_rmw) data[result_index] <= result_merged;
     if (result_fix_read) data[result_index] <= result_read;
+    if (merged) begin
+      for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
+        if (merged_mask[b]) data[merged_index][8*b+:8] <= taken_data[8*b+:8];
+      end
+    end
   end
 
   always_comb begin
@@ -248,6 +316,22 @@ module rvm_l2_lock
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);
   assert property (@(posedge clk) disable iff (!rst_n) taken |-> state[taken_index] == LOCK_FREE)
   else $error("rvm_l2_lock: late lock write into an entry already in use");
+  assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> merge_hit && !alloc_valid)
+  else $error("rvm_l2_lock: store merged without a lock open to it");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merged |-> state[merged_index] inside {LOCK_READING, LOCK_WRITE_READY, LOCK_WRITING}
+      && dirty[merged_index] && !allocate[merged_index] && !fix[merged_index]
+      && !(taken && taken_index == merged_index))
+  else $error("rvm_l2_lock: late merge into a lock that is not a pending store write");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      merged && state[merged_index] == LOCK_WRITING |-> pass_valid && pass_index == merged_index)
+  else $error("rvm_l2_lock: late merge into a lock whose pass has already read its data");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      result_merge |-> line[result_index] == result_line && state[result_index] != LOCK_READING)
+  else $error("rvm_l2_lock: merged store answered before its lock's read was merged");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_take && state[pick] == LOCK_READING |-> result_rmw && result_index == pick)
+  else $error("rvm_l2_lock: lock picked while its read is still in flight");
   assert property (@(posedge clk) disable iff (!rst_n)
       result_rmw |-> state[result_index] == LOCK_READING)
   else $error("rvm_l2_lock: merged write for a lock that is not reading");

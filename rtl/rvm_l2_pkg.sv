@@ -62,6 +62,7 @@ package rvm_l2_pkg;
       rvm_line_t                  line;
       rvm_sector_mask_t           poison;
       logic [LOCK_W-1:0]          lock;
+      logic                       lock_merge;
       logic [1:0]                 sector;
       rvm_sector_be_t             byte_mask;
       logic                       job;

@@ -273,6 +273,10 @@ module rvm_l2_slice
   rvm_line_t                                   lock_pick_line;
   logic                                        lock_line_hit;
   logic             [          Ways-1:0]       lock_ways;
+  logic                                        lock_merge_hit;
+  logic             [         LockW-1:0]       lock_merge_index;
+  logic             [          WayW-1:0]       lock_merge_way;
+  logic                                        lock_result_poison;
   rvm_line_t                                   lock_pass_line;
   logic                                        lock_pass_reading;
   logic             [          WayW-1:0]       lock_pass_way;
@@ -406,6 +410,7 @@ module rvm_l2_slice
       .mshr_released (mshr_released),
       .wb_released   (wb_released),
       .lock_released (lock_released),
+      .lock_writing  (t_valid && t_kind == PASS_LOCK && !lock_pass_reading),
       .install_done  (install_done),
       .replay_popped (replay_pop),
       .a_lock        (a_lock),
@@ -475,6 +480,7 @@ module rvm_l2_slice
   logic                  lock_alloc_ready;
   logic       [     1:0] lock_alloc_sector;
   logic       [WayW-1:0] lock_alloc_way;
+  logic                  lock_merge;
   logic                  lock_done;
   logic                  sysinv_start;
   logic                  sysinv_queue;
@@ -516,6 +522,9 @@ module rvm_l2_slice
       .entry                  (entry),
       .lru                    (tag_lru),
       .lock_line_hit          (lock_line_hit),
+      .lock_merge_hit         (lock_merge_hit),
+      .lock_merge_index       (lock_merge_index),
+      .lock_merge_way         (lock_merge_way),
       .amo_line_hit           (amo_line_hit),
       .amo_follow_ways        (amo_follow_ways),
       .replay_hit             (replay_hit),
@@ -605,6 +614,7 @@ module rvm_l2_slice
       .lock_alloc_ready       (lock_alloc_ready),
       .lock_alloc_sector      (lock_alloc_sector),
       .lock_alloc_way         (lock_alloc_way),
+      .lock_merge             (lock_merge),
       .lock_done              (lock_done),
       .lock_retry             (lock_retry),
       .lock_rebuild           (lock_rebuild),
@@ -773,6 +783,7 @@ module rvm_l2_slice
     if (r_stage.op == DOP_RMW && (r_stage.poison[r_stage.sector] || array_double[r_stage.sector])) begin
       job_status[0] = RVM_ERR_WRITE;
     end
+    if (r_stage.lock_merge && lock_result_poison) job_status[0] = RVM_ERR_WRITE;
   end
 
   // the result of a system-shared atomic arrives when the result stage is empty
@@ -805,6 +816,10 @@ module rvm_l2_slice
       .held_ways(lock_ways),
       .free_valid(lock_free_valid),
       .free_index(lock_free_index),
+      .lookup_sector(t_flit.sector),
+      .merge_hit(lock_merge_hit),
+      .merge_index(lock_merge_index),
+      .merge_way(lock_merge_way),
       .pick_valid(lock_pick_valid),
       .pick(lock_pick),
       .pick_set(lock_pick_set),
@@ -833,6 +848,8 @@ module rvm_l2_slice
       .alloc_allocate(lock_alloc_allocate),
       .alloc_fix(lock_alloc_fix),
       .alloc_data(t_flit.data),
+      .merge_valid(t_valid && lock_merge),
+      .merge_mask(t_flit.byte_mask),
       .result_rmw(r_valid && r_stage.op == DOP_RMW),
       .result_fix_read(r_valid && r_stage.op == DOP_FIX_READ),
       .result_index(r_stage.lock),
@@ -850,6 +867,9 @@ module rvm_l2_slice
       .correct_sector(error_sector),
       .correct_poison(r_stage.poison[error_sector]),
       .correct_fix(array_double[error_sector]),
+      .result_merge(r_valid && r_stage.lock_merge),
+      .result_line(r_stage.line),
+      .result_lock_poison(lock_result_poison),
       .released(lock_released),
       .idle(lock_idle)
   );
@@ -965,6 +985,7 @@ module rvm_l2_slice
       .count      (replay_count),
       .issue      (replay_issue),
       .head_issued(t_valid && t_kind == PASS_REQ && t_replay),
+      .head_held  (lock_line_hit && !(t_flit.kind == RVM_REQ_WRITE && lock_merge_hit)),
       .head_behind(replay_behind),
       .squash     (replay_squash),
       .lookup_line(t_flit.line),
