@@ -130,6 +130,7 @@ module rvm_l2_tb;
 
 `include "rvm_l2_merge_tests.svh"
 `include "rvm_l2_late_tests.svh"
+`include "rvm_l2_store_tests.svh"
 
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -2081,6 +2082,8 @@ module rvm_l2_tb;
     $display("hot word phase done: %0d checks, %0d errors", checks, errors);
     late_command_phase();
     $display("late command phase done: %0d checks, %0d errors", checks, errors);
+    store_rate_phase();
+    $display("same-line store phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
