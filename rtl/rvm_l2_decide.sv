@@ -37,6 +37,8 @@ module rvm_l2_decide
     input logic                           lock_merge_hit,
     input logic [             LOCK_W-1:0] lock_merge_index,
     input logic [$clog2(CFG.l2_ways)-1:0] lock_merge_way,
+    input logic                           lock_sector_hit,
+    input logic                           lock_line_stores,
 
     // position of a scrub pass
     input logic [$clog2(CFG.l2_ways)-1:0] scrub_way,
@@ -461,7 +463,10 @@ module rvm_l2_decide
                 t_next.job_kind   = RVM_RSP_ACK;
                 lru_new           = plru_update(lru, hit_way, 1'b0);
                 lru_write         = t_flit.policy == RVM_POL_NORMAL;
-              end else if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit)) begin
+              end else if ((lock_line_hit && !(lock_line_stores && !lock_sector_hit && present
+                           && !full && !t_flit.sys_shared)) || amo_line_hit
+                           || (!t_replay && replay_hit)) begin
+                // a partial store to another sector of a line with store locks only takes its own
                 do_replay = 1'b1;
               end else if (t_flit.sys_shared) begin
                 // written through: the array if present, and the buffer in every case
@@ -693,9 +698,11 @@ module rvm_l2_decide
               next_entry[lock_way]     = '0;
               next_entry[lock_way].tag = tag_of(t_line);
             end
+            // a store lock also writes a sector that a rebuild by the lock of another sector of
+            // the line has left invalid
             if (lock_rebuild || (entry[lock_way].tag == tag_of(
                     t_line
-                ) && (lock_allocate || entry[lock_way].valid[lock_sector]))) begin
+                ) && (lock_allocate || lock_dirty || entry[lock_way].valid[lock_sector]))) begin
               if (lock_fix) begin
                 if (entry[lock_way].dirty[lock_sector]) begin
                   next_entry[lock_way].poison[lock_sector] = 1'b1;
@@ -880,6 +887,10 @@ module rvm_l2_decide
   else $error("rvm_l2_decide: write-back entry allocated with none free");
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && lock_alloc |-> lock_free_valid)
   else $error("rvm_l2_decide: lock allocated with none free");
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid && lock_alloc |->
+      !lock_sector_hit && (!lock_line_hit || (lock_line_stores && lock_alloc_dirty
+      && !lock_alloc_allocate && !lock_alloc_fix && !lock_alloc_ready)))
+  else $error("rvm_l2_decide: lock taken beside a lock of its sector or of another kind");
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && lock_merge |->
       t_kind == PASS_REQ && t_flit.kind == RVM_REQ_WRITE && lock_merge_hit && lock_line_hit
       && hit_way == lock_merge_way && !lock_alloc && !mshr_cmd && !wb_cmd && next_entry == entry)

@@ -49,7 +49,6 @@ module rvm_l2_issue
     input logic                      mshr_released,
     input logic                      wb_released,
     input logic                      lock_released,
-    input logic                      lock_writing,
     input logic                      install_done,
     input logic                      replay_popped,
 
@@ -164,7 +163,7 @@ module rvm_l2_issue
   assign a_maint = go && !a_lock && !a_install && !a_sweep && maint_valid;
   assign a_replay = go_any && (!amo_bubble || follow_replay) && !a_lock && !a_install && !a_sweep
                   && !a_maint && replay_valid && amo_replay_ok && job_room
-                  && (replay_chain || (!replay_inflight && (replay_wake || lock_writing)));
+                  && (replay_chain || (!replay_inflight && replay_wake));
   assign a_new = go_any && (!amo_bubble || follow_new) && !a_lock && !a_install && !a_sweep
                && !a_maint && !a_replay && in_valid && amo_new_ok && job_room && replay_room
                && !hold_new;
@@ -227,8 +226,6 @@ module rvm_l2_issue
   assign replay_woken = replay_wake;
 
   // replay wake-up on any freed resource
-  // A write lock pass in the update stage wakes the head in the same cycle, so that a request
-  // waiting for the lock reaches the update stage right after the lock is freed.
   // A head that went back behind an atomic of its line must be woken when the atomic leaves the
   // line window of the update stage, six cycles after its own update, or it waits for the timer.
   always_ff @(posedge clk or negedge rst_n) begin

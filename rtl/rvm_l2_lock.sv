@@ -21,6 +21,8 @@ module rvm_l2_lock
     output logic                           merge_hit,
     output logic [      $clog2(LOCKS)-1:0] merge_index,
     output logic [$clog2(CFG.l2_ways)-1:0] merge_way,
+    output logic                           sector_hit,
+    output logic                           line_stores,
 
     // lock pass issue
     output logic                           pick_valid,
@@ -147,6 +149,41 @@ module rvm_l2_lock
     end
     if (taken && taken_line == lookup_line) line_hit = 1'b1;
     if (taken && taken_set == lookup_set) held_ways[taken_way] = 1'b1;
+  end
+
+  // sector lookup
+  // Partial stores to other sectors of a line may hold locks side by side, but only while every
+  // lock of the line belongs to such a store.
+  logic duplicate;
+
+  always_comb begin
+    sector_hit  = 1'b0;
+    line_stores = 1'b1;
+    for (int i = 0; i < LOCKS; i++) begin
+      if (state[i] != LOCK_FREE && line[i] == lookup_line) begin
+        if (sector[i] == lookup_sector) sector_hit = 1'b1;
+        if (!dirty[i] || allocate[i] || fix[i]) line_stores = 1'b0;
+      end
+    end
+    if (taken && taken_line == lookup_line) begin
+      if (taken_sector == lookup_sector) sector_hit = 1'b1;
+      if (!taken_dirty || taken_allocate || taken_fix || taken_ready) line_stores = 1'b0;
+    end
+  end
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int i = 0; i < LOCKS; i++) begin
+      for (int j = i + 1; j < LOCKS; j++) begin
+        if (state[i] != LOCK_FREE && state[j] != LOCK_FREE && line[i] == line[j]
+            && sector[i] == sector[j]) begin
+          duplicate = 1'b1;
+        end
+      end
+      if (taken && state[i] != LOCK_FREE && line[i] == taken_line && sector[i] == taken_sector) begin
+        duplicate = 1'b1;
+      end
+    end
   end
 
   // merge lookup
@@ -316,6 +353,8 @@ module rvm_l2_lock
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);
   assert property (@(posedge clk) disable iff (!rst_n) taken |-> state[taken_index] == LOCK_FREE)
   else $error("rvm_l2_lock: late lock write into an entry already in use");
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate)
+  else $error("rvm_l2_lock: two locks on one sector of a line");
   assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> merge_hit && !alloc_valid)
   else $error("rvm_l2_lock: store merged without a lock open to it");
   assert property (@(posedge clk) disable iff (!rst_n)

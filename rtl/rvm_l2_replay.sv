@@ -15,7 +15,6 @@ module rvm_l2_replay
     output logic      [$clog2(CFG.l2_replay_depth+1)-1:0] count,
     input  logic                                          issue,
     input  logic                                          head_issued,
-    input  logic                                          head_held,
 
     // the entry behind the head, offered while the head is in the update stage
     output logic head_behind,
@@ -95,11 +94,9 @@ module rvm_l2_replay
   // payload in ram, read at the head every cycle. While the head is in the update stage the entry
   // behind it is read instead, and an issue reads the entry behind the one issued, so a run of
   // entries can issue back to back. If the head stays, the head is read again
-  // A head that meets a lock of its line is known to stay, so it is read again at once and can
-  // issue in the next cycle, when the lock pass wakes it.
   always_comb begin
     if (issue) read_addr = next_ptr(read_ptr);
-    else if (head_in_update && !head_held) read_addr = behind;
+    else if (head_in_update) read_addr = behind;
     else read_addr = head;
   end
 

@@ -276,6 +276,8 @@ module rvm_l2_slice
   logic                                        lock_merge_hit;
   logic             [         LockW-1:0]       lock_merge_index;
   logic             [          WayW-1:0]       lock_merge_way;
+  logic                                        lock_sector_hit;
+  logic                                        lock_line_stores;
   logic                                        lock_result_poison;
   rvm_line_t                                   lock_pass_line;
   logic                                        lock_pass_reading;
@@ -410,7 +412,6 @@ module rvm_l2_slice
       .mshr_released (mshr_released),
       .wb_released   (wb_released),
       .lock_released (lock_released),
-      .lock_writing  (t_valid && t_kind == PASS_LOCK && !lock_pass_reading),
       .install_done  (install_done),
       .replay_popped (replay_pop),
       .a_lock        (a_lock),
@@ -525,6 +526,8 @@ module rvm_l2_slice
       .lock_merge_hit         (lock_merge_hit),
       .lock_merge_index       (lock_merge_index),
       .lock_merge_way         (lock_merge_way),
+      .lock_sector_hit        (lock_sector_hit),
+      .lock_line_stores       (lock_line_stores),
       .amo_line_hit           (amo_line_hit),
       .amo_follow_ways        (amo_follow_ways),
       .replay_hit             (replay_hit),
@@ -820,6 +823,8 @@ module rvm_l2_slice
       .merge_hit(lock_merge_hit),
       .merge_index(lock_merge_index),
       .merge_way(lock_merge_way),
+      .sector_hit(lock_sector_hit),
+      .line_stores(lock_line_stores),
       .pick_valid(lock_pick_valid),
       .pick(lock_pick),
       .pick_set(lock_pick_set),
@@ -985,7 +990,6 @@ module rvm_l2_slice
       .count      (replay_count),
       .issue      (replay_issue),
       .head_issued(t_valid && t_kind == PASS_REQ && t_replay),
-      .head_held  (lock_line_hit && !(t_flit.kind == RVM_REQ_WRITE && lock_merge_hit)),
       .head_behind(replay_behind),
       .squash     (replay_squash),
       .lookup_line(t_flit.line),
