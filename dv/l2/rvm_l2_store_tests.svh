@@ -3,7 +3,7 @@
   int unsigned store_merges_taken;
   int unsigned store_merge_bypasses;
   int unsigned store_early_picks;
-  int unsigned store_early_wakes;
+  int unsigned store_side_locks;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -20,7 +20,7 @@
       if (dut.a_lock && dut.u_lock.state[dut.lock_pick] == rvm_l2_pkg::LOCK_READING) begin
         store_early_picks++;
       end
-      if (dut.replay_issue && !dut.u_issue.replay_wake && !dut.replay_chain) store_early_wakes++;
+      if (dut.t_valid && dut.lock_alloc && dut.lock_line_hit) store_side_locks++;
     end
   end
 
@@ -73,17 +73,17 @@
     store_merges_taken   = 0;
     store_merge_bypasses = 0;
     store_early_picks    = 0;
-    store_early_wakes    = 0;
+    store_side_locks     = 0;
 
     line = line_in_set(120, 1);
     issue_read(line, 4'hf, RVM_POL_NORMAL);
     drain();
 
-    // one sector takes a merge into every lock, other sectors wait for the lock of the line
+    // one sector takes a merge into every lock, the four sectors take a lock each
     store_burst("one sector", line, Count, 1, 2);
     issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
     drain();
-    store_burst("four sectors in turn", line, Count, -1, 4);
+    store_burst("four sectors in turn", line, Count, -1, 2);
     issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
     drain();
 
@@ -93,6 +93,18 @@
         issue_write(line, 2'd1, partial_mask(), random_data(), RVM_POL_NORMAL);
         if (n == round % 6) issue_read(line, 4'b0010, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
       end
+      drain();
+    end
+
+    // a read and a full-sector store wait in the replay queue for the locks of stores to one to
+    // four sectors
+    for (int round = 0; round < 16; round++) begin
+      for (int n = 0; n <= round % 4; n++) begin
+        issue_write(line, 2'(n), partial_mask(), random_data(), RVM_POL_NORMAL);
+      end
+      issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+      issue_write(line, 2'(round % 4), '1, random_data(), RVM_POL_NORMAL);
+      issue_write(line, 2'(round % 4), partial_mask(), random_data(), RVM_POL_NORMAL);
       drain();
     end
 
@@ -118,9 +130,9 @@
     store_expect("merge into a lock taken the cycle before", store_merges_taken);
     store_expect("merge met by its lock pass through the bypass", store_merge_bypasses);
     store_expect("lock picked in its result cycle", store_early_picks);
-    store_expect("replay woken by a lock pass in the update stage", store_early_wakes);
+    store_expect("lock beside a lock of another sector", store_side_locks);
     $display(
-        "same-line stores: %0d merges, %0d into a new lock, %0d bypassed, %0d early picks, %0d early wakes",
+        "same-line stores: %0d merges, %0d into a new lock, %0d bypassed, %0d early picks, %0d side locks",
         store_merges, store_merges_taken, store_merge_bypasses, store_early_picks,
-        store_early_wakes);
+        store_side_locks);
   endtask
