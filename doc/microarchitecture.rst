@@ -497,11 +497,13 @@ Line order
    Requests to one line are processed in arrival order. A request that finds an
    older request to its line in the replay queue, in an MSHR, in the atomic
    pipeline, or waiting for an ECC correction or a partial-write merge to reach
-   the array, waits behind it. The one exception is an atomic to a present
-   sector, which follows an earlier atomic of its line into the atomic pipeline
-   and takes the forwarded result, so that one word sees one lane operation per
-   cycle. A line with an operation in the atomic pipeline is never chosen as a
-   victim.
+   the array, waits behind it. There are two exceptions. An atomic to a present
+   sector follows an earlier atomic of its line into the atomic pipeline and
+   takes the forwarded result, so that one word sees one lane operation per
+   cycle. A partial store to a valid sector joins the lock of an earlier
+   partial store to its sector, or takes a lock of its own beside the locks of
+   partial stores to other sectors (see Partial stores to one line). A line
+   with an operation in the atomic pipeline is never chosen as a victim.
 
 Replay wake-up
    The replay queue retries its head when something it may wait for is freed:
@@ -531,6 +533,48 @@ Replay rate
    line-order check. Because the push is decided late in the update stage, the
    free slot at the tail takes the line of every pass, and the occupied slots
    follow from the head and the fill level.
+
+Partial stores to one line
+   A partial store to a valid sector takes a lock, reads the sector in the
+   data stage, merges its bytes into it in the result stage and writes the
+   sector back by a lock pass. The lock is offered to the issue stage in the
+   result cycle of its read, because the merged sector is written at that
+   clock edge, so the lock pass can be in the update stage three cycles after
+   the store.
+
+   A later partial store to the same sector joins the lock while the lock is
+   taken, reading or waiting to be picked, unless an older request to the line
+   waits in the replay queue. The store is acknowledged and writes its bytes
+   into the lock's sector one cycle after its update stage. Those bytes are
+   newer than the merge of the first store and win where both land at one
+   clock edge, and a lock picked in the store's update cycle takes them
+   through a bypass into its pass. The acknowledgment takes the lock's poison
+   bit in the result stage, which the first store's read has set by then, so
+   a store that joins a poisoned sector gets ``RVM_ERR_WRITE`` as if it had
+   read the sector itself. Full-sector and system-shared stores, corrections
+   and the lock of a full-sector store into a new way take no merges.
+
+   A partial store to another sector of the line takes a lock of its own when
+   every lock of the line belongs to a partial store to a valid sector, and
+   waits in the replay queue otherwise. Each sector has at most one lock, and
+   reads, atomics, full-sector stores and corrections of the line still wait
+   for every lock. If an uncorrectable tag error drops the line in between,
+   the first lock pass rebuilds the entry with its own sector (see
+   Acknowledged writes in a sector lock), and the pass of a store lock then
+   writes its sector into that entry although the sector is not valid there.
+
+   ``make test-l2`` (same-line store phase) sends 64 partial stores back to
+   back to one sector of a resident line and 64 to its four sectors in turn,
+   and fails if either burst takes more than 2 cycles per store plus 16
+   cycles. It also checks reads and full-sector stores between the stores and
+   a store that joins a poisoned sector. No test drops a line by a tag error
+   while two of its sectors are locked, because the tag forwarding of the
+   passes right ahead hides an error injected in that window. Assertions in ``rvm_l2_lock`` and
+   ``rvm_l2_decide`` check that a merge lands only on the pending write of a
+   store lock of its own way and sector, before that lock's pass has read its
+   data or through the bypass, that the acknowledgment reads the poison after
+   the first store's merge, that no sector has two locks, and that a lock is
+   taken beside others only by a partial store.
 
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
@@ -692,9 +736,10 @@ Late commands
         - the waiter count and readers of the matched entry, which also give
           the address of its next waiter record
       * - ``rvm_l2_lock``
-        - the state, line, way, sector and data of a new lock
-        - the line and way lookups, and the free search, which skips the
-          entry taken
+        - the state, line, way, sector and data of a new lock, and the bytes
+          of a store that joins a lock
+        - the line, way and merge lookups, and the free search, which skips
+          the entry taken, and the lock pass through a bypass of the bytes
       * - ``rvm_l2_replay``
         - the tail and fill of a push (the entry and its line are written at
           once)
