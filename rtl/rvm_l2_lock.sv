@@ -154,8 +154,6 @@ module rvm_l2_lock
   // sector lookup
   // Partial stores to other sectors of a line may hold locks side by side, but only while every
   // lock of the line belongs to such a store.
-  logic duplicate;
-
   always_comb begin
     sector_hit  = 1'b0;
     line_stores = 1'b1;
@@ -168,21 +166,6 @@ module rvm_l2_lock
     if (taken && taken_line == lookup_line) begin
       if (taken_sector == lookup_sector) sector_hit = 1'b1;
       if (!taken_dirty || taken_allocate || taken_fix || taken_ready) line_stores = 1'b0;
-    end
-  end
-
-  always_comb begin
-    duplicate = 1'b0;
-    for (int i = 0; i < LOCKS; i++) begin
-      for (int j = i + 1; j < LOCKS; j++) begin
-        if (state[i] != LOCK_FREE && state[j] != LOCK_FREE && line[i] == line[j]
-            && sector[i] == sector[j]) begin
-          duplicate = 1'b1;
-        end
-      end
-      if (taken && state[i] != LOCK_FREE && line[i] == taken_line && sector[i] == taken_sector) begin
-        duplicate = 1'b1;
-      end
     end
   end
 
@@ -348,6 +331,25 @@ module rvm_l2_lock
                   || (result_fix_read && !(result_single || result_double));
 
 `ifndef SYNTHESIS
+  // no two locks on one sector of a line
+  logic duplicate;
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int i = 0; i < LOCKS; i++) begin
+      for (int j = i + 1; j < LOCKS; j++) begin
+        if (state[i] != LOCK_FREE && state[j] != LOCK_FREE && line[i] == line[j]
+            && sector[i] == sector[j]) begin
+          duplicate = 1'b1;
+        end
+      end
+      if (taken && state[i] != LOCK_FREE && line[i] == taken_line
+          && sector[i] == taken_sector) begin
+        duplicate = 1'b1;
+      end
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_valid)
   else $error("rvm_l2_lock: lock table overflow");
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);
