@@ -70,6 +70,8 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
   the counters.
 - L2 slice: 16-way sets with sector valid, dirty and poison bits, tree
   pseudo-LRU, per-policy allocation, replay queue, SECDED on tags and data,
+  sector locks for partial stores, which later partial stores to the sector
+  join and stores to other sectors of the line take side by side,
   32 MSHRs with line buffers, a miss-handler stager that acts only on
   registered install outcomes, and a three-stage responder, a tag set written
   only when a pass changes it, 16-entry write-back buffer that applies the
@@ -116,6 +118,7 @@ two-SM build (`small`).
 | device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | 2 cycles at most | 12 cycles | `test-top` (`release_burst`, full and small) |
 | adds to one 64-bit word with two-lane flits | 4,096 lanes from two SMs in 4,432 cycles; 8,192 lanes from 16 SMs in 8,535 cycles | one lane per cycle (the tests allow 2,000 cycles over the lane count) | `test-top` (`hot_atomics` small, `hot_atomics_all_sms` full) |
 | single-lane atomics to one 64-bit word, every warp of every SM | 64-bit add: 4,128 lanes from two SMs in 4,457 cycles, 4,608 from 16 SMs in 4,940; FP32 add: 4,128 in 4,156 and 4,608 in 4,636; CAS loops exact | one atomic per cycle (the tests allow 2,000 cycles over the count) | `test-top` (`hot_atomics_single_lane`, small and full) |
+| back-to-back partial stores to one resident line of a slice | 64 to one sector in 92 cycles, 64 to the four sectors in turn in 134 cycles (385 cycles each with the same stimulus on the tree before the sector locks) | none (the test allows 2 cycles per store plus 16) | `test-l2` |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
 | top-level tests | 93 of 94 pass (80 two-SM, 14 full); `l1_load_store` (small) fails and is listed | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.3% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
@@ -283,10 +286,18 @@ Weaknesses found by reasoning or by probes:
   design and the mutant with abc pdr (`prove.py --sequential`), not by eqy or
   mcy, which cannot prove it; the proof finds M31 at step 2.
 - With the slice's late update commands, every L2 miss requests memory one
-  cycle later, a lock pass is picked one cycle later (same-line partial stores
-  may go from about one per 6 cycles to one per 7), the cycle after an atomic
-  drop admits fewer atomics, and a system invalidation in the cycle after a
-  system-shared flag clears may sweep instead of answering at once.
+  cycle later, the cycle after an atomic drop admits fewer atomics, and a
+  system invalidation in the cycle after a system-shared flag clears may sweep
+  instead of answering at once.
+- No test drops a line by an uncorrectable tag error while partial stores to
+  two of its sectors hold locks. The pass of the second lock then writes its
+  sector into the entry that the first lock's pass rebuilt, which is reasoned
+  in `rvm_l2_decide` but has not been seen in a run, because the tag
+  forwarding of the passes right ahead hides an error injected in that window.
+- The merge and sector lookups of the lock table, and the lock pick from the
+  result stage, add logic to the update stage and the issue stage of
+  `rvm_l2_slice`, which already misses the clock. Neither `make synth` nor a
+  gate-level run has seen them.
 - `rvm_csr` has a combinational path from `paddr` to `maint_start`, which
   feeds `rvm_maint`.
 - Any edit of `syn/pnr/blocks.txt` remaps every gate-level netlist and
