@@ -466,6 +466,18 @@ between two atomics of the hot word, whose results must carry no error. FP32
 expected values come from double-precision sums of normal numbers rounded once
 to single precision, which are exact.
 
+Its same-line store phase sends 64 partial stores back to back to one sector
+of a resident line and 64 to its four sectors in turn. Each burst must end
+within 2 cycles per store plus 16, and an exact read of the line follows it.
+Reads placed between stores of one sector must return exactly the stores ahead
+of them, and a read and a full-sector store sent behind stores to one to four
+sectors must wait for their locks. Sixteen partial stores to a dirty sector
+with a double-bit error must all be answered with ``RVM_ERR_WRITE``, make one
+record, and leave the sector poisoned until a full-sector store. The phase
+fails unless a store joined a lock taken the cycle before, a lock pass took a
+joined store through the bypass, a lock was picked in its result cycle, and a
+lock was taken beside a lock of another sector.
+
 The atomic unit bench under ``dv/atomic`` (``test-atomic``) runs at the unit's
 default forwarding window and at the slice's window of one cycle. Its
 ``unread_followers`` case, and one run of the mixed single-lane FP32 chains,
