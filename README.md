@@ -120,7 +120,7 @@ two-SM build (`small`).
 | single-lane atomics to one 64-bit word, every warp of every SM | 64-bit add: 4,128 lanes from two SMs in 4,457 cycles, 4,608 from 16 SMs in 4,940; FP32 add: 4,128 in 4,156 and 4,608 in 4,636; CAS loops exact | one atomic per cycle (the tests allow 2,000 cycles over the count) | `test-top` (`hot_atomics_single_lane`, small and full) |
 | back-to-back partial stores to one resident line of a slice | 64 to one sector in 92 cycles, 64 to the four sectors in turn in 134 cycles (385 cycles each with the same stimulus on the tree before the sector locks) | none (the test allows 2 cycles per store plus 16) | `test-l2` |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
-| top-level tests | 93 of 94 pass (80 two-SM, 14 full); `l1_load_store` (small) fails and is listed | all | `test-top` |
+| top-level tests | before the sector locks, 93 of 94 passed (80 two-SM, 14 full) and `l1_load_store` (small) failed. On the tree with the sector locks, the 80 two-SM tests were run one by one with the `run-top` arguments on a two-SM model that also holds a print-only trace bind, and all 80 pass (the 14 full-size tests were not run on it) | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.3% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 17 of 17 (14 unbounded, 3 bounded with stated depth), 64 s for all | all | `formal` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
@@ -219,17 +219,6 @@ in place.
 
 Missed targets and tests that fail:
 
-- `l1_load_store` (small) fails its rate check and is listed in
-  `dv/tests/known_failures.txt`: load and store pairs to one resident line
-  take 5.20 cycles (load then store), 5.28 (store then load) and 5.59 (two
-  warps) against 5.27 allowed, a store alone (3.77) plus 1.5. The L1 is not
-  what limits the rate. From about the 50th store on, the SM's sender gets a
-  request credit back once every 6.0 cycles and sends in the cycle it arrives,
-  and the test starts each mixed phase with the stores of the stores-only
-  phase still in the crossbar and the slice, while the stores-only phase
-  starts empty and puts its first 49 stores there in 75 cycles. Where the
-  crossbar or the slice holds same-line stores to one per 6 cycles has not
-  been traced.
 - `rvm_l1` misses the clock by 551.9 ps in `make synth` (804,166 cells, 300
   macros, total negative slack 23,706.9 ps). The worst path runs from the
   pass register `u_pipe/h_pass` through the select of the set's valid bits
@@ -272,11 +261,12 @@ Missed targets and tests that fail:
 
 Weaknesses found by reasoning or by probes:
 
-- `scrub_traffic` (small) passes again, but narrowly: the test needs one
-  scrub pass within its fixed fault traffic, which ends about when the pass
-  does (cycle 76,522 with the present slice; the tree before it ended the
-  traffic at 76,174 with 7,941 and 8,067 of 8,192 scrub reads done, and
-  failed). The specification bounds a pass under load only at
+- `scrub_traffic` (small) passes, but narrowly: the test needs one scrub pass
+  within its fixed fault traffic, which ends about when the pass does (cycle
+  75,628 with the present slice, 76,522 before the sector locks). A tree with
+  merges into a pending lock but without side-by-side sector locks ended the
+  traffic at 75,148 and failed, as did an older tree at 76,174 with 7,941 and
+  8,067 of 8,192 scrub reads done. The specification bounds a pass under load only at
   `292 * l2_sets * l2_ways` cycles and leaves out the pauses that this
   traffic makes, so the test assumes more than the specification promises.
 - The port assertions of `rvm_mss` (`doc/microarchitecture.rst`, Top level)
