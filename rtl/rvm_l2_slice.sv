@@ -273,6 +273,12 @@ module rvm_l2_slice
   rvm_line_t                                   lock_pick_line;
   logic                                        lock_line_hit;
   logic             [          Ways-1:0]       lock_ways;
+  logic                                        lock_merge_hit;
+  logic             [         LockW-1:0]       lock_merge_index;
+  logic             [          WayW-1:0]       lock_merge_way;
+  logic                                        lock_sector_hit;
+  logic                                        lock_line_stores;
+  logic                                        lock_result_poison;
   rvm_line_t                                   lock_pass_line;
   logic                                        lock_pass_reading;
   logic             [          WayW-1:0]       lock_pass_way;
@@ -475,6 +481,7 @@ module rvm_l2_slice
   logic                  lock_alloc_ready;
   logic       [     1:0] lock_alloc_sector;
   logic       [WayW-1:0] lock_alloc_way;
+  logic                  lock_merge;
   logic                  lock_done;
   logic                  sysinv_start;
   logic                  sysinv_queue;
@@ -516,6 +523,11 @@ module rvm_l2_slice
       .entry                  (entry),
       .lru                    (tag_lru),
       .lock_line_hit          (lock_line_hit),
+      .lock_merge_hit         (lock_merge_hit),
+      .lock_merge_index       (lock_merge_index),
+      .lock_merge_way         (lock_merge_way),
+      .lock_sector_hit        (lock_sector_hit),
+      .lock_line_stores       (lock_line_stores),
       .amo_line_hit           (amo_line_hit),
       .amo_follow_ways        (amo_follow_ways),
       .replay_hit             (replay_hit),
@@ -605,6 +617,7 @@ module rvm_l2_slice
       .lock_alloc_ready       (lock_alloc_ready),
       .lock_alloc_sector      (lock_alloc_sector),
       .lock_alloc_way         (lock_alloc_way),
+      .lock_merge             (lock_merge),
       .lock_done              (lock_done),
       .lock_retry             (lock_retry),
       .lock_rebuild           (lock_rebuild),
@@ -776,6 +789,7 @@ module rvm_l2_slice
     if (r_stage.op == DOP_RMW && (r_stage.poison[r_stage.sector] || array_double[r_stage.sector])) begin
       job_status[0] = RVM_ERR_WRITE;
     end
+    if (r_stage.lock_merge && lock_result_poison) job_status[0] = RVM_ERR_WRITE;
   end
 
   // the result of a system-shared atomic arrives when the result stage is empty
@@ -808,6 +822,12 @@ module rvm_l2_slice
       .held_ways(lock_ways),
       .free_valid(lock_free_valid),
       .free_index(lock_free_index),
+      .lookup_sector(t_flit.sector),
+      .merge_hit(lock_merge_hit),
+      .merge_index(lock_merge_index),
+      .merge_way(lock_merge_way),
+      .sector_hit(lock_sector_hit),
+      .line_stores(lock_line_stores),
       .pick_valid(lock_pick_valid),
       .pick(lock_pick),
       .pick_set(lock_pick_set),
@@ -836,6 +856,8 @@ module rvm_l2_slice
       .alloc_allocate(lock_alloc_allocate),
       .alloc_fix(lock_alloc_fix),
       .alloc_data(t_flit.data),
+      .merge_valid(t_valid && lock_merge),
+      .merge_mask(t_flit.byte_mask),
       .result_rmw(r_valid && r_stage.op == DOP_RMW),
       .result_fix_read(r_valid && r_stage.op == DOP_FIX_READ),
       .result_index(r_stage.lock),
@@ -853,6 +875,9 @@ module rvm_l2_slice
       .correct_sector(error_sector),
       .correct_poison(r_stage.poison[error_sector]),
       .correct_fix(array_double[error_sector]),
+      .result_merge(r_valid && r_stage.lock_merge),
+      .result_line(r_stage.line),
+      .result_lock_poison(lock_result_poison),
       .released(lock_released),
       .idle(lock_idle)
   );
