@@ -43,7 +43,9 @@ module rvm_l1_rsp
 
   localparam int unsigned Entries = CFG.l1_prt_entries;
   localparam int unsigned EntryW = $bits(rvm_prt_entry_t);
-  localparam int unsigned Lanes = RVM_LANES;
+  // Every product configuration has all RVM_LANES lanes. A layout block at reduced size builds the
+  // lane crossbar for fewer, and the responses of the others carry no data.
+  localparam int unsigned Lanes = CFG.num_lanes;
   localparam int unsigned CountW = 6;
   localparam int unsigned Depth = 4;
   localparam int unsigned DepthW = $clog2(Depth + 1);

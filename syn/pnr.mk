@@ -1,13 +1,15 @@
 PNR_BUILD  := $(abspath $(BUILD))/pnr
 # every block of syn/pnr/blocks.txt, the top-level units first, then the small ones
-PNR_BLOCKS ?= rvm_err_log_block rvm_reset_sync_block rvm_maint_block rvm_csr_block \
+PNR_ALL    := rvm_err_log_block rvm_reset_sync_block rvm_maint_block rvm_csr_block \
               rvm_mem_port_block rvm_l2_errq_block rvm_l2_scrub_block rvm_l2_replay_block \
               rvm_l2_sweep_block rvm_l1_scope_block rvm_l2_lock_block rvm_l2_issue_block \
               rvm_l2_decide_block \
               rvm_l2_tag_block rvm_l2_data_block rvm_l1_rsp_block rvm_l1_sender_block \
               rvm_l2_rsp_block rvm_coalescer_block rvm_l2_atomic_block rvm_l2_amo_path_block \
               rvm_xbar_block rvm_l2_wbuf_block rvm_l2_mshr_block rvm_l1_mshr_block \
-              rvm_l1_pipe_block
+              rvm_l1_hold_block rvm_l1_tags_block rvm_l1_shared_block rvm_l1_decide_block \
+              rvm_l1_access_block
+PNR_BLOCKS ?= $(PNR_ALL)
 PNR_CORES  ?= 4
 
 # The flow is a make of its own, so none of this make's flags or variables reach it.
@@ -21,6 +23,7 @@ pnr: pnr-layout
 	python3 syn/pnr/check.py $(PNR_BUILD) $(PNR_BLOCKS)
 
 pnr-layout:
+	@python3 syn/pnr/block.py cover $(PNR_ALL)
 	@mkdir -p $(PNR_BUILD)
 	@for block in $(PNR_BLOCKS); do \
 	  echo "pnr: $$block"; \
