@@ -50,7 +50,11 @@ GATES_TEST_rvm_maint_block       := maint_wb_all
 GATES_TEST_rvm_reset_sync_block  := reset_mid
 GATES_TEST_rvm_xbar_block        := random
 GATES_TEST_rvm_coalescer_block   := checker_errors
-GATES_TEST_rvm_l1_pipe_block     := l1_parity
+GATES_TEST_rvm_l1_tags_block     := l1_victim_order
+GATES_TEST_rvm_l1_decide_block   := fill_race
+GATES_TEST_rvm_l1_hold_block     := l1_parity_stores
+GATES_TEST_rvm_l1_access_block   := l1_parity
+GATES_TEST_rvm_l1_shared_block   := shared_banks
 GATES_TEST_rvm_l1_mshr_block     := l1_waiters
 GATES_TEST_rvm_l1_sender_block   := coalescing
 GATES_TEST_rvm_l1_scope_block    := release_latency
@@ -106,8 +110,13 @@ $(GATES_BUILD)/yosys/%.v: syn/gates/synth.tcl syn/pnr/block.py $(GATES_TABLE) $(
 	GATES_DFF_LIB=$(ASAP7_LIB)/$(ASAP7_DFF).lib GATES_MACROS="$(ASAP7_MACROS)" \
 	  yosys -q -l $(@D)/$*.log -c syn/gates/synth.tcl > /dev/null
 
-$(GATES_RUN)/shell/%.sv: syn/pnr/block.py $(GATES_TABLE) $(shell cat $(RTL_F))
-	@python3 syn/pnr/block.py shell $* $@
+# the shell checks the netlist's ports against the unit's, so a port changed since the layout
+# stops the build
+define gates_shell_rule
+$(GATES_RUN)/shell/$(1).sv: syn/pnr/block.py $(GATES_TABLE) $(shell cat $(RTL_F)) $(call gates_netlist,$(1))
+	@python3 syn/pnr/block.py shell $(1) $(call gates_netlist,$(1)) $$@
+endef
+$(foreach block,$(GATES_IN_TOP),$(eval $(call gates_shell_rule,$(block))))
 
 GATES_TOP_ARGS = CFG=small TOP_JOBS=$(GATES_JOBS) TOP_SMALL_CFLAGS=$(GATES_CFLAGS) \
   TOP_TEST_TIMEOUT=$(GATES_TEST_TIMEOUT) TOP_BUILD=$(GATES_TOP_DIR) TOP_RTL_SRC="$(GATES_TOP_SRC)"

@@ -13,7 +13,7 @@ def read_table():
     blocks = {}
     for number, line in enumerate(TABLE.read_text().splitlines(), 1):
         fields = line.split("#", 1)[0].split()
-        if not fields:
+        if not fields or fields[0] == "through-units":
             continue
         if len(fields) < 2:
             raise SystemExit(f"{TABLE}:{number}: a block needs a unit")
@@ -186,9 +186,10 @@ def wrapper(block, unit, settings):
     return "\n".join(lines) + "\n"
 
 
-def shell(block, unit, settings):
+def shell(block, unit, settings, netlist):
     """The unit's own header around the block's netlist, for a simulation model."""
     header, _, parameters, ports = read_header(unit)
+    widths = same_ports(block, ports, netlist)
     values, fields = block_values(unit, settings, parameters)
     lines = [header.rstrip("\n"), ""]
     lines += cfg_function(parameters, fields)
@@ -218,6 +219,13 @@ def shell(block, unit, settings):
             lines.append(f"    assign {name}[i] = {element(kind, slice_)};")
         lines.append("  end")
         lines.append("")
+    # a type that changed since the layout changes a width without changing the wrapper
+    sizes = " || ".join(f"$bits({name if count is None else name + '_bits'}) != {widths[name]}"
+                        for _, _, name, count in ports)
+    lines.append(f"  if ({sizes}) begin : g_port_check")
+    lines.append(f'    $error("{unit}: a port width differs from the netlist of {block}");')
+    lines.append("  end")
+    lines.append("")
     lines.append(f"  {block} u_block (")
     lines.append(",\n".join(f"      .{name}({name if count is None else name + '_bits'})"
                             for _, _, name, count in ports))
@@ -240,9 +248,23 @@ def netlist_ports(block, netlist):
             for direction, high, name in ports]
 
 
-def reset_bench(block, settings, netlist):
-    """Icarus bench of the netlist alone: reset from unknown state, idle, random traffic, idle."""
+def same_ports(block, ports, netlist):
+    """Widths of the netlist's ports, which must be the unit's ports in name and direction."""
+    found = {name: (direction, width) for direction, width, name in netlist_ports(block, netlist)}
+    wanted = {name: direction for direction, _, name, _ in ports}
+    if {name: direction for name, (direction, _) in found.items()} != wanted:
+        differ = sorted(set(found) ^ set(wanted)) or sorted(
+            name for name in wanted if found[name][0] != wanted[name])
+        raise SystemExit(f"{block}: {netlist} differs from the unit in ports {', '.join(differ)}, "
+                         "so it was laid out from other RTL")
+    return {name: width for name, (_, width) in found.items()}
+
+
+def reset_bench(block, unit, settings, netlist):
+    """Icarus bench of the netlist alone: reset from unknown state, idle, a directed sequence,
+    idle, random traffic, idle."""
     data = set(settings.get("data:", []))
+    same_ports(block, read_header(unit)[3], netlist)
     ports = netlist_ports(block, netlist)
     names = {name for _, _, name in ports}
     unknown = data - names
@@ -253,30 +275,45 @@ def reset_bench(block, settings, netlist):
         raise SystemExit(f"{block}: needs one clk and one rst_n input")
     inputs = [(width, name) for direction, width, name in ports
               if direction == "input" and name not in ("clk", reset[0])]
+    controls = [name for _, name in inputs if name not in data]
     checked = [(width, name) for direction, width, name in ports
                if direction == "output" and name not in data]
+    # each control input alone for 2 of 4 cycles, then all of them for 8
+    directed = 4 * len(controls) + 8
     lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
-    lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic traffic;",
-              f"  logic [{len(checked)}:0] failed;", "  int seed = 1;"]
+    lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic directed;",
+              "  logic traffic;", "  int step;", f"  logic [{len(checked) + 1}:0] failed;",
+              "  int seed = 1;"]
     if not inputs:
         lines.append("  logic reset_traffic;")
     lines += [f"  logic [{width - 1}:0] {name};" for direction, width, name in ports
               if name not in ("clk", reset[0])]
-    lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK("{block}")', "  ) u_seq (",
-              "      .clk     (clk),", "      .rst_n   (rst_n),", "      .checking(checking),",
-              "      .traffic (traffic),", "      .failed  (|failed)", "  );", ""]
-    lines += ["  // control inputs low and data unknown outside the traffic, which is random",
+    lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK          ("{block}"),',
+              f"      .DIRECTED_CYCLES({directed})", "  ) u_seq (", "      .clk     (clk),",
+              "      .rst_n   (rst_n),", "      .checking(checking),", "      .directed(directed),",
+              "      .step    (step),", "      .traffic (traffic),", "      .failed  (|failed)",
+              "  );", ""]
+    lines += ["  // control inputs low and data unknown when idle, data zero in the directed sequence",
               "  always @(negedge clk) begin", "    if (traffic) begin"]
     for width, name in inputs:
         words = ", ".join(["$random(seed)"] * ((width + 31) // 32))
         lines.append(f"      {name} = {width}'({{{words}}});")
-    # a block with no input but its reset takes random resets as its traffic
+    # a block with no input but its reset takes resets as its traffic
     reset_source = "rst_n" if inputs else "rst_n & reset_traffic"
     if not inputs:
         lines.append("      reset_traffic = 1'($random(seed));")
+    lines += ["    end else if (directed) begin"]
+    for width, name in inputs:
+        if name in data:
+            lines.append(f"      {name} = '0;")
+            continue
+        first = 4 * controls.index(name)
+        lines.append(f"      {name} = (step >= {4 * len(controls)} || "
+                     f"(step >= {first} && step < {first + 2})) ? '1 : '0;")
+    if not inputs:
+        lines.append("      reset_traffic = !(step == 2 || step == 3);")
     lines += ["    end else begin"]
-    idle = {name: "'x" if name in data else "'0" for _, name in inputs}
-    lines += [f"      {name} = {idle[name]};" for _, name in inputs]
+    lines += [f"      {name} = {chr(39) + 'x' if name in data else chr(39) + '0'};" for _, name in inputs]
     if not inputs:
         lines.append("      reset_traffic = 1'b1;")
     lines += ["    end", "  end", ""]
@@ -284,17 +321,21 @@ def reset_bench(block, settings, netlist):
     connections = [f"      .{name}({reset_source if name == reset[0] else name})"
                    for _, _, name in ports]
     lines += [",\n".join(connections), "  );", ""]
-    # the traffic must move some output, or the check after reset would see an idle block
+    # both phases must move some output, or the check after reset would see an idle block
     every = "{" + ", ".join(name for direction, _, name in ports if direction == "output") + "}"
-    lines += ["  int changes = 0;", f"  logic [{sum(w for d, w, _ in ports if d == 'output') - 1}:0] last;",
-              "", "  always @(negedge clk) begin",
-              f"    if (traffic && {every} !== last) changes++;", f"    last = {every};", "  end", "",
-              "  initial failed[0] = 1'b0;", "  always @(negedge traffic) begin",
-              '    $display("reset-x: outputs changed in %0d cycles of traffic", changes);',
-              "    if (changes == 0) begin",
-              '      $display("reset-x: no output changed under traffic");',
-              "      failed[0] = 1'b1;", "    end", "  end", ""]
-    for index, (width, name) in enumerate(checked, 1):
+    width = sum(w for d, w, _ in ports if d == "output")
+    lines += ["  int directed_changes = 0;", "  int traffic_changes = 0;",
+              f"  logic [{width - 1}:0] last;", "", "  always @(negedge clk) begin",
+              f"    if (directed && {every} !== last) directed_changes++;",
+              f"    if (traffic && {every} !== last) traffic_changes++;", f"    last = {every};",
+              "  end", ""]
+    for index, phase in enumerate(("directed", "traffic")):
+        lines += [f"  initial failed[{index}] = 1'b0;", f"  always @(negedge {phase}) begin",
+                  f'    $display("reset-x: outputs changed in %0d cycles of {phase}", '
+                  f"{phase}_changes);", f"    if ({phase}_changes == 0) begin",
+                  f'      $display("reset-x: no output changed in the {phase} phase");',
+                  f"      failed[{index}] = 1'b1;", "    end", "  end", ""]
+    for index, (width, name) in enumerate(checked, 2):
         lines += ["  rvm_gates_known #(", f'      .NAME ("{name}"),', f"      .WIDTH({width})",
                   f"  ) u_{name} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
                   "      .checking(checking),", f"      .value   ({name}),",
@@ -303,12 +344,61 @@ def reset_bench(block, settings, netlist):
     return "\n".join(lines) + "\n"
 
 
+def children():
+    """Modules that each module of the RTL instantiates, read from the source text."""
+    sources = [ROOT / line for line in (ROOT / "rtl" / "rvm_mss.f").read_text().split()]
+    sources.append(ROOT / "syn" / "rvm_mss_small.sv")
+    texts = {}
+    for source in sources:
+        text = re.sub(r"//[^\n]*", " ", re.sub(r"/\*.*?\*/", " ", source.read_text(), flags=re.DOTALL))
+        for found in re.finditer(r"^module\s+(\w+)(.*?)^endmodule", text, re.MULTILINE | re.DOTALL):
+            texts[found.group(1)] = found.group(2)
+    return {module: {name for name in re.findall(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", body,
+                                                  re.MULTILINE) if name in texts and name != module}
+            for module, body in texts.items()}
+
+
+def below(tree, module):
+    found, todo = set(), [module]
+    while todo:
+        for child in tree[todo.pop()] - found:
+            found.add(child)
+            todo.append(child)
+    return found | {module}
+
+
+def cover(blocks, listed):
+    """Every module of the two-SM build inside a block, except those covered through their units,
+    and every block of the table in the list of blocks to lay out."""
+    through = set()
+    for line in TABLE.read_text().splitlines():
+        fields = line.split("#", 1)[0].split()
+        if fields and fields[0] == "through-units":
+            through.update(fields[1:])
+    tree = children()
+    inside = set()
+    for unit, _ in blocks.values():
+        inside |= below(tree, unit)
+    missing = sorted(below(tree, "rvm_mss_small") - inside - through - {"rvm_mss_small"})
+    for module in missing:
+        print(f"block.py: {module} is in no block of {TABLE}", file=sys.stderr)
+    unlisted = sorted(set(blocks) ^ set(listed))
+    for block in unlisted:
+        print(f"block.py: {block} is in only one of {TABLE} and the list of blocks", file=sys.stderr)
+    return 1 if missing or unlisted else 0
+
+
 def main():
-    if len(sys.argv) not in (4, 5) or sys.argv[1] not in ("wrapper", "shell", "unit", "reset"):
-        print("usage: block.py wrapper|shell|unit|reset BLOCK [NETLIST] OUTPUT", file=sys.stderr)
+    kinds = {"wrapper": 4, "unit": 4, "shell": 5, "reset": 5}
+    if len(sys.argv) < 2 or kinds.get(sys.argv[1], len(sys.argv)) != len(sys.argv) or (
+            sys.argv[1] not in kinds and sys.argv[1] != "cover"):
+        print("usage: block.py cover BLOCK..., block.py wrapper|unit BLOCK OUTPUT, "
+              "block.py shell|reset BLOCK NETLIST OUTPUT", file=sys.stderr)
         return 1
-    kind, block, output = sys.argv[1], sys.argv[2], sys.argv[-1]
     blocks = read_table()
+    if sys.argv[1] == "cover":
+        return cover(blocks, sys.argv[2:])
+    kind, block, output = sys.argv[1], sys.argv[2], sys.argv[-1]
     if block not in blocks:
         print(f"block.py: {block} is not in {TABLE}", file=sys.stderr)
         return 1
@@ -316,9 +406,11 @@ def main():
     if kind == "unit":
         text = unit + "\n"
     elif kind == "reset":
-        text = reset_bench(block, settings, sys.argv[3])
+        text = reset_bench(block, unit, settings, sys.argv[3])
+    elif kind == "shell":
+        text = shell(block, unit, settings, sys.argv[3])
     else:
-        text = (wrapper if kind == "wrapper" else shell)(block, unit, settings)
+        text = wrapper(block, unit, settings)
     Path(output).parent.mkdir(parents=True, exist_ok=True)
     Path(output).write_text(text)
     return 0
