@@ -204,7 +204,7 @@ def shell(block, unit, settings, netlist):
             checks.append(f"{name} != {value}")
     if checks:
         lines.append(f"  if ({' || '.join(checks)}) begin : g_size_check")
-        lines.append(f'    $error("{unit}: the netlist of {block} is mapped at other parameters");')
+        lines.append(f'    initial $fatal(1, "{unit}: the netlist of {block} is mapped at other parameters");')
         lines.append("  end")
         lines.append("")
     for direction, kind, name, count in ports:
@@ -219,11 +219,13 @@ def shell(block, unit, settings, netlist):
             lines.append(f"    assign {name}[i] = {element(kind, slice_)};")
         lines.append("  end")
         lines.append("")
-    # a type that changed since the layout changes a width without changing the wrapper
-    sizes = " || ".join(f"$bits({name if count is None else name + '_bits'}) != {widths[name]}"
-                        for _, _, name, count in ports)
+    # A type that changed since the layout changes a width but no port name. The model is built
+    # with -Wno-fatal, which turns an elaboration error into a warning, so both checks stop the
+    # simulation instead.
+    sizes = " ||\n      ".join(f"$bits({name if count is None else name + '_bits'}) != {widths[name]}"
+                              for _, _, name, count in ports)
     lines.append(f"  if ({sizes}) begin : g_port_check")
-    lines.append(f'    $error("{unit}: a port width differs from the netlist of {block}");')
+    lines.append(f'    initial $fatal(1, "{unit}: a port width differs from the netlist of {block}");')
     lines.append("  end")
     lines.append("")
     lines.append(f"  {block} u_block (")
@@ -260,6 +262,28 @@ def same_ports(block, ports, netlist):
     return {name: width for name, (_, width) in found.items()}
 
 
+def data_checks(ports, data):
+    """Outputs to check for unknown bits: every control output, and a data output or each of its
+    elements while its valid (the data name with _valid, or with its last word replaced) is high."""
+    widths = {name: width for direction, width, name in ports if direction == "output"}
+    checks, unchecked = [], []
+    for name, width in widths.items():
+        if name not in data:
+            checks.append((name, name, width, "checking"))
+            continue
+        valid = next((candidate for candidate in (f"{name}_valid", name.rsplit("_", 1)[0] + "_valid")
+                      if candidate in widths and candidate not in data), None)
+        if valid is None or width % widths[valid]:
+            unchecked.append(name)
+            continue
+        size = width // widths[valid]
+        for index in range(widths[valid]):
+            label = name if widths[valid] == 1 else f"{name}[{index}]"
+            checks.append((label, f"{name}[{index * size + size - 1}:{index * size}]", size,
+                           f"checking && {valid}[{index}] === 1'b1"))
+    return checks, unchecked
+
+
 def reset_bench(block, unit, settings, netlist):
     """Icarus bench of the netlist alone: reset from unknown state, idle, a directed sequence,
     idle, random traffic, idle."""
@@ -276,13 +300,12 @@ def reset_bench(block, unit, settings, netlist):
     inputs = [(width, name) for direction, width, name in ports
               if direction == "input" and name not in ("clk", reset[0])]
     controls = [name for _, name in inputs if name not in data]
-    checked = [(width, name) for direction, width, name in ports
-               if direction == "output" and name not in data]
+    checks, unchecked = data_checks(ports, data)
     # each control input alone for 2 of 4 cycles, then all of them for 8
     directed = 4 * len(controls) + 8
     lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
     lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic directed;",
-              "  logic traffic;", "  int step;", f"  logic [{len(checked) + 1}:0] failed;",
+              "  logic traffic;", "  int step;", f"  logic [{len(checks) + 1}:0] failed;",
               "  int seed = 1;"]
     if not inputs:
         lines.append("  logic reset_traffic;")
@@ -335,10 +358,13 @@ def reset_bench(block, unit, settings, netlist):
                   f"{phase}_changes);", f"    if ({phase}_changes == 0) begin",
                   f'      $display("reset-x: no output changed in the {phase} phase");',
                   f"      failed[{index}] = 1'b1;", "    end", "  end", ""]
-    for index, (width, name) in enumerate(checked, 2):
-        lines += ["  rvm_gates_known #(", f'      .NAME ("{name}"),', f"      .WIDTH({width})",
-                  f"  ) u_{name} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
-                  "      .checking(checking),", f"      .value   ({name}),",
+    if unchecked:
+        lines += ["  initial", f'    $display("reset-x: no one-bit valid for {", ".join(unchecked)}, '
+                  'so they are not checked");', ""]
+    for index, (label, value, width, condition) in enumerate(checks, 2):
+        lines += ["  rvm_gates_known #(", f'      .NAME ("{label}"),', f"      .WIDTH({width})",
+                  f"  ) u_known_{index} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
+                  f"      .checking({condition}),", f"      .value   ({value}),",
                   f"      .failed  (failed[{index}])", "  );", ""]
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
