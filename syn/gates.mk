@@ -96,9 +96,19 @@ gates-cells:
 	grep -q "^cells: PASS" $$dir/run.log 2>/dev/null \
 	  || { grep -v "sorry: ifnone" $$dir/build.log | tail -n 20; echo "cells: FAIL, logs in $$dir"; exit 1; }
 
+# A layout netlist is current only if the flow's wrapper is the one that blocks.txt and the unit's
+# header give now, so a block laid out at other parameters or ports fails here.
+GATES_PNR_WRAPPERS ?= $(GATES_PNR_RESULTS)/../../wrappers
+
 gates-missing:
-	@$(foreach block,$(GATES_MISSING),echo "gates: $(block) FAIL, no netlist at $(call gates_netlist,$(block))";) \
-	test -z "$(GATES_MISSING)"
+	@status=0; \
+	$(foreach block,$(GATES_MISSING),echo "gates: $(block) FAIL, no netlist at $(call gates_netlist,$(block))"; status=1;) \
+	$(if $(filter pnr,$(GATES_FROM)),mkdir -p $(GATES_RUN)/wrappers; \
+	$(foreach block,$(GATES_PRESENT), \
+	  python3 syn/pnr/block.py wrapper $(block) $(GATES_RUN)/wrappers/$(block).sv; \
+	  cmp -s $(GATES_RUN)/wrappers/$(block).sv $(GATES_PNR_WRAPPERS)/$(block).sv \
+	    || { echo "gates: $(block) FAIL, laid out from another wrapper than $(GATES_RUN)/wrappers/$(block).sv"; status=1; };)) \
+	exit $$status
 
 $(GATES_BUILD)/yosys/%.v: syn/gates/synth.tcl syn/pnr/block.py $(GATES_TABLE) $(shell cat $(RTL_F)) \
     $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
