@@ -264,7 +264,8 @@ def same_ports(block, ports, netlist):
 
 def data_checks(ports, data):
     """Outputs to check for unknown bits: every control output, and a data output or each of its
-    elements while its valid (the data name with _valid, or with its last word replaced) is high."""
+    elements while its valid (the data name with _valid, or with its last word replaced) is high,
+    up to the random traffic, which breaks the port protocols and can validate unwritten entries."""
     widths = {name: width for direction, width, name in ports if direction == "output"}
     checks, unchecked = [], []
     for name, width in widths.items():
@@ -280,7 +281,7 @@ def data_checks(ports, data):
         for index in range(widths[valid]):
             label = name if widths[valid] == 1 else f"{name}[{index}]"
             checks.append((label, f"{name}[{index * size + size - 1}:{index * size}]", size,
-                           f"checking && {valid}[{index}] === 1'b1"))
+                           f"checking && !random && {valid}[{index}] === 1'b1"))
     return checks, unchecked
 
 
@@ -301,8 +302,10 @@ def reset_bench(block, unit, settings, netlist):
               if direction == "input" and name not in ("clk", reset[0])]
     controls = [name for _, name in inputs if name not in data]
     checks, unchecked = data_checks(ports, data)
-    # each control input alone for 2 of 4 cycles, then all of them for 8
-    directed = 4 * len(controls) + 8
+    # each control input all ones alone for 2 of 4 cycles, all of them for 8, then each low alone
+    # for 4 while the others are 1, so that a count or an interval can run out
+    count = len(controls)
+    directed = 8 * count + 8
     lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
     lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic directed;",
               "  logic traffic;", "  int step;", f"  logic [{len(checks) + 1}:0] failed;",
@@ -331,8 +334,10 @@ def reset_bench(block, unit, settings, netlist):
             lines.append(f"      {name} = '0;")
             continue
         first = 4 * controls.index(name)
-        lines.append(f"      {name} = (step >= {4 * len(controls)} || "
+        lines.append(f"      if (step < {4 * count + 8}) {name} = (step >= {4 * count} || "
                      f"(step >= {first} && step < {first + 2})) ? '1 : '0;")
+        lines.append(f"      else {name} = (step >= {4 * count + 8 + first} && "
+                     f"step < {4 * count + 12 + first}) ? '0 : {width}'(1);")
     if not inputs:
         lines.append("      reset_traffic = !(step == 2 || step == 3);")
     lines += ["    end else begin"]
@@ -344,6 +349,7 @@ def reset_bench(block, unit, settings, netlist):
     connections = [f"      .{name}({reset_source if name == reset[0] else name})"
                    for _, _, name in ports]
     lines += [",\n".join(connections), "  );", ""]
+    lines += ["  logic random = 1'b0;", "", "  always @(posedge traffic) random = 1'b1;", ""]
     # both phases must move some output, or the check after reset would see an idle block
     every = "{" + ", ".join(name for direction, _, name in ports if direction == "output") + "}"
     width = sum(w for d, w, _ in ports if d == "output")
