@@ -1525,7 +1525,14 @@ with each unpacked array port turned into a flat vector in which element ``i``
 sits at ``[i*$bits(T) +: $bits(T)]``. The gate-level shell is written by the
 same script from the same line, so the two cannot diverge, and a port that the
 script cannot parse stops the build. ``rvm_l1`` and ``rvm_l2_slice`` are far
-past 40,000 cells even at two SMs and are covered by their units.
+past 40,000 cells even at two SMs and are covered by their units, and so is
+``rvm_l1_pipe``, whose units together are past it. The own logic of these
+three and of ``rvm_mss`` (stage registers, wiring and the small glue between
+units) is therefore not laid out. They are named on the ``through-units`` line
+of ``blocks.txt``. Before the first layout, ``block.py cover`` reads the
+instances in the RTL and fails if a module below ``rvm_mss_small`` is neither
+inside a block nor on that line, or if ``PNR_ALL`` in ``syn/pnr.mk`` and
+``blocks.txt`` list different blocks.
 
 After routing, ``syn/pnr/report.tcl`` reads the final database with the
 parasitics extracted by OpenRCX and writes the figures of each block, and
@@ -1595,22 +1602,34 @@ struct or the unit's own parameter.
      - two-SM (2 by 2)
    * - ``rvm_coalescer_block``
      - ``rvm_coalescer``, ``rvm_fifo``
-     - 12 of 48 warps
-   * - ``rvm_l1_pipe_block``
-     - ``rvm_l1_pipe``, ``rvm_l1_access``, ``rvm_l1_banks``, ``rvm_l1_decide``, ``rvm_l1_hold``, ``rvm_l1_shared``, ``rvm_l1_tags``, ``rvm_sram_1p``, ``rvm_sram_1r1w``
-     - two-SM, sender depth 6
+     - 8 of 32 lanes, 48 warps
+   * - ``rvm_l1_tags_block``
+     - ``rvm_l1_tags``, ``rvm_sram_1r1w``
+     - two-SM
+   * - ``rvm_l1_decide_block``
+     - ``rvm_l1_decide``
+     - two-SM
+   * - ``rvm_l1_hold_block``
+     - ``rvm_l1_hold``, ``rvm_sram_1r1w``
+     - two-SM, depth 9
+   * - ``rvm_l1_access_block``
+     - ``rvm_l1_access``, ``rvm_l1_banks``, ``rvm_l1_queue``, ``rvm_fifo``, ``rvm_sram_1p``, ``rvm_sram_1r1w``
+     - two-SM, beat queue depth 8
+   * - ``rvm_l1_shared_block``
+     - ``rvm_l1_shared``
+     - two-SM
    * - ``rvm_l1_mshr_block``
      - ``rvm_l1_mshr``, ``rvm_sram_1r1w``
-     - 8 of 32 MSHRs
+     - 4 of 32 MSHRs
    * - ``rvm_l1_sender_block``
-     - ``rvm_l1_sender``, ``rvm_fifo``
-     - two-SM, depth 7
+     - ``rvm_l1_sender``, ``rvm_l1_queue``, ``rvm_fifo``, ``rvm_sram_1r1w``
+     - depth 10, 8 of 32 atomic slots
    * - ``rvm_l1_scope_block``
      - ``rvm_l1_scope``
      - two-SM, 48 warps
    * - ``rvm_l1_rsp_block``
-     - ``rvm_l1_rsp``, ``rvm_fifo``, ``rvm_sram_1r1w``
-     - two-SM
+     - ``rvm_l1_rsp``, ``rvm_l1_queue``, ``rvm_sram_1r1w``
+     - 8 of 32 lanes
    * - ``rvm_l2_tag_block``
      - ``rvm_l2_tag``, ``rvm_secded_enc``, ``rvm_secded_dec``, ``rvm_sram_1r1w``
      - two-SM
@@ -1645,7 +1664,7 @@ struct or the unit's own parameter.
      - ``rvm_l2_mshr``, ``rvm_l2_line_buffer``, ``rvm_fifo``, ``rvm_sram_1r1w``
      - 8 of 32 MSHRs
    * - ``rvm_l2_wbuf_block``
-     - ``rvm_l2_wbuf``, ``rvm_l2_line_buffer``
+     - ``rvm_l2_wbuf``, ``rvm_l2_line_buffer``, ``rvm_sram_1r1w``
      - 4 of 16 entries
    * - ``rvm_l2_rsp_block``
      - ``rvm_l2_rsp``, ``rvm_sram_1r1w``
@@ -1805,16 +1824,60 @@ block laid out at reduced sizes cannot stand in for its unit in the two-SM
 model, so ``make gates-top`` fails on it.
 
 The reset check (``make gates-reset``) simulates each netlist alone in Icarus
-Verilog from unknown state. Its testbench is written from the netlist's ports.
-``rst_n`` is unknown for the first half cycle, low for 8 rising edges of a
-2,778 ps clock and then high. The inputs idle for 32 cycles (every input low,
-those listed as data in ``blocks.txt`` unknown), carry random values from a
-fixed seed for 64 cycles, and idle again for 32 cycles. An output that is
-unknown at any falling edge from the second cycle of reset to the end fails
-the check, except the data outputs listed for the block in ``blocks.txt``. The
-random traffic catches a flop without reset that matters only once requests
-arrive. It does not follow the port protocols, so a failure is read against
-them before it is taken as a fault of the block.
+Verilog from unknown state. Its testbench is written from the netlist's ports,
+after ``block.py`` has checked that they are the unit's ports by name and
+direction. ``rst_n`` is unknown for the first half cycle, low for 8 rising
+edges of a 2,778 ps clock and then high. The inputs then go through five
+phases:
+
+.. list-table:: Phases of the reset check
+   :header-rows: 1
+
+   * - Phase
+     - Cycles
+     - Inputs
+   * - idle
+     - 32
+     - every input low, those listed as data in ``blocks.txt`` unknown
+   * - directed
+     - 8 per control input, and 8
+     - each input that is not data all ones alone for 2 cycles and low for 2,
+       in port order, then all of them all ones for 8 cycles, then each of
+       them low alone for 4 cycles while the others hold the value 1 (so that
+       a count or an interval can run out), data inputs zero
+   * - idle
+     - 32
+     - as before
+   * - traffic
+     - 64
+     - random values from a fixed seed on every input
+   * - idle
+     - 32
+     - as before
+
+An output that is unknown at any falling edge from the second cycle of reset
+to the end fails the check. A data output listed in ``blocks.txt`` is checked
+only while its valid output is high (the output named like it with
+``_valid``, or with its last word replaced by ``valid``), element by element
+where the valid has one bit per element, and only until the random traffic
+starts, because that traffic pops empty queues and so validates entries that
+were never written. A data output without such a valid is not checked, and the
+testbench prints its name. The check also fails if no
+output changes in the directed phase or in the traffic. The directed sequence
+catches a flop without reset that matters from the first request on, before
+random traffic can overwrite it. Neither phase follows the port protocols, so a
+failure is read against them before it is taken as a fault of the block.
+
+A layout netlist is checked only if the wrapper that the flow laid out
+(``GATES_PNR_WRAPPERS``, by default the ``wrappers`` folder beside the flow's
+results) is the one that ``block.py`` writes from ``blocks.txt`` and the RTL
+now. Otherwise ``make gates-reset`` and ``make gates-top`` fail on the block
+as laid out from other RTL or other sizes. The shell of ``make gates-top``
+compares the width of every port with the netlist's, and its parameter check
+and this one end the simulation with ``$fatal`` at time zero, because the
+model is built with ``-Wno-fatal``, which turns an elaboration error into a
+warning. ``GATES_PNR_RESULTS`` points the checks at the results of a layout
+run in another tree, which they only read.
 
 The layout flow adds buffers on the inputs and outputs and on ``rst_n``, tie
 cells, and the clock tree to the routed netlist, and these are simulated as
