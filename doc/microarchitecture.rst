@@ -1857,8 +1857,9 @@ phases:
 
 An output that is unknown at any falling edge from the second cycle of reset
 to the end fails the check. A data output listed in ``blocks.txt`` is checked
-only while its valid output is high (the output named like it with
-``_valid``, or with its last word replaced by ``valid``), element by element
+only while its valid output is high (the output named after ``@`` in the list,
+otherwise the output named like it with ``_valid`` or with its last word
+replaced by ``valid``, and none if ``@`` ends the name), element by element
 where the valid has one bit per element, and only until the random traffic
 starts, because that traffic pops empty queues and so validates entries that
 were never written. A data output without such a valid is not checked, and the

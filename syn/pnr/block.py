@@ -20,7 +20,10 @@ def read_table():
         settings = {}
         for field in fields[2:]:
             if field.startswith("data:"):
-                settings["data:"] = field[5:].split(",")
+                # name@valid names the valid of a data output, and name@ leaves it unchecked
+                items = [item.partition("@") for item in field[5:].split(",")]
+                settings["data:"] = [name for name, _, _ in items]
+                settings["valid:"] = {name: valid for name, at, valid in items if at}
                 continue
             if field == "reduced":
                 settings["reduced"] = True
@@ -90,7 +93,7 @@ def block_values(unit, settings, parameters):
     names = {name for _, _, name, _ in parameters}
     values, fields = {}, {}
     for key, value in settings.items():
-        if key in ("data:", "reduced"):
+        if key in ("data:", "valid:", "reduced"):
             continue
         name, _, field = key.partition(".")
         if name not in names:
@@ -262,7 +265,7 @@ def same_ports(block, ports, netlist):
     return {name: width for name, (_, width) in found.items()}
 
 
-def data_checks(ports, data):
+def data_checks(ports, data, named):
     """Outputs to check for unknown bits: every control output, and a data output or each of its
     elements while its valid (the data name with _valid, or with its last word replaced) is high,
     up to the random traffic, which breaks the port protocols and can validate unwritten entries."""
@@ -272,8 +275,11 @@ def data_checks(ports, data):
         if name not in data:
             checks.append((name, name, width, "checking"))
             continue
-        valid = next((candidate for candidate in (f"{name}_valid", name.rsplit("_", 1)[0] + "_valid")
-                      if candidate in widths and candidate not in data), None)
+        guesses = (f"{name}_valid", name.rsplit("_", 1)[0] + "_valid")
+        valid = named[name] or None if name in named else next(
+            (candidate for candidate in guesses if candidate in widths and candidate not in data), None)
+        if valid is not None and valid not in widths:
+            raise SystemExit(f"no output {valid} to qualify {name}")
         if valid is None or width % widths[valid]:
             unchecked.append(name)
             continue
@@ -301,7 +307,7 @@ def reset_bench(block, unit, settings, netlist):
     inputs = [(width, name) for direction, width, name in ports
               if direction == "input" and name not in ("clk", reset[0])]
     controls = [name for _, name in inputs if name not in data]
-    checks, unchecked = data_checks(ports, data)
+    checks, unchecked = data_checks(ports, data, settings.get("valid:", {}))
     # each control input all ones alone for 2 of 4 cycles, all of them for 8, then each low alone
     # for 4 while the others are 1, so that a count or an interval can run out
     count = len(controls)
@@ -365,8 +371,8 @@ def reset_bench(block, unit, settings, netlist):
                   f'      $display("reset-x: no output changed in the {phase} phase");',
                   f"      failed[{index}] = 1'b1;", "    end", "  end", ""]
     if unchecked:
-        lines += ["  initial", f'    $display("reset-x: no one-bit valid for {", ".join(unchecked)}, '
-                  'so they are not checked");', ""]
+        lines += ["  initial", f'    $display("reset-x: data outputs not checked, as no valid '
+                  f'qualifies them: {", ".join(unchecked)}");', ""]
     for index, (label, value, width, condition) in enumerate(checks, 2):
         lines += ["  rvm_gates_known #(", f'      .NAME ("{label}"),', f"      .WIDTH({width})",
                   f"  ) u_known_{index} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
