@@ -28,7 +28,6 @@ GATES_MISSING := $(filter-out $(GATES_PRESENT),$(GATES_BLOCKS))
 # A block laid out at reduced sizes cannot stand in for its unit in the two-SM model, so it has
 # the reset check only, and gates-top fails on it.
 GATES_REDUCED := $(foreach block,$(GATES_PRESENT),$(if $(shell grep -E '^$(block)[[:space:]].*[[:space:]]reduced([[:space:]]|$$)' $(GATES_TABLE)),$(block)))
-GATES_IN_TOP  := $(filter-out $(GATES_REDUCED),$(GATES_PRESENT))
 
 GATES_CELLS       := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATES_CELL_MODELS := $(sort $(wildcard $(GATES_CELLS)/asap7sc7p5t_*RVT*.v)) $(GATES_CELLS)/empty.v
@@ -69,11 +68,14 @@ GATES_TEST_rvm_l2_lock_block     := atomic_lock
 GATES_TEST_rvm_l2_amo_path_block := atomics
 GATES_TEST_rvm_l2_atomic_block   := random_atomics
 GATES_TEST_rvm_l2_replay_block   := write_order
-GATES_TEST_rvm_l2_mshr_block     := l2_waiters
 GATES_TEST_rvm_l2_wbuf_block     := wbuf_forward
 GATES_TEST_rvm_l2_rsp_block      := random
 GATES_TEST_rvm_l2_errq_block     := ecc_double
-GATES_TESTS := $(sort $(foreach block,$(GATES_IN_TOP),$(GATES_TEST_$(block))))
+# A unit instantiated at two sizes (the L2 line buffer, in the MSHR unit and the write-back buffer)
+# has no test, because one shell cannot stand in for both, and gates-top fails on it too.
+GATES_UNTESTED := $(foreach block,$(filter-out $(GATES_REDUCED),$(GATES_PRESENT)),$(if $(GATES_TEST_$(block)),,$(block)))
+GATES_IN_TOP   := $(filter-out $(GATES_REDUCED) $(GATES_UNTESTED),$(GATES_PRESENT))
+GATES_TESTS    := $(sort $(foreach block,$(GATES_IN_TOP),$(GATES_TEST_$(block))))
 
 # each shell takes its unit's place in the model and instantiates the block's netlist
 GATES_SHELLS  := $(foreach block,$(GATES_IN_TOP),$(GATES_RUN)/shell/$(block).sv)
@@ -136,6 +138,7 @@ gates-top: gates-cells $(GATES_SHELLS) $(foreach block,$(GATES_IN_TOP),$(call ga
 	@status=0; mkdir -p $(GATES_TOP_DIR)/results; rm -f $(GATES_TOP_DIR)/results.txt $(GATES_TOP_DIR)/results/*; \
 	$(MAKE) --no-print-directory gates-missing || status=1; \
 	$(foreach block,$(GATES_REDUCED),echo "gates-top: $(block) FAIL, laid out at reduced sizes, no two-SM model"; status=1;) \
+	$(foreach block,$(GATES_UNTESTED),echo "gates-top: $(block) FAIL, its unit has instances of other sizes, no two-SM model"; status=1;) \
 	$(if $(GATES_IN_TOP),echo "gates-top: $(GATES_IN_TOP) from $(GATES_RUN)";) \
 	$(if $(GATES_TESTS),if $(MAKE) --no-print-directory build-small $(GATES_TOP_ARGS); then \
 	  printf '%s\n' $(GATES_TESTS) | xargs -P $(GATES_TEST_JOBS) -I@ sh -c \
