@@ -1204,7 +1204,7 @@ The largest register array left is the tags' sector valid bits, 4,096 bits at
 256 sets. They cannot move into a RAM, because an acquire or a carve-out
 change clears all of them in one cycle. The replacement tree holds 768 bits.
 The layout flow's memory check (``SYNTH_MEMORY_MAX_BITS``, 4,096 bits) passes
-on ``rvm_l1_pipe_block`` in the synthesis step of ``make pnr-layout``.
+on the whole ``rvm_l1_pipe`` in the flow's synthesis step.
 
 Synthesis
 ---------
@@ -1569,12 +1569,18 @@ contains are the following. The RAM wrappers also contain
 ``rvm_sram_1p_array``, ``rvm_sram_1r1w_array`` and ``rvm_sram_fault``. The
 units are taken at the sizes of the two-SM build except those past 40,000
 cells whole in the flow's synthesis, which are marked ``reduced`` in the
-table. ``rvm_coalescer`` (169,563 cells) is laid out with 12 of its 48 warps,
-``rvm_l2_wbuf`` (152,240) with 4 of its 16 entries, ``rvm_l2_mshr`` (87,484)
-with 8 of its 32 MSHRs and ``rvm_l2_rsp`` (48,717) with 4 of its 8 jobs.
-``rvm_l1_mshr`` is laid out with 8 of its 32 MSHRs, at which it is still
-52,150 cells. The sizes are set from the same RTL, through the configuration
-struct or the unit's own parameter.
+table. The sizes are set from the same RTL, through the configuration struct
+or the unit's own parameter. The coalescer, the shared-memory unit and the
+response unit are reduced in ``CFG.num_lanes``, which every product
+configuration sets to all 32 lanes. The coalescer and the shared-memory unit
+take the lanes past it as inactive, and the response unit builds its lane
+crossbar for those lanes only, so synthesis removes the logic of the others.
+The access unit is reduced to 64 sets, at which each of its 32 banks is one
+RAM macro. Below 32 entries the fill and line arrays of the L2 MSHR unit and
+the write-back buffer hold 4,096 bits or less and stay in flip-flops, so fewer
+entries make these units larger. The write-back buffer is laid out with 2 of
+its 16 entries, and the MSHR unit, which maps to 58,042 cells even at 2 MSHRs,
+is covered by a block of its line buffer at its own 32 entries.
 
 .. list-table:: Blocks of ``make pnr``
    :header-rows: 1
@@ -1602,7 +1608,7 @@ struct or the unit's own parameter.
      - two-SM (2 by 2)
    * - ``rvm_coalescer_block``
      - ``rvm_coalescer``, ``rvm_fifo``
-     - 8 of 32 lanes, 48 warps
+     - 4 of 32 lanes, 48 warps
    * - ``rvm_l1_tags_block``
      - ``rvm_l1_tags``, ``rvm_sram_1r1w``
      - two-SM
@@ -1614,10 +1620,10 @@ struct or the unit's own parameter.
      - two-SM, depth 9
    * - ``rvm_l1_access_block``
      - ``rvm_l1_access``, ``rvm_l1_banks``, ``rvm_l1_queue``, ``rvm_fifo``, ``rvm_sram_1p``, ``rvm_sram_1r1w``
-     - two-SM, beat queue depth 8
+     - 64 of 256 sets, beat queue depth 8
    * - ``rvm_l1_shared_block``
      - ``rvm_l1_shared``
-     - two-SM
+     - 4 of 32 lanes
    * - ``rvm_l1_mshr_block``
      - ``rvm_l1_mshr``, ``rvm_sram_1r1w``
      - 4 of 32 MSHRs
@@ -1629,7 +1635,7 @@ struct or the unit's own parameter.
      - two-SM, 48 warps
    * - ``rvm_l1_rsp_block``
      - ``rvm_l1_rsp``, ``rvm_l1_queue``, ``rvm_sram_1r1w``
-     - 8 of 32 lanes
+     - 4 of 32 lanes
    * - ``rvm_l2_tag_block``
      - ``rvm_l2_tag``, ``rvm_secded_enc``, ``rvm_secded_dec``, ``rvm_sram_1r1w``
      - two-SM
@@ -1660,12 +1666,12 @@ struct or the unit's own parameter.
    * - ``rvm_l2_replay_block``
      - ``rvm_l2_replay``, ``rvm_sram_1r1w``
      - two-SM, 16 entries
-   * - ``rvm_l2_mshr_block``
-     - ``rvm_l2_mshr``, ``rvm_l2_line_buffer``, ``rvm_fifo``, ``rvm_sram_1r1w``
-     - 8 of 32 MSHRs
+   * - ``rvm_l2_line_buffer_block``
+     - ``rvm_l2_line_buffer``, ``rvm_sram_1r1w``
+     - 32 entries, as in the MSHR unit
    * - ``rvm_l2_wbuf_block``
      - ``rvm_l2_wbuf``, ``rvm_l2_line_buffer``, ``rvm_sram_1r1w``
-     - 4 of 16 entries
+     - 2 of 16 entries
    * - ``rvm_l2_rsp_block``
      - ``rvm_l2_rsp``, ``rvm_sram_1r1w``
      - 4 of 8 jobs
@@ -1766,14 +1772,8 @@ no port or end point left untimed.
      - 59.7 to 61.1
      - 31.1 to 31.7
 
-``make pnr`` fails, because the other 23 blocks have not been routed with
-these constraints. When the figures were taken, ``rvm_csr_block``,
-``rvm_l1_rsp_block`` and ``rvm_l2_decide_block`` were still in the flow, and
-the remaining blocks had not been started. ``rvm_l1_pipe_block`` maps to
-301,544 cells in the flow's synthesis, far past 40,000, so it is not expected
-to route whole. The earlier figures of ``rvm_csr_block`` and
-``rvm_mem_port_block`` were taken with the former port clock and no longer
-apply.
+``make pnr`` fails, because the other blocks have not been routed with these
+constraints.
 
 Gate-level checks
 -----------------
@@ -1923,14 +1923,15 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
      - 5 of 5 pass: ``ecc_double``, ``scrub_single``, ``write_order``,
        ``maint_inv_range``, ``atomic_lock``
 
-The top-level tests of ``rvm_l1_scope_block``, ``rvm_l1_rsp_block``,
-``rvm_l1_sender_block``, ``rvm_xbar_block``, ``rvm_l2_tag_block``,
-``rvm_l2_data_block``, ``rvm_l2_atomic_block`` and ``rvm_l2_amo_path_block``
-have not been run on any netlist with the present cell models. Their model
+The top-level tests of ``rvm_l1_scope_block``, ``rvm_xbar_block``,
+``rvm_l2_tag_block``, ``rvm_l2_data_block``, ``rvm_l2_atomic_block``,
+``rvm_l2_amo_path_block`` and of the L1 pipeline's units have not been run on
+any netlist with the present cell models. Their model
 with the eight Yosys netlists was stopped during its Verilator build, which had
 not finished after 50 minutes on the shared machine. ``rvm_l2_issue_block``
 cannot stand in for its unit at all: an assertion of ``rvm_l2_slice`` reads the
 internal signal ``u_issue.replay_wake``, which the netlist does not have, so
-the model does not build. The five blocks at reduced sizes have no top-level
-test, and ``rvm_l1_pipe_block`` and ``rvm_l2_decide_block`` have no netlist
-yet.
+the model does not build. The blocks at reduced sizes have no top-level test,
+and neither has ``rvm_l2_line_buffer_block``, because its unit has instances of
+two sizes (32 entries in the MSHR unit, 16 in the write-back buffer) and one
+shell cannot stand in for both.
