@@ -2,7 +2,8 @@ module rvm_l2_amo_path
   import rvm_pkg::*;
   import rvm_l2_pkg::*;
 #(
-    parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT
+    parameter rvm_cfg_t    CFG   = RVM_CFG_DEFAULT,
+    parameter int unsigned SLOTS = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -89,7 +90,7 @@ module rvm_l2_amo_path
   // an op reads its sector in the data stage and is presented to the unit one cycle later, so the
   // unit forwards over a window of one cycle
   localparam int unsigned Window = 1;
-  localparam int unsigned Slots = 16;
+  localparam int unsigned Slots = SLOTS;
   localparam int unsigned Held = 8;
   localparam int unsigned History = 6;
   localparam int unsigned Follow = 5;
