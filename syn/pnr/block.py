@@ -309,9 +309,10 @@ def reset_bench(block, unit, settings, netlist):
     controls = [name for _, name in inputs if name not in data]
     checks, unchecked = data_checks(ports, data, settings.get("valid:", {}))
     # each control input all ones alone for 2 of 4 cycles, all of them for 8, then each low alone
-    # for 4 while the others are 1, so that a count or an interval can run out
+    # for 4 while the others are 1, so that a count or an interval can run out, then each low alone
+    # for 4 while the others are all ones, so that what the 8 cycles wrote is read back
     count = len(controls)
-    directed = 8 * count + 8
+    directed = 12 * count + 8
     lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
     lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic directed;",
               "  logic traffic;", "  int step;", f"  logic [{len(checks) + 1}:0] failed;",
@@ -342,8 +343,10 @@ def reset_bench(block, unit, settings, netlist):
         first = 4 * controls.index(name)
         lines.append(f"      if (step < {4 * count + 8}) {name} = (step >= {4 * count} || "
                      f"(step >= {first} && step < {first + 2})) ? '1 : '0;")
-        lines.append(f"      else {name} = (step >= {4 * count + 8 + first} && "
+        lines.append(f"      else if (step < {8 * count + 8}) {name} = (step >= {4 * count + 8 + first} && "
                      f"step < {4 * count + 12 + first}) ? '0 : {width}'(1);")
+        lines.append(f"      else {name} = (step >= {8 * count + 8 + first} && "
+                     f"step < {8 * count + 12 + first}) ? '0 : '1;")
     if not inputs:
         lines.append("      reset_traffic = !(step == 2 || step == 3);")
     lines += ["    end else begin"]
