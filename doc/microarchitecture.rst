@@ -1580,7 +1580,8 @@ RAM macro. Below 32 entries the fill and line arrays of the L2 MSHR unit and
 the write-back buffer hold 4,096 bits or less and stay in flip-flops, so fewer
 entries make these units larger. The write-back buffer is laid out with 2 of
 its 16 entries, and the MSHR unit, which maps to 58,042 cells even at 2 MSHRs,
-is covered by a block of its line buffer at its own 32 entries.
+is covered by a block of its line buffer at its own 32 entries. The atomic
+path takes 8 of its 16 slots through its ``SLOTS`` parameter.
 
 .. list-table:: Blocks of ``make pnr``
    :header-rows: 1
@@ -1659,7 +1660,7 @@ is covered by a block of its line buffer at its own 32 entries.
      - two-SM, 8 locks
    * - ``rvm_l2_amo_path_block``
      - ``rvm_l2_amo_path``, ``rvm_l2_atomic``, ``rvm_l2_atomic_fadd``, ``rvm_fifo``
-     - two-SM
+     - 8 of 16 slots
    * - ``rvm_l2_atomic_block``
      - ``rvm_l2_atomic``, ``rvm_l2_atomic_fadd``
      - two-SM, forwarding window 1
@@ -1840,11 +1841,12 @@ phases:
      - 32
      - every input low, those listed as data in ``blocks.txt`` unknown
    * - directed
-     - 8 per control input, and 8
+     - 12 per control input, and 8
      - each input that is not data all ones alone for 2 cycles and low for 2,
        in port order, then all of them all ones for 8 cycles, then each of
        them low alone for 4 cycles while the others hold the value 1 (so that
-       a count or an interval can run out), data inputs zero
+       a count or an interval can run out), then each low alone for 4 cycles
+       while the others are all ones, data inputs zero
    * - idle
      - 32
      - as before
@@ -1866,7 +1868,9 @@ were never written. A data output without such a valid is not checked, and the
 testbench prints its name. The check also fails if no
 output changes in the directed phase or in the traffic. The directed sequence
 catches a flop without reset that matters from the first request on, before
-random traffic can overwrite it. Neither phase follows the port protocols, so a
+random traffic can overwrite it. Its last part reads back what the all-ones
+cycles wrote, so that a unit whose outputs all come from a RAM (``rvm_l2_data``)
+shows known data. Neither phase follows the port protocols, so a
 failure is read against them before it is taken as a fault of the block.
 
 A layout netlist is checked only if the wrapper that the flow laid out
