@@ -1570,11 +1570,14 @@ contains are the following. The RAM wrappers also contain
 units are taken at the sizes of the two-SM build except those past 40,000
 cells whole in the flow's synthesis, which are marked ``reduced`` in the
 table. The sizes are set from the same RTL, through the configuration struct
-or the unit's own parameter. The coalescer, the shared-memory unit and the
-response unit are reduced in ``CFG.num_lanes``, which every product
-configuration sets to all 32 lanes. The coalescer and the shared-memory unit
-take the lanes past it as inactive, and the response unit builds its lane
-crossbar for those lanes only, so synthesis removes the logic of the others.
+or the unit's own parameter. The coalescer and the response unit are reduced
+in ``CFG.num_lanes``, which every product
+configuration sets to all 32 lanes. The coalescer takes the lanes past it as
+inactive, and the response unit builds its lane crossbar for those lanes
+only, so synthesis removes the logic of the others. The shared-memory unit is
+past 40,000 cells (186,492 with its lanes past 4 taken as inactive, which
+removes little, because its bank and lane crossbars do not depend on the lane
+mask) and is laid out whole, which breaks the 40,000-cell rule.
 The access unit is reduced to 64 sets, at which each of its 32 banks is one
 RAM macro. Below 32 entries the fill and line arrays of the L2 MSHR unit and
 the write-back buffer hold 4,096 bits or less and stay in flip-flops, so fewer
@@ -1624,7 +1627,7 @@ path takes 8 of its 16 slots through its ``SLOTS`` parameter.
      - 64 of 256 sets, beat queue depth 8
    * - ``rvm_l1_shared_block``
      - ``rvm_l1_shared``
-     - 4 of 32 lanes
+     - two-SM
    * - ``rvm_l1_mshr_block``
      - ``rvm_l1_mshr``, ``rvm_sram_1r1w``
      - 4 of 32 MSHRs

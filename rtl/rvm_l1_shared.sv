@@ -53,10 +53,6 @@ module rvm_l1_shared
   localparam int unsigned Lanes = RVM_LANES;
   localparam int unsigned SetW = $clog2(CFG.l1_sets);
 
-  // Every product configuration has all RVM_LANES lanes. A layout block at reduced size takes the
-  // lanes past CFG.num_lanes as inactive, so that synthesis removes their logic.
-  localparam rvm_lane_mask_t LaneLimit = rvm_lane_mask_t'((64'(1) << CFG.num_lanes) - 64'(1));
-
   logic                                                issuing;
   rvm_lane_mask_t                                      remaining;
   logic           [Lanes-1:0][RVM_SHARED_OFFSET_W-1:0] offset;
@@ -106,13 +102,13 @@ module rvm_l1_shared
     end else if (accept_valid && accept_ready) begin
       busy       <= 1'b1;
       issuing    <= 1'b1;
-      remaining  <= accept_lanes & LaneLimit;
+      remaining  <= accept_lanes;
       offset     <= accept_offset;
       store_data <= accept_data;
       size       <= accept_size;
       wide       <= accept_size == RVM_SIZE_8;
       held_prt   <= accept_prt;
-      held_lanes <= accept_lanes & LaneLimit;
+      held_lanes <= accept_lanes;
       held_warp  <= accept_warp;
       held_store <= accept_store;
       for (int lane = 0; lane < Lanes; lane++) begin
