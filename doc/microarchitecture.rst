@@ -1570,14 +1570,12 @@ contains are the following. The RAM wrappers also contain
 units are taken at the sizes of the two-SM build except those past 40,000
 cells whole in the flow's synthesis, which are marked ``reduced`` in the
 table. The sizes are set from the same RTL, through the configuration struct
-or the unit's own parameter. The coalescer and the response unit are reduced
-in ``CFG.num_lanes``, which every product
-configuration sets to all 32 lanes. The coalescer takes the lanes past it as
-inactive, and the response unit builds its lane crossbar for those lanes
-only, so synthesis removes the logic of the others. The shared-memory unit is
-past 40,000 cells (186,492 with its lanes past 4 taken as inactive, which
-removes little, because its bank and lane crossbars do not depend on the lane
-mask) and is laid out whole, which breaks the 40,000-cell rule.
+or the unit's own parameter. The response unit is reduced in
+``CFG.num_lanes``, which every product configuration sets to all 32 lanes, and
+builds its lane crossbar for those lanes only. The coalescer and the
+shared-memory unit are past 40,000 cells (165,479 and 186,492 with their lanes
+past 4 taken as inactive, which removes little) and are laid out whole, which
+breaks the 40,000-cell rule.
 The access unit is reduced to 64 sets, at which each of its 32 banks is one
 RAM macro. Below 32 entries the fill and line arrays of the L2 MSHR unit and
 the write-back buffer hold 4,096 bits or less and stay in flip-flops, so fewer
@@ -1612,7 +1610,7 @@ path takes 8 of its 16 slots through its ``SLOTS`` parameter.
      - two-SM (2 by 2)
    * - ``rvm_coalescer_block``
      - ``rvm_coalescer``, ``rvm_fifo``
-     - 4 of 32 lanes, 48 warps
+     - two-SM
    * - ``rvm_l1_tags_block``
      - ``rvm_l1_tags``, ``rvm_sram_1r1w``
      - two-SM

@@ -103,13 +103,6 @@ module rvm_coalescer
   rvm_err_e       [    Lanes-1:0] check_err;
   rvm_lane_mask_t                 check_failed;
   rvm_lane_mask_t                 check_good;
-  rvm_lane_mask_t                 lane_mask;
-
-  // Every product configuration has all RVM_LANES lanes. A layout block at reduced size takes the
-  // lanes past CFG.num_lanes as inactive, so that synthesis removes their logic.
-  localparam rvm_lane_mask_t LaneLimit = rvm_lane_mask_t'((64'(1) << CFG.num_lanes) - 64'(1));
-
-  assign lane_mask = req.lane_mask & LaneLimit;
 
   always_comb begin
     is_fence = (req.op == RVM_OP_FENCE);
@@ -145,15 +138,15 @@ module rvm_coalescer
       end
       // a malformed request marks inactive lanes too, which gives its beat the request status
       if (malformed) check_err[lane] = RVM_ERR_MALFORMED;
-      else if (!lane_mask[lane]) check_err[lane] = RVM_ERR_NONE;
+      else if (!req.lane_mask[lane]) check_err[lane] = RVM_ERR_NONE;
       else if (atomic_bad) check_err[lane] = RVM_ERR_ATOMIC;
       else if (misalign) check_err[lane] = RVM_ERR_MISALIGN;
       else if (outside && req.space == RVM_SPACE_SHARED) check_err[lane] = RVM_ERR_SHARED;
       else if (outside) check_err[lane] = RVM_ERR_APERTURE;
       else check_err[lane] = RVM_ERR_NONE;
-      check_failed[lane] = lane_mask[lane] && (check_err[lane] != RVM_ERR_NONE);
+      check_failed[lane] = req.lane_mask[lane] && (check_err[lane] != RVM_ERR_NONE);
     end
-    check_good = lane_mask & ~check_failed;
+    check_good = req.lane_mask & ~check_failed;
   end
 
   // port. A fence goes to the scope engine in the cycle it is accepted, so it passes line requests
