@@ -1287,7 +1287,7 @@ The largest register array left is the tags' sector valid bits, 4,096 bits at
 256 sets. They cannot move into a RAM, because an acquire or a carve-out
 change clears all of them in one cycle. The replacement tree holds 768 bits.
 The layout flow's memory check (``SYNTH_MEMORY_MAX_BITS``, 4,096 bits) passes
-on ``rvm_l1_pipe_block`` in the synthesis step of ``make pnr-layout``.
+on the whole ``rvm_l1_pipe`` in the flow's synthesis step.
 
 Synthesis
 ---------
@@ -1630,7 +1630,14 @@ with each unpacked array port turned into a flat vector in which element ``i``
 sits at ``[i*$bits(T) +: $bits(T)]``. The gate-level shell is written by the
 same script from the same line, so the two cannot diverge, and a port that the
 script cannot parse stops the build. ``rvm_l1`` and ``rvm_l2_slice`` are far
-past 40,000 cells even at two SMs and are covered by their units.
+past 40,000 cells even at two SMs and are covered by their units, and so is
+``rvm_l1_pipe``, whose units together are past it. The own logic of these
+three and of ``rvm_mss`` (stage registers, wiring and the small glue between
+units) is therefore not laid out. They are named on the ``through-units`` line
+of ``blocks.txt``. Before the first layout, ``block.py cover`` reads the
+instances in the RTL and fails if a module below ``rvm_mss_small`` is neither
+inside a block nor on that line, or if ``PNR_ALL`` in ``syn/pnr.mk`` and
+``blocks.txt`` list different blocks.
 
 After routing, ``syn/pnr/report.tcl`` reads the final database with the
 parasitics extracted by OpenRCX and writes the figures of each block, and
@@ -1667,12 +1674,20 @@ contains are the following. The RAM wrappers also contain
 ``rvm_sram_1p_array``, ``rvm_sram_1r1w_array`` and ``rvm_sram_fault``. The
 units are taken at the sizes of the two-SM build except those past 40,000
 cells whole in the flow's synthesis, which are marked ``reduced`` in the
-table. ``rvm_coalescer`` (169,563 cells) is laid out with 12 of its 48 warps,
-``rvm_l2_wbuf`` (152,240) with 4 of its 16 entries, ``rvm_l2_mshr`` (87,484)
-with 8 of its 32 MSHRs and ``rvm_l2_rsp`` (48,717) with 4 of its 8 jobs.
-``rvm_l1_mshr`` is laid out with 8 of its 32 MSHRs, at which it is still
-52,150 cells. The sizes are set from the same RTL, through the configuration
-struct or the unit's own parameter.
+table. The sizes are set from the same RTL, through the configuration struct
+or the unit's own parameter. The response unit is reduced in
+``CFG.num_lanes``, which every product configuration sets to all 32 lanes, and
+builds its lane crossbar for those lanes only. The coalescer and the
+shared-memory unit are past 40,000 cells (165,479 and 186,492 with their lanes
+past 4 taken as inactive, which removes little) and are laid out whole, which
+breaks the 40,000-cell rule.
+The access unit is reduced to 64 sets, at which each of its 32 banks is one
+RAM macro. Below 32 entries the fill and line arrays of the L2 MSHR unit and
+the write-back buffer hold 4,096 bits or less and stay in flip-flops, so fewer
+entries make these units larger. The write-back buffer is laid out with 2 of
+its 16 entries, and the MSHR unit, which maps to 58,042 cells even at 2 MSHRs,
+is covered by a block of its line buffer at its own 32 entries. The atomic
+path takes 8 of its 16 slots through its ``SLOTS`` parameter.
 
 .. list-table:: Blocks of ``make pnr``
    :header-rows: 1
@@ -1700,22 +1715,34 @@ struct or the unit's own parameter.
      - two-SM (2 by 2)
    * - ``rvm_coalescer_block``
      - ``rvm_coalescer``, ``rvm_fifo``
-     - 12 of 48 warps
-   * - ``rvm_l1_pipe_block``
-     - ``rvm_l1_pipe``, ``rvm_l1_access``, ``rvm_l1_banks``, ``rvm_l1_decide``, ``rvm_l1_hold``, ``rvm_l1_shared``, ``rvm_l1_tags``, ``rvm_sram_1p``, ``rvm_sram_1r1w``
-     - two-SM, sender depth 6
+     - two-SM
+   * - ``rvm_l1_tags_block``
+     - ``rvm_l1_tags``, ``rvm_sram_1r1w``
+     - two-SM
+   * - ``rvm_l1_decide_block``
+     - ``rvm_l1_decide``
+     - two-SM
+   * - ``rvm_l1_hold_block``
+     - ``rvm_l1_hold``, ``rvm_sram_1r1w``
+     - two-SM, depth 9
+   * - ``rvm_l1_access_block``
+     - ``rvm_l1_access``, ``rvm_l1_banks``, ``rvm_l1_queue``, ``rvm_fifo``, ``rvm_sram_1p``, ``rvm_sram_1r1w``
+     - 64 of 256 sets, beat queue depth 8
+   * - ``rvm_l1_shared_block``
+     - ``rvm_l1_shared``
+     - two-SM
    * - ``rvm_l1_mshr_block``
      - ``rvm_l1_mshr``, ``rvm_sram_1r1w``
-     - 8 of 32 MSHRs
+     - 4 of 32 MSHRs
    * - ``rvm_l1_sender_block``
-     - ``rvm_l1_sender``, ``rvm_fifo``
-     - two-SM, depth 7
+     - ``rvm_l1_sender``, ``rvm_l1_queue``, ``rvm_fifo``, ``rvm_sram_1r1w``
+     - depth 10, 8 of 32 atomic slots
    * - ``rvm_l1_scope_block``
      - ``rvm_l1_scope``
      - two-SM, 48 warps
    * - ``rvm_l1_rsp_block``
-     - ``rvm_l1_rsp``, ``rvm_fifo``, ``rvm_sram_1r1w``
-     - two-SM
+     - ``rvm_l1_rsp``, ``rvm_l1_queue``, ``rvm_sram_1r1w``
+     - 4 of 32 lanes
    * - ``rvm_l2_tag_block``
      - ``rvm_l2_tag``, ``rvm_secded_enc``, ``rvm_secded_dec``, ``rvm_sram_1r1w``
      - two-SM
@@ -1739,19 +1766,19 @@ struct or the unit's own parameter.
      - two-SM, 8 locks
    * - ``rvm_l2_amo_path_block``
      - ``rvm_l2_amo_path``, ``rvm_l2_atomic``, ``rvm_l2_atomic_fadd``, ``rvm_fifo``
-     - two-SM
+     - 8 of 16 slots
    * - ``rvm_l2_atomic_block``
      - ``rvm_l2_atomic``, ``rvm_l2_atomic_fadd``
      - two-SM, forwarding window 1
    * - ``rvm_l2_replay_block``
      - ``rvm_l2_replay``, ``rvm_sram_1r1w``
      - two-SM, 16 entries
-   * - ``rvm_l2_mshr_block``
-     - ``rvm_l2_mshr``, ``rvm_l2_line_buffer``, ``rvm_fifo``, ``rvm_sram_1r1w``
-     - 8 of 32 MSHRs
+   * - ``rvm_l2_line_buffer_block``
+     - ``rvm_l2_line_buffer``, ``rvm_sram_1r1w``
+     - 32 entries, as in the MSHR unit
    * - ``rvm_l2_wbuf_block``
-     - ``rvm_l2_wbuf``, ``rvm_l2_line_buffer``
-     - 4 of 16 entries
+     - ``rvm_l2_wbuf``, ``rvm_l2_line_buffer``, ``rvm_sram_1r1w``
+     - 2 of 16 entries
    * - ``rvm_l2_rsp_block``
      - ``rvm_l2_rsp``, ``rvm_sram_1r1w``
      - 4 of 8 jobs
@@ -1852,14 +1879,8 @@ no port or end point left untimed.
      - 59.7 to 61.1
      - 31.1 to 31.7
 
-``make pnr`` fails, because the other 23 blocks have not been routed with
-these constraints. When the figures were taken, ``rvm_csr_block``,
-``rvm_l1_rsp_block`` and ``rvm_l2_decide_block`` were still in the flow, and
-the remaining blocks had not been started. ``rvm_l1_pipe_block`` maps to
-301,544 cells in the flow's synthesis, far past 40,000, so it is not expected
-to route whole. The earlier figures of ``rvm_csr_block`` and
-``rvm_mem_port_block`` were taken with the former port clock and no longer
-apply.
+``make pnr`` fails, because the other blocks have not been routed with these
+constraints.
 
 Gate-level checks
 -----------------
@@ -1924,16 +1945,64 @@ block laid out at reduced sizes cannot stand in for its unit in the two-SM
 model, so ``make gates-top`` fails on it.
 
 The reset check (``make gates-reset``) simulates each netlist alone in Icarus
-Verilog from unknown state. Its testbench is written from the netlist's ports.
-``rst_n`` is unknown for the first half cycle, low for 8 rising edges of a
-2,778 ps clock and then high. The inputs idle for 32 cycles (every input low,
-those listed as data in ``blocks.txt`` unknown), carry random values from a
-fixed seed for 64 cycles, and idle again for 32 cycles. An output that is
-unknown at any falling edge from the second cycle of reset to the end fails
-the check, except the data outputs listed for the block in ``blocks.txt``. The
-random traffic catches a flop without reset that matters only once requests
-arrive. It does not follow the port protocols, so a failure is read against
-them before it is taken as a fault of the block.
+Verilog from unknown state. Its testbench is written from the netlist's ports,
+after ``block.py`` has checked that they are the unit's ports by name and
+direction. ``rst_n`` is unknown for the first half cycle, low for 8 rising
+edges of a 2,778 ps clock and then high. The inputs then go through five
+phases:
+
+.. list-table:: Phases of the reset check
+   :header-rows: 1
+
+   * - Phase
+     - Cycles
+     - Inputs
+   * - idle
+     - 32
+     - every input low, those listed as data in ``blocks.txt`` unknown
+   * - directed
+     - 12 per control input, and 8
+     - each input that is not data all ones alone for 2 cycles and low for 2,
+       in port order, then all of them all ones for 8 cycles, then each of
+       them low alone for 4 cycles while the others hold the value 1 (so that
+       a count or an interval can run out), then each low alone for 4 cycles
+       while the others are all ones, data inputs zero
+   * - idle
+     - 32
+     - as before
+   * - traffic
+     - 64
+     - random values from a fixed seed on every input
+   * - idle
+     - 32
+     - as before
+
+An output that is unknown at any falling edge from the second cycle of reset
+to the end fails the check. A data output listed in ``blocks.txt`` is checked
+only while its valid output is high (the output named after ``@`` in the list,
+otherwise the output named like it with ``_valid`` or with its last word
+replaced by ``valid``, and none if ``@`` ends the name), element by element
+where the valid has one bit per element, and only until the random traffic
+starts, because that traffic pops empty queues and so validates entries that
+were never written. A data output without such a valid is not checked, and the
+testbench prints its name. The check also fails if no
+output changes in the directed phase or in the traffic. The directed sequence
+catches a flop without reset that matters from the first request on, before
+random traffic can overwrite it. Its last part reads back what the all-ones
+cycles wrote, so that a unit whose outputs all come from a RAM (``rvm_l2_data``)
+shows known data. Neither phase follows the port protocols, so a
+failure is read against them before it is taken as a fault of the block.
+
+A layout netlist is checked only if the wrapper that the flow laid out
+(``GATES_PNR_WRAPPERS``, by default the ``wrappers`` folder beside the flow's
+results) is the one that ``block.py`` writes from ``blocks.txt`` and the RTL
+now. Otherwise ``make gates-reset`` and ``make gates-top`` fail on the block
+as laid out from other RTL or other sizes. The shell of ``make gates-top``
+compares the width of every port with the netlist's, and its parameter check
+and this one end the simulation with ``$fatal`` at time zero, because the
+model is built with ``-Wno-fatal``, which turns an elaboration error into a
+warning. ``GATES_PNR_RESULTS`` points the checks at the results of a layout
+run in another tree, which they only read.
 
 The layout flow adds buffers on the inputs and outputs and on ``rst_n``, tie
 cells, and the clock tree to the routed netlist, and these are simulated as
@@ -1980,14 +2049,15 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
      - 5 of 5 pass: ``ecc_double``, ``scrub_single``, ``write_order``,
        ``maint_inv_range``, ``atomic_lock``
 
-The top-level tests of ``rvm_l1_scope_block``, ``rvm_l1_rsp_block``,
-``rvm_l1_sender_block``, ``rvm_xbar_block``, ``rvm_l2_tag_block``,
-``rvm_l2_data_block``, ``rvm_l2_atomic_block`` and ``rvm_l2_amo_path_block``
-have not been run on any netlist with the present cell models. Their model
+The top-level tests of ``rvm_l1_scope_block``, ``rvm_xbar_block``,
+``rvm_l2_tag_block``, ``rvm_l2_data_block``, ``rvm_l2_atomic_block``,
+``rvm_l2_amo_path_block`` and of the L1 pipeline's units have not been run on
+any netlist with the present cell models. Their model
 with the eight Yosys netlists was stopped during its Verilator build, which had
 not finished after 50 minutes on the shared machine. ``rvm_l2_issue_block``
 cannot stand in for its unit at all: an assertion of ``rvm_l2_slice`` reads the
 internal signal ``u_issue.replay_wake``, which the netlist does not have, so
-the model does not build. The five blocks at reduced sizes have no top-level
-test, and ``rvm_l1_pipe_block`` and ``rvm_l2_decide_block`` have no netlist
-yet.
+the model does not build. The blocks at reduced sizes have no top-level test,
+and neither has ``rvm_l2_line_buffer_block``, because its unit has instances of
+two sizes (32 entries in the MSHR unit, 16 in the write-back buffer) and one
+shell cannot stand in for both.

@@ -28,7 +28,6 @@ GATES_MISSING := $(filter-out $(GATES_PRESENT),$(GATES_BLOCKS))
 # A block laid out at reduced sizes cannot stand in for its unit in the two-SM model, so it has
 # the reset check only, and gates-top fails on it.
 GATES_REDUCED := $(foreach block,$(GATES_PRESENT),$(if $(shell grep -E '^$(block)[[:space:]].*[[:space:]]reduced([[:space:]]|$$)' $(GATES_TABLE)),$(block)))
-GATES_IN_TOP  := $(filter-out $(GATES_REDUCED),$(GATES_PRESENT))
 
 GATES_CELLS       := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATES_CELL_MODELS := $(sort $(wildcard $(GATES_CELLS)/asap7sc7p5t_*RVT*.v)) $(GATES_CELLS)/empty.v
@@ -50,7 +49,11 @@ GATES_TEST_rvm_maint_block       := maint_wb_all
 GATES_TEST_rvm_reset_sync_block  := reset_mid
 GATES_TEST_rvm_xbar_block        := random
 GATES_TEST_rvm_coalescer_block   := checker_errors
-GATES_TEST_rvm_l1_pipe_block     := l1_parity
+GATES_TEST_rvm_l1_tags_block     := l1_victim_order
+GATES_TEST_rvm_l1_decide_block   := fill_race
+GATES_TEST_rvm_l1_hold_block     := l1_parity_stores
+GATES_TEST_rvm_l1_access_block   := l1_parity
+GATES_TEST_rvm_l1_shared_block   := shared_banks
 GATES_TEST_rvm_l1_mshr_block     := l1_waiters
 GATES_TEST_rvm_l1_sender_block   := coalescing
 GATES_TEST_rvm_l1_scope_block    := release_latency
@@ -65,11 +68,14 @@ GATES_TEST_rvm_l2_lock_block     := atomic_lock
 GATES_TEST_rvm_l2_amo_path_block := atomics
 GATES_TEST_rvm_l2_atomic_block   := random_atomics
 GATES_TEST_rvm_l2_replay_block   := write_order
-GATES_TEST_rvm_l2_mshr_block     := l2_waiters
 GATES_TEST_rvm_l2_wbuf_block     := wbuf_forward
 GATES_TEST_rvm_l2_rsp_block      := random
 GATES_TEST_rvm_l2_errq_block     := ecc_double
-GATES_TESTS := $(sort $(foreach block,$(GATES_IN_TOP),$(GATES_TEST_$(block))))
+# A unit instantiated at two sizes (the L2 line buffer, in the MSHR unit and the write-back buffer)
+# has no test, because one shell cannot stand in for both, and gates-top fails on it too.
+GATES_UNTESTED := $(foreach block,$(filter-out $(GATES_REDUCED),$(GATES_PRESENT)),$(if $(GATES_TEST_$(block)),,$(block)))
+GATES_IN_TOP   := $(filter-out $(GATES_REDUCED) $(GATES_UNTESTED),$(GATES_PRESENT))
+GATES_TESTS    := $(sort $(foreach block,$(GATES_IN_TOP),$(GATES_TEST_$(block))))
 
 # each shell takes its unit's place in the model and instantiates the block's netlist
 GATES_SHELLS  := $(foreach block,$(GATES_IN_TOP),$(GATES_RUN)/shell/$(block).sv)
@@ -92,9 +98,19 @@ gates-cells:
 	grep -q "^cells: PASS" $$dir/run.log 2>/dev/null \
 	  || { grep -v "sorry: ifnone" $$dir/build.log | tail -n 20; echo "cells: FAIL, logs in $$dir"; exit 1; }
 
+# A layout netlist is current only if the flow's wrapper is the one that blocks.txt and the unit's
+# header give now, so a block laid out at other parameters or ports fails here.
+GATES_PNR_WRAPPERS ?= $(GATES_PNR_RESULTS)/../../wrappers
+
 gates-missing:
-	@$(foreach block,$(GATES_MISSING),echo "gates: $(block) FAIL, no netlist at $(call gates_netlist,$(block))";) \
-	test -z "$(GATES_MISSING)"
+	@status=0; \
+	$(foreach block,$(GATES_MISSING),echo "gates: $(block) FAIL, no netlist at $(call gates_netlist,$(block))"; status=1;) \
+	$(if $(filter pnr,$(GATES_FROM)),mkdir -p $(GATES_RUN)/wrappers; \
+	$(foreach block,$(GATES_PRESENT), \
+	  python3 syn/pnr/block.py wrapper $(block) $(GATES_RUN)/wrappers/$(block).sv; \
+	  cmp -s $(GATES_RUN)/wrappers/$(block).sv $(GATES_PNR_WRAPPERS)/$(block).sv \
+	    || { echo "gates: $(block) FAIL, laid out from another wrapper than $(GATES_RUN)/wrappers/$(block).sv"; status=1; };)) \
+	exit $$status
 
 $(GATES_BUILD)/yosys/%.v: syn/gates/synth.tcl syn/pnr/block.py $(GATES_TABLE) $(shell cat $(RTL_F)) \
     $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
@@ -106,8 +122,13 @@ $(GATES_BUILD)/yosys/%.v: syn/gates/synth.tcl syn/pnr/block.py $(GATES_TABLE) $(
 	GATES_DFF_LIB=$(ASAP7_LIB)/$(ASAP7_DFF).lib GATES_MACROS="$(ASAP7_MACROS)" \
 	  yosys -q -l $(@D)/$*.log -c syn/gates/synth.tcl > /dev/null
 
-$(GATES_RUN)/shell/%.sv: syn/pnr/block.py $(GATES_TABLE) $(shell cat $(RTL_F))
-	@python3 syn/pnr/block.py shell $* $@
+# the shell checks the netlist's ports against the unit's, so a port changed since the layout
+# stops the build
+define gates_shell_rule
+$(GATES_RUN)/shell/$(1).sv: syn/pnr/block.py $(GATES_TABLE) $(shell cat $(RTL_F)) $(call gates_netlist,$(1))
+	@python3 syn/pnr/block.py shell $(1) $(call gates_netlist,$(1)) $$@
+endef
+$(foreach block,$(GATES_IN_TOP),$(eval $(call gates_shell_rule,$(block))))
 
 GATES_TOP_ARGS = CFG=small TOP_JOBS=$(GATES_JOBS) TOP_SMALL_CFLAGS=$(GATES_CFLAGS) \
   TOP_TEST_TIMEOUT=$(GATES_TEST_TIMEOUT) TOP_BUILD=$(GATES_TOP_DIR) TOP_RTL_SRC="$(GATES_TOP_SRC)"
@@ -117,6 +138,7 @@ gates-top: gates-cells $(GATES_SHELLS) $(foreach block,$(GATES_IN_TOP),$(call ga
 	@status=0; mkdir -p $(GATES_TOP_DIR)/results; rm -f $(GATES_TOP_DIR)/results.txt $(GATES_TOP_DIR)/results/*; \
 	$(MAKE) --no-print-directory gates-missing || status=1; \
 	$(foreach block,$(GATES_REDUCED),echo "gates-top: $(block) FAIL, laid out at reduced sizes, no two-SM model"; status=1;) \
+	$(foreach block,$(GATES_UNTESTED),echo "gates-top: $(block) FAIL, its unit has instances of other sizes, no two-SM model"; status=1;) \
 	$(if $(GATES_IN_TOP),echo "gates-top: $(GATES_IN_TOP) from $(GATES_RUN)";) \
 	$(if $(GATES_TESTS),if $(MAKE) --no-print-directory build-small $(GATES_TOP_ARGS); then \
 	  printf '%s\n' $(GATES_TESTS) | xargs -P $(GATES_TEST_JOBS) -I@ sh -c \

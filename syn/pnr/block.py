@@ -13,14 +13,17 @@ def read_table():
     blocks = {}
     for number, line in enumerate(TABLE.read_text().splitlines(), 1):
         fields = line.split("#", 1)[0].split()
-        if not fields:
+        if not fields or fields[0] == "through-units":
             continue
         if len(fields) < 2:
             raise SystemExit(f"{TABLE}:{number}: a block needs a unit")
         settings = {}
         for field in fields[2:]:
             if field.startswith("data:"):
-                settings["data:"] = field[5:].split(",")
+                # name@valid names the valid of a data output, and name@ leaves it unchecked
+                items = [item.partition("@") for item in field[5:].split(",")]
+                settings["data:"] = [name for name, _, _ in items]
+                settings["valid:"] = {name: valid for name, at, valid in items if at}
                 continue
             if field == "reduced":
                 settings["reduced"] = True
@@ -90,7 +93,7 @@ def block_values(unit, settings, parameters):
     names = {name for _, _, name, _ in parameters}
     values, fields = {}, {}
     for key, value in settings.items():
-        if key in ("data:", "reduced"):
+        if key in ("data:", "valid:", "reduced"):
             continue
         name, _, field = key.partition(".")
         if name not in names:
@@ -186,9 +189,10 @@ def wrapper(block, unit, settings):
     return "\n".join(lines) + "\n"
 
 
-def shell(block, unit, settings):
+def shell(block, unit, settings, netlist):
     """The unit's own header around the block's netlist, for a simulation model."""
     header, _, parameters, ports = read_header(unit)
+    widths = same_ports(block, ports, netlist)
     values, fields = block_values(unit, settings, parameters)
     lines = [header.rstrip("\n"), ""]
     lines += cfg_function(parameters, fields)
@@ -203,7 +207,7 @@ def shell(block, unit, settings):
             checks.append(f"{name} != {value}")
     if checks:
         lines.append(f"  if ({' || '.join(checks)}) begin : g_size_check")
-        lines.append(f'    $error("{unit}: the netlist of {block} is mapped at other parameters");')
+        lines.append(f'    initial $fatal(1, "{unit}: the netlist of {block} is mapped at other parameters");')
         lines.append("  end")
         lines.append("")
     for direction, kind, name, count in ports:
@@ -218,6 +222,15 @@ def shell(block, unit, settings):
             lines.append(f"    assign {name}[i] = {element(kind, slice_)};")
         lines.append("  end")
         lines.append("")
+    # A type that changed since the layout changes a width but no port name. The model is built
+    # with -Wno-fatal, which turns an elaboration error into a warning, so both checks stop the
+    # simulation instead.
+    sizes = " ||\n      ".join(f"$bits({name if count is None else name + '_bits'}) != {widths[name]}"
+                              for _, _, name, count in ports)
+    lines.append(f"  if ({sizes}) begin : g_port_check")
+    lines.append(f'    initial $fatal(1, "{unit}: a port width differs from the netlist of {block}");')
+    lines.append("  end")
+    lines.append("")
     lines.append(f"  {block} u_block (")
     lines.append(",\n".join(f"      .{name}({name if count is None else name + '_bits'})"
                             for _, _, name, count in ports))
@@ -240,9 +253,49 @@ def netlist_ports(block, netlist):
             for direction, high, name in ports]
 
 
-def reset_bench(block, settings, netlist):
-    """Icarus bench of the netlist alone: reset from unknown state, idle, random traffic, idle."""
+def same_ports(block, ports, netlist):
+    """Widths of the netlist's ports, which must be the unit's ports in name and direction."""
+    found = {name: (direction, width) for direction, width, name in netlist_ports(block, netlist)}
+    wanted = {name: direction for direction, _, name, _ in ports}
+    if {name: direction for name, (direction, _) in found.items()} != wanted:
+        differ = sorted(set(found) ^ set(wanted)) or sorted(
+            name for name in wanted if found[name][0] != wanted[name])
+        raise SystemExit(f"{block}: {netlist} differs from the unit in ports {', '.join(differ)}, "
+                         "so it was laid out from other RTL")
+    return {name: width for name, (_, width) in found.items()}
+
+
+def data_checks(ports, data, named):
+    """Outputs to check for unknown bits: every control output, and a data output or each of its
+    elements while its valid (the data name with _valid, or with its last word replaced) is high,
+    up to the random traffic, which breaks the port protocols and can validate unwritten entries."""
+    widths = {name: width for direction, width, name in ports if direction == "output"}
+    checks, unchecked = [], []
+    for name, width in widths.items():
+        if name not in data:
+            checks.append((name, name, width, "checking"))
+            continue
+        guesses = (f"{name}_valid", name.rsplit("_", 1)[0] + "_valid")
+        valid = named[name] or None if name in named else next(
+            (candidate for candidate in guesses if candidate in widths and candidate not in data), None)
+        if valid is not None and valid not in widths:
+            raise SystemExit(f"no output {valid} to qualify {name}")
+        if valid is None or width % widths[valid]:
+            unchecked.append(name)
+            continue
+        size = width // widths[valid]
+        for index in range(widths[valid]):
+            label = name if widths[valid] == 1 else f"{name}[{index}]"
+            checks.append((label, f"{name}[{index * size + size - 1}:{index * size}]", size,
+                           f"checking && !random && {valid}[{index}] === 1'b1"))
+    return checks, unchecked
+
+
+def reset_bench(block, unit, settings, netlist):
+    """Icarus bench of the netlist alone: reset from unknown state, idle, a directed sequence,
+    idle, random traffic, idle."""
     data = set(settings.get("data:", []))
+    same_ports(block, read_header(unit)[3], netlist)
     ports = netlist_ports(block, netlist)
     names = {name for _, _, name in ports}
     unknown = data - names
@@ -253,30 +306,51 @@ def reset_bench(block, settings, netlist):
         raise SystemExit(f"{block}: needs one clk and one rst_n input")
     inputs = [(width, name) for direction, width, name in ports
               if direction == "input" and name not in ("clk", reset[0])]
-    checked = [(width, name) for direction, width, name in ports
-               if direction == "output" and name not in data]
+    controls = [name for _, name in inputs if name not in data]
+    checks, unchecked = data_checks(ports, data, settings.get("valid:", {}))
+    # each control input all ones alone for 2 of 4 cycles, all of them for 8, then each low alone
+    # for 4 while the others are 1, so that a count or an interval can run out, then each low alone
+    # for 4 while the others are all ones, so that what the 8 cycles wrote is read back
+    count = len(controls)
+    directed = 12 * count + 8
     lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
-    lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic traffic;",
-              f"  logic [{len(checked)}:0] failed;", "  int seed = 1;"]
+    lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic directed;",
+              "  logic traffic;", "  int step;", f"  logic [{len(checks) + 1}:0] failed;",
+              "  int seed = 1;"]
     if not inputs:
         lines.append("  logic reset_traffic;")
     lines += [f"  logic [{width - 1}:0] {name};" for direction, width, name in ports
               if name not in ("clk", reset[0])]
-    lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK("{block}")', "  ) u_seq (",
-              "      .clk     (clk),", "      .rst_n   (rst_n),", "      .checking(checking),",
-              "      .traffic (traffic),", "      .failed  (|failed)", "  );", ""]
-    lines += ["  // control inputs low and data unknown outside the traffic, which is random",
+    lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK          ("{block}"),',
+              f"      .DIRECTED_CYCLES({directed})", "  ) u_seq (", "      .clk     (clk),",
+              "      .rst_n   (rst_n),", "      .checking(checking),", "      .directed(directed),",
+              "      .step    (step),", "      .traffic (traffic),", "      .failed  (|failed)",
+              "  );", ""]
+    lines += ["  // control inputs low and data unknown when idle, data zero in the directed sequence",
               "  always @(negedge clk) begin", "    if (traffic) begin"]
     for width, name in inputs:
         words = ", ".join(["$random(seed)"] * ((width + 31) // 32))
         lines.append(f"      {name} = {width}'({{{words}}});")
-    # a block with no input but its reset takes random resets as its traffic
+    # a block with no input but its reset takes resets as its traffic
     reset_source = "rst_n" if inputs else "rst_n & reset_traffic"
     if not inputs:
         lines.append("      reset_traffic = 1'($random(seed));")
+    lines += ["    end else if (directed) begin"]
+    for width, name in inputs:
+        if name in data:
+            lines.append(f"      {name} = '0;")
+            continue
+        first = 4 * controls.index(name)
+        lines.append(f"      if (step < {4 * count + 8}) {name} = (step >= {4 * count} || "
+                     f"(step >= {first} && step < {first + 2})) ? '1 : '0;")
+        lines.append(f"      else if (step < {8 * count + 8}) {name} = (step >= {4 * count + 8 + first} && "
+                     f"step < {4 * count + 12 + first}) ? '0 : {width}'(1);")
+        lines.append(f"      else {name} = (step >= {8 * count + 8 + first} && "
+                     f"step < {8 * count + 12 + first}) ? '0 : '1;")
+    if not inputs:
+        lines.append("      reset_traffic = !(step == 2 || step == 3);")
     lines += ["    end else begin"]
-    idle = {name: "'x" if name in data else "'0" for _, name in inputs}
-    lines += [f"      {name} = {idle[name]};" for _, name in inputs]
+    lines += [f"      {name} = {chr(39) + 'x' if name in data else chr(39) + '0'};" for _, name in inputs]
     if not inputs:
         lines.append("      reset_traffic = 1'b1;")
     lines += ["    end", "  end", ""]
@@ -284,31 +358,88 @@ def reset_bench(block, settings, netlist):
     connections = [f"      .{name}({reset_source if name == reset[0] else name})"
                    for _, _, name in ports]
     lines += [",\n".join(connections), "  );", ""]
-    # the traffic must move some output, or the check after reset would see an idle block
+    lines += ["  logic random = 1'b0;", "", "  always @(posedge traffic) random = 1'b1;", ""]
+    # both phases must move some output, or the check after reset would see an idle block
     every = "{" + ", ".join(name for direction, _, name in ports if direction == "output") + "}"
-    lines += ["  int changes = 0;", f"  logic [{sum(w for d, w, _ in ports if d == 'output') - 1}:0] last;",
-              "", "  always @(negedge clk) begin",
-              f"    if (traffic && {every} !== last) changes++;", f"    last = {every};", "  end", "",
-              "  initial failed[0] = 1'b0;", "  always @(negedge traffic) begin",
-              '    $display("reset-x: outputs changed in %0d cycles of traffic", changes);',
-              "    if (changes == 0) begin",
-              '      $display("reset-x: no output changed under traffic");',
-              "      failed[0] = 1'b1;", "    end", "  end", ""]
-    for index, (width, name) in enumerate(checked, 1):
-        lines += ["  rvm_gates_known #(", f'      .NAME ("{name}"),', f"      .WIDTH({width})",
-                  f"  ) u_{name} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
-                  "      .checking(checking),", f"      .value   ({name}),",
+    width = sum(w for d, w, _ in ports if d == "output")
+    lines += ["  int directed_changes = 0;", "  int traffic_changes = 0;",
+              f"  logic [{width - 1}:0] last;", "", "  always @(negedge clk) begin",
+              f"    if (directed && {every} !== last) directed_changes++;",
+              f"    if (traffic && {every} !== last) traffic_changes++;", f"    last = {every};",
+              "  end", ""]
+    for index, phase in enumerate(("directed", "traffic")):
+        lines += [f"  initial failed[{index}] = 1'b0;", f"  always @(negedge {phase}) begin",
+                  f'    $display("reset-x: outputs changed in %0d cycles of {phase}", '
+                  f"{phase}_changes);", f"    if ({phase}_changes == 0) begin",
+                  f'      $display("reset-x: no output changed in the {phase} phase");',
+                  f"      failed[{index}] = 1'b1;", "    end", "  end", ""]
+    if unchecked:
+        lines += ["  initial", f'    $display("reset-x: data outputs not checked, as no valid '
+                  f'qualifies them: {", ".join(unchecked)}");', ""]
+    for index, (label, value, width, condition) in enumerate(checks, 2):
+        lines += ["  rvm_gates_known #(", f'      .NAME ("{label}"),', f"      .WIDTH({width})",
+                  f"  ) u_known_{index} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
+                  f"      .checking({condition}),", f"      .value   ({value}),",
                   f"      .failed  (failed[{index}])", "  );", ""]
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
 
 
+def children():
+    """Modules that each module of the RTL instantiates, read from the source text."""
+    sources = [ROOT / line for line in (ROOT / "rtl" / "rvm_mss.f").read_text().split()]
+    sources.append(ROOT / "syn" / "rvm_mss_small.sv")
+    texts = {}
+    for source in sources:
+        text = re.sub(r"//[^\n]*", " ", re.sub(r"/\*.*?\*/", " ", source.read_text(), flags=re.DOTALL))
+        for found in re.finditer(r"^module\s+(\w+)(.*?)^endmodule", text, re.MULTILINE | re.DOTALL):
+            texts[found.group(1)] = found.group(2)
+    return {module: {name for name in re.findall(r"^\s*(\w+)\s*(?:#\s*\(|\w+\s*\()", body,
+                                                  re.MULTILINE) if name in texts and name != module}
+            for module, body in texts.items()}
+
+
+def below(tree, module):
+    found, todo = set(), [module]
+    while todo:
+        for child in tree[todo.pop()] - found:
+            found.add(child)
+            todo.append(child)
+    return found | {module}
+
+
+def cover(blocks, listed):
+    """Every module of the two-SM build inside a block, except those covered through their units,
+    and every block of the table in the list of blocks to lay out."""
+    through = set()
+    for line in TABLE.read_text().splitlines():
+        fields = line.split("#", 1)[0].split()
+        if fields and fields[0] == "through-units":
+            through.update(fields[1:])
+    tree = children()
+    inside = set()
+    for unit, _ in blocks.values():
+        inside |= below(tree, unit)
+    missing = sorted(below(tree, "rvm_mss_small") - inside - through - {"rvm_mss_small"})
+    for module in missing:
+        print(f"block.py: {module} is in no block of {TABLE}", file=sys.stderr)
+    unlisted = sorted(set(blocks) ^ set(listed))
+    for block in unlisted:
+        print(f"block.py: {block} is in only one of {TABLE} and the list of blocks", file=sys.stderr)
+    return 1 if missing or unlisted else 0
+
+
 def main():
-    if len(sys.argv) not in (4, 5) or sys.argv[1] not in ("wrapper", "shell", "unit", "reset"):
-        print("usage: block.py wrapper|shell|unit|reset BLOCK [NETLIST] OUTPUT", file=sys.stderr)
+    kinds = {"wrapper": 4, "unit": 4, "shell": 5, "reset": 5}
+    if len(sys.argv) < 2 or kinds.get(sys.argv[1], len(sys.argv)) != len(sys.argv) or (
+            sys.argv[1] not in kinds and sys.argv[1] != "cover"):
+        print("usage: block.py cover BLOCK..., block.py wrapper|unit BLOCK OUTPUT, "
+              "block.py shell|reset BLOCK NETLIST OUTPUT", file=sys.stderr)
         return 1
-    kind, block, output = sys.argv[1], sys.argv[2], sys.argv[-1]
     blocks = read_table()
+    if sys.argv[1] == "cover":
+        return cover(blocks, sys.argv[2:])
+    kind, block, output = sys.argv[1], sys.argv[2], sys.argv[-1]
     if block not in blocks:
         print(f"block.py: {block} is not in {TABLE}", file=sys.stderr)
         return 1
@@ -316,9 +447,11 @@ def main():
     if kind == "unit":
         text = unit + "\n"
     elif kind == "reset":
-        text = reset_bench(block, settings, sys.argv[3])
+        text = reset_bench(block, unit, settings, sys.argv[3])
+    elif kind == "shell":
+        text = shell(block, unit, settings, sys.argv[3])
     else:
-        text = (wrapper if kind == "wrapper" else shell)(block, unit, settings)
+        text = wrapper(block, unit, settings)
     Path(output).parent.mkdir(parents=True, exist_ok=True)
     Path(output).write_text(text)
     return 0
