@@ -41,6 +41,9 @@ export CORE_AREA = 2 2 18 18
 else ifeq ($(PNR_BLOCK),rvm_l2_decide_block)
 export DIE_AREA  = 0 0 140 140
 export CORE_AREA = 2 2 138 138
+# The crossbar's queues and output multiplexers left 182 global-route overflows at 40%.
+else ifeq ($(PNR_BLOCK),rvm_xbar_block)
+export CORE_UTILIZATION  ?= 30
 else
 export CORE_UTILIZATION  ?= 40
 endif
