@@ -862,3 +862,141 @@ behind an install.
      - stale data
      - A waiting raised flag counts as a present line.
      - ``make test-l2`` (late command phase), assertion in ``rvm_l2_sweep``
+
+Twelfth review
+--------------
+
+The twelfth group covers the change that lets back-to-back partial stores to
+one resident line run faster: a read-modify-write lock picked in its result
+cycle, a partial store joining the pending lock of its sector, and locks of
+partial stores to other sectors of a line held side by side. The cases were
+worked through the specification and confirmed in the RTL. They were not
+simulated.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R12-1
+     - Sector X of a resident line is dirty, and its stored codeword has a
+       double-bit error. In cycle 0 a load of X hits in the update stage.
+       In cycle 1 the load reads the array, and a full-sector store to X is
+       in the update stage. The store finds no lock, atomic or replay entry
+       of the line, so it sets dirty, clears poison, writes X in cycle 2 and
+       is acknowledged. In cycle 2 the load's result stage finds the fresh
+       error and starts a correction with the fix flag, which the lock table
+       takes because the store took no lock. The fix lock is picked in
+       cycle 3, and in cycle 4 its pass finds X dirty and sets its poison
+       bit. The same happens with the store one cycle later (update stage
+       in cycle 2) and with a scrub read instead of the load. Later loads of
+       X get ``RVM_ERR_DATA`` although the full-sector store should have
+       cleared the poison. A write-back then sends the store's bytes with
+       WUSER and makes a ``POISON_WRITE`` record. The fault predates the
+       change.
+     - data corruption
+     - A correction is not taken when, in its result cycle, the data stage
+       or the update stage holds a write to its set, way and sector, because
+       the newer write has replaced the faulty codeword. The lock table
+       compares the correction with the data stage's write and with the
+       update stage's write decision.
+     - none yet, and the case is listed in the README's known issues.
+       Planned: ``make test-l2`` ECC case with a double flip on the read of a
+       dirty sector and a full-sector store to it one and two cycles behind.
+       A later load must return the store with no error, and a write back
+       all must send it without WUSER. Assertion in ``rvm_l2_lock`` that a
+       fix lock is never taken for a sector written after the read that
+       found the error.
+   * - R12-2
+     - A correction that the lock table cannot take is dropped, and nothing
+       takes it later. ``correct_alloc`` needs no lock on the line, a free
+       lock, and no lock allocation in the update stage for any line. In
+       cycle 0 a scrub read of sector B of line M is in the update stage,
+       and in cycle 2 its result stage finds a single-bit error. If a
+       partial store to any line takes a lock in the update stage in cycle 2,
+       or a partial store to another sector of M took one in cycle 1, or two
+       lines hold four sector locks each so that the table is full, nothing
+       is written back. The scrubber has already moved past B in cycle 0,
+       and ``SCRUB_CORRECTED`` still counts the record. A dropped fix leaves
+       a double-bit error in a dirty sector unpoisoned, so every later read
+       makes another ``ECC_DOUBLE`` record. A dropped fix also leaves a clean
+       sector with such an error valid, so the next load of another warp
+       gets ``RVM_ERR_DATA`` where it would have been refilled from memory.
+       Corrections found by request reads are dropped in the same way.
+       Partial stores to one line says that corrections of the line "wait
+       for every lock", which is not what the design does. The flip hooks
+       invert one read only, so no data check in simulation can see a
+       dropped single-bit correction. The drop predates the change, but
+       sector locks let two hot lines fill the table.
+     - The lock table keeps a correction that it cannot take in a one-entry
+       pending register (line, set, way, sector, fix, poison). The register
+       is part of the line and way lookups, so younger accesses to the line
+       wait as for a lock. It becomes a lock when the line has no other lock
+       and the update stage does not allocate. While the register is full,
+       a read or scrub result that needs another correction stops the
+       issue stage. The text in Partial stores to one line is corrected.
+     - none yet, and the case is listed in the README's known issues.
+       Planned: assertion in ``rvm_l2_lock`` that every ``correct_valid`` is
+       taken or held (a known issue until the fix), and a ``make test-l2``
+       case whose scrub result cycles meet lock allocations, a sector lock
+       of the same line and a full table. The case fails unless the number
+       of correction passes equals the corrected records.
+   * - R12-3
+     - Sector X of a resident line is clean, and its stored codeword has a
+       double-bit error. A partial store takes a lock in cycle 0 and reads X
+       in cycle 1. In cycle 2 the result stage sets the lock's poison, and
+       the store is answered with ``RVM_ERR_WRITE``. So is every store that
+       joins the lock. The lock pass writes X valid, dirty and poisoned, and
+       the eviction writes it to memory with WUSER over a copy that was
+       good. Error containment says that a double-bit error in a clean
+       sector invalidates the sector, and its row for a partial store is for
+       a sector that is already poisoned. After this case every later load
+       of X from any warp gets ``RVM_ERR_DATA`` until a full-sector store,
+       and memory holds poison. Joined stores widen the case but do not
+       cause it.
+     - Either the lock keeps the OR of the byte masks of its store and the
+       joined stores, and the lock pass of a store whose read found a fresh
+       double-bit error in a clean sector drops the sector and hands the
+       masked bytes to an MSHR as a write miss, so that the fill is merged
+       under them. Or the interface states that such a store poisons the
+       sector and sends it to memory with WUSER. The second choice eases a
+       containment rule and needs the CEO's approval.
+     - none yet, and the case is listed in the README's known issues.
+       Planned: ``make test-l2`` ECC case with a double flip on the
+       read-modify-write read of a clean sector and two joined stores. After
+       a write back all, memory must hold the stores' bytes and its own
+       bytes elsewhere in the sector (first choice) or WUSER on that sector
+       (second choice).
+   * - R12-4
+     - The documents describe the change in ways that do not match it. (1)
+       Error containment, the double-bit tag error row, says that the way
+       "then holds only that sector". With locks on sectors A and B of a
+       dropped line, the pass of A rebuilds the entry with A, and the pass
+       of B writes B and marks it valid and dirty, so the way holds both.
+       (2) Partial stores to one line lets "a partial store to another
+       sector" take a lock beside others. The design needs that sector to
+       be valid, the store to be partial and not system-shared, and a lock
+       to be free, and replays the store otherwise. (3) The same section
+       says the store lock's pass writes its sector "although the sector is
+       not valid there" but does not say that the pass makes it valid and
+       dirty. (4) The same section says that no test can drop a line while
+       two of its sectors are locked, because forwarding hides the error.
+       A lock pass with no pass of its set in the update stage in the two
+       cycles before it reads the tag row unforwarded. This happens when
+       the lock passes wait behind an atomic bubble or a stopped pipeline,
+       and a double flip on that read then drops the way in the lock pass
+       itself. (5) The text on corrections, as in R12-2.
+     - The interface row reads "the way then holds only the sectors of such
+       stores". The microarchitecture gives the conditions of a lock beside
+       others, and says that the pass sets its sector valid and dirty. The
+       sentence about the test is replaced by the test below.
+     - none yet, and the case is listed in the README's known issues.
+       Planned: ``make test-l2`` case with partial stores to two sectors of a
+       resident line whose lock passes are held back by an atomic bubble,
+       with a double flip on the first lock pass's tag read. A later load of
+       both sectors must return the stores, and ``cov_lock_rebuild`` must be
+       hit with two locks on the line.

@@ -1696,7 +1696,7 @@ another warp reads without an error, except where the record is marked
        A store already acknowledged and waiting to be written into that way
        (a partial store merging into a valid sector, or a full-sector store
        whose new way still holds the victim) is still performed, and the way
-       then holds only that sector.
+       then holds only the sectors of such stores.
    * - first or second AXI write error
      - none
      - write issued again, record

@@ -566,21 +566,24 @@ Partial stores to one line
    and the lock of a full-sector store into a new way take no merges.
 
    A partial store to another sector of the line takes a lock of its own when
-   every lock of the line belongs to a partial store to a valid sector, and
-   waits in the replay queue otherwise. Each sector has at most one lock, and
-   reads, atomics, full-sector stores and corrections of the line still wait
-   for every lock. If an uncorrectable tag error drops the line in between,
-   the first lock pass rebuilds the entry with its own sector (see
-   Acknowledged writes in a sector lock), and the pass of a store lock then
-   writes its sector into that entry although the sector is not valid there.
+   its sector is valid, it is not system-shared, a lock is free and every lock
+   of the line belongs to a partial store to a valid sector. Otherwise it
+   waits in the replay queue. Each sector has at most one lock, and reads,
+   atomics and full-sector stores of the line still wait for every lock. A
+   correction found while the line holds a lock, or while any lock is being
+   taken, is not taken and waits for the next scrub pass or read of the
+   sector. If an uncorrectable tag error drops the line in between, the first
+   lock pass rebuilds the entry with its own sector (see Acknowledged writes
+   in a sector lock), and the pass of a store lock then writes its sector into
+   that entry, although the sector is not valid there, and marks it valid and
+   dirty.
 
    ``make test-l2`` (same-line store phase) sends 64 partial stores back to
    back to one sector of a resident line and 64 to its four sectors in turn,
    and fails if either burst takes more than 2 cycles per store plus 16
    cycles. It also checks reads and full-sector stores between the stores and
-   a store that joins a poisoned sector. No test drops a line by a tag error
-   while two of its sectors are locked, because the tag forwarding of the
-   passes right ahead hides an error injected in that window. Assertions in ``rvm_l2_lock`` and
+   a store that joins a poisoned sector. No test yet drops a line by a tag
+   error while two of its sectors are locked. Assertions in ``rvm_l2_lock`` and
    ``rvm_l2_decide`` check that a merge lands only on the pending write of a
    store lock of its own way and sector, before that lock's pass has read its
    data or through the bypass, that the acknowledgment reads the poison after
