@@ -1346,10 +1346,13 @@ and says so otherwise.
 
 The table gives the results of ``make synth`` with the setup uncertainty.
 The path delay is the arrival time at the end point, so a path that starts at
-an input includes its 694.5 ps input delay. The rows come from runs on three
-trees, not from one run: ``rvm_xbar`` and ``rvm_l1`` on RTL that is unchanged
-since, ``rvm_l2_slice`` on the intermediate tree of its fourth run (below),
-and the other units on RTL that is unchanged since.
+an input includes its 694.5 ps input delay. Every row is of the unit's RTL
+as it stands, from four runs of ``make synth`` (one target per unit):
+``rvm_csr``, ``rvm_l2_slice`` and ``rvm_l1`` were each mapped again after
+their last change, and the other units in one run. The lane count of
+``rvm_l1_rsp`` and the slot count of ``rvm_l2_amo_path`` became parameters
+after those runs and elaborate to the same logic at the product
+configuration.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -1369,12 +1372,12 @@ and the other units on RTL that is unchanged since.
      - 1,546
      - ``in_valid[22]`` to ``last_grant[3]``
    * - ``rvm_csr``
-     - 12,050
-     - 1,786
+     - 12,063
+     - 1,787
      - 0
-     - 198
-     - 2,267
-     - ``paddr[5]`` to ``u_counters/value[382]``
+     - 237
+     - 2,227
+     - ``paddr[6]`` to ``u_counters/value[382]``
    * - ``rvm_maint``
      - 523
      - 78
@@ -1404,31 +1407,33 @@ and the other units on RTL that is unchanged since.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 440,475
-     - 169,617
+     - 440,432
+     - 169,793
      - 136
-     - -64
-     - 2,514
-     - ``u_amo/u_atomic/d_valid`` to the address of a data bank macro
+     - -87
+     - 2,577
+     - a tag RAM macro's read data to ``u_sweep/set_sys_late``
    * - ``rvm_l1``
-     - 804,166
-     - 171,476
+     - 801,700
+     - 171,031
      - 300
-     - -552
-     - 3,004
-     - ``u_pipe/h_pass[2736]`` to ``u_sender/u_queue/write_ptr[1]``
+     - -482
+     - 2,963
+     - ``u_mshr/requested[5]`` to ``u_sender/u_queue/write_ptr[1]``
 
-The connection check over these reports times 73 connections between units
-and finds none negative. The tightest is ``rvm_l2_slice.err_dropped`` to
-``rvm_err_log.in_dropped`` at 643 ps, and the tightest through the crossbar is
-``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,203 ps.
+The connection check over these reports, gathered in one folder, times 66
+connections between units and finds none negative. The tightest is
+``rvm_l2_slice.err_dropped`` to ``rvm_err_log.in_dropped`` at 599 ps, and the
+tightest through the crossbar is ``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at
+1,220 ps.
 
 The area includes the macros. The ``rvm_l1`` figures come from ``make synth
 SYNTH_UNITS=rvm_l1`` on the present RTL with the setup uncertainty. An earlier
 run, with a hold queue of four entries, a sender of five, a retry queue that
 held the whole pass and no uncertainty, gave 1,039,073 cells and met the clock
-by 400 ps. The largest parts of the present L1 are the following (standard
-cells including submodules, and macros):
+by 400 ps. The largest parts of the L1 are the following (standard cells
+including submodules, and macros), counted in the run before the set's valid
+bits were registered in C, which had 804,166 cells:
 
 .. list-table:: Parts of ``rvm_l1`` in ``make synth``
    :header-rows: 1
@@ -1483,27 +1488,23 @@ paths are the following:
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - valid bit of the atomic unit's result stage, result select, address
-       of a data bank macro, through one gate that drives 64 macro pins
-     - -64
+     - a tag RAM macro's read data, tag SECDED decode, update decision, the
+       sweep's late system-shared flag
+     - -87
    * - ``rvm_l1``
-     - line of the pass in H, the set's sector valid bits (a select of one
-       set out of 256), hit decision, flit toward the hold queue, push into
-       the sender's flit queue and its write pointer
-     - -552
+     - ``requested`` flags of the MSHR unit, a ripple of 16 OR3 and OA21
+       pairs, hit decision, hold queue, push into the sender's flit queue and
+       its write pointer
+     - -482
 
-The L1 path fails by 552 ps with a total negative slack of 23,707 ps. Its
-end points are the sender queue's write pointer and the hold queue's fill count
-and wait counts, all written in the cycle in which H decides that a flit
-leaves. The path spends 1,035 ps from ``h_pass`` through the select of the
-set's valid bits in ``rvm_l1_tags``, 600 ps more in the hit decision of
-``rvm_l1_decide``, and 912 ps in one inverter with a fanout of 29 on the push
-of the sender queue, which the mapping left unbuffered. These figures come
-from the RTL in which H read the valid bits. The valid bits are now read in C
-into a register, with the write of the pass in H and the flash clear
-forwarded (L1, Forwarding), which takes the select off this path. The L1 has
-not been synthesized at full size since, so its slack is not known. The
-inverter on the push of the sender queue is unchanged.
+The L1 path fails by 482 ps with a total negative slack of 15,937 ps. It
+spends about 1,060 ps in the ripple of the MSHR search and 696 ps in one
+inverter with a fanout of 29 on the push of the sender queue, which the
+mapping left unbuffered and which slows the gate after it to 371 ps. In the
+run before the set's valid bits were registered in C, the worst path ran
+from ``h_pass`` through the select of the valid bits (1,035 ps) and failed
+by 552 ps with a total negative slack of 23,707 ps. The register removed
+that select from every failing path.
 
 Since the change, ``rvm_l1_pipe`` alone was mapped with ``SEND_DEPTH=6`` (as
 ``rvm_l1`` sets it) by ``make synth-rvm_l1_pipe SYNTH_PARAMS="-G
@@ -1535,7 +1536,7 @@ The two-stage allocator that it replaced missed by 437 ps without the
 uncertainty.
 
 Three runs of ``make synth SYNTH_UNITS=rvm_l2_slice``
-were made in the round before, and a fourth in this one. The counts of failing end points below come from
+were made in the round before, and three more later. The counts of failing end points below come from
 further OpenSTA reports on their netlists with the same constraints (at most
 3,000 end points were listed):
 
@@ -1576,6 +1577,22 @@ further OpenSTA reports on their netlists with the same constraints (at most
      - 881
      - ``u_amo/u_atomic/d_valid`` through the result select to the address
        pin of a data bank macro
+   * - as above, with each bank's row gated by its own enable, merge
+       registers loaded without an enable, entries chosen by the free index
+       of the lookup and the way of the tag record found one-hot
+     - -6.5
+     - -10.1
+     - 2
+     - ``u_issue/t_set[6]`` through the lock compare and the update decision
+       to the write-back error count ``wb_errors[17]``
+   * - as above, with the write-back error counts cleared by the final
+       response and the sector locks of partial stores (Partial stores to
+       one line)
+     - -87.3
+     - -9,932.2
+     - not counted
+     - a tag RAM macro's read data through the tag SECDED decode and the
+       update decision to ``u_sweep/set_sys_late``
 
 In the third run the merge RAM's read enable and the rest of the stager meet
 the clock. The failing end points are the counts of the atomic pipeline and
@@ -1597,10 +1614,13 @@ macro pins without a buffer, the merge registers of the write-back buffer's
 line buffer (-47.9 ps), the MSHR entry bits written on allocation (-32.8 ps),
 the slice output ``err_dropped`` (-21.3 ps, from the tag RAM through the way
 of the tag record) and the write-back busy and error bits of the slice
-(-9.4 ps). The present RTL gates each bank's row with its own enable, loads
-the line buffer's merge registers without an enable, selects the new MSHR
-and write-back entry by the free index of the lookup, and finds the way of
-the tag record as a one-hot vector. ``make synth`` has not been run on it.
+(-9.4 ps). The fifth run, with the fixes listed in its row, leaves two end
+points failing, the write-back error counts cleared at allocation, and those
+counts are now cleared by the final response. The sixth run adds the lookups
+of the sector locks to the update stage, and its failing end points are the
+sweep's late system-shared flag (-87.3 ps), ``err_dropped`` (-65.5 ps) and
+the write-back buffer's queue registers (-59.0 ps), each reached from the
+tag RAM through the SECDED decode and the update decision.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
