@@ -691,6 +691,21 @@ Corner cases
      - ``test-l1`` test 17
      - none
 
+Port assertion faults
+---------------------
+
+``make test-port-assertions`` checks that the port assertions of ``rvm_mss``
+on what the block receives can fire. Each line of
+``dv/tests/cases/port_faults.txt`` names a fault that the testbench applies
+for one cycle on one port with ``+port_fault`` (a request valid dropped or a
+request field changed while it waits for ``sm_req_ready``, or an R beat with
+EXOKAY), the cycle from which it is armed and the assertion message expected
+at a given clock edge. ``dv/tests/port_faults.py`` passes a line only if the
+run stops on exactly that message at that edge, and fails it if the run
+passes, times out or stops on anything else. The 21 lines run in 3 s on the
+two-SM model. The target is not part of ``make check``, because the check
+builds no plain two-SM model.
+
 Gate-level checks
 -----------------
 
@@ -899,13 +914,10 @@ annotated sources to ``build/coverage/annotated``.
 Results
 -------
 
-The figures below were measured by ``make coverage`` at 04:18 UTC on
-2026-12-21, within a ``.ci/run`` from a clean clone. The run took 153 s to
-build and 141 s for the tests and merge on the eight-core machine.
+The figures below were measured by ``make coverage`` at 16:41 UTC on
+2026-12-21, within a ``.ci/run`` from a clean clone on six cores.
 
-Of the 73 small-configuration tests, 72 passed and were merged.
-``l1_load_store`` failed on its rate check as a listed known failure, and its
-data was left out.
+Of the 80 small-configuration tests, 80 passed and were merged.
 
 .. list-table::
    :header-rows: 1
@@ -915,16 +927,16 @@ data was left out.
      - measured
      - target
    * - line coverage of ``rtl/``
-     - 99.3% (855 of 861)
+     - 99.3% (915 of 921)
      - 90%
    * - branch coverage of ``rtl/``
-     - 98.9% (1351 of 1366)
+     - 98.8% (1492 of 1510)
      - 90%
    * - line points, copies per parameter set counted apart, no exclusions
-     - 96.8% (1074 of 1109)
+     - 96.8% (1145 of 1183)
      - none
    * - branch points, copies per parameter set counted apart, no exclusions
-     - 97.9% (1666 of 1702)
+     - 97.1% (1825 of 1880)
      - none
    * - cover points hit
      - 87 of 87
