@@ -116,17 +116,20 @@ two-SM build (`small`).
 | L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | 493.3 B per cycle, 96.3% of 512 B | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
 | streaming reads, memory latency 144 plus up to 32 cycles | 92.2% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
 | device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | 2 cycles at most | 12 cycles | `test-top` (`release_burst`, full and small) |
-| adds to one 64-bit word with two-lane flits | 4,096 lanes from two SMs in 4,432 cycles; 8,192 lanes from 16 SMs in 8,535 cycles | one lane per cycle (the tests allow 2,000 cycles over the lane count) | `test-top` (`hot_atomics` small, `hot_atomics_all_sms` full) |
+| adds to one 64-bit word with two-lane flits | 4,096 lanes from two SMs in 4,445 cycles; 8,192 lanes from 16 SMs in 8,534 cycles | one lane per cycle (the tests allow 2,000 cycles over the lane count) | `test-top` (`hot_atomics` small, `hot_atomics_all_sms` full) |
 | single-lane atomics to one 64-bit word, every warp of every SM | 64-bit add: 4,128 lanes from two SMs in 4,457 cycles, 4,608 from 16 SMs in 4,940; FP32 add: 4,128 in 4,156 and 4,608 in 4,636; CAS loops exact | one atomic per cycle (the tests allow 2,000 cycles over the count) | `test-top` (`hot_atomics_single_lane`, small and full) |
 | back-to-back partial stores to one resident line of a slice | 64 to one sector in 92 cycles, 64 to the four sectors in turn in 134 cycles (385 cycles each with the same stimulus on the tree before the sector locks) | none (the test allows 2 cycles per store plus 16) | `test-l2` |
+| load and store pairs to one resident L1 line, two-SM | stores alone 1.16 cycles a request; load then store, store then load and two warps 1.00 | store alone plus 1.5 cycles a pair | `test-top` (`l1_load_store`, small) |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
-| top-level tests | before the sector locks, 93 of 94 passed (80 two-SM, 14 full) and `l1_load_store` (small) failed. On the tree with the sector locks, the 80 two-SM tests were run one by one with the `run-top` arguments on a two-SM model that also holds a print-only trace bind, and all 80 pass (the 14 full-size tests were not run on it) | all | `test-top` |
-| RTL line and branch coverage, two-SM tests | 99.3% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
-| proofs | 18: the 17 older ones pass (14 unbounded, 3 bounded with stated depth), 64 s for all, and the L1 valid-bit proof (`rvm_l1_tags`, `sets4`, unbounded) passes alone in 2 s | all | `formal` |
+| top-level tests | 94 of 94 pass (80 two-SM, 14 full) | all | `test-top` |
+| RTL line and branch coverage, two-SM tests | 99.3% line, 98.8% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
+| proofs | 18 of 18 (15 unbounded, 3 bounded with stated depth), the longest 35 s wall, 36 s for all on 6 cores beside layout runs | all | `formal` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
+| port assertions on what `rvm_mss` receives, planted protocol faults | 21 of 21 stop on their own assertion at the expected edge (19 SM request hold faults, 2 EXOKAY), 3 s on the two-SM model; not part of `make check` | every such assertion shown to fire | `test-port-assertions` |
 | mutants | 30 rows: 26 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by a sequential proof from reset), none waived; M06, M31 to M34 and M36 killed in their own runs of this round, the older rows in the last round's `.ci/run`; in the final tree's `.ci/run` all 26 joined rows are killed | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
-| 16-SM testbench model build | 226 s wall, 13.8 CPU-minutes, during a `.ci/run` on 8 cores | about ten minutes on 2 cores | `build-full` |
-| `.ci/run` on 8 cores, clean clone, empty HOME, beside two layout routes | 3,152 s (52.5 minutes) wall, 173.5 CPU-minutes (lint and elaboration 13.8, proofs 2.4, SVA twins 1.2, tests 94.4, mutants 55.3, of which the two-SM model build for the mutants 16.2); passed | about 30 minutes, 120 CPU-minutes, 80 minutes on 2 cores | `check` |
+| 16-SM testbench model build | 265 s wall, 12.2 CPU-minutes, during a `.ci/run` on 6 cores; 495 s wall, 14.5 CPU-minutes, during a `.ci/run` on 2 cores | about ten minutes on 2 cores | `build-full` |
+| `.ci/run`, clean clone, empty HOME, `taskset -c 2-7` (6 cores) beside layout and synthesis runs | 2,778 s (46.3 minutes) wall, 173.6 CPU-minutes (lint and elaboration 11.0, proofs 1.7, SVA twins 1.0, tests 94.7, coverage report 0.1, mutants 65.1, of which 37 for six copies of the L2 bench that compiled again in full); passed | about 30 minutes, 120 CPU-minutes | `check` |
+| `.ci/run`, clean clone, empty HOME, `taskset -c 0,1` (2 cores to itself) | 5,346 s (89.1 minutes) wall, 167.7 CPU-minutes (lint and elaboration 10.8, proofs 1.4, SVA twins 0.8, tests 95.1 in 51.1 minutes, coverage report 0.1, mutants 59.3 in 30.4 minutes); passed | 80 minutes on 2 cores | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
 `make synth` maps each unit once at full size, keeps the hierarchy below it,
@@ -134,35 +137,40 @@ takes the RAM macros as black boxes with their liberty timing, and times it
 with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
 of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
-(`doc/microarchitecture.rst`, Synthesis). The figures below come from runs of
-this round on three trees, not from one run: the crossbar and the L1 on the
-tree before this round's changes (the crossbar's RTL is unchanged since, and
-the L1 has since moved its read of the valid bits into C), the slice on
-an intermediate tree of its second redesign (below), and the other units on
-the tree before this round's changes plus the top's connection-map change.
+(`doc/microarchitecture.rst`, Synthesis). Every figure below is of the unit's
+RTL as it stands. They come from four runs of `make synth` (one target per
+unit), because a unit was mapped again after its last change: the crossbar,
+the atomic unit, the memory port, the maintenance sequencer and the error
+log in one run, `rvm_csr`, `rvm_l2_slice` and `rvm_l1` each in a run of its
+own. The response unit of the L1 and the atomic path of the slice were
+given a lane count and a slot count as parameters after their runs, which
+elaborate to the same logic at the product configuration.
 
-| unit | cells | macros | worst setup slack | worst path |
-|---|---|---|---|---|
-| `rvm_l1` | 804,166 | 300 | -551.9 ps | `u_pipe/h_pass[2736]` to `u_sender/u_queue/write_ptr[1]` |
-| `rvm_xbar` | 660,518 | 240 | 15.9 ps | `u_rsp_net/u_alloc/grant_in[81]` to `grant_in[133]` |
-| `rvm_l2_slice` | 440,475 | 136 | -63.8 ps | `u_amo/u_atomic/d_valid` to a data bank macro's address |
-| `rvm_l2_atomic` | 19,501 | 0 | 214 ps | `u_fadd.b[32]` to `r_result[236]` |
-| `rvm_csr` | 12,050 | 0 | 198 ps | `paddr[5]` to `u_counters/value[382]` |
-| `rvm_mem_port` | 11,982 | 0 | 1,147 ps | `rd_id_busy[61]` to `read_table[376]` |
-| `rvm_err_log` | 5,114 | 0 | 920 ps | `in_valid[22]` to `last_grant[3]` |
-| `rvm_maint` | 523 | 0 | 1,459 ps | `errors[0]` to `errors[1]` |
+| unit | cells (macros apart) | macros | worst setup slack | total negative slack | worst path |
+|---|---|---|---|---|---|
+| `rvm_l1` | 801,700 | 300 | -481.7 ps | -15,937.1 ps | `u_mshr/requested[5]` to `u_sender/u_queue/write_ptr[1]` |
+| `rvm_xbar` | 660,518 | 240 | 15.9 ps | 0 | `u_rsp_net/u_alloc/grant_in[81]` to `grant_in[133]` |
+| `rvm_l2_slice` | 440,432 | 136 | -87.3 ps | -9,932.2 ps | a tag RAM macro's read data through the tag SECDED decoder and the update decision to `u_sweep/set_sys_late` |
+| `rvm_l2_atomic` | 19,501 | 0 | 213.5 ps | 0 | `u_fadd.b[32]` to `r_result[236]` |
+| `rvm_csr` | 12,063 | 0 | 237.3 ps | 0 | `paddr[6]` to `u_counters/value[382]` |
+| `rvm_mem_port` | 11,982 | 0 | 1,147.3 ps | 0 | `rd_id_busy[61]` to `read_table[376]` |
+| `rvm_err_log` | 5,114 | 0 | 919.6 ps | 0 | `in_valid[22]` to `last_grant[3]` |
+| `rvm_maint` | 523 | 0 | 1,459.3 ps | 0 | `errors[0]` to `errors[1]` |
 
-The connection check over those eight units' reports (`syn/report.py`, as
-`make synth` runs it) times 73 connections between units, and none is
-negative. The tightest is `rvm_l2_slice.err_dropped` to
-`rvm_err_log.in_dropped` at 643 ps, then `rvm_l1.events` to `rvm_csr` at
-756 ps; the first through the crossbar is `rvm_xbar.rsp_out` to
-`rvm_l1.net_rsp` at 1,203 ps.
+The connection check over these eight units' reports (`syn/report.py`, as
+`make synth` runs it, over the four runs' results in one folder) times 66
+connections between units, and none is negative. The tightest is
+`rvm_l2_slice.err_dropped` to `rvm_err_log.in_dropped` at 599 ps, then
+`rvm_l1.events` to `rvm_csr` at 756 ps. The first through the crossbar is
+`rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,220 ps.
 
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
-build; a larger one is laid out at a reduced size. The L1 and the slice are
-covered by their units.
+build, and a larger one is laid out at a reduced size (marked reduced in
+`blocks.txt`). The L1, its pipeline, the slice and the L2 MSHR unit are
+covered by their units, and `block.py cover`, which `make pnr-layout` runs
+first, fails if a module of the two-SM build is in no block and not on that
+list.
 
 | block | units covered | sizes |
 |---|---|---|
@@ -172,40 +180,48 @@ covered by their units.
 | `rvm_csr_block` | `rvm_csr`, `rvm_csr_counters`, `rvm_fifo` | two-SM |
 | `rvm_mem_port_block` | `rvm_mem_port`, `rvm_fifo` | two-SM |
 | `rvm_xbar_block` | `rvm_xbar`, `rvm_xbar_net`, `rvm_xbar_alloc`, `rvm_xbar_voq`, `rvm_age_arb`, `rvm_sram_1r1w` | 2 by 2, whole |
-| `rvm_coalescer_block` | `rvm_coalescer`, `rvm_fifo` | 12 of 48 warps |
-| `rvm_l1_pipe_block` | `rvm_l1_pipe`, `rvm_l1_access`, `rvm_l1_banks`, `rvm_l1_decide`, `rvm_l1_hold`, `rvm_l1_shared`, `rvm_l1_tags`, `rvm_sram_1p`, `rvm_sram_1r1w` | two-SM |
-| `rvm_l1_mshr_block` | `rvm_l1_mshr`, `rvm_sram_1r1w` | 8 of 32 MSHRs |
-| `rvm_l1_sender_block` | `rvm_l1_sender`, `rvm_fifo` | two-SM |
+| `rvm_coalescer_block` | `rvm_coalescer`, `rvm_fifo` | two-SM (past 40,000 cells, see Known issues) |
+| `rvm_l1_tags_block` | `rvm_l1_tags`, `rvm_sram_1r1w` | two-SM |
+| `rvm_l1_decide_block` | `rvm_l1_decide` | two-SM |
+| `rvm_l1_hold_block` | `rvm_l1_hold`, `rvm_sram_1r1w` | two-SM, depth 9 |
+| `rvm_l1_access_block` | `rvm_l1_access`, `rvm_l1_banks`, `rvm_l1_queue`, `rvm_fifo`, `rvm_sram_1p`, `rvm_sram_1r1w` | 64 of 256 sets |
+| `rvm_l1_shared_block` | `rvm_l1_shared` | two-SM (past 40,000 cells, see Known issues) |
+| `rvm_l1_mshr_block` | `rvm_l1_mshr`, `rvm_sram_1r1w` | 4 of 32 MSHRs |
+| `rvm_l1_sender_block` | `rvm_l1_sender`, `rvm_l1_queue`, `rvm_fifo`, `rvm_sram_1r1w` | depth 10, 8 of 32 atomic slots |
 | `rvm_l1_scope_block` | `rvm_l1_scope` | two-SM, 48 warps |
-| `rvm_l1_rsp_block` | `rvm_l1_rsp`, `rvm_fifo`, `rvm_sram_1r1w` | two-SM |
+| `rvm_l1_rsp_block` | `rvm_l1_rsp`, `rvm_l1_queue`, `rvm_sram_1r1w` | 4 of 32 lanes |
 | `rvm_l2_tag_block` | `rvm_l2_tag`, `rvm_secded_enc`, `rvm_secded_dec`, `rvm_sram_1r1w` | two-SM |
 | `rvm_l2_data_block` | `rvm_l2_data`, `rvm_l2_ecc`, `rvm_secded_enc`, `rvm_secded_dec`, `rvm_sram_1p` | two-SM |
 | `rvm_l2_issue_block` | `rvm_l2_issue`, `rvm_fifo` | two-SM, 8 locks, 8 jobs |
+| `rvm_l2_decide_block` | `rvm_l2_decide` | two-SM, 8 locks |
 | `rvm_l2_sweep_block` | `rvm_l2_sweep` | two-SM |
 | `rvm_l2_scrub_block` | `rvm_l2_scrub` | two-SM |
 | `rvm_l2_lock_block` | `rvm_l2_lock` | two-SM, 8 locks |
-| `rvm_l2_amo_path_block` | `rvm_l2_amo_path`, `rvm_l2_atomic`, `rvm_l2_atomic_fadd`, `rvm_fifo` | two-SM |
+| `rvm_l2_amo_path_block` | `rvm_l2_amo_path`, `rvm_l2_atomic`, `rvm_l2_atomic_fadd`, `rvm_fifo` | 8 of 16 slots |
 | `rvm_l2_atomic_block` | `rvm_l2_atomic`, `rvm_l2_atomic_fadd` | two-SM, forwarding window 1 |
 | `rvm_l2_replay_block` | `rvm_l2_replay`, `rvm_sram_1r1w` | two-SM, 16 entries |
-| `rvm_l2_mshr_block` | `rvm_l2_mshr`, `rvm_l2_line_buffer`, `rvm_fifo`, `rvm_sram_1r1w` | 8 of 32 MSHRs |
-| `rvm_l2_wbuf_block` | `rvm_l2_wbuf`, `rvm_l2_line_buffer` | 4 of 16 entries |
+| `rvm_l2_line_buffer_block` | `rvm_l2_line_buffer`, `rvm_sram_1r1w` | 32 entries, as in the MSHR unit |
+| `rvm_l2_wbuf_block` | `rvm_l2_wbuf`, `rvm_l2_line_buffer`, `rvm_sram_1r1w` | 2 of 16 entries |
 | `rvm_l2_rsp_block` | `rvm_l2_rsp`, `rvm_sram_1r1w` | 4 of 8 jobs |
 | `rvm_l2_errq_block` | `rvm_l2_errq`, `rvm_fifo` | seven sources, depth 8 |
 
 The ports of a block are timed against the clock arrival at one flop of the
 block at the same corner, so the port timing follows the clock tree at both
-corners. A block for `rvm_l2_decide` (no flops, ports timed against the ideal
-clock) has been added. Routed so far (`make pnr-layout` and
-`syn/pnr/check.py`, slacks after routing with extracted parasitics; reset
-from X by `make gates-reset GATES_FROM=pnr`; the top-level test by
-`make gates-top`, with the netlist in place of the unit in the two-SM model):
+corners. Routed so far (`make pnr-layout` and `syn/pnr/check.py`, slacks
+after routing with extracted parasitics; reset from X with a directed
+sequence and traffic by `make gates-reset GATES_FROM=pnr`; the top-level
+test by `make gates-top GATES_FROM=pnr`, with the routed netlists in place of
+their units in one two-SM model):
 
 | block | cells | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
 |---|---|---|---|---|---|---|---|---|
 | `rvm_err_log_block` | 1,572 | 0 | 1,637.9 ps | 17.3 ps | 1,878.0 ps | 4.7 ps | pass | `err_storm` pass |
 | `rvm_maint_block` | 705 | 0 | 1,651.3 ps | 16.6 ps | 1,881.5 ps | 4.0 ps | pass | `maint_wb_all` pass |
 | `rvm_reset_sync_block` | 13 | 0 | 1,939.2 ps | 19.1 ps | 2,018.4 ps | 6.0 ps | pass | `reset_mid` pass |
-| `rvm_csr_block` | 12,878 | 0 | 496.9 ps | 11.3 ps | 981.4 ps | 3.9 ps | pass | not run on the routed netlist |
+| `rvm_mem_port_block` | 14,370 | 0 | 1,141.8 ps | 5.3 ps | 1,253.4 ps | 6.9 ps | pass | `port_sector_limit` pass |
+
+The four routed netlists ran together in one two-SM model for the
+top-level tests, on the project's own cell models.
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
 simulate the library's model of `DFFASRHQNx1_ASAP7_75t_R`. `make gates-cells`
@@ -214,56 +230,80 @@ steps, five own copies per cell of which four start from random register
 values, with about one step in seven moving the clock and `RESETN` or `SETN`
 in the same time step, and finds no difference (seeds 1, 7 and 12,345). On netlists mapped by Yosys in the same way
 (`make gates-top`), `csr_regs`, `port_sector_limit`, `maint_inv_range`,
-`scrub_single`, `atomic_lock`, `write_order` and `ecc_double` pass with the
+`scrub_single`, `atomic_lock`, `write_order` and `ecc_double` passed with the
 CSR block, memory port, sweep, scrubber, lock, replay queue and record queue
-in place.
+in place, on the RTL before the sector locks of the slice and the registered
+maintenance start of `rvm_csr`. Reset from X with the directed sequence
+passes on the flow-synthesized netlists (not routed) of 27 blocks and fails
+on `rvm_l1_access_block` (Known issues).
 
 ## Known issues
 
 Missed targets and tests that fail:
 
-- `rvm_l1` misses the clock by 551.9 ps in `make synth` (804,166 cells, 300
-  macros, total negative slack 23,706.9 ps). The worst path runs from the
-  pass register `u_pipe/h_pass` through the select of the set's valid bits
-  (1,035 ps), the hit decision (about 600 ps) and one inverter that drives 29
-  loads of the sender queue's push (912 ps) to `u_sender/u_queue/write_ptr`.
-  These figures are of the RTL in which H read the valid bits. They are now
-  read in C into a register, with the write of H and the flash clear
-  forwarded, which takes the select off the path. `rvm_l1` has not been
-  synthesized at full size since, so its slack is not known. The inverter on
-  the push of the sender queue is unchanged.
-- `rvm_l2_slice` misses the clock after two attempts at its redesign. The
-  second applies five results of the update decision one cycle late with
-  bypasses (the MSHR counts and readers, a new lock, the replay push, the
-  atomic drop and the sweep's system-shared flag), and took the slack from
-  -235 ps to -63.8 ps in `make synth` (440,475 cells, 881 failing end points)
-  on a tree with those five late commands only. The worst path is
-  `u_amo/u_atomic/d_valid` to a data bank macro's address, through one AO21
-  gate that drives 64 macro pins (2,062 ps). The fixes of the other failing
-  end points that followed (per-bank row gating, early free index, merge
-  registers without enable, one-hot tag way) are in the design but were not
-  synthesized, so the slack of the design as it stands is not known.
-- `make synth` has not been run once on the final tree. The figures in
-  Measured results come from runs of this round on the trees named there.
-- `make pnr` fails. Of the 26 blocks of `syn/pnr/blocks.txt`, four are routed and pass every
-  check at both corners (Measured results).
-  `rvm_l1_rsp_block` (99,213 cells), `rvm_l1_pipe_block` (301,544) and
-  probably `rvm_l1_sender_block` and `rvm_coalescer_block` are past the
-  40,000-cell rule at the sizes listed and must be laid out at smaller sizes
-  or unit by unit; the layout of `rvm_l1_rsp_block` was stopped in placement
-  after two hours. The others did not get a layout slot in this round.
-- Eight blocks (`rvm_l1_scope`, `rvm_l1_rsp`, `rvm_l1_sender`, `rvm_xbar`,
-  `rvm_l2_tag`, `rvm_l2_data`, `rvm_l2_atomic`, `rvm_l2_amo_path`) have no
-  top-level test with their netlist in place yet, and the five blocks laid
-  out at reduced sizes cannot have one.
-- `make check` is not shown within 120 CPU-minutes or within 80 minutes on two
-  cores. A `.ci/run` under `taskset -c 0,1` on a machine whose other six cores
-  were busy (branch tree of this round before the mutant change was reached)
-  was stopped after 1 hour 46 minutes and 125.4 CPU-minutes, still in
-  `test-top`: lint and elaboration 14.0 CPU-minutes, proofs 2.7, SVA twins
-  1.2, coverage model build 11.7, 16-SM model build 19.9 and 13 of the 14
-  full-size tests 44.2. The 8-core `.ci/run` of the final tree, beside two
-  layout routes, took 173.5 CPU-minutes (Measured results).
+- `rvm_l1` misses the clock by 481.7 ps in `make synth` (total negative
+  slack 15,937.1 ps). Reading the set's valid bits in C into a register took
+  the select of the valid bits off the worst path of the earlier RTL (-551.9
+  ps, total -23,706.9 ps). The worst path now runs from the MSHR unit's
+  `requested` flags through a ripple of 16 OR3 and OA21 pairs (about
+  1,060 ps), the hit decision and the hold queue to the push of the sender
+  queue, where one INVx1 drives 29 loads (696 ps) and slows the gate after it
+  to 371 ps. The push is neither registered nor buffered in the RTL, and the
+  MSHR search has not been rebuilt as a tree.
+- `rvm_l2_slice` misses the clock by 87.3 ps in `make synth` (total
+  negative slack 9,932.2 ps). The worst path runs from a tag RAM macro
+  through the tag SECDED decoder and the update decision to the sweep's late
+  system-shared flag, and the next ones end at the write-back buffer's
+  queue and at `err_dropped`. The tree before the sector locks for partial
+  stores, whose lookups add logic to the update stage, measured -6.5 ps (total
+  -10.1 ps) after the second attempt at the slice's redesign, on a path into
+  the write-back error counts that has since been taken off the update
+  decision.
+- `make synth` was not run once over every unit on the final tree. Each
+  unit's figure is from a run on its final RTL (Measured results).
+- Design review R12-1 (`doc/design_review.rst`), data corruption, not fixed:
+  a full-sector store that passes the update stage one or two cycles behind a
+  load or scrub read of the same dirty sector, whose read finds a new
+  double-bit error, is overwritten by the correction that the read starts, so
+  the sector is poisoned although the store replaced its data.
+- Design review R12-2, not fixed: a correction that the lock table cannot
+  take (a lock of the line, a lock allocation in the same cycle, a full table)
+  is dropped and waits for the next scrub pass or read, while
+  `SCRUB_CORRECTED` already counts it. Two lines with four sector locks each
+  fill the table of eight locks.
+- Design review R12-3, not fixed: a partial store whose read finds a new
+  double-bit error in a clean sector leaves the sector dirty and poisoned, and
+  its eviction writes poison to memory over a good copy, where the interface
+  (Error containment) invalidates such a sector.
+- `make pnr` fails. Of the 30 blocks of `syn/pnr/blocks.txt`, four are
+  routed and pass every check at both corners (Measured results). The
+  layouts of the others were started in this round and had not finished when
+  these figures were taken, or were not started. The crossbar block left 182
+  global-route overflows at 40% utilization and is laid out again at 30%.
+- `rvm_coalescer_block` (165,479 cells in the flow's synthesis even with the
+  lanes past 4 taken as inactive) and `rvm_l1_shared_block` (186,492 with the
+  same masking) are past the 40,000-cell rule at every size tried, and are
+  listed at their two-SM size. Their lane crossbars do not shrink with the
+  lane count, so they need to be split into units.
+- The own logic of `rvm_l1_pipe` (five stage registers of about 2,700 bits
+  and the stage control) and of `rvm_l2_mshr` is in no layout block, like that
+  of `rvm_mss`, `rvm_l1` and `rvm_l2_slice` (the `through-units` line of
+  `blocks.txt`). `rvm_l2_mshr` maps to 58,042 cells even at 2 MSHRs, because
+  below 32 entries its fill and line arrays stay in flip-flops.
+- `rvm_l1_access_block` fails the reset check on its flow-synthesized
+  netlist: `beat` is unknown while `beat_valid` is high in the directed
+  sequence. The cause has not been traced.
+- Blocks laid out at reduced sizes, and `rvm_l2_line_buffer_block`, whose
+  unit is instantiated at two sizes, cannot replace their unit in the two-SM
+  model, so they have no top-level test with their netlist in place.
+- `make check` is not within 120 CPU-minutes, and not within 80 minutes on
+  two cores. The `.ci/run` of this tree took 173.6 CPU-minutes on six cores
+  beside layout and synthesis runs, and 89.1 minutes and 167.7 CPU-minutes on two cores
+  (Measured results). The mutant step no longer builds a two-SM model of its
+  own, but its six copies of the L2 bench compiled again in full
+  (37 CPU-minutes), where such a copy took 33 s from the object cache outside
+  the check. The 14 full-size tests take 36 CPU-minutes and the 16-SM model
+  build 12 to 15.
 
 Weaknesses found by reasoning or by probes:
 
@@ -275,9 +315,16 @@ Weaknesses found by reasoning or by probes:
   8,067 of 8,192 scrub reads done. The specification bounds a pass under load only at
   `292 * l2_sets * l2_ways` cycles and leaves out the pauses that this
   traffic makes, so the test assumes more than the specification promises.
-- The port assertions of `rvm_mss` (`doc/microarchitecture.rst`, Top level)
-  pass in the two-SM tests of the check and in `random` at full size, but no
-  run with a planted fault has shown each of them fire. The reset-output
+- Of the port assertions of `rvm_mss` (`doc/microarchitecture.rst`, Top
+  level), the two on what the block receives (SM request held until ready, no
+  EXOKAY on R) are shown to fire by `make test-port-assertions`, which is not
+  part of `make check` because it runs on the plain two-SM model. No run with
+  a planted fault has shown the assertions on what the block sends fire. The
+  memory's R and B rules other than EXOKAY and the APB input rules have no
+  port assertion. A stray B, PENABLE without PSEL and PADDR changed in the
+  access phase were caught by assertions of `rvm_mem_port` and `rvm_csr` in
+  probe runs, and an R beat with an ID that has no read outstanding was not
+  tried, because the probe's search for a free ID does not work. The reset-output
   assertions have run in the two-SM tests only, and of them only the check of
   the ready outputs has been shown to fire, on a copy with `axi_b_ready` tied
   high. A copy without the `l2_ready` term of `sm_req_ready` did not make
@@ -294,16 +341,12 @@ Weaknesses found by reasoning or by probes:
 - No test drops a line by an uncorrectable tag error while partial stores to
   two of its sectors hold locks. The pass of the second lock then writes its
   sector into the entry that the first lock's pass rebuilt, which is reasoned
-  in `rvm_l2_decide` but has not been seen in a run, because the tag
-  forwarding of the passes right ahead hides an error injected in that window.
-- The merge and sector lookups of the lock table, and the lock pick from the
-  result stage, add logic to the update stage and the issue stage of
-  `rvm_l2_slice`, which already misses the clock. Neither `make synth` nor a
-  gate-level run has seen them.
-- The `rvm_csr` figures of `make synth` and the routed `rvm_csr_block` were
-  taken before the maintenance start and operation were moved into flops, so
-  they do not describe the present `rvm_csr`. A maintenance operation now
-  starts one cycle later, and its hold rises in the second cycle after the
+  in `rvm_l2_decide` but has not been seen in a run. A lock pass held back
+  by an atomic bubble or a stopped pipeline reads the tag row without
+  forwarding, so such a test can be made (design review R12-4).
+- The sector locks have not been through a gate-level run. A maintenance
+  operation starts one cycle after its APB command, because the start leaves
+  `rvm_csr` from a flop, and its hold rises in the second cycle after the
   command.
 - Any edit of `syn/pnr/blocks.txt` remaps every gate-level netlist and
   rebuilds every gate-level model. `make gates-cells` does not change two
@@ -372,9 +415,14 @@ Weaknesses found by reasoning or by probes:
   times a block's ports against the clock arrival at one of its own flops, so
   the skew between that flop and a neighbour's is not counted, and the RAM
   macros have liberty files of one corner only.
-- The reset check of the gate-level netlists drives random values from a fixed
-  seed after reset, not a directed sequence, and the cell models have no
-  delays.
+- The reset check of the gate-level netlists drives a directed sequence
+  built from each block's port list, not from its protocol, and then random
+  traffic. Both break the port protocols, so the data outputs of five blocks
+  are checked only while their valid is high or not at all, after reading
+  the RTL. A missing reset on a storage flop whose entry the short sequence
+  never uses is not caught: a probe that removed one reset at a time caught 7
+  of 25 flops of `rvm_err_log_block` and 4 of 31 sampled flops of
+  `rvm_mem_port_block`. The cell models have no delays.
 
 ## Layout
 
@@ -408,7 +456,9 @@ and the two-SM models, including the throughput and release measurements),
 from `nproc`. One test runs alone with `make run-top TEST=name CFG=full` (or
 `small`). `make model` runs the Murphi models (it installs `rumur` with apt),
 `make synth` maps and times every unit with the ASAP7 libraries of the
-OpenROAD flow, and `make pnr` takes the blocks of the two-SM build (units
+OpenROAD flow (one target per unit, so `make -j3 synth` maps three side by
+side where memory allows), `make test-port-assertions` runs the planted
+protocol faults against the port assertions on the two-SM model, and `make pnr` takes the blocks of the two-SM build (units
 whole where they are under 40,000 cells, otherwise at reduced sizes, listed
 in `syn/pnr/blocks.txt`) through the OpenROAD flow from one
 configuration and one SDC and then runs the gate-level checks on their
