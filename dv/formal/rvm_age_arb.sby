@@ -15,5 +15,6 @@ n3: read_slang -D FORMAL -D SYNTHESIS -G N=3 rvm_age_arb.sv rvm_age_arb_formal.s
 prep -top rvm_age_arb_formal
 
 [files]
+dv/formal/rvm_formal_reset.svh
 rtl/rvm_age_arb.sv
 dv/formal/rvm_age_arb_formal.sv

@@ -15,5 +15,6 @@ depth3: read_slang -D FORMAL -D SYNTHESIS -G DEPTH=3 rvm_fifo.sv rvm_fifo_formal
 prep -top rvm_fifo_formal
 
 [files]
+dv/formal/rvm_formal_reset.svh
 rtl/rvm_fifo.sv
 dv/formal/rvm_fifo_formal.sv

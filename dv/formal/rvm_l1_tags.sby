@@ -13,6 +13,7 @@ sets4: read_slang -D FORMAL -D SYNTHESIS -G SETS=4 rvm_pkg.sv rvm_sram_pkg.sv rv
 prep -top rvm_l1_tags_formal
 
 [files]
+dv/formal/rvm_formal_reset.svh
 rtl/rvm_pkg.sv
 rtl/rvm_sram_pkg.sv
 rtl/rvm_sram_fault.sv

@@ -67,14 +67,7 @@ module rvm_l1_tags_formal
   );
 
 `ifdef FORMAL
-  // reset in the first cycle
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
+  `include "rvm_formal_reset.svh"
 `endif
 
   // set of the pass in H, which moves from C with or without a compare, as a shared pass does

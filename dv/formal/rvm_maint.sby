@@ -13,6 +13,7 @@ read_slang -D FORMAL -D SYNTHESIS rvm_pkg.sv rvm_maint.sv rvm_maint_formal.sv --
 prep -top rvm_maint_formal
 
 [files]
+dv/formal/rvm_formal_reset.svh
 rtl/rvm_pkg.sv
 rtl/rvm_maint.sv
 dv/formal/rvm_maint_formal.sv

@@ -91,14 +91,7 @@ module rvm_maint_formal
   end
 
 `ifdef FORMAL
-  // reset in the first cycle
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
+  `include "rvm_formal_reset.svh"
 `endif
 
   // legal environment: one operation at a time, an l1 drained only under the hold, a slice

@@ -31,6 +31,7 @@ write_response: read_slang -D FORMAL -D SYNTHESIS -G RD_IDS=4 -G RD_SECTORS=6 -G
 prep -top rvm_mem_port_formal
 
 [files]
+dv/formal/rvm_formal_reset.svh
 rtl/rvm_pkg.sv
 rtl/rvm_fifo.sv
 rtl/rvm_mem_port.sv

@@ -25,6 +25,7 @@ req_2x2_d2_credit: read_slang -D FORMAL -D SYNTHESIS -G NUM_IN=2 -G NUM_OUT=2 -G
 prep -top rvm_xbar_net_formal
 
 [files]
+dv/formal/rvm_formal_reset.svh
 rtl/rvm_pkg.sv
 rtl/rvm_sram_pkg.sv
 rtl/rvm_sram_fault.sv

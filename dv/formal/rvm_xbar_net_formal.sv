@@ -73,14 +73,7 @@ module rvm_xbar_net_formal
   );
 
 `ifdef FORMAL
-  // reset in the first cycle
-  logic started = 1'b0;
-
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (!rst_n);
-  end
+  `include "rvm_formal_reset.svh"
 `endif
 
   // watched source and destination taken in reset
