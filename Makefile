@@ -13,6 +13,11 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_SLOPPINESS := pch_defines,time_macros,include_file_mtime,include_file_ctime
 endif
 
+# ccache hashes the locale variables, and python3 sets LC_CTYPE=C.UTF-8 for the builds it starts
+# when the locale is C, as under env -i. The locale is fixed here so that the mutant copies, which
+# dv/mutants/run.py builds, hit the objects of the design builds.
+export LC_ALL := C
+
 # every parallel build or pool takes its width from here
 JOBS ?= $(shell nproc)
 
