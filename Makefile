@@ -17,6 +17,7 @@ endif
 # when the locale is C, as under env -i. The locale is fixed here so that the mutant copies, which
 # dv/mutants/run.py builds, hit the objects of the design builds.
 export LC_ALL := C
+unexport LANG LC_CTYPE LC_MESSAGES
 
 # every parallel build or pool takes its width from here
 JOBS ?= $(shell nproc)
