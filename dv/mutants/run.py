@@ -138,6 +138,8 @@ def main():
         print("mutants: no mutant has joined")
         sys.exit(1)
     WORK.mkdir(parents=True, exist_ok=True)
+    # the copies share the design's object cache, also when the script is started without make
+    os.environ.setdefault("CCACHE_DIR", str(ROOT / "build/ccache"))
     jobs = int(os.environ.get("MUTANT_JOBS", "4"))
 
     # Each design build is made once before its mutants run, so that they do not all compile
