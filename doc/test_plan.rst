@@ -797,6 +797,18 @@ The unit testbench models are file targets, so a test target or a mutant
 that builds first and tests afterwards compiles once. Builds compile through
 ccache when it is installed, with the cache in ``build/ccache``.
 
+The Makefile sets ``LC_ALL=C`` and drops ``LANG``, ``LC_CTYPE`` and
+``LC_MESSAGES`` for every build, because ccache hashes these variables and
+Python sets ``LC_CTYPE=C.UTF-8`` for the processes it starts when the locale
+is C, as it is under ``env -i``. Without the fixed locale a mutant copy finds
+no object of the design build in the cache. Verilator's precompiled header is
+not the same from one compile to the next, so a copy that compiles its own
+header misses on every file of its bench. ``dv/mutants/run.py`` started
+without make points ``CCACHE_DIR`` at ``build/ccache`` of the repository for
+the same reason. A mutant that ties a signal to a constant can remove
+variables from the model's class header, which every generated file
+includes, and its copy then compiles the whole bench (M05 and M17).
+
 The benches that mutants run against (``test-l1``, ``test-l2``,
 ``test-errq``, ``test-atomic`` and ``test-coalescer``) are generated as
 ungrouped C++ files of at most 5,000 statements each (``MUTANT_SPLIT`` in the
