@@ -371,6 +371,31 @@ Tests
        on every tag read. The store's own DEV load must return it, unless an
        ``UNCONTAINED`` tag record of the slice was made in the round (no line
        is dirty when a round starts)
+   * - ``store_over_double``
+     - 321
+     - 40 dirty sectors, each loaded by a DEV load with a full-sector store
+       of the same warp 0 to 5 cycles behind it, a double flip on half of
+       the L2 data reads. A load after the store's acknowledgment must
+       return the store's data, or meet a new error with a new
+       ``ECC_DOUBLE`` record of its own. After a write back all a sector
+       carries WUSER and a ``POISON_WRITE`` record only when a read after
+       the store made a record, and memory holds the store's data otherwise
+   * - ``partial_over_clean_double``
+     - 322
+     - 40 clean resident sectors, each hit by one partial store or by two
+       to other bytes back to back, then a DEV release, a double flip on
+       half of the L2 data reads. The releases report no error, and after a
+       write back all no sector carries WUSER without a new ``ECC_DOUBLE``
+       record of the write-back's own read, so memory never holds poison
+       over the good copy and holds every store
+   * - ``scrub_single_locks``
+     - 323
+     - the scrubber corrects every valid sector of sets 0 and 1 of each
+       slice while 32 warps send one-lane stores to every sector of the
+       lines of those sets, a single flip on every L2 data read. The
+       corrected counters must match the records, with the scrubber stopped
+       a load of each sector makes exactly one ``ECC_SINGLE`` record and no
+       scrub count, and memory after a write back all holds every store
    * - ``event_counters``
      - 310
      - counters against the testbench's own counts (cold and repeated L1

@@ -95,6 +95,7 @@ module rvm_tb_top;
   rvm_tb_tests tests;
   rvm_tb_feature_tests features;
   rvm_tb_stress_tests stress;
+  rvm_tb_contain_tests contain;
 
   // one broken port rule, selected by +port_fault
   string port_fault = "";
@@ -191,17 +192,21 @@ module rvm_tb_top;
   // the highest read and write ids that the memory model holds no burst of
   function automatic int free_read_id(int port);
     bit busy[int];
+    int found = -1;
     foreach (env.axis[port].reads[k]) busy[int'(env.axis[port].reads[k].id)] = 1;
-    for (int id = int'(CFG.rd_ids) - 1; id >= 0; id--) if (!busy.exists(id)) return id;
-    $fatal(1, "every read id outstanding");
+    for (int id = int'(env.rd_ids) - 1; id >= 0 && found < 0; id--) if (!busy.exists(id)) found = id;
+    if (found < 0) $fatal(1, "every read id outstanding");
+    return found;
   endfunction
 
   function automatic int free_write_id(int port);
     bit busy[int];
+    int found = -1;
     foreach (env.axis[port].aws[k]) busy[int'(env.axis[port].aws[k].id)] = 1;
     foreach (env.axis[port].bq[k]) busy[int'(env.axis[port].bq[k].id)] = 1;
-    for (int id = int'(CFG.wr_ids) - 1; id >= 0; id--) if (!busy.exists(id)) return id;
-    $fatal(1, "every write id outstanding");
+    for (int id = int'(env.wr_ids) - 1; id >= 0 && found < 0; id--) if (!busy.exists(id)) found = id;
+    if (found < 0) $fatal(1, "every write id outstanding");
+    return found;
   endfunction
 
   // one bit of one field, or of a field that the request's operation ignores
@@ -287,6 +292,8 @@ module rvm_tb_top;
     tests.suites.push_back(features);
     stress = new(env, features);
     tests.suites.push_back(stress);
+    contain = new(env, features);
+    tests.suites.push_back(contain);
     $display("test %s seed %0d, %0d SMs, %0d slices, %0d ports", name, seed, NS, CFG.num_slices,
              NP);
     #1;
