@@ -146,6 +146,8 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
     bit poisoned[longint unsigned];
     int unsigned races = 0;
     int unsigned clean_after = 0;
+    int unsigned kept_poison = 0;
+    int unsigned wrong_writes = 0;
     int unsigned poison_expected = 0;
     int unsigned errors;
     if (env.flip_width != 288 || env.flip_double_ppm == 0 || env.flip_single_ppm != 0)
@@ -205,8 +207,10 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
       int seen = count_of(doubles_race, a);
       races += race_data;
       if (race_data && !later_data) clean_after++;
-      poisoned[a] = later_data;
+      poisoned[a] = later_data && seen == int'(race_data) + 1;
       if (seen == int'(race_data) + int'(later_data)) continue;
+      kept_poison += race_data && later_data && seen == 1;
+      if (race_data && later_data && seen == 1 && kept_poison > 5) continue;
       if (race_data && later_data && seen == 1)
         env.fail($sformatf(
                  "sector %h: the load after the full-sector store (accepted at cycle %0d, %0d cycles behind the load at %0d) answered DATA at cycle %0d without a new ECC_DOUBLE record, so the sector kept its poison",
@@ -229,6 +233,9 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
       int hits[$] = sectors.find_index(x) with ((x & ~longint'(127)) == (a & ~longint'(127)));
       if (hits.size() == 0) env.fail($sformatf("ECC_DOUBLE record of sector %h outside the test lines", a));
     end
+    if (kept_poison > 5)
+      env.fail($sformatf("%0d sectors in all kept their poison through a full-sector store",
+                         kept_poison));
     if (singles != 0) env.fail($sformatf("%0d ECC_SINGLE records with double flips", singles));
     if (poison_writes.num() != 0) env.fail("POISON_WRITE record with no write-back running");
     env.note($sformatf("%0d of %0d loads met a double error ahead of the store, %0d later loads clean",
@@ -247,19 +254,20 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
       if (poisoned[a] && count_of(doubles_wb, a) != 0)
         env.fail($sformatf("write-back of poisoned sector %h made a new ECC_DOUBLE record", a));
       poison_expected += expect_user;
-      if (count_of(poison_writes, line) != int'(expect_user))
-        env.fail($sformatf("%0d POISON_WRITE records for line %h, %0d expected",
-                           count_of(poison_writes, line), line, expect_user));
       if (i < 0) begin
         env.fail($sformatf("dirty sector %h not written back", a));
         continue;
       end
-      if (env.written_user[i] != expect_user) begin
+      if (env.written_user[i] != expect_user ||
+          count_of(poison_writes, line) != int'(expect_user)) begin
+        wrong_writes++;
+        if (wrong_writes > 5) continue;
         env.fail($sformatf(
-                 "sector %h written back at cycle %0d with WUSER %0d, expected %0d (store of cycle %0d, %0d ECC_DOUBLE records in the write-back)",
+                 "sector %h written back at cycle %0d with WUSER %0d and %0d POISON_WRITE records, expected %0d (store accepted at cycle %0d, %0d ECC_DOUBLE records in the write-back)",
                  a,
                  env.written_cycle[i],
                  env.written_user[i],
+                 count_of(poison_writes, line),
                  expect_user,
                  stores[k].accept_cycle,
                  count_of(doubles_wb, a)
@@ -272,6 +280,8 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
       int hits[$] = sectors.find_index(x) with ((x & ~longint'(127)) == (a & ~longint'(127)));
       if (hits.size() == 0) env.fail($sformatf("ECC_DOUBLE record of sector %h outside the test lines", a));
     end
+    if (wrong_writes > 5)
+      env.fail($sformatf("%0d sectors in all written back with the wrong poison mark", wrong_writes));
     if (errors != poison_expected)
       env.fail($sformatf("MAINT_STATUS.ERRORS %0d, %0d poisoned write-backs expected", errors,
                          poison_expected));
@@ -293,7 +303,10 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
     int doubles_wb[longint unsigned];
     int poison_writes[longint unsigned];
     int singles;
+    rvm_tb_op releases[$];
     int unsigned races = 0;
+    int unsigned write_errors = 0;
+    int unsigned over_good = 0;
     int unsigned poison_expected = 0;
     int unsigned errors;
     if (env.flip_width != 288 || env.flip_double_ppm == 0 || env.flip_single_ppm != 0)
@@ -335,7 +348,10 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
           p.add(features.line_store(lines[k], 32'h1 << first, 64'h7400_0000 + 64'(k)));
           p.add(features.line_store(lines[k], 32'h20 << first, 64'h7500_0000 + 64'(k)));
         end
-        p.add(make_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV));
+        // the test checks the release status itself, to report all of them in one line
+        releases.push_back(make_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV));
+        releases[$].status_write_ok = 1;
+        p.add(releases[$]);
         p.add(make_item(ITEM_DRAIN, 0));
         p.add(make_item(ITEM_DELAY, 40));
       end
@@ -343,6 +359,16 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
     end
     env.wait_idle();
     close_phase("partial stores to clean sectors", 1, doubles_store, poison_writes, singles);
+    foreach (releases[k])
+    if (releases[k].status != RVM_ERR_NONE) begin
+      write_errors++;
+      if (write_errors == 1)
+        env.fail($sformatf("%s: release answered with status %0d at cycle %0d, no store was to a poisoned sector",
+                           releases[k].describe(), releases[k].status, releases[k].done_cycle));
+    end
+    if (write_errors > 1)
+      env.fail($sformatf("%0d of %0d releases after partial stores answered with an error",
+                         write_errors, releases.size()));
     foreach (sectors[k])
     if (count_of(doubles_fill, sectors[k]) == 0 && count_of(doubles_store, sectors[k]) != 0)
       races++;
@@ -362,7 +388,8 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
         int i = last_write(a, features.maint_start_cycle);
         bit fresh = count_of(doubles_wb, a) != 0;
         if (i >= 0 && env.written_user[i]) begin
-          if (!fresh)
+          if (!fresh) over_good++;
+          if (!fresh && over_good <= 5)
             env.fail($sformatf(
                      "sector %h written back at cycle %0d with WUSER over a good copy: %0d ECC_DOUBLE records of it while clean, none in the write-back",
                      a,
@@ -381,6 +408,8 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
         env.fail($sformatf("%0d POISON_WRITE records for line %h, %0d expected",
                            count_of(poison_writes, lines[k]), lines[k], bursts != 0));
     end
+    if (over_good > 5)
+      env.fail($sformatf("%0d sectors in all written back with WUSER over a good copy", over_good));
     if (errors != poison_expected)
       env.fail($sformatf("MAINT_STATUS.ERRORS %0d, %0d poisoned write-backs expected", errors,
                          poison_expected));

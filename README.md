@@ -266,15 +266,24 @@ Missed targets and tests that fail:
   load or scrub read of the same dirty sector, whose read finds a new
   double-bit error, is overwritten by the correction that the read starts, so
   the sector is poisoned although the store replaced its data.
+  `store_over_double` (small) fails on it with a load ahead of the store,
+  and is a listed known failure. The scrub-read form is not tested at the
+  ports, because they do not show whether the store reached the slice before
+  or after the scrub read.
 - Design review R12-2, not fixed: a correction that the lock table cannot
   take (a lock of the line, a lock allocation in the same cycle, a full table)
   is dropped and waits for the next scrub pass or read, while
   `SCRUB_CORRECTED` already counts it. Two lines with four sector locks each
-  fill the table of eight locks.
+  fill the table of eight locks. `scrub_single_locks` (small) runs scrub
+  corrections against such lock traffic and passes, because the flip hooks
+  invert a read and never the stored word, so a dropped single-bit
+  correction leaves nothing wrong to see at the ports.
 - Design review R12-3, not fixed: a partial store whose read finds a new
   double-bit error in a clean sector leaves the sector dirty and poisoned, and
   its eviction writes poison to memory over a good copy, where the interface
-  (Error containment) invalidates such a sector.
+  (Error containment) invalidates such a sector. The store's release also
+  reports `RVM_ERR_WRITE`. `partial_over_clean_double` (small) fails on it
+  and is a listed known failure.
 - `make pnr` fails. Of the 30 blocks of `syn/pnr/blocks.txt`, four are
   routed and pass every check at both corners (Measured results). The
   layouts of the others were started in this round and had not finished when
@@ -323,8 +332,11 @@ Weaknesses found by reasoning or by probes:
   memory's R and B rules other than EXOKAY and the APB input rules have no
   port assertion. A stray B, PENABLE without PSEL and PADDR changed in the
   access phase were caught by assertions of `rvm_mem_port` and `rvm_csr` in
-  probe runs, and an R beat with an ID that has no read outstanding was not
-  tried, because the probe's search for a free ID does not work. The reset-output
+  probe runs. So was an R beat with an ID that has no read outstanding under
+  traffic (`rvm_mem_port: r beat for an id with no read outstanding`, at the
+  second rising edge after the beat). The same beat in the cycle in which
+  `rst_n` rises fires nothing and the test passes, since the block is still
+  in its synchronized reset then. The reset-output
   assertions have run in the two-SM tests only, and of them only the check of
   the ready outputs has been shown to fire, on a copy with `axi_b_ready` tied
   high. A copy without the `l2_ready` term of `sm_req_ready` did not make
