@@ -2007,8 +2007,11 @@ otherwise the output named like it with ``_valid`` or with its last word
 replaced by ``valid``, and none if ``@`` ends the name), element by element
 where the valid has one bit per element, and only until the random traffic
 starts, because that traffic pops empty queues and so validates entries that
-were never written. A data output without such a valid is not checked, and the
-testbench prints its name. The check also fails if no
+were never written. An entry ``name[high:low]`` checks only those bits of the
+output, so that the control fields of a beat are checked while the line words
+that it carries straight from a RAM read are not. A data output without such a
+valid, and the bits of an output that no entry names, are not checked, and the
+testbench prints them. The check also fails if no
 output changes in the directed phase or in the traffic. The directed sequence
 catches a flop without reset that matters from the first request on, before
 random traffic can overwrite it. Its last part reads back what the all-ones

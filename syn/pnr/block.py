@@ -266,28 +266,57 @@ def same_ports(block, ports, netlist):
 
 
 def data_checks(ports, data, named):
-    """Outputs to check for unknown bits: every control output, and a data output or each of its
-    elements while its valid (the data name with _valid, or with its last word replaced) is high,
-    up to the random traffic, which breaks the port protocols and can validate unwritten entries."""
+    """Outputs to check for unknown bits: every control output, and a data output, a slice of it
+    (name[high:low]) or each of their elements while its valid (the data name with _valid, or
+    with its last word replaced) is high, up to the random traffic, which breaks the port
+    protocols and can validate unwritten entries. Bits of a sliced output outside its slices are
+    not checked."""
     widths = {name: width for direction, width, name in ports if direction == "output"}
+    slices = {}
+    for entry in data:
+        name, bracket, rest = entry.partition("[")
+        found = re.fullmatch(r"(\d+):(\d+)\]", rest)
+        if bracket and not found:
+            raise SystemExit(f"data output {entry} is not name[high:low]")
+        bits = (int(found.group(1)), int(found.group(2))) if found else None
+        slices.setdefault(name, []).append((entry, bits))
     checks, unchecked = [], []
     for name, width in widths.items():
-        if name not in data:
+        if name not in slices:
             checks.append((name, name, width, "checking"))
             continue
-        guesses = (f"{name}_valid", name.rsplit("_", 1)[0] + "_valid")
-        valid = named[name] or None if name in named else next(
-            (candidate for candidate in guesses if candidate in widths and candidate not in data), None)
-        if valid is not None and valid not in widths:
-            raise SystemExit(f"no output {valid} to qualify {name}")
-        if valid is None or width % widths[valid]:
-            unchecked.append(name)
-            continue
-        size = width // widths[valid]
-        for index in range(widths[valid]):
-            label = name if widths[valid] == 1 else f"{name}[{index}]"
-            checks.append((label, f"{name}[{index * size + size - 1}:{index * size}]", size,
-                           f"checking && !random && {valid}[{index}] === 1'b1"))
+        kept = [False] * width
+        for entry, bits in slices[name]:
+            high, low = bits or (width - 1, 0)
+            if not width > high >= low:
+                raise SystemExit(f"data output {entry} is outside {name}[{width - 1}:0]")
+            for bit in range(low, high + 1):
+                kept[bit] = True
+            guesses = (f"{name}_valid", name.rsplit("_", 1)[0] + "_valid")
+            valid = named[entry] or None if entry in named else next(
+                (candidate for candidate in guesses if candidate in widths and candidate not in slices),
+                None)
+            if valid is not None and valid not in widths:
+                raise SystemExit(f"no output {valid} to qualify {entry}")
+            if valid is None or (high - low + 1) % widths[valid]:
+                unchecked.append(entry)
+                continue
+            size = (high - low + 1) // widths[valid]
+            for index in range(widths[valid]):
+                label = entry if widths[valid] == 1 else f"{entry}[{index}]"
+                first = low + index * size
+                checks.append((label, f"{name}[{first + size - 1}:{first}]", size,
+                               f"checking && !random && {valid}[{index}] === 1'b1"))
+        # runs of bits that no slice names
+        bit = 0
+        while bit < width:
+            if kept[bit]:
+                bit += 1
+                continue
+            low = bit
+            while bit < width and not kept[bit]:
+                bit += 1
+            unchecked.append(f"{name}[{bit - 1}:{low}]")
     return checks, unchecked
 
 
@@ -298,7 +327,7 @@ def reset_bench(block, unit, settings, netlist):
     same_ports(block, read_header(unit)[3], netlist)
     ports = netlist_ports(block, netlist)
     names = {name for _, _, name in ports}
-    unknown = data - names
+    unknown = {entry.partition("[")[0] for entry in data} - names
     if unknown:
         raise SystemExit(f"{block}: no ports {', '.join(sorted(unknown))}")
     reset = [name for direction, _, name in ports if direction == "input" and name.startswith("rst_n")]
@@ -375,7 +404,7 @@ def reset_bench(block, unit, settings, netlist):
                   f"      failed[{index}] = 1'b1;", "    end", "  end", ""]
     if unchecked:
         lines += ["  initial", f'    $display("reset-x: data outputs not checked, as no valid '
-                  f'qualifies them: {", ".join(unchecked)}");', ""]
+                  f'qualifies them or no slice names them: {", ".join(unchecked)}");', ""]
     for index, (label, value, width, condition) in enumerate(checks, 2):
         lines += ["  rvm_gates_known #(", f'      .NAME ("{label}"),', f"      .WIDTH({width})",
                   f"  ) u_known_{index} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
