@@ -52,8 +52,17 @@ def read_latency(path):
 
 def block_row(build, block):
     base = Path("asap7") / block / "base"
-    figures = read_figures(build / "reports" / base / "6_block.rpt")
-    drc = read_drc(build / "logs" / base / "5_2_route.log")
+    report = build / "reports" / base / "6_block.rpt"
+    route_log = build / "logs" / base / "5_2_route.log"
+    netlist = build / "results" / base / "6_final.v"
+    figures = read_figures(report)
+    drc = read_drc(route_log)
+    # a report left from an earlier layout of the block is older than the new route or netlist
+    if not netlist.is_file():
+        raise ValueError(f"missing netlist {netlist}")
+    if report.stat().st_mtime < max(route_log.stat().st_mtime, netlist.stat().st_mtime):
+        raise ValueError(f"{report} is older than the route log or the netlist, so the layout "
+                         "has not finished")
     # a block without flops has no clock tree (reports before the flop count have flops)
     if figures.get("flops", 1) == 0:
         arrivals = {corner: None for corner in CORNERS}
