@@ -324,8 +324,12 @@ def reset_bench(block, unit, settings, netlist):
     """Icarus bench of the netlist alone: reset from unknown state, idle, a directed sequence,
     idle, random traffic, idle."""
     data = set(settings.get("data:", []))
-    same_ports(block, read_header(unit)[3], netlist)
-    ports = netlist_ports(block, netlist)
+    header = read_header(unit)[3]
+    same_ports(block, header, netlist)
+    # The directed sequence walks the ports in the unit's order. The flow's synthesis keeps that
+    # order and its routed netlist sorts the ports by name, which would put a pop before a push.
+    order = [name for _, _, name, _ in header]
+    ports = sorted(netlist_ports(block, netlist), key=lambda port: order.index(port[2]))
     names = {name for _, _, name in ports}
     unknown = {entry.partition("[")[0] for entry in data} - names
     if unknown:
