@@ -1986,8 +1986,9 @@ phases:
    * - directed
      - 12 per control input, and 8
      - each input that is not data all ones alone for 2 cycles and low for 2,
-       in the order of the unit's ports, then all of them all ones for 8 cycles, then each of
-       them low alone for 4 cycles while the others hold the value 1 (so that
+       in the order of the unit's ports, then all of them all ones for 8
+       cycles, then each of them low alone for 4 cycles while the others hold
+       the value 1 (so that
        a count or an interval can run out), then each low alone for 4 cycles
        while the others are all ones, data inputs zero
    * - idle
