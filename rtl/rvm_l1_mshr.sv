@@ -163,8 +163,6 @@ module rvm_l1_mshr
   end
 
   always_comb begin
-    open_valid = 1'b0;
-    open_index = '0;
     free_valid = 1'b0;
     free_index = '0;
     free_now = '0;
@@ -180,10 +178,6 @@ module rvm_l1_mshr
       if (pending[entry] && upper[entry]) pending_index = IndexW'(entry);
     end
     for (int entry = Mshrs - 1; entry >= 0; entry--) begin
-      if (open_match[entry]) begin
-        open_valid = 1'b1;
-        open_index = IndexW'(entry);
-      end
       if (!valid[entry]) begin
         free_valid = 1'b1;
         free_index = IndexW'(entry);
@@ -192,16 +186,31 @@ module rvm_l1_mshr
     end
   end
 
-  // a request is refused by the open entry when any of its sectors already has its last waiter
-  always_comb begin
-    open_sector_full = '0;
-    for (int entry = 0; entry < Mshrs; entry++) begin
-      if (open_match[entry]) open_sector_full = sector_full[entry];
+  // The open entry is found by OR trees over the match flags, not by a priority search, because
+  // the search rippled through every entry into the hit decision. At most one entry matches open.
+  for (genvar bit_index = 0; bit_index < IndexW; bit_index++) begin : g_open_index
+    logic [Mshrs-1:0] has_bit;
+    for (genvar entry = 0; entry < Mshrs; entry++) begin : g_entry
+      assign has_bit[entry] = 1'((entry >> bit_index) & 1);
     end
+    assign open_index[bit_index] = |(open_match & has_bit);
   end
 
+  for (genvar sector = 0; sector < RVM_SECTORS; sector++) begin : g_open_sector
+    logic [Mshrs-1:0] full_column;
+    logic [Mshrs-1:0] requested_column;
+    for (genvar entry = 0; entry < Mshrs; entry++) begin : g_entry
+      assign full_column[entry] = sector_full[entry][sector];
+      assign requested_column[entry] = requested[entry][sector];
+    end
+    assign open_sector_full[sector] = |(open_match & full_column);
+    assign open_sectors[sector] = |(open_match & requested_column);
+  end
+
+  assign open_valid = |open_match;
+
+  // a request is refused by the open entry when any of its sectors already has its last waiter
   assign open_full = (open_sector_full & waiter_sectors) != '0;
-  assign open_sectors = requested[open_index];
   assign alloc_index = free_index;
 
   assign query_closed = closed[query_index];
