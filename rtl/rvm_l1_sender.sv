@@ -109,8 +109,9 @@ module rvm_l1_sender
 
   // queue of flits decided in H
   rvm_l1_queue #(
-      .T    (entry_t),
-      .DEPTH(DEPTH)
+      .T           (entry_t),
+      .DEPTH       (DEPTH),
+      .STAGED_WRITE(1'b1)
   ) u_queue (
       .clk       (clk),
       .rst_n     (rst_n),
