@@ -556,6 +556,14 @@ module tb_l1_core;
       else if (u_pipe.valid_write && u_pipe.h_set == u_pipe.c_pass.req.line[SetW-1:0]) valid_forwards++;
     end
   end
+  // sender heads taken from its staged RAM write, in the cycle after the push and the one after that
+  int push_bypasses, stage_bypasses;
+  always @(posedge clk) begin
+    if (rst_n && u_sender.head_valid) begin
+      if (u_sender.u_queue.late) push_bypasses++;
+      if (u_sender.u_queue.g_staged.stage_late) stage_bypasses++;
+    end
+  end
   int hits_before, misses_before;
   int hit_events, miss_events, parity_events, dropped_records;
   always @(posedge clk) begin
@@ -1099,6 +1107,12 @@ module tb_l1_core;
              valid_forwards, clear_forwards);
     if (valid_forwards == 0 || clear_forwards == 0) begin
       $display("ERROR the valid bits read in C never took a write or a clear of the same cycle");
+      errors++;
+    end
+    $display("sender heads bypassed from the push %0d times, from the staged write %0d times",
+             push_bypasses, stage_bypasses);
+    if (push_bypasses == 0 || stage_bypasses == 0) begin
+      $display("ERROR the sender head never came from one of the two bypass registers");
       errors++;
     end
     $display("events: hits %0d merges %0d allocations %0d closes %0d merge writes %0d shared passes %0d retries %0d installs %0d",
