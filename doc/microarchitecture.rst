@@ -94,7 +94,10 @@ Forwarding
    The MSHR unit registers its line compare for H, so it compares the line of
    the pass in C, and an MSHR that the pass in H allocates is compared with
    that pass's line instead of its old one. Two loads of one missing line in
-   adjacent stages therefore make one miss and one merge.
+   adjacent stages therefore make one miss and one merge. At most one MSHR is
+   open for a line, so the open entry's index, requested sectors and full
+   sectors are OR trees over the match flags rather than a priority search,
+   and an assertion checks that the open matches are one-hot.
 
 Install
    Fill sectors collect in the fill buffer. When every requested sector has
@@ -1278,7 +1281,12 @@ files.
 The L1 queues (``rvm_l1_queue``) read the entry that will be the head in the
 next cycle in every cycle, so a pop each cycle is sustained. An entry pushed in
 the cycle in which its address is read would come back as the old word, so it
-is taken from a bypass register for that one cycle. The hold queue reads its
+is taken from a bypass register for that one cycle. The sender's flit queue
+writes its RAM one cycle after the push, from a stage register, so that the
+push from the hit decision drives a few flops and not the write enables of
+its 28 macros. Its fill count and head still change in the cycle after the
+push, and a head read in the cycle of the push or of the RAM write is taken
+from the stage register or from a second bypass register. The hold queue reads its
 head in the same way and needs no bypass, because it never pops an entry in
 the cycle after its push. The retry queue keeps only the fields that a retry
 uses (its load's line, sectors, lanes, warp, scope, policy and response
