@@ -131,11 +131,9 @@ module rvm_l1_rsp
           in_use[entry] <= 1'b0;
           last_seen[entry] <= 1'b0;
         end
-        if (alloc && prt_alloc_index == RVM_PRT_W'(entry)) begin
-          in_use[entry] <= 1'b1;
-          last_seen[entry] <= 1'b0;
-          count[entry] <= '0;
-        end
+        // An entry is released with a zero count and last_seen clear, so the allocation sets
+        // only in_use. The late allocation then stays off the count and last_seen flops.
+        if (alloc && prt_alloc_index == RVM_PRT_W'(entry)) in_use[entry] <= 1'b1;
       end
       if (err_beat_valid && beat_valid && room) prefer_error <= !prefer_error;
     end
@@ -314,6 +312,11 @@ module rvm_l1_rsp
   else $error("rvm_l1_rsp: response queue overrun");
   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !in_use[prt_alloc_index])
   else $error("rvm_l1_rsp: entry allocated twice");
+  for (genvar entry = 0; entry < Entries; entry++) begin : g_free_check
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !in_use[entry] |-> count[entry] == '0 && !last_seen[entry])
+    else $error("rvm_l1_rsp: free entry with a count or its last line request seen");
+  end
   assert property (@(posedge clk) disable iff (!rst_n) take |-> in_use[chosen.prt])
   else $error("rvm_l1_rsp: beat for a free entry");
   assert property (@(posedge clk) disable iff (!rst_n)
