@@ -272,8 +272,37 @@ the longest, at 315 s of its 540 s limit.
      - pdr, unbounded
      - 2 s
      - 1 s
+   * - ``rvm_l1_queue``
+     - ``staged4``
+     - depth 4, RAM written a cycle after the push
+     - the count equals the pushes less the pops and stays within the depth;
+       a tagged entry reaches the head with the data it was pushed with, after
+       exactly the entries that were in the queue before it
+     - pdr, unbounded
+     - 5 s
+     - 2 s
+   * - ``rvm_l1_queue``
+     - ``staged3``
+     - depth 3, as ``staged4``
+     - as ``staged4``
+     - pdr, unbounded
+     - 4 s
+     - 1 s
+   * - ``rvm_l1_queue``
+     - ``direct4``
+     - depth 4, RAM written at the push
+     - as ``staged4``
+     - pdr, unbounded
+     - 4 s
+     - 1 s
 
-The ``rvm_l1_tags`` row comes from ``make formal FORMAL_PROOFS=rvm_l1_tags:sets4``
+The three ``rvm_l1_queue`` rows come from ``make formal
+FORMAL_PROOFS="rvm_l1_queue:staged4 rvm_l1_queue:staged3 rvm_l1_queue:direct4"``
+run alone. They have no twin in ``make formal-sva``, where the queue is
+exercised by the L1 testbench instead. On a scratch copy whose head, read in
+the cycle of its staged RAM write, came from the RAM instead of the second
+bypass register, both staged proofs failed, and ``make test-l1`` stopped on
+the queue's own head check. The ``rvm_l1_tags`` row comes from ``make formal FORMAL_PROOFS=rvm_l1_tags:sets4``
 run alone. The whole run took 8 minutes 50 seconds and 2.0 cpu-minutes (121 s user and
 system, ``/usr/bin/time``). The longest proof, the bounded starvation bound,
 took 184 s of wall time at that load for 16 s of cpu. Within a ``make check`` at a load average of 35 to 44
@@ -314,6 +343,8 @@ The wrappers model the neighbours of each unit as follows.
    * - ``rvm_fifo``
      - A refused push is held in simulation, as the FIFO's own check requires.
        The proofs allow any push.
+   * - ``rvm_l1_queue``
+     - Any push and any pop is allowed. A push into a full queue is refused.
    * - ``rvm_age_arb``
      - ``older`` is derived from free 2-bit waiting times, as in the
        crossbar allocator, so it is a strict order with ties.
