@@ -1422,12 +1422,12 @@ configuration.
      - 2,577
      - a tag RAM macro's read data to ``u_sweep/set_sys_late``
    * - ``rvm_l1``
-     - 801,700
-     - 171,031
+     - 802,771
+     - 171,563
      - 300
-     - -482
-     - 2,963
-     - ``u_mshr/requested[5]`` to ``u_sender/u_queue/write_ptr[1]``
+     - -41
+     - 2,529
+     - ``u_coalescer/b_remaining[2]`` to ``u_rsp/count[265]``
 
 The connection check over these reports, gathered in one folder, times 66
 connections between units and finds none negative. The tightest is
@@ -1435,8 +1435,12 @@ connections between units and finds none negative. The tightest is
 tightest through the crossbar is ``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at
 1,220 ps.
 
-The area includes the macros. The ``rvm_l1`` figures come from ``make synth
-SYNTH_UNITS=rvm_l1`` on the present RTL with the setup uncertainty. An earlier
+The connection check was run again with the ``rvm_l1`` report of the table
+in place of the older one, and its results above did not change.
+
+The area includes the macros. The ``rvm_l1`` figures come from ``make
+synth-rvm_l1`` with the setup uncertainty, on the present RTL except for the
+response table's allocation (see below). An earlier
 run, with a hold queue of four entries, a sender of five, a retry queue that
 held the whole pass and no uncertainty, gave 1,039,073 cells and met the clock
 by 400 ps. The largest parts of the L1 are the following (standard cells
@@ -1500,40 +1504,35 @@ paths are the following:
        sweep's late system-shared flag
      - -87
    * - ``rvm_l1``
-     - ``requested`` flags of the MSHR unit, a ripple of 16 OR3 and OA21
-       pairs, hit decision, hold queue, push into the sender's flit queue and
-       its write pointer
-     - -482
+     - ``b_remaining`` of the coalescer, line grouping of its B stage,
+       ``prt_alloc_valid``, allocation in the response table, the count of
+       the allocated entry
+     - -41
 
-The L1 path fails by 482 ps with a total negative slack of 15,937 ps. It
-spends about 1,060 ps in the ripple of the MSHR search and 696 ps in one
-inverter with a fanout of 29 on the push of the sender queue, which the
-mapping left unbuffered and which slows the gate after it to 371 ps. In the
-run before the set's valid bits were registered in C, the worst path ran
-from ``h_pass`` through the select of the valid bits (1,035 ps) and failed
-by 552 ps with a total negative slack of 23,707 ps. The register removed
-that select from every failing path.
+The L1 used to miss the clock by 482 ps (total negative slack 15,937 ps) on
+a path from the ``requested`` flags of the MSHR unit through a ripple of 16
+OR3 and OA21 pairs (about 1,060 ps), the hit decision and the hold queue to
+the sender queue's write pointer, where one inverter drove 29 loads, most of
+them macro write enables (696 ps). The open MSHR is now found by OR trees over
+the match flags, and the sender's flit queue writes its RAM from a stage
+register (RAMs). Before that, registering the set's valid bits in C had
+taken the select of the valid bits off the worst path, which had failed by
+552 ps (total 23,707 ps). In the run of the table, the sender queue's write pointer
+has 1,340 ps of slack and the hold queue's wait counts 244 ps, both now on
+paths from ``u_scope/carve_ways``.
 
-Since the change, ``rvm_l1_pipe`` alone was mapped with ``SEND_DEPTH=6`` (as
-``rvm_l1`` sets it) by ``make synth-rvm_l1_pipe SYNTH_PARAMS="-G
-SEND_DEPTH=6"`` and timed by ``syn/timing.tcl`` (290,017 cells). The run
-took the parameter through a working copy of ``syn/synth.tcl`` that read
-``SYNTH_PARAMS`` in the same way. The
-register-to-register figures come from a further OpenSTA report on that
-netlist with the same constraints. Its worst
-register-to-register slack is 242 ps, on the beat queue's write pointer
-through one inverter with a fanout of 51 (1,594 ps). The hold queue's fill
-count and wait counts, end points of the old path, have 384 ps. A path from
-an ``h_pass`` register reaches ``send_valid`` at 755 ps, where the old path
-reached the hold queue at 1,673 ps. The unit's worst slack is -214 ps, on
-paths from the ``carve_ways`` input, which the unit constraints take to
-arrive a quarter period late. Inside ``rvm_l1`` that input is a register of
-the scope engine. ``rvm_l1_sender`` mapped alone in the same way (48,919
-cells, ``SYNTH_PARAMS="-G DEPTH=10"``) meets the clock by 165 ps, and its ``push_valid`` input
-has 414 ps with the quarter-period input delay. Added together, the two
-reports put the path from ``h_pass`` to the sender queue's write pointer at
-about +354 ps. That sum is an estimate from two runs and not a timing of
-``rvm_l1``.
+The run fails by 41 ps with a total negative slack of 402 ps over 14 end
+points, all of them counts and last-line flags of the response table in
+``rvm_l1_rsp``. The coalescer's ``prt_alloc_valid`` leaves the grouping of
+its B stage at 2,195 ps and reached those flops through the allocation, which
+cleared them. A released entry already has a zero count and a clear
+last-line flag, so the allocation now sets only ``in_use``, and an assertion
+checks that every free entry is in that state. This change came after the run.
+An OpenSTA report on the run's netlist with the paths from ``prt_alloc_valid``
+to the counts and last-line flags taken out, which the present RTL no longer
+has, gives a worst slack of 2 ps (``in_use[2]``, still set by the allocation)
+and no failing end point. The counts then have 802 ps. This is an estimate on
+the netlist from before the change and not a run of ``make synth``.
 
 The ``rvm_xbar`` figures are those of the registered-grant allocator. Its
 worst path runs inside the response network's allocator, from one grant
