@@ -1422,25 +1422,22 @@ configuration.
      - 2,577
      - a tag RAM macro's read data to ``u_sweep/set_sys_late``
    * - ``rvm_l1``
-     - 802,771
-     - 171,563
+     - 802,729
+     - 171,492
      - 300
-     - -41
-     - 2,529
-     - ``u_coalescer/b_remaining[2]`` to ``u_rsp/count[265]``
+     - 72
+     - 2,390
+     - ``u_coalescer/b_remaining[4]`` to ``u_rsp/in_use[49]``
 
 The connection check over these reports, gathered in one folder, times 66
 connections between units and finds none negative. The tightest is
 ``rvm_l2_slice.err_dropped`` to ``rvm_err_log.in_dropped`` at 599 ps, and the
 tightest through the crossbar is ``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at
-1,220 ps.
-
-The connection check was run again with the ``rvm_l1`` report of the table
-in place of the older one, and its results above did not change.
+1,203 ps. These figures come from ``syn/report.py`` over the reports of the
+table gathered in one folder, the ``rvm_l1`` report included.
 
 The area includes the macros. The ``rvm_l1`` figures come from ``make
-synth-rvm_l1`` with the setup uncertainty, on the present RTL except for the
-response table's allocation (see below). An earlier
+synth-rvm_l1`` on the present RTL with the setup uncertainty. An earlier
 run, with a hold queue of four entries, a sender of five, a retry queue that
 held the whole pass and no uncertainty, gave 1,039,073 cells and met the clock
 by 400 ps. The largest parts of the L1 are the following (standard cells
@@ -1490,8 +1487,8 @@ bits were registered in C, which had 804,166 cells:
 The smaller parts are ``rvm_l1_decide`` (5,879 cells), ``rvm_l1_hold`` (3,485
 cells, 28 macros), the retry queue (3,012) and the error record queue (1,282).
 
-``rvm_l2_slice`` and ``rvm_l1`` do not meet the clock, and their failing
-paths are the following:
+``rvm_l2_slice`` does not meet the clock, and its failing path is the
+following:
 
 .. list-table:: Failing paths of ``make synth``
    :header-rows: 1
@@ -1503,11 +1500,11 @@ paths are the following:
      - a tag RAM macro's read data, tag SECDED decode, update decision, the
        sweep's late system-shared flag
      - -87
-   * - ``rvm_l1``
-     - ``b_remaining`` of the coalescer, line grouping of its B stage,
-       ``prt_alloc_valid``, allocation in the response table, the count of
-       the allocated entry
-     - -41
+
+The L1 meets the clock by 72 ps with no failing end point. Its worst path
+runs from ``b_remaining`` of the coalescer through the line grouping of the
+B stage, which puts ``prt_alloc_valid`` out at about 2,080 ps, to the
+``in_use`` flag that the allocation sets in the response table.
 
 The L1 used to miss the clock by 482 ps (total negative slack 15,937 ps) on
 a path from the ``requested`` flags of the MSHR unit through a ripple of 16
@@ -1517,22 +1514,13 @@ them macro write enables (696 ps). The open MSHR is now found by OR trees over
 the match flags, and the sender's flit queue writes its RAM from a stage
 register (RAMs). Before that, registering the set's valid bits in C had
 taken the select of the valid bits off the worst path, which had failed by
-552 ps (total 23,707 ps). In the run of the table, the sender queue's write pointer
-has 1,340 ps of slack and the hold queue's wait counts 244 ps, both now on
-paths from ``u_scope/carve_ways``.
-
-The run fails by 41 ps with a total negative slack of 402 ps over 14 end
-points, all of them counts and last-line flags of the response table in
-``rvm_l1_rsp``. The coalescer's ``prt_alloc_valid`` leaves the grouping of
-its B stage at 2,195 ps and reached those flops through the allocation, which
-cleared them. A released entry already has a zero count and a clear
+552 ps (total 23,707 ps). A run with these two changes alone failed by 41 ps
+(total 402 ps over 14 end points). In it, the sender queue's write pointer
+had 1,340 ps and the hold queue's wait counts 244 ps, and every failing end
+point was a count or last-line flag of the response table, which the
+allocation cleared. A released entry already has a zero count and a clear
 last-line flag, so the allocation now sets only ``in_use``, and an assertion
-checks that every free entry is in that state. This change came after the run.
-An OpenSTA report on the run's netlist with the paths from ``prt_alloc_valid``
-to the counts and last-line flags taken out, which the present RTL no longer
-has, gives a worst slack of 2 ps (``in_use[2]``, still set by the allocation)
-and no failing end point. The counts then have 802 ps. This is an estimate on
-the netlist from before the change and not a run of ``make synth``.
+checks that every free entry is in that state.
 
 The ``rvm_xbar`` figures are those of the registered-grant allocator. Its
 worst path runs inside the response network's allocator, from one grant
