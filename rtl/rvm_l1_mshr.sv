@@ -186,8 +186,8 @@ module rvm_l1_mshr
     end
   end
 
-  // The open entry is found by OR trees over the match flags, not by a priority search, because
-  // the search rippled through every entry into the hit decision. At most one entry matches open.
+  // The open entry is found by OR trees over the match flags. A priority search would ripple
+  // through every entry ahead of the hit decision. At most one entry matches open (asserted).
   for (genvar bit_index = 0; bit_index < IndexW; bit_index++) begin : g_open_index
     logic [Mshrs-1:0] has_bit;
     for (genvar entry = 0; entry < Mshrs; entry++) begin : g_entry

@@ -110,9 +110,11 @@ module rvm_l1_queue #(
     else $error("rvm_l1_queue: head bypassed from both stages");
     assert property (@(posedge clk) disable iff (!rst_n) stage_late |-> pop_valid)
     else $error("rvm_l1_queue: staged bypass taken by an empty queue");
-    assert property (@(posedge clk) disable iff (!rst_n) stage_valid |-> next_ptr(stage_ptr) == write_ptr)
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     stage_valid |-> next_ptr(stage_ptr) == write_ptr)
     else $error("rvm_l1_queue: staged write not to the youngest entry");
-    assert property (@(posedge clk) disable iff (!rst_n) stage_late |-> read_ptr == $past(stage_ptr))
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     stage_late |-> read_ptr == $past(stage_ptr))
     else $error("rvm_l1_queue: staged bypass for an entry that is not the head");
 `endif
   end else begin : g_direct
