@@ -94,7 +94,10 @@ Forwarding
    The MSHR unit registers its line compare for H, so it compares the line of
    the pass in C, and an MSHR that the pass in H allocates is compared with
    that pass's line instead of its old one. Two loads of one missing line in
-   adjacent stages therefore make one miss and one merge.
+   adjacent stages therefore make one miss and one merge. At most one MSHR is
+   open for a line, so the open entry's index, requested sectors and full
+   sectors are OR trees over the match flags rather than a priority search,
+   and an assertion checks that the open matches are one-hot.
 
 Install
    Fill sectors collect in the fill buffer. When every requested sector has
@@ -1278,7 +1281,12 @@ files.
 The L1 queues (``rvm_l1_queue``) read the entry that will be the head in the
 next cycle in every cycle, so a pop each cycle is sustained. An entry pushed in
 the cycle in which its address is read would come back as the old word, so it
-is taken from a bypass register for that one cycle. The hold queue reads its
+is taken from a bypass register for that one cycle. The sender's flit queue
+writes its RAM one cycle after the push, from a stage register, so that the
+push from the hit decision drives a few flops and not the write enables of
+its 28 macros. Its fill count and head still change in the cycle after the
+push, and a head read in the cycle of the push or of the RAM write is taken
+from the stage register or from a second bypass register. The hold queue reads its
 head in the same way and needs no bypass, because it never pops an entry in
 the cycle after its push. The retry queue keeps only the fields that a retry
 uses (its load's line, sectors, lanes, warp, scope, policy and response
@@ -1414,21 +1422,22 @@ configuration.
      - 2,577
      - a tag RAM macro's read data to ``u_sweep/set_sys_late``
    * - ``rvm_l1``
-     - 801,700
-     - 171,031
+     - 802,729
+     - 171,492
      - 300
-     - -482
-     - 2,963
-     - ``u_mshr/requested[5]`` to ``u_sender/u_queue/write_ptr[1]``
+     - 72
+     - 2,390
+     - ``u_coalescer/b_remaining[4]`` to ``u_rsp/in_use[49]``
 
 The connection check over these reports, gathered in one folder, times 66
 connections between units and finds none negative. The tightest is
 ``rvm_l2_slice.err_dropped`` to ``rvm_err_log.in_dropped`` at 599 ps, and the
 tightest through the crossbar is ``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at
-1,220 ps.
+1,203 ps. These figures come from ``syn/report.py`` over the reports of the
+table gathered in one folder, the ``rvm_l1`` report included.
 
-The area includes the macros. The ``rvm_l1`` figures come from ``make synth
-SYNTH_UNITS=rvm_l1`` on the present RTL with the setup uncertainty. An earlier
+The area includes the macros. The ``rvm_l1`` figures come from ``make
+synth-rvm_l1`` on the present RTL with the setup uncertainty. An earlier
 run, with a hold queue of four entries, a sender of five, a retry queue that
 held the whole pass and no uncertainty, gave 1,039,073 cells and met the clock
 by 400 ps. The largest parts of the L1 are the following (standard cells
@@ -1478,8 +1487,8 @@ bits were registered in C, which had 804,166 cells:
 The smaller parts are ``rvm_l1_decide`` (5,879 cells), ``rvm_l1_hold`` (3,485
 cells, 28 macros), the retry queue (3,012) and the error record queue (1,282).
 
-``rvm_l2_slice`` and ``rvm_l1`` do not meet the clock, and their failing
-paths are the following:
+``rvm_l2_slice`` does not meet the clock, and its failing path is the
+following:
 
 .. list-table:: Failing paths of ``make synth``
    :header-rows: 1
@@ -1491,41 +1500,27 @@ paths are the following:
      - a tag RAM macro's read data, tag SECDED decode, update decision, the
        sweep's late system-shared flag
      - -87
-   * - ``rvm_l1``
-     - ``requested`` flags of the MSHR unit, a ripple of 16 OR3 and OA21
-       pairs, hit decision, hold queue, push into the sender's flit queue and
-       its write pointer
-     - -482
 
-The L1 path fails by 482 ps with a total negative slack of 15,937 ps. It
-spends about 1,060 ps in the ripple of the MSHR search and 696 ps in one
-inverter with a fanout of 29 on the push of the sender queue, which the
-mapping left unbuffered and which slows the gate after it to 371 ps. In the
-run before the set's valid bits were registered in C, the worst path ran
-from ``h_pass`` through the select of the valid bits (1,035 ps) and failed
-by 552 ps with a total negative slack of 23,707 ps. The register removed
-that select from every failing path.
+The L1 meets the clock by 72 ps with no failing end point. Its worst path
+runs from ``b_remaining`` of the coalescer through the line grouping of the
+B stage, which puts ``prt_alloc_valid`` out at about 2,080 ps, to the
+``in_use`` flag that the allocation sets in the response table.
 
-Since the change, ``rvm_l1_pipe`` alone was mapped with ``SEND_DEPTH=6`` (as
-``rvm_l1`` sets it) by ``make synth-rvm_l1_pipe SYNTH_PARAMS="-G
-SEND_DEPTH=6"`` and timed by ``syn/timing.tcl`` (290,017 cells). The run
-took the parameter through a working copy of ``syn/synth.tcl`` that read
-``SYNTH_PARAMS`` in the same way. The
-register-to-register figures come from a further OpenSTA report on that
-netlist with the same constraints. Its worst
-register-to-register slack is 242 ps, on the beat queue's write pointer
-through one inverter with a fanout of 51 (1,594 ps). The hold queue's fill
-count and wait counts, end points of the old path, have 384 ps. A path from
-an ``h_pass`` register reaches ``send_valid`` at 755 ps, where the old path
-reached the hold queue at 1,673 ps. The unit's worst slack is -214 ps, on
-paths from the ``carve_ways`` input, which the unit constraints take to
-arrive a quarter period late. Inside ``rvm_l1`` that input is a register of
-the scope engine. ``rvm_l1_sender`` mapped alone in the same way (48,919
-cells, ``SYNTH_PARAMS="-G DEPTH=10"``) meets the clock by 165 ps, and its ``push_valid`` input
-has 414 ps with the quarter-period input delay. Added together, the two
-reports put the path from ``h_pass`` to the sender queue's write pointer at
-about +354 ps. That sum is an estimate from two runs and not a timing of
-``rvm_l1``.
+The L1 used to miss the clock by 482 ps (total negative slack 15,937 ps) on
+a path from the ``requested`` flags of the MSHR unit through a ripple of 16
+OR3 and OA21 pairs (about 1,060 ps), the hit decision and the hold queue to
+the sender queue's write pointer, where one inverter drove 29 loads, most of
+them macro write enables (696 ps). The open MSHR is now found by OR trees over
+the match flags, and the sender's flit queue writes its RAM from a stage
+register (RAMs). Before that, registering the set's valid bits in C had
+taken the select of the valid bits off the worst path, which had failed by
+552 ps (total 23,707 ps). A run with these two changes alone failed by 41 ps
+(total 402 ps over 14 end points). In it, the sender queue's write pointer
+had 1,340 ps and the hold queue's wait counts 244 ps, and every failing end
+point was a count or last-line flag of the response table, which the
+allocation cleared. A released entry already has a zero count and a clear
+last-line flag, so the allocation now sets only ``in_use``, and an assertion
+checks that every free entry is in that state.
 
 The ``rvm_xbar`` figures are those of the registered-grant allocator. Its
 worst path runs inside the response network's allocator, from one grant
