@@ -570,9 +570,8 @@ Partial stores to one line
    of the line belongs to a partial store to a valid sector. Otherwise it
    waits in the replay queue. Each sector has at most one lock, and reads,
    atomics and full-sector stores of the line still wait for every lock. A
-   correction found while the line holds a lock, or while any lock is being
-   taken, is not taken and waits for the next scrub pass or read of the
-   sector. If an uncorrectable tag error drops the line in between, the first
+   correction of the line waits for every lock (see Corrections). If an
+   uncorrectable tag error drops the line in between, the first
    lock pass rebuilds the entry with its own sector (see Acknowledged writes
    in a sector lock), and the pass of a store lock then writes its sector into
    that entry, although the sector is not valid there, and marks it valid and
@@ -589,6 +588,44 @@ Partial stores to one line
    data or through the bypass, that the acknowledgment reads the poison after
    the first store's merge, that no sector has two locks, and that a lock is
    taken beside others only by a partial store.
+
+Corrections
+   A load, atomic or scrub read whose result finds a single-bit error, or a
+   double-bit error in a sector that is not yet poisoned, starts a correction
+   of the lowest such sector. The correction enters a wait list of four
+   entries in ``rvm_l2_lock`` at the end of its result cycle. An entry becomes
+   a lock when its line has no lock and the update stage takes no lock in that
+   cycle, and a lock is free. A single-bit correction reads the sector again
+   and writes the corrected data back, and a double-bit correction poisons a
+   dirty sector or invalidates a clean one without a read.
+
+   The waiting entries are part of the line, way and sector lookups, so a
+   younger access to the line waits as for a lock, and the scrubber and the
+   victim choice skip the way. A write to the entry's set, way and sector in
+   the data stage drops the entry, because the write has replaced the
+   codeword that the read found in error. This covers the store that passes
+   the update stage in the read's result cycle, before the entry is visible,
+   and is checked in the result cycle itself for the store one pass ahead of
+   it. A correction of a sector that already waits, or that holds a
+   correction lock, is not entered again.
+
+   While any entry waits, the issue stage holds new requests, replays and
+   scrub reads (an urgent scrub read included) and lets lock passes, installs
+   and sweeps go on, because the waiting entries need the locks of their
+   lines released. The four entries cover the correction that raised the hold
+   and the three read passes issued before the issue stage sees it.
+
+   ``make test-l2`` (correction race phase) makes a load of a dirty sector
+   with a fresh double-bit error meet a full-sector store to it one and two
+   passes behind, and fails unless a later load returns the store without an
+   error and a write-back of every line sends no poisoned beat. The
+   correction keep phase starts single-bit corrections while a partial store
+   takes a lock in the result cycle, while a store holds a lock of the same
+   line and while eight sector locks fill the table, and fails unless every
+   corrected record has its correction pass and the next read of the sector
+   finds no error. Assertions in ``rvm_l2_lock`` check that a correction lock
+   never passes after a write to its sector and that no correction meets a
+   full wait list.
 
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,

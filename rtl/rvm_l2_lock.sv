@@ -83,6 +83,13 @@ module rvm_l2_lock
     input logic                                       correct_poison,
     input logic                                       correct_fix,
 
+    // array write in the data stage
+    input logic                           write_valid,
+    input logic [$clog2(CFG.l2_sets)-1:0] write_set,
+    input logic [$clog2(CFG.l2_ways)-1:0] write_way,
+    input rvm_sector_mask_t               write_sectors,
+
+    output logic correct_waiting,
     output logic released,
     output logic idle
 );
@@ -90,6 +97,10 @@ module rvm_l2_lock
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
   localparam int unsigned WayW = $clog2(CFG.l2_ways);
   localparam int unsigned LockW = $clog2(LOCKS);
+  // room for the correction that raises correct_waiting and for the three read passes issued
+  // before the issue stage sees it
+  localparam int unsigned Waits = 4;
+  localparam int unsigned WaitW = $clog2(Waits);
 
   rvm_l2_lock_state_e [LOCKS-1:0]           state;
   rvm_line_t          [LOCKS-1:0]           line;
@@ -101,8 +112,25 @@ module rvm_l2_lock
   logic               [LOCKS-1:0]           dirty;
   logic               [LOCKS-1:0]           allocate;
   logic               [LOCKS-1:0]           fix;
-  logic                                     correct_hit;
   logic                                     correct_alloc;
+
+  // corrections waiting for a lock
+  logic               [Waits-1:0]           wait_valid;
+  rvm_line_t          [Waits-1:0]           wait_line;
+  logic               [Waits-1:0][SetW-1:0] wait_set;
+  logic               [Waits-1:0][WayW-1:0] wait_way;
+  logic               [Waits-1:0][     1:0] wait_sector;
+  logic               [Waits-1:0]           wait_poison;
+  logic               [Waits-1:0]           wait_fix;
+  logic               [Waits-1:0]           wait_written;
+  logic               [Waits-1:0]           wait_locked;
+  logic                                     wait_push;
+  logic               [WaitW-1:0]           wait_slot;
+  logic                                     wait_room;
+  logic                                     wait_take;
+  logic               [WaitW-1:0]           wait_pick;
+  logic                                     correct_written;
+  logic                                     correct_known;
 
   // a new lock from the update stage, written one cycle late
   logic                                     taken;
@@ -149,6 +177,10 @@ module rvm_l2_lock
     end
     if (taken && taken_line == lookup_line) line_hit = 1'b1;
     if (taken && taken_set == lookup_set) held_ways[taken_way] = 1'b1;
+    for (int k = 0; k < Waits; k++) begin
+      if (wait_valid[k] && wait_line[k] == lookup_line) line_hit = 1'b1;
+      if (wait_valid[k] && wait_set[k] == lookup_set) held_ways[wait_way[k]] = 1'b1;
+    end
   end
 
   // sector lookup
@@ -166,6 +198,12 @@ module rvm_l2_lock
     if (taken && taken_line == lookup_line) begin
       if (taken_sector == lookup_sector) sector_hit = 1'b1;
       if (!taken_dirty || taken_allocate || taken_fix || taken_ready) line_stores = 1'b0;
+    end
+    for (int k = 0; k < Waits; k++) begin
+      if (wait_valid[k] && wait_line[k] == lookup_line) begin
+        if (wait_sector[k] == lookup_sector) sector_hit = 1'b1;
+        line_stores = 1'b0;
+      end
     end
   end
 
@@ -215,15 +253,80 @@ module rvm_l2_lock
 
   assign result_lock_poison = poison[result_index];
 
-  // a correction is not taken while the line already has a lock or the update stage takes the free one
+  // corrections
+  // A correction waits here until its line has no lock and the update stage takes no lock. An
+  // array write to its sector in the data stage drops it, because the write has replaced the
+  // codeword that the read found in error. A second correction of a sector already waiting or
+  // locked for one is not kept.
   always_comb begin
-    correct_hit = 1'b0;
-    for (int i = 0; i < LOCKS; i++) begin
-      if (state[i] != LOCK_FREE && line[i] == correct_line) correct_hit = 1'b1;
+    correct_written = write_valid && write_set == correct_set && write_way == correct_way
+                    && write_sectors[correct_sector];
+    correct_known = 1'b0;
+    for (int k = 0; k < Waits; k++) begin
+      if (wait_valid[k] && wait_set[k] == correct_set && wait_way[k] == correct_way
+          && wait_sector[k] == correct_sector) begin
+        correct_known = 1'b1;
+      end
     end
-    if (taken && taken_line == correct_line) correct_hit = 1'b1;
-    correct_alloc = correct_valid && !correct_hit && free_valid && !alloc_valid;
+    for (int i = 0; i < LOCKS; i++) begin
+      if (state[i] != LOCK_FREE && !dirty[i] && !allocate[i] && line[i] == correct_line
+          && sector[i] == correct_sector) begin
+        correct_known = 1'b1;
+      end
+    end
+    wait_push = correct_valid && !correct_written && !correct_known;
+
+    wait_room = 1'b0;
+    wait_slot = '0;
+    for (int k = Waits - 1; k >= 0; k--) begin
+      if (!wait_valid[k]) begin
+        wait_room = 1'b1;
+        wait_slot = WaitW'(k);
+      end
+    end
+
+    wait_take = 1'b0;
+    wait_pick = '0;
+    for (int k = Waits - 1; k >= 0; k--) begin
+      wait_written[k] = write_valid && write_set == wait_set[k] && write_way == wait_way[k]
+                      && write_sectors[wait_sector[k]];
+      wait_locked[k] = taken && taken_line == wait_line[k];
+      for (int i = 0; i < LOCKS; i++) begin
+        if (state[i] != LOCK_FREE && line[i] == wait_line[k]) wait_locked[k] = 1'b1;
+      end
+      if (wait_valid[k] && !wait_written[k] && !wait_locked[k]) begin
+        wait_take = 1'b1;
+        wait_pick = WaitW'(k);
+      end
+    end
+    correct_alloc = wait_take && free_valid && !alloc_valid;
   end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid  <= '0;
+      wait_line   <= '0;
+      wait_set    <= '0;
+      wait_way    <= '0;
+      wait_sector <= '0;
+      wait_poison <= '0;
+      wait_fix    <= '0;
+    end else begin
+      wait_valid <= wait_valid & ~wait_written;
+      if (correct_alloc) wait_valid[wait_pick] <= 1'b0;
+      if (wait_push) begin
+        wait_valid[wait_slot]  <= 1'b1;
+        wait_line[wait_slot]   <= correct_line;
+        wait_set[wait_slot]    <= correct_set;
+        wait_way[wait_slot]    <= correct_way;
+        wait_sector[wait_slot] <= correct_sector;
+        wait_poison[wait_slot] <= correct_poison;
+        wait_fix[wait_slot]    <= correct_fix;
+      end
+    end
+  end
+
+  assign correct_waiting = wait_valid != '0;
 
   // state updates
   always_ff @(posedge clk or negedge rst_n) begin
@@ -270,15 +373,15 @@ module rvm_l2_lock
         end
       end
       if (correct_alloc) begin
-        state[free_index]    <= correct_fix ? LOCK_WRITE_READY : LOCK_ISSUE_READ;
-        line[free_index]     <= correct_line;
-        set[free_index]      <= correct_set;
-        way[free_index]      <= correct_way;
-        sector[free_index]   <= correct_sector;
-        poison[free_index]   <= correct_poison;
+        state[free_index]    <= wait_fix[wait_pick] ? LOCK_WRITE_READY : LOCK_ISSUE_READ;
+        line[free_index]     <= wait_line[wait_pick];
+        set[free_index]      <= wait_set[wait_pick];
+        way[free_index]      <= wait_way[wait_pick];
+        sector[free_index]   <= wait_sector[wait_pick];
+        poison[free_index]   <= wait_poison[wait_pick];
         dirty[free_index]    <= 1'b0;
         allocate[free_index] <= 1'b0;
-        fix[free_index]      <= correct_fix;
+        fix[free_index]      <= wait_fix[wait_pick];
       end
     end
   end
@@ -324,7 +427,7 @@ module rvm_l2_lock
   always_comb begin
     idle = 1'b1;
     for (int i = 0; i < LOCKS; i++) if (state[i] != LOCK_FREE) idle = 1'b0;
-    if (taken) idle = 1'b0;
+    if (taken || wait_valid != '0) idle = 1'b0;
   end
 
   assign released = (pass_valid && pass_done)
@@ -350,6 +453,34 @@ module rvm_l2_lock
     end
   end
 
+  // a correction lock whose sector is written before its pass
+  logic [LOCKS-1:0] corrective;
+  logic [LOCKS-1:0] overwritten;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrective  <= '0;
+      overwritten <= '0;
+    end else begin
+      for (int i = 0; i < LOCKS; i++) begin
+        if (state[i] != LOCK_FREE && write_valid && write_set == set[i] && write_way == way[i]
+            && write_sectors[sector[i]]) begin
+          overwritten[i] <= 1'b1;
+        end
+      end
+      if (taken) corrective[taken_index] <= 1'b0;
+      if (correct_alloc) begin
+        corrective[free_index]  <= 1'b1;
+        overwritten[free_index] <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid && corrective[pass_index] |-> !overwritten[pass_index])
+  else $error("rvm_l2_lock: correction pass for a sector written after the read that found the error");
+  assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_room)
+  else $error("rvm_l2_lock: correction dropped at a full wait list");
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_valid)
   else $error("rvm_l2_lock: lock table overflow");
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);

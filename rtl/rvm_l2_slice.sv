@@ -289,6 +289,7 @@ module rvm_l2_slice
   logic                                        lock_pass_poison;
   rvm_sector_data_t                            lock_pass_data;
   logic                                        lock_released;
+  logic                                        lock_correct_waiting;
   logic                                        lock_idle;
 
   // atomics
@@ -395,6 +396,7 @@ module rvm_l2_slice
       .maint_valid   (maint_valid),
       .maint_set     (maint_set),
       .hold_new      (sweep_busy),
+      .hold_reads    (lock_correct_waiting),
       .replay_valid  (replay_head_valid),
       .replay_flit   (replay_head),
       .replay_count  (replay_count),
@@ -878,6 +880,11 @@ module rvm_l2_slice
       .result_merge(r_valid && r_stage.lock_merge),
       .result_line(r_stage.line),
       .result_lock_poison(lock_result_poison),
+      .write_valid(array_valid && array_write),
+      .write_set(array_set),
+      .write_way(array_way),
+      .write_sectors(array_sectors),
+      .correct_waiting(lock_correct_waiting),
       .released(lock_released),
       .idle(lock_idle)
   );

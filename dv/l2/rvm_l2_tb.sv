@@ -131,6 +131,7 @@ module rvm_l2_tb;
 `include "rvm_l2_merge_tests.svh"
 `include "rvm_l2_late_tests.svh"
 `include "rvm_l2_store_tests.svh"
+`include "rvm_l2_correct_tests.svh"
 
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -2084,6 +2085,10 @@ module rvm_l2_tb;
     $display("late command phase done: %0d checks, %0d errors", checks, errors);
     store_rate_phase();
     $display("same-line store phase done: %0d checks, %0d errors", checks, errors);
+    correct_race_phase();
+    $display("correction race phase done: %0d checks, %0d errors", checks, errors);
+    correct_keep_phase();
+    $display("correction keep phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
