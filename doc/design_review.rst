@@ -871,7 +871,7 @@ one resident line run faster: a read-modify-write lock picked in its result
 cycle, a partial store joining the pending lock of its sector, and locks of
 partial stores to other sectors of a line held side by side. The cases were
 worked through the specification and confirmed in the RTL. They were not
-simulated.
+simulated when found, and R12-1 to R12-3 have since been fixed and tested.
 
 .. list-table::
    :header-rows: 1
@@ -899,18 +899,21 @@ simulated.
        WUSER and makes a ``POISON_WRITE`` record. The fault predates the
        change.
      - data corruption
-     - A correction is not taken when, in its result cycle, the data stage
-       or the update stage holds a write to its set, way and sector, because
-       the newer write has replaced the faulty codeword. The lock table
-       compares the correction with the data stage's write and with the
-       update stage's write decision.
-     - none yet, and the case is listed in the README's known issues.
-       Planned: ``make test-l2`` ECC case with a double flip on the read of a
-       dirty sector and a full-sector store to it one and two cycles behind.
-       A later load must return the store with no error, and a write back
-       all must send it without WUSER. Assertion in ``rvm_l2_lock`` that a
-       fix lock is never taken for a sector written after the read that
-       found the error.
+     - Fixed. A correction enters the wait list of ``rvm_l2_lock`` (R12-2),
+       and an array write to its set, way and sector in the data stage drops
+       it, in its result cycle (the store one pass ahead) or while it waits
+       (the store one pass behind, which passed the update stage before the
+       entry was visible). The data stage's write is compared instead of the
+       update stage's decision, which keeps the comparison off the update
+       stage's timing.
+     - ``make test-l2`` (correction race phase): a load of a dirty sector
+       with a double flip and a full-sector store to it one and two passes
+       behind, four rounds each. A later load must return the store with no
+       error, and a write-back of every line must send no poisoned beat and
+       make no ``POISON_WRITE`` record. The phase failed on the tree before
+       the fix. Assertion in ``rvm_l2_lock`` that a correction lock never
+       passes after a write to its sector. The variant with a scrub read is
+       not in the test.
    * - R12-2
      - A correction that the lock table cannot take is dropped, and nothing
        takes it later. ``correct_alloc`` needs no lock on the line, a free
@@ -932,19 +935,24 @@ simulated.
        invert one read only, so no data check in simulation can see a
        dropped single-bit correction. The drop predates the change, but
        sector locks let two hot lines fill the table.
-     - The lock table keeps a correction that it cannot take in a one-entry
-       pending register (line, set, way, sector, fix, poison). The register
-       is part of the line and way lookups, so younger accesses to the line
-       wait as for a lock. It becomes a lock when the line has no other lock
-       and the update stage does not allocate. While the register is full,
-       a read or scrub result that needs another correction stops the
-       issue stage. The text in Partial stores to one line is corrected.
-     - none yet, and the case is listed in the README's known issues.
-       Planned: assertion in ``rvm_l2_lock`` that every ``correct_valid`` is
-       taken or held (a known issue until the fix), and a ``make test-l2``
-       case whose scrub result cycles meet lock allocations, a sector lock
-       of the same line and a full table. The case fails unless the number
-       of correction passes equals the corrected records.
+     - Fixed with a wait list of four entries instead of one register.
+       Every correction enters it and becomes a lock when its line has no
+       lock, the update stage takes none and a lock is free. The entries are
+       part of the line, way and sector lookups. While any entry waits, the
+       issue stage holds new requests, replays and scrub reads, and the four
+       entries cover the reads already in flight. A correction of a sector
+       that already waits or holds a correction lock is not entered again.
+       Partial stores to one line and a new section, Corrections, of the
+       microarchitecture describe it, and the scrub bound in the interface
+       leaves out the cycles of such a hold.
+     - ``make test-l2`` (correction keep phase): single-bit errors found by
+       loads whose result cycle meets a lock allocation and a lock of the
+       same line, eight rounds each, and one whose correction meets a table
+       of eight refill locks (R12-3) that wait for misses. The phase fails
+       unless the correction passes equal the corrected records and the next
+       read of each sector finds no error. It failed on the tree before the
+       fix. Assertion in ``rvm_l2_lock`` that no correction meets a full
+       wait list. The phase uses load reads, not scrub reads.
    * - R12-3
      - Sector X of a resident line is clean, and its stored codeword has a
        double-bit error. A partial store takes a lock in cycle 0 and reads X
@@ -958,19 +966,24 @@ simulated.
        of X from any warp gets ``RVM_ERR_DATA`` until a full-sector store,
        and memory holds poison. Joined stores widen the case but do not
        cause it.
-     - Either the lock keeps the OR of the byte masks of its store and the
-       joined stores, and the lock pass of a store whose read found a fresh
-       double-bit error in a clean sector drops the sector and hands the
-       masked bytes to an MSHR as a write miss, so that the fill is merged
-       under them. Or the interface states that such a store poisons the
-       sector and sends it to memory with WUSER. The second choice eases a
-       containment rule and needs the CEO's approval.
-     - none yet, and the case is listed in the README's known issues.
-       Planned: ``make test-l2`` ECC case with a double flip on the
-       read-modify-write read of a clean sector and two joined stores. After
-       a write back all, memory must hold the stores' bytes and its own
-       bytes elsewhere in the sector (first choice) or WUSER on that sector
-       (second choice).
+     - Fixed by the first choice. The lock keeps the OR of the byte masks of
+       its store and the joined stores and takes from the tag at allocation
+       whether the sector is clean. A fresh double-bit error in a clean
+       sector marks the lock for a refill instead of poison, so the stores
+       are acknowledged without an error. The lock pass invalidates the
+       sector and allocates an MSHR for the line as a partial write miss with
+       the lock's bytes, and retries while the line has an MSHR or a
+       write-back buffer entry or none is free. A system-shared store's lock
+       only invalidates the sector, because its bytes went through the
+       write-back buffer.
+     - ``make test-l2`` (correction refill phase): a double flip on the
+       read-modify-write read of a clean sector and two joined stores, eight
+       rounds. Every store must be acknowledged without an error, a later
+       load must return memory's bytes merged with the stores, and after a
+       write-back of every line memory must hold them with no poisoned beat.
+       The phase failed on the tree before the fix. Assertion in
+       ``rvm_l2_decide`` that a store lock poisons only a sector that was
+       dirty or poisoned before its read.
    * - R12-4
      - The documents describe the change in ways that do not match it. (1)
        Error containment, the double-bit tag error row, says that the way

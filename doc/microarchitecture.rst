@@ -565,6 +565,22 @@ Partial stores to one line
    read the sector itself. Full-sector and system-shared stores, corrections
    and the lock of a full-sector store into a new way take no merges.
 
+   A fresh double-bit error in a clean sector is treated differently, because
+   memory holds a good copy. The lock is marked for a refill instead of
+   poison, and the store and the stores that join it are acknowledged without
+   an error. The lock keeps the OR of their byte masks. Its pass invalidates
+   the sector and allocates an MSHR for the line as a partial write miss of
+   the sector with the lock's bytes, so that the fill is merged under them and
+   the sector is installed dirty. The pass retries while the line has an MSHR
+   or a write-back buffer entry or no MSHR is free. Such a lock is then not
+   offered again until an MSHR, a write-back buffer entry or an install pass
+   is released, or for at most 32 cycles, because its retries would otherwise
+   take every issue slot from the install it waits for. A system-shared store has
+   already written its bytes through the write-back buffer, so the pass of its
+   lock only invalidates the sector. Whether the sector was clean is taken
+   from the tag when the lock is allocated, and it cannot change while the
+   lock is held, because every other write to the sector waits for the lock.
+
    A partial store to another sector of the line takes a lock of its own when
    its sector is valid, it is not system-shared, a lock is free and every lock
    of the line belongs to a partial store to a valid sector. Otherwise it
@@ -581,21 +597,26 @@ Partial stores to one line
    back to one sector of a resident line and 64 to its four sectors in turn,
    and fails if either burst takes more than 2 cycles per store plus 16
    cycles. It also checks reads and full-sector stores between the stores and
-   a store that joins a poisoned sector. No test yet drops a line by a tag
+   a store that joins a poisoned sector. The correction refill phase makes the
+   read of a partial store find a fresh double-bit error in a clean sector,
+   with two stores joining its lock, and fails unless every store is
+   acknowledged without an error, a later load returns memory's bytes merged
+   with the stores and a write-back of every line sends no poisoned beat. No test yet drops a line by a tag
    error while two of its sectors are locked. Assertions in ``rvm_l2_lock`` and
    ``rvm_l2_decide`` check that a merge lands only on the pending write of a
    store lock of its own way and sector, before that lock's pass has read its
    data or through the bypass, that the acknowledgment reads the poison after
-   the first store's merge, that no sector has two locks, and that a lock is
-   taken beside others only by a partial store.
+   the first store's merge, that no sector has two locks, that a lock is
+   taken beside others only by a partial store, and that a store lock poisons
+   only a sector that was dirty or poisoned before its read.
 
 Corrections
    A load, atomic or scrub read whose result finds a single-bit error, or a
    double-bit error in a sector that is not yet poisoned, starts a correction
    of the lowest such sector. The correction enters a wait list of four
    entries in ``rvm_l2_lock`` at the end of its result cycle. An entry becomes
-   a lock when its line has no lock and the update stage takes no lock in that
-   cycle, and a lock is free. A single-bit correction reads the sector again
+   a lock in a cycle in which its line has no lock, a lock is free and the
+   update stage takes none. A single-bit correction reads the sector again
    and writes the corrected data back, and a double-bit correction poisons a
    dirty sector or invalidates a clean one without a read.
 
@@ -621,9 +642,9 @@ Corrections
    error and a write-back of every line sends no poisoned beat. The
    correction keep phase starts single-bit corrections while a partial store
    takes a lock in the result cycle, while a store holds a lock of the same
-   line and while eight sector locks fill the table, and fails unless every
-   corrected record has its correction pass and the next read of the sector
-   finds no error. Assertions in ``rvm_l2_lock`` check that a correction lock
+   line and while eight refill locks (see Partial stores to one line) that
+   wait for misses fill the table. It fails unless every corrected record has
+   its correction pass and the next read of the sector finds no error. Assertions in ``rvm_l2_lock`` check that a correction lock
    never passes after a write to its sector and that no correction meets a
    full wait list.
 
@@ -853,7 +874,7 @@ Patrol scrubber
    whose way holds a lock or an atomic is looked up again. A read that has
    been due for 64 cycles is urgent. The issue stage then withholds lock
    passes, installs, replays and new requests, so the read takes the next cycle
-   with a ready pipeline. Maintenance and system-invalidation sweep passes
+   with a ready pipeline, except while a correction waits (see Corrections). Maintenance and system-invalidation sweep passes
    need no such rule, because the scrubber is held while they run. A lock pass
    or install that loses the slot waits one cycle, as it does for a stopped
    pipeline. The wait count is kept over a hold, and the atomic bubble can still

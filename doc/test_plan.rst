@@ -478,6 +478,23 @@ fails unless a store joined a lock taken the cycle before, a lock pass took a
 joined store through the bypass, a lock was picked in its result cycle, and a
 lock was taken beside a lock of another sector.
 
+Its correction phases start corrections that meet newer writes, lock
+allocations and a full lock table. In the race phase a load of a dirty sector
+with a double-bit error is followed one and two passes behind by a full-sector
+store to that sector, and a later load must return the store without an error.
+A write-back of every line must then send no poisoned beat. In the keep phase
+loads find single-bit errors while a partial store takes a lock in their
+result cycle, while a store holds a lock of the same line, and while eight
+refill locks that wait for misses fill the table. The phase fails unless every
+corrected record has its correction pass and the next read of each sector
+finds no error. In the refill phase the read of a partial store to a clean
+sector finds a double-bit error and two stores join its lock. Every store must
+be answered without an error, a later load must return memory's bytes merged
+with the stores, and a write-back of every line must send them without poison.
+Each phase fails unless its stimulus met the case it is written for (a store
+in the data stage and in the update stage, an allocation, a lock of the line,
+a full table, a joined store).
+
 The atomic unit bench under ``dv/atomic`` (``test-atomic``) runs at the unit's
 default forwarding window and at the slice's window of one cycle. Its
 ``unread_followers`` case, and one run of the mixed single-lane FP32 chains,

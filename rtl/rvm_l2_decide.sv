@@ -75,6 +75,7 @@ module rvm_l2_decide
     input logic                                       lock_fix,
     input logic                                       lock_dirty,
     input logic                                       lock_poison,
+    input logic                                       lock_refill,
     input rvm_sector_data_t                           lock_data,
 
     // line staged for an install pass
@@ -135,11 +136,13 @@ module rvm_l2_decide
     output logic                                       lock_alloc_fix,
     output logic                                       lock_alloc_allocate,
     output logic                                       lock_alloc_dirty,
+    output logic                                       lock_alloc_clean,
     output logic                                       lock_alloc_ready,
     output logic             [                    1:0] lock_alloc_sector,
     output logic             [$clog2(CFG.l2_ways)-1:0] lock_alloc_way,
     output logic                                       lock_merge,
     output logic                                       lock_done,
+    output logic                                       lock_park,
     output logic                                       lock_retry,
     output logic                                       lock_rebuild,
     output logic                                       install_done,
@@ -340,10 +343,12 @@ module rvm_l2_decide
     lock_alloc_allocate     = 1'b0;
     lock_alloc_dirty        = 1'b0;
     lock_alloc_ready        = 1'b0;
+    lock_alloc_clean        = !entry[hit_way].dirty[t_flit.sector];
     lock_alloc_sector       = t_flit.sector;
     lock_alloc_way          = hit_way;
     lock_merge              = 1'b0;
     lock_done               = 1'b0;
+    lock_park               = 1'b0;
     install_done            = 1'b0;
     install_retry           = 1'b0;
     sysinv_start            = 1'b0;
@@ -673,6 +678,35 @@ module rvm_l2_decide
         PASS_LOCK: begin
           if (amo_line_hit) begin
             lock_retry = 1'b1;
+          end else if (lock_refill && lock_dirty) begin
+            // the read of a store lock found a fresh double-bit error in a clean sector. the
+            // sector is dropped and the acknowledged bytes go to a miss as a partial write, so
+            // that the copy in memory is fetched and merged under them
+            if (mshr_match || wb_match || !mshr_free) begin
+              lock_retry = 1'b1;
+              lock_park  = 1'b1;
+            end else begin
+              lock_done = 1'b1;
+              if (entry[lock_way].tag == tag_of(t_line)) begin
+                next_entry[lock_way].valid[lock_sector]  = 1'b0;
+                next_entry[lock_way].dirty[lock_sector]  = 1'b0;
+                next_entry[lock_way].poison[lock_sector] = 1'b0;
+              end
+              mshr_cmd         = 1'b1;
+              mshr_cmd_alloc   = 1'b1;
+              mshr_cmd_index   = mshr_free_index;
+              mshr_cmd_install = 1'b1;
+              mshr_cmd_way     = lock_way;
+              mshr_cmd_write   = 1'b1;
+              mshr_cmd_need    = RVM_SECTORS'(1) << lock_sector;
+            end
+          end else if (lock_refill) begin
+            // a system-shared store has written its bytes through, so the sector is only dropped
+            lock_done = 1'b1;
+            if (entry[lock_way].tag == tag_of(t_line)) begin
+              next_entry[lock_way].valid[lock_sector] = 1'b0;
+              next_entry[lock_way].dirty[lock_sector] = 1'b0;
+            end
           end else if (lock_reading) begin
             // correction read, skipped when the line has left its way
             if (entry[lock_way].tag == tag_of(t_line) && entry[lock_way].valid[lock_sector]) begin
@@ -872,7 +906,7 @@ module rvm_l2_decide
   else $error("rvm_l2_decide: eviction of a held way or without a free buffer entry");
   assert property (@(posedge clk) disable iff (!rst_n)
       t_valid && mshr_cmd && mshr_cmd_alloc && mshr_cmd_install && !hit_vector[mshr_cmd_way]
-      |-> !held_ways[mshr_cmd_way])
+      && !(t_kind == PASS_LOCK && mshr_cmd_way == lock_way) |-> !held_ways[mshr_cmd_way])
   else $error("rvm_l2_decide: miss installs into a held way other than its own line's");
 
   // one entry per line in the miss handler, commands only to free or matching entries
@@ -895,6 +929,13 @@ module rvm_l2_decide
       t_kind == PASS_REQ && t_flit.kind == RVM_REQ_WRITE && lock_merge_hit && lock_line_hit
       && hit_way == lock_merge_way && !lock_alloc && !mshr_cmd && !wb_cmd && next_entry == entry)
   else $error("rvm_l2_decide: store merged into a lock of another way, or with other commands");
+
+  // a store lock poisons only a sector that was dirty or poisoned before its read
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_valid && t_kind == PASS_LOCK && lock_done && lock_dirty && !lock_allocate && lock_poison
+      && entry[lock_way].tag == tag_of(t_line) && entry[lock_way].valid[lock_sector]
+      |-> entry[lock_way].dirty[lock_sector] || entry[lock_way].poison[lock_sector])
+  else $error("rvm_l2_decide: store lock poisons a sector that was clean");
 `endif
 
 endmodule

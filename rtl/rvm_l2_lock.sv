@@ -36,6 +36,8 @@ module rvm_l2_lock
     input  logic             [      $clog2(LOCKS)-1:0] pass_index,
     input  logic                                       pass_done,
     input  logic                                       pass_retry,
+    input  logic                                       pass_park,
+    input  logic                                       wake,
     output rvm_line_t                                  pass_line,
     output logic                                       pass_reading,
     output logic             [$clog2(CFG.l2_ways)-1:0] pass_way,
@@ -44,6 +46,8 @@ module rvm_l2_lock
     output logic                                       pass_fix,
     output logic                                       pass_dirty,
     output logic                                       pass_poison,
+    output logic                                       pass_refill,
+    output rvm_sector_be_t                             pass_mask,
     output rvm_sector_data_t                           pass_data,
 
     // new lock from the update stage
@@ -56,6 +60,7 @@ module rvm_l2_lock
     input logic                                       alloc_dirty,
     input logic                                       alloc_allocate,
     input logic                                       alloc_fix,
+    input logic                                       alloc_clean,
     input rvm_sector_data_t                           alloc_data,
 
     // partial store merged into the lock found by the lookup, with the data of alloc_data, and
@@ -65,6 +70,7 @@ module rvm_l2_lock
     input  logic           result_merge,
     input  rvm_line_t      result_line,
     output logic           result_lock_poison,
+    output logic           result_lock_clean,
 
     // result stage: merged read-modify-writes, correction reads and new corrections
     input logic                                       result_rmw,
@@ -112,7 +118,18 @@ module rvm_l2_lock
   logic               [LOCKS-1:0]           dirty;
   logic               [LOCKS-1:0]           allocate;
   logic               [LOCKS-1:0]           fix;
+  logic               [LOCKS-1:0]           clean;
+  logic               [LOCKS-1:0]           refill;
+  rvm_sector_be_t     [LOCKS-1:0]           mask;
   logic                                     correct_alloc;
+  logic               [LOCKS-1:0]           line_match;
+
+  // A refill lock that found its line's miss or write-back entry, or no free miss entry, is not
+  // offered again until a miss entry, a write-back entry or an install is released, because its
+  // retries would take every issue slot from the install it waits for. The timer wakes it in
+  // case the release came before its pass had seen it.
+  logic               [LOCKS-1:0]           parked;
+  logic               [          4:0]       park_timer;
 
   // corrections waiting for a lock
   logic               [Waits-1:0]           wait_valid;
@@ -143,6 +160,8 @@ module rvm_l2_lock
   logic                                     taken_dirty;
   logic                                     taken_allocate;
   logic                                     taken_fix;
+  logic                                     taken_clean;
+  rvm_sector_be_t                           taken_mask;
   rvm_sector_data_t                         taken_data;
 
   // a store merged in the update stage, written one cycle late with the data of taken_data
@@ -165,14 +184,15 @@ module rvm_l2_lock
         free_valid = 1'b1;
         free_index = LockW'(i);
       end
-      if (state[i] == LOCK_ISSUE_READ || state[i] == LOCK_WRITE_READY
+      if (((state[i] == LOCK_ISSUE_READ || state[i] == LOCK_WRITE_READY) && !parked[i])
           || (result_rmw && result_index == LockW'(i))) begin
         pick_valid = 1'b1;
         pick       = LockW'(i);
       end
     end
     for (int i = 0; i < LOCKS; i++) begin
-      if (state[i] != LOCK_FREE && line[i] == lookup_line) line_hit = 1'b1;
+      line_match[i] = state[i] != LOCK_FREE && line[i] == lookup_line;
+      if (line_match[i]) line_hit = 1'b1;
       if (state[i] != LOCK_FREE && set[i] == lookup_set) held_ways[way[i]] = 1'b1;
     end
     if (taken && taken_line == lookup_line) line_hit = 1'b1;
@@ -190,7 +210,7 @@ module rvm_l2_lock
     sector_hit  = 1'b0;
     line_stores = 1'b1;
     for (int i = 0; i < LOCKS; i++) begin
-      if (state[i] != LOCK_FREE && line[i] == lookup_line) begin
+      if (line_match[i]) begin
         if (sector[i] == lookup_sector) sector_hit = 1'b1;
         if (!dirty[i] || allocate[i] || fix[i]) line_stores = 1'b0;
       end
@@ -215,8 +235,8 @@ module rvm_l2_lock
     merge_index = '0;
     merge_way   = '0;
     for (int i = 0; i < LOCKS; i++) begin
-      if ((state[i] == LOCK_READING || state[i] == LOCK_WRITE_READY) && dirty[i] && !allocate[i]
-          && !fix[i] && line[i] == lookup_line && sector[i] == lookup_sector) begin
+      if (line_match[i] && (state[i] == LOCK_READING || state[i] == LOCK_WRITE_READY) && dirty[i]
+          && !allocate[i] && !fix[i] && sector[i] == lookup_sector) begin
         merge_hit   = 1'b1;
         merge_index = LockW'(i);
         merge_way   = way[i];
@@ -240,11 +260,14 @@ module rvm_l2_lock
   assign pass_fix      = fix[pass_index];
   assign pass_dirty    = dirty[pass_index];
   assign pass_poison   = poison[pass_index];
+  assign pass_refill   = refill[pass_index];
 
   // the store merged in the cycle of the pick reaches the pass through a bypass
   always_comb begin
     pass_data = data[pass_index];
+    pass_mask = mask[pass_index];
     if (merged && merged_index == pass_index) begin
+      pass_mask = pass_mask | merged_mask;
       for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
         if (merged_mask[b]) pass_data[8*b+:8] = taken_data[8*b+:8];
       end
@@ -252,6 +275,7 @@ module rvm_l2_lock
   end
 
   assign result_lock_poison = poison[result_index];
+  assign result_lock_clean  = clean[result_index];
 
   // corrections
   // A correction waits here until its line has no lock and the update stage takes no lock. An
@@ -340,6 +364,8 @@ module rvm_l2_lock
       dirty    <= '0;
       allocate <= '0;
       fix      <= '0;
+      clean    <= '0;
+      refill   <= '0;
     end else begin
       if (pick_take) begin
         state[pick] <= state[pick] == LOCK_ISSUE_READ ? LOCK_READING : LOCK_WRITING;
@@ -358,10 +384,15 @@ module rvm_l2_lock
         dirty[taken_index]    <= taken_dirty;
         allocate[taken_index] <= taken_allocate;
         fix[taken_index]      <= taken_fix;
+        clean[taken_index]    <= taken_clean;
+        refill[taken_index]   <= 1'b0;
       end
+      // a fresh double-bit error in a clean sector drops the sector at the pass, and the bytes of
+      // the stores are merged under a refill from memory instead of poisoning the sector
       if (result_rmw) begin
         state[result_index]  <= pick_take && pick == result_index ? LOCK_WRITING : LOCK_WRITE_READY;
-        poison[result_index] <= result_poison || result_double;
+        poison[result_index] <= result_poison || (result_double && !clean[result_index]);
+        refill[result_index] <= result_double && !result_poison && clean[result_index];
       end
       if (result_fix_read) begin
         if (result_single || result_double) begin
@@ -382,7 +413,20 @@ module rvm_l2_lock
         dirty[free_index]    <= 1'b0;
         allocate[free_index] <= 1'b0;
         fix[free_index]      <= wait_fix[wait_pick];
+        clean[free_index]    <= 1'b0;
+        refill[free_index]   <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked     <= '0;
+      park_timer <= '0;
+    end else begin
+      park_timer <= park_timer + 1'b1;
+      if (wake || park_timer == '1) parked <= '0;
+      else if (pass_valid && pass_retry && pass_park) parked[pass_index] <= 1'b1;
     end
   end
 
@@ -408,9 +452,16 @@ module rvm_l2_lock
     taken_dirty    <= alloc_dirty;
     taken_allocate <= alloc_allocate;
     taken_fix      <= alloc_fix;
+    taken_clean    <= alloc_clean;
+    taken_mask     <= merge_mask;
     taken_data     <= alloc_data;
     merged_index   <= merge_index;
     merged_mask    <= merge_mask;
+  end
+
+  always_ff @(posedge clk) begin
+    if (taken) mask[taken_index] <= taken_mask;
+    if (merged) mask[merged_index] <= mask[merged_index] | merged_mask;
   end
 
   always_ff @(posedge clk) begin

@@ -287,6 +287,9 @@ module rvm_l2_slice
   logic                                        lock_pass_fix;
   logic                                        lock_pass_dirty;
   logic                                        lock_pass_poison;
+  logic                                        lock_pass_refill;
+  rvm_sector_be_t                              lock_pass_mask;
+  logic                                        lock_result_clean;
   rvm_sector_data_t                            lock_pass_data;
   logic                                        lock_released;
   logic                                        lock_correct_waiting;
@@ -473,11 +476,13 @@ module rvm_l2_slice
   logic                  do_replay;
   logic                  do_park;
   logic                  lock_retry;
+  logic                  lock_park;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the coverage bind only
   logic                  lock_rebuild;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                  lock_alloc;
   logic                  lock_alloc_fix;
+  logic                  lock_alloc_clean;
   logic                  lock_alloc_allocate;
   logic                  lock_alloc_dirty;
   logic                  lock_alloc_ready;
@@ -565,6 +570,7 @@ module rvm_l2_slice
       .lock_fix               (lock_pass_fix),
       .lock_dirty             (lock_pass_dirty),
       .lock_poison            (lock_pass_poison),
+      .lock_refill            (lock_pass_refill),
       .lock_data              (lock_pass_data),
       .install_enable         (t_install_enable),
       .install_failed_bytes   (t_install_failed_bytes),
@@ -614,6 +620,7 @@ module rvm_l2_slice
       .wb_cmd_atomic          (wb_cmd_atomic),
       .lock_alloc             (lock_alloc),
       .lock_alloc_fix         (lock_alloc_fix),
+      .lock_alloc_clean       (lock_alloc_clean),
       .lock_alloc_allocate    (lock_alloc_allocate),
       .lock_alloc_dirty       (lock_alloc_dirty),
       .lock_alloc_ready       (lock_alloc_ready),
@@ -622,6 +629,7 @@ module rvm_l2_slice
       .lock_merge             (lock_merge),
       .lock_done              (lock_done),
       .lock_retry             (lock_retry),
+      .lock_park              (lock_park),
       .lock_rebuild           (lock_rebuild),
       .install_done           (install_done),
       .install_retry          (install_retry),
@@ -788,7 +796,8 @@ module rvm_l2_slice
       job_status[s] = r_stage.job_status[s];
       if (r_stage.op == DOP_READ && array_double[s]) job_status[s] = RVM_ERR_DATA;
     end
-    if (r_stage.op == DOP_RMW && (r_stage.poison[r_stage.sector] || array_double[r_stage.sector])) begin
+    if (r_stage.op == DOP_RMW && (r_stage.poison[r_stage.sector]
+        || (array_double[r_stage.sector] && !lock_result_clean))) begin
       job_status[0] = RVM_ERR_WRITE;
     end
     if (r_stage.lock_merge && lock_result_poison) job_status[0] = RVM_ERR_WRITE;
@@ -839,6 +848,8 @@ module rvm_l2_slice
       .pass_index(t_lock),
       .pass_done(lock_done),
       .pass_retry(lock_retry),
+      .pass_park(lock_park),
+      .wake(mshr_released || wb_released || (t_valid && t_kind == PASS_INSTALL && install_done)),
       .pass_line(lock_pass_line),
       .pass_reading(lock_pass_reading),
       .pass_way(lock_pass_way),
@@ -847,6 +858,8 @@ module rvm_l2_slice
       .pass_fix(lock_pass_fix),
       .pass_dirty(lock_pass_dirty),
       .pass_poison(lock_pass_poison),
+      .pass_refill(lock_pass_refill),
+      .pass_mask(lock_pass_mask),
       .pass_data(lock_pass_data),
       .alloc_valid(t_valid && lock_alloc),
       .alloc_ready(lock_alloc_ready),
@@ -857,6 +870,7 @@ module rvm_l2_slice
       .alloc_dirty(lock_alloc_dirty),
       .alloc_allocate(lock_alloc_allocate),
       .alloc_fix(lock_alloc_fix),
+      .alloc_clean(lock_alloc_clean),
       .alloc_data(t_flit.data),
       .merge_valid(t_valid && lock_merge),
       .merge_mask(t_flit.byte_mask),
@@ -880,6 +894,7 @@ module rvm_l2_slice
       .result_merge(r_valid && r_stage.lock_merge),
       .result_line(r_stage.line),
       .result_lock_poison(lock_result_poison),
+      .result_lock_clean(lock_result_clean),
       .write_valid(array_valid && array_write),
       .write_set(array_set),
       .write_way(array_way),
@@ -1033,16 +1048,16 @@ module rvm_l2_slice
       .cmd_set             (t_set),
       .cmd_way             (mshr_cmd_way),
       .cmd_install         (mshr_cmd_install),
-      .cmd_sys             (t_flit.sys_shared),
+      .cmd_sys             (t_kind != PASS_LOCK && t_flit.sys_shared),
       .cmd_need            (mshr_cmd_need),
       .cmd_waiter_valid    (mshr_cmd_waiter),
       .cmd_waiter_src      (t_flit.src),
       .cmd_waiter_id       (t_flit.id),
       .cmd_waiter_sectors  (mshr_cmd_waiter_sectors),
       .cmd_write_valid     (mshr_cmd_write),
-      .cmd_write_sector    (t_flit.sector),
-      .cmd_write_mask      (t_flit.byte_mask),
-      .cmd_write_data      (t_flit.data),
+      .cmd_write_sector    (t_kind == PASS_LOCK ? lock_pass_sector : t_flit.sector),
+      .cmd_write_mask      (t_kind == PASS_LOCK ? lock_pass_mask : t_flit.byte_mask),
+      .cmd_write_data      (t_kind == PASS_LOCK ? lock_pass_data : t_flit.data),
       .cmd_forward         (mshr_cmd_forward),
       .cmd_forward_mask    (mshr_cmd_forward_mask),
       .cmd_forward_poison  (mshr_cmd_forward_poison),

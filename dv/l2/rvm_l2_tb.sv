@@ -2089,6 +2089,8 @@ module rvm_l2_tb;
     $display("correction race phase done: %0d checks, %0d errors", checks, errors);
     correct_keep_phase();
     $display("correction keep phase done: %0d checks, %0d errors", checks, errors);
+    correct_refill_phase();
+    $display("correction refill phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
