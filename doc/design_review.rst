@@ -943,8 +943,8 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        entries cover the reads already in flight. A correction of a sector
        that already waits or holds a correction lock is not entered again.
        Partial stores to one line and a new section, Corrections, of the
-       microarchitecture describe it, and the scrub bound in the interface
-       leaves out the cycles of such a hold.
+       microarchitecture describe it. The scrub bound of the interface does
+       not yet leave out the cycles of such a hold.
      - ``make test-l2`` (correction keep phase): single-bit errors found by
        loads whose result cycle meets a lock allocation and a lock of the
        same line, eight rounds each, and one whose correction meets a table

@@ -1410,9 +1410,8 @@ the ``4 * l2_sets * l2_ways`` reads 4 cycles of spacing, 64 cycles of waiting
 and 5 cycles in which atomics issued before the read became urgent stop the
 pipeline. It does not count the time for which maintenance operations and
 system-invalidation sweeps pause the scrubber, the re-read of a sector whose
-line is under a correction, a partial write or an atomic, the cycles in which
-a correction waits for a lock and holds back scrub reads and requests, or
-cycles in which the pipeline stops because the slice's error records are not yet taken by the
+line is under a correction, a partial write or an atomic, or cycles in which
+the pipeline stops because the slice's error records are not yet taken by the
 error-record queue. While a pass runs in a saturated slice it takes one
 pipeline slot in 68 cycles. When a pass lasts longer than
 ``SCRUB_INTERVAL.CYCLES`` the next one starts when it ends. The first pass
