@@ -935,16 +935,17 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        invert one read only, so no data check in simulation can see a
        dropped single-bit correction. The drop predates the change, but
        sector locks let two hot lines fill the table.
-     - Fixed with a wait list of four entries instead of one register.
+     - Fixed with a wait list of six entries instead of one register.
        Every correction enters it and becomes a lock when its line has no
        lock, the update stage takes none and a lock is free. The entries are
        part of the line, way and sector lookups. While any entry waits, the
-       issue stage holds new requests, replays and scrub reads, and the four
-       entries cover the reads already in flight. A correction of a sector
+       issue stage holds new requests and replays, and while more than two
+       wait it holds scrub reads too, so the reads in flight always find
+       room. A correction of a sector
        that already waits or holds a correction lock is not entered again.
        Partial stores to one line and a new section, Corrections, of the
        microarchitecture describe it. The scrub bound of the interface does
-       not yet leave out the cycles of such a hold.
+       not yet leave out the cycles in which scrub reads are held.
      - ``make test-l2`` (correction keep phase): single-bit errors found by
        loads whose result cycle meets a lock allocation and a lock of the
        same line, eight rounds each, and one whose correction meets a table

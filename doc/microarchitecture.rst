@@ -613,7 +613,7 @@ Partial stores to one line
 Corrections
    A load, atomic or scrub read whose result finds a single-bit error, or a
    double-bit error in a sector that is not yet poisoned, starts a correction
-   of the lowest such sector. The correction enters a wait list of four
+   of the lowest such sector. The correction enters a wait list of six
    entries in ``rvm_l2_lock`` at the end of its result cycle. An entry becomes
    a lock in a cycle in which its line has no lock, a lock is free and the
    update stage takes none. A single-bit correction reads the sector again
@@ -630,11 +630,13 @@ Corrections
    it. A correction of a sector that already waits, or that holds a
    correction lock, is not entered again.
 
-   While any entry waits, the issue stage holds new requests, replays and
-   scrub reads (an urgent scrub read included) and lets lock passes, installs
-   and sweeps go on, because the waiting entries need the locks of their
-   lines released. The four entries cover the correction that raised the hold
-   and the three read passes issued before the issue stage sees it.
+   While any entry waits, the issue stage holds new requests and replays, and
+   while more than two wait it also holds scrub reads (an urgent scrub read
+   included). Lock passes, installs and sweeps go on, because the waiting
+   entries need the locks of their lines released. A read issued under either
+   rule finds room for its own correction and those of the three passes ahead
+   of it. Scrub reads are held later than requests, so that a pass under
+   errors is not slowed by every short wait.
 
    ``make test-l2`` (correction race phase) makes a load of a dirty sector
    with a fresh double-bit error meet a full-sector store to it one and two
@@ -874,7 +876,8 @@ Patrol scrubber
    whose way holds a lock or an atomic is looked up again. A read that has
    been due for 64 cycles is urgent. The issue stage then withholds lock
    passes, installs, replays and new requests, so the read takes the next cycle
-   with a ready pipeline, except while a correction waits (see Corrections). Maintenance and system-invalidation sweep passes
+   with a ready pipeline, except while more than two corrections wait (see
+   Corrections). Maintenance and system-invalidation sweep passes
    need no such rule, because the scrubber is held while they run. A lock pass
    or install that loses the slot waits one cycle, as it does for a stopped
    pipeline. The wait count is kept over a hold, and the atomic bubble can still

@@ -31,6 +31,7 @@ module rvm_l2_issue
     input logic      [          $clog2(CFG.l2_sets)-1:0] maint_set,
     input logic                                          hold_new,
     input logic                                          hold_reads,
+    input logic                                          hold_scrub,
     input logic                                          replay_valid,
     input req_flit_t                                     replay_flit,
     input logic      [$clog2(CFG.l2_replay_depth+1)-1:0] replay_count,
@@ -156,10 +157,10 @@ module rvm_l2_issue
                     && in_flit.line == amo_bubble_line && in_flit.sector == amo_bubble_sector;
 
   // an urgent scrub read takes the slot ahead of locks, installs, replays and new requests
-  // Requests, replays and scrub reads are held while corrections wait for a lock, so that the
-  // reads in flight cannot overflow the wait list. Lock passes go on, because the waiting
-  // corrections need the locks of their lines released.
-  assign go_any = init_done && pipe_ready && !(scrub_urgent && !hold_reads);
+  // Requests and replays are held while corrections wait for a lock, and scrub reads while the
+  // wait list is crowded, so that the reads in flight cannot overflow it. Lock passes go on,
+  // because the waiting corrections need the locks of their lines released.
+  assign go_any = init_done && pipe_ready && !(scrub_urgent && !hold_scrub);
   assign go = go_any && !amo_bubble;
   assign a_lock = go && lock_valid;
   assign a_install = go && !a_lock && install_valid && !install_inflight;
@@ -172,7 +173,7 @@ module rvm_l2_issue
                && !a_maint && !a_replay && in_valid && amo_new_ok && job_room && replay_room
                && !hold_new && !hold_reads;
   assign a_scrub = init_done && pipe_ready && !amo_bubble && !a_lock && !a_install && !a_sweep
-                 && !a_maint && !a_replay && !a_new && scrub_valid && !hold_reads;
+                 && !a_maint && !a_replay && !a_new && scrub_valid && !hold_scrub;
 
   assign amo_issue = (a_replay && replay_flit.kind == RVM_REQ_ATOMIC)
                    || (a_new && in_flit.kind == RVM_REQ_ATOMIC);
@@ -261,7 +262,7 @@ module rvm_l2_issue
       {a_lock, a_install, a_sweep, a_maint, a_replay, a_new, a_scrub}
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_urgent && init_done && pipe_ready && !amo_bubble && !hold_reads |-> a_scrub)
+      scrub_urgent && init_done && pipe_ready && !amo_bubble && !hold_scrub |-> a_scrub)
   else $error("rvm_l2_issue: urgent scrub read not issued");
   assert property (@(posedge clk) disable iff (!rst_n) replay_popped |=> replay_wake)
   else $error("rvm_l2_issue: replay head left waiting after the replay ahead of it left");

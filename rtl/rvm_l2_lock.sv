@@ -96,6 +96,7 @@ module rvm_l2_lock
     input rvm_sector_mask_t               write_sectors,
 
     output logic correct_waiting,
+    output logic correct_crowded,
     output logic released,
     output logic idle
 );
@@ -103,10 +104,11 @@ module rvm_l2_lock
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
   localparam int unsigned WayW = $clog2(CFG.l2_ways);
   localparam int unsigned LockW = $clog2(LOCKS);
-  // room for the correction that raises correct_waiting and for the three read passes issued
-  // before the issue stage sees it
-  localparam int unsigned Waits = 4;
+  // Requests are held while any correction waits, and scrub reads while more than two wait. A
+  // read issued under either rule leaves room for itself and the three results ahead of it.
+  localparam int unsigned Waits = 6;
   localparam int unsigned WaitW = $clog2(Waits);
+  localparam int unsigned ScrubWaits = Waits - 4;
 
   rvm_l2_lock_state_e [LOCKS-1:0]           state;
   rvm_line_t          [LOCKS-1:0]           line;
@@ -350,7 +352,13 @@ module rvm_l2_lock
     end
   end
 
-  assign correct_waiting = wait_valid != '0;
+  always_comb begin
+    int unsigned waiting;
+    waiting = 0;
+    for (int k = 0; k < Waits; k++) waiting += 32'(wait_valid[k]);
+    correct_waiting = waiting != 0;
+    correct_crowded = waiting > ScrubWaits;
+  end
 
   // state updates
   always_ff @(posedge clk or negedge rst_n) begin

@@ -293,6 +293,7 @@ module rvm_l2_slice
   rvm_sector_data_t                            lock_pass_data;
   logic                                        lock_released;
   logic                                        lock_correct_waiting;
+  logic                                        lock_correct_crowded;
   logic                                        lock_idle;
 
   // atomics
@@ -400,6 +401,7 @@ module rvm_l2_slice
       .maint_set     (maint_set),
       .hold_new      (sweep_busy),
       .hold_reads    (lock_correct_waiting),
+      .hold_scrub    (lock_correct_crowded),
       .replay_valid  (replay_head_valid),
       .replay_flit   (replay_head),
       .replay_count  (replay_count),
@@ -900,6 +902,7 @@ module rvm_l2_slice
       .write_way(array_way),
       .write_sectors(array_sectors),
       .correct_waiting(lock_correct_waiting),
+      .correct_crowded(lock_correct_crowded),
       .released(lock_released),
       .idle(lock_idle)
   );
