@@ -36,6 +36,8 @@ module rvm_l2_lock
     input  logic             [      $clog2(LOCKS)-1:0] pass_index,
     input  logic                                       pass_done,
     input  logic                                       pass_retry,
+    input  logic                                       pass_park,
+    input  logic                                       wake,
     output rvm_line_t                                  pass_line,
     output logic                                       pass_reading,
     output logic             [$clog2(CFG.l2_ways)-1:0] pass_way,
@@ -44,6 +46,8 @@ module rvm_l2_lock
     output logic                                       pass_fix,
     output logic                                       pass_dirty,
     output logic                                       pass_poison,
+    output logic                                       pass_refill,
+    output rvm_sector_be_t                             pass_mask,
     output rvm_sector_data_t                           pass_data,
 
     // new lock from the update stage
@@ -56,6 +60,7 @@ module rvm_l2_lock
     input logic                                       alloc_dirty,
     input logic                                       alloc_allocate,
     input logic                                       alloc_fix,
+    input logic                                       alloc_clean,
     input rvm_sector_data_t                           alloc_data,
 
     // partial store merged into the lock found by the lookup, with the data of alloc_data, and
@@ -65,6 +70,7 @@ module rvm_l2_lock
     input  logic           result_merge,
     input  rvm_line_t      result_line,
     output logic           result_lock_poison,
+    output logic           result_lock_clean,
 
     // result stage: merged read-modify-writes, correction reads and new corrections
     input logic                                       result_rmw,
@@ -83,6 +89,14 @@ module rvm_l2_lock
     input logic                                       correct_poison,
     input logic                                       correct_fix,
 
+    // array write in the data stage
+    input logic                           write_valid,
+    input logic [$clog2(CFG.l2_sets)-1:0] write_set,
+    input logic [$clog2(CFG.l2_ways)-1:0] write_way,
+    input rvm_sector_mask_t               write_sectors,
+
+    output logic correct_waiting,
+    output logic correct_crowded,
     output logic released,
     output logic idle
 );
@@ -90,6 +104,11 @@ module rvm_l2_lock
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
   localparam int unsigned WayW = $clog2(CFG.l2_ways);
   localparam int unsigned LockW = $clog2(LOCKS);
+  // Requests are held while any correction waits, and scrub reads while more than two wait. A
+  // read issued under either rule leaves room for itself and the three results ahead of it.
+  localparam int unsigned Waits = 6;
+  localparam int unsigned WaitW = $clog2(Waits);
+  localparam int unsigned ScrubWaits = Waits - 4;
 
   rvm_l2_lock_state_e [LOCKS-1:0]           state;
   rvm_line_t          [LOCKS-1:0]           line;
@@ -101,8 +120,36 @@ module rvm_l2_lock
   logic               [LOCKS-1:0]           dirty;
   logic               [LOCKS-1:0]           allocate;
   logic               [LOCKS-1:0]           fix;
-  logic                                     correct_hit;
+  logic               [LOCKS-1:0]           clean;
+  logic               [LOCKS-1:0]           refill;
+  rvm_sector_be_t     [LOCKS-1:0]           mask;
   logic                                     correct_alloc;
+  logic               [LOCKS-1:0]           line_match;
+
+  // A refill lock that found its line's miss or write-back entry, or no free miss entry, is not
+  // offered again until a miss entry, a write-back entry or an install is released, because its
+  // retries would take every issue slot from the install it waits for. The timer wakes it in
+  // case the release came before its pass had seen it.
+  logic               [LOCKS-1:0]           parked;
+  logic               [          4:0]       park_timer;
+
+  // corrections waiting for a lock
+  logic               [Waits-1:0]           wait_valid;
+  rvm_line_t          [Waits-1:0]           wait_line;
+  logic               [Waits-1:0][SetW-1:0] wait_set;
+  logic               [Waits-1:0][WayW-1:0] wait_way;
+  logic               [Waits-1:0][     1:0] wait_sector;
+  logic               [Waits-1:0]           wait_poison;
+  logic               [Waits-1:0]           wait_fix;
+  logic               [Waits-1:0]           wait_written;
+  logic               [Waits-1:0]           wait_locked;
+  logic                                     wait_push;
+  logic               [WaitW-1:0]           wait_slot;
+  logic                                     wait_room;
+  logic                                     wait_take;
+  logic               [WaitW-1:0]           wait_pick;
+  logic                                     correct_written;
+  logic                                     correct_known;
 
   // a new lock from the update stage, written one cycle late
   logic                                     taken;
@@ -115,6 +162,8 @@ module rvm_l2_lock
   logic                                     taken_dirty;
   logic                                     taken_allocate;
   logic                                     taken_fix;
+  logic                                     taken_clean;
+  rvm_sector_be_t                           taken_mask;
   rvm_sector_data_t                         taken_data;
 
   // a store merged in the update stage, written one cycle late with the data of taken_data
@@ -137,18 +186,23 @@ module rvm_l2_lock
         free_valid = 1'b1;
         free_index = LockW'(i);
       end
-      if (state[i] == LOCK_ISSUE_READ || state[i] == LOCK_WRITE_READY
+      if (((state[i] == LOCK_ISSUE_READ || state[i] == LOCK_WRITE_READY) && !parked[i])
           || (result_rmw && result_index == LockW'(i))) begin
         pick_valid = 1'b1;
         pick       = LockW'(i);
       end
     end
     for (int i = 0; i < LOCKS; i++) begin
-      if (state[i] != LOCK_FREE && line[i] == lookup_line) line_hit = 1'b1;
+      line_match[i] = state[i] != LOCK_FREE && line[i] == lookup_line;
+      if (line_match[i]) line_hit = 1'b1;
       if (state[i] != LOCK_FREE && set[i] == lookup_set) held_ways[way[i]] = 1'b1;
     end
     if (taken && taken_line == lookup_line) line_hit = 1'b1;
     if (taken && taken_set == lookup_set) held_ways[taken_way] = 1'b1;
+    for (int k = 0; k < Waits; k++) begin
+      if (wait_valid[k] && wait_line[k] == lookup_line) line_hit = 1'b1;
+      if (wait_valid[k] && wait_set[k] == lookup_set) held_ways[wait_way[k]] = 1'b1;
+    end
   end
 
   // sector lookup
@@ -158,7 +212,7 @@ module rvm_l2_lock
     sector_hit  = 1'b0;
     line_stores = 1'b1;
     for (int i = 0; i < LOCKS; i++) begin
-      if (state[i] != LOCK_FREE && line[i] == lookup_line) begin
+      if (line_match[i]) begin
         if (sector[i] == lookup_sector) sector_hit = 1'b1;
         if (!dirty[i] || allocate[i] || fix[i]) line_stores = 1'b0;
       end
@@ -166,6 +220,12 @@ module rvm_l2_lock
     if (taken && taken_line == lookup_line) begin
       if (taken_sector == lookup_sector) sector_hit = 1'b1;
       if (!taken_dirty || taken_allocate || taken_fix || taken_ready) line_stores = 1'b0;
+    end
+    for (int k = 0; k < Waits; k++) begin
+      if (wait_valid[k] && wait_line[k] == lookup_line) begin
+        if (wait_sector[k] == lookup_sector) sector_hit = 1'b1;
+        line_stores = 1'b0;
+      end
     end
   end
 
@@ -177,8 +237,8 @@ module rvm_l2_lock
     merge_index = '0;
     merge_way   = '0;
     for (int i = 0; i < LOCKS; i++) begin
-      if ((state[i] == LOCK_READING || state[i] == LOCK_WRITE_READY) && dirty[i] && !allocate[i]
-          && !fix[i] && line[i] == lookup_line && sector[i] == lookup_sector) begin
+      if (line_match[i] && (state[i] == LOCK_READING || state[i] == LOCK_WRITE_READY) && dirty[i]
+          && !allocate[i] && !fix[i] && sector[i] == lookup_sector) begin
         merge_hit   = 1'b1;
         merge_index = LockW'(i);
         merge_way   = way[i];
@@ -202,11 +262,14 @@ module rvm_l2_lock
   assign pass_fix      = fix[pass_index];
   assign pass_dirty    = dirty[pass_index];
   assign pass_poison   = poison[pass_index];
+  assign pass_refill   = refill[pass_index];
 
   // the store merged in the cycle of the pick reaches the pass through a bypass
   always_comb begin
     pass_data = data[pass_index];
+    pass_mask = mask[pass_index];
     if (merged && merged_index == pass_index) begin
+      pass_mask = pass_mask | merged_mask;
       for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
         if (merged_mask[b]) pass_data[8*b+:8] = taken_data[8*b+:8];
       end
@@ -214,15 +277,87 @@ module rvm_l2_lock
   end
 
   assign result_lock_poison = poison[result_index];
+  assign result_lock_clean  = clean[result_index];
 
-  // a correction is not taken while the line already has a lock or the update stage takes the free one
+  // corrections
+  // A correction waits here until its line has no lock and the update stage takes no lock. An
+  // array write to its sector in the data stage drops it, because the write has replaced the
+  // codeword that the read found in error. A second correction of a sector already waiting or
+  // locked for one is not kept.
   always_comb begin
-    correct_hit = 1'b0;
-    for (int i = 0; i < LOCKS; i++) begin
-      if (state[i] != LOCK_FREE && line[i] == correct_line) correct_hit = 1'b1;
+    correct_written = write_valid && write_set == correct_set && write_way == correct_way
+                    && write_sectors[correct_sector];
+    correct_known = 1'b0;
+    for (int k = 0; k < Waits; k++) begin
+      if (wait_valid[k] && wait_set[k] == correct_set && wait_way[k] == correct_way
+          && wait_sector[k] == correct_sector) begin
+        correct_known = 1'b1;
+      end
     end
-    if (taken && taken_line == correct_line) correct_hit = 1'b1;
-    correct_alloc = correct_valid && !correct_hit && free_valid && !alloc_valid;
+    for (int i = 0; i < LOCKS; i++) begin
+      if (state[i] != LOCK_FREE && !dirty[i] && !allocate[i] && line[i] == correct_line
+          && sector[i] == correct_sector) begin
+        correct_known = 1'b1;
+      end
+    end
+    wait_push = correct_valid && !correct_written && !correct_known;
+
+    wait_room = 1'b0;
+    wait_slot = '0;
+    for (int k = Waits - 1; k >= 0; k--) begin
+      if (!wait_valid[k]) begin
+        wait_room = 1'b1;
+        wait_slot = WaitW'(k);
+      end
+    end
+
+    wait_take = 1'b0;
+    wait_pick = '0;
+    for (int k = Waits - 1; k >= 0; k--) begin
+      wait_written[k] = write_valid && write_set == wait_set[k] && write_way == wait_way[k]
+                      && write_sectors[wait_sector[k]];
+      wait_locked[k] = taken && taken_line == wait_line[k];
+      for (int i = 0; i < LOCKS; i++) begin
+        if (state[i] != LOCK_FREE && line[i] == wait_line[k]) wait_locked[k] = 1'b1;
+      end
+      if (wait_valid[k] && !wait_written[k] && !wait_locked[k]) begin
+        wait_take = 1'b1;
+        wait_pick = WaitW'(k);
+      end
+    end
+    correct_alloc = wait_take && free_valid && !alloc_valid;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_valid  <= '0;
+      wait_line   <= '0;
+      wait_set    <= '0;
+      wait_way    <= '0;
+      wait_sector <= '0;
+      wait_poison <= '0;
+      wait_fix    <= '0;
+    end else begin
+      wait_valid <= wait_valid & ~wait_written;
+      if (correct_alloc) wait_valid[wait_pick] <= 1'b0;
+      if (wait_push) begin
+        wait_valid[wait_slot]  <= 1'b1;
+        wait_line[wait_slot]   <= correct_line;
+        wait_set[wait_slot]    <= correct_set;
+        wait_way[wait_slot]    <= correct_way;
+        wait_sector[wait_slot] <= correct_sector;
+        wait_poison[wait_slot] <= correct_poison;
+        wait_fix[wait_slot]    <= correct_fix;
+      end
+    end
+  end
+
+  always_comb begin
+    int unsigned waiting;
+    waiting = 0;
+    for (int k = 0; k < Waits; k++) waiting += 32'(wait_valid[k]);
+    correct_waiting = waiting != 0;
+    correct_crowded = waiting > ScrubWaits;
   end
 
   // state updates
@@ -237,6 +372,8 @@ module rvm_l2_lock
       dirty    <= '0;
       allocate <= '0;
       fix      <= '0;
+      clean    <= '0;
+      refill   <= '0;
     end else begin
       if (pick_take) begin
         state[pick] <= state[pick] == LOCK_ISSUE_READ ? LOCK_READING : LOCK_WRITING;
@@ -255,10 +392,15 @@ module rvm_l2_lock
         dirty[taken_index]    <= taken_dirty;
         allocate[taken_index] <= taken_allocate;
         fix[taken_index]      <= taken_fix;
+        clean[taken_index]    <= taken_clean;
+        refill[taken_index]   <= 1'b0;
       end
+      // a fresh double-bit error in a clean sector drops the sector at the pass, and the bytes of
+      // the stores are merged under a refill from memory instead of poisoning the sector
       if (result_rmw) begin
         state[result_index]  <= pick_take && pick == result_index ? LOCK_WRITING : LOCK_WRITE_READY;
-        poison[result_index] <= result_poison || result_double;
+        poison[result_index] <= result_poison || (result_double && !clean[result_index]);
+        refill[result_index] <= result_double && !result_poison && clean[result_index];
       end
       if (result_fix_read) begin
         if (result_single || result_double) begin
@@ -270,16 +412,29 @@ module rvm_l2_lock
         end
       end
       if (correct_alloc) begin
-        state[free_index]    <= correct_fix ? LOCK_WRITE_READY : LOCK_ISSUE_READ;
-        line[free_index]     <= correct_line;
-        set[free_index]      <= correct_set;
-        way[free_index]      <= correct_way;
-        sector[free_index]   <= correct_sector;
-        poison[free_index]   <= correct_poison;
+        state[free_index]    <= wait_fix[wait_pick] ? LOCK_WRITE_READY : LOCK_ISSUE_READ;
+        line[free_index]     <= wait_line[wait_pick];
+        set[free_index]      <= wait_set[wait_pick];
+        way[free_index]      <= wait_way[wait_pick];
+        sector[free_index]   <= wait_sector[wait_pick];
+        poison[free_index]   <= wait_poison[wait_pick];
         dirty[free_index]    <= 1'b0;
         allocate[free_index] <= 1'b0;
-        fix[free_index]      <= correct_fix;
+        fix[free_index]      <= wait_fix[wait_pick];
+        clean[free_index]    <= 1'b0;
+        refill[free_index]   <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      parked     <= '0;
+      park_timer <= '0;
+    end else begin
+      park_timer <= park_timer + 1'b1;
+      if (wake || park_timer == '1) parked <= '0;
+      else if (pass_valid && pass_retry && pass_park) parked[pass_index] <= 1'b1;
     end
   end
 
@@ -305,9 +460,16 @@ module rvm_l2_lock
     taken_dirty    <= alloc_dirty;
     taken_allocate <= alloc_allocate;
     taken_fix      <= alloc_fix;
+    taken_clean    <= alloc_clean;
+    taken_mask     <= merge_mask;
     taken_data     <= alloc_data;
     merged_index   <= merge_index;
     merged_mask    <= merge_mask;
+  end
+
+  always_ff @(posedge clk) begin
+    if (taken) mask[taken_index] <= taken_mask;
+    if (merged) mask[merged_index] <= mask[merged_index] | merged_mask;
   end
 
   always_ff @(posedge clk) begin
@@ -324,7 +486,7 @@ module rvm_l2_lock
   always_comb begin
     idle = 1'b1;
     for (int i = 0; i < LOCKS; i++) if (state[i] != LOCK_FREE) idle = 1'b0;
-    if (taken) idle = 1'b0;
+    if (taken || wait_valid != '0) idle = 1'b0;
   end
 
   assign released = (pass_valid && pass_done)
@@ -350,6 +512,34 @@ module rvm_l2_lock
     end
   end
 
+  // a correction lock whose sector is written before its pass
+  logic [LOCKS-1:0] corrective;
+  logic [LOCKS-1:0] overwritten;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      corrective  <= '0;
+      overwritten <= '0;
+    end else begin
+      for (int i = 0; i < LOCKS; i++) begin
+        if (state[i] != LOCK_FREE && write_valid && write_set == set[i] && write_way == way[i]
+            && write_sectors[sector[i]]) begin
+          overwritten[i] <= 1'b1;
+        end
+      end
+      if (taken) corrective[taken_index] <= 1'b0;
+      if (correct_alloc) begin
+        corrective[free_index]  <= 1'b1;
+        overwritten[free_index] <= 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid && corrective[pass_index] |-> !overwritten[pass_index])
+  else $error("rvm_l2_lock: correction pass for a sector written after the read that found the error");
+  assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_room)
+  else $error("rvm_l2_lock: correction dropped at a full wait list");
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_valid)
   else $error("rvm_l2_lock: lock table overflow");
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);
