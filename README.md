@@ -145,15 +145,15 @@ RTL as it stands. They come from four runs of `make synth` (one target per
 unit), because a unit was mapped again after its last change: the crossbar,
 the atomic unit, the memory port, the maintenance sequencer and the error
 log in one run, `rvm_csr`, `rvm_l2_slice` and `rvm_l1` each in a run of its
-own. The response unit of the L1 and the atomic path of the slice were
-given a lane count and a slot count as parameters after their runs, which
-elaborate to the same logic at the product configuration.
+own, the last two on the final tree. The atomic path of the slice was
+given a slot count as a parameter after the atomic unit's run, which
+elaborates to the same logic at the product configuration.
 
 | unit | cells (macros apart) | macros | worst setup slack | total negative slack | worst path |
 |---|---|---|---|---|---|
 | `rvm_l1` | 802,729 | 300 | 72.2 ps | 0 | `u_coalescer/b_remaining[4]` through the coalescer's line grouping to `u_rsp/in_use[49]` |
 | `rvm_xbar` | 660,518 | 240 | 15.9 ps | 0 | `u_rsp_net/u_alloc/grant_in[81]` to `grant_in[133]` |
-| `rvm_l2_slice` | 440,432 | 136 | -87.3 ps | -9,932.2 ps | a tag RAM macro's read data through the tag SECDED decoder and the update decision to `u_sweep/set_sys_late` |
+| `rvm_l2_slice` | 446,800 | 136 | -182.1 ps | -240,238.7 ps | a tag RAM macro's read data through the tag SECDED decoder and the update decision to `u_sweep/set_sys_late` |
 | `rvm_l2_atomic` | 19,501 | 0 | 213.5 ps | 0 | `u_fadd.b[32]` to `r_result[236]` |
 | `rvm_csr` | 12,063 | 0 | 237.3 ps | 0 | `paddr[6]` to `u_counters/value[382]` |
 | `rvm_mem_port` | 11,982 | 0 | 1,147.3 ps | 0 | `rd_id_busy[61]` to `read_table[376]` |
@@ -163,9 +163,9 @@ elaborate to the same logic at the product configuration.
 The connection check over these eight units' reports (`syn/report.py`, as
 `make synth` runs it, over the four runs' results in one folder) times 66
 connections between units, and none is negative. The tightest is
-`rvm_l2_slice.err_dropped` to `rvm_err_log.in_dropped` at 599 ps, then
-`rvm_l1.events` to `rvm_csr` at 756 ps. The first through the crossbar is
-`rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,220 ps.
+`rvm_l1.events` to `rvm_csr` at 756 ps, then the error-drop counts of the L1
+and the slice to `rvm_err_log` at 771 and 778 ps. The first through the
+crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,203 ps.
 
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
@@ -247,15 +247,16 @@ the pipeline's D-to-R order rules out.
 
 Missed targets and tests that fail:
 
-- `rvm_l2_slice` misses the clock by 87.3 ps in `make synth` (total
-  negative slack 9,932.2 ps). The worst path runs from a tag RAM macro
-  through the tag SECDED decoder and the update decision to the sweep's late
-  system-shared flag, and the next ones end at the write-back buffer's
-  queue and at `err_dropped`. The tree before the sector locks for partial
-  stores, whose lookups add logic to the update stage, measured -6.5 ps (total
-  -10.1 ps) after the second attempt at the slice's redesign, on a path into
-  the write-back error counts that has since been taken off the update
-  decision.
+- `rvm_l2_slice` misses the clock by 182.1 ps in `make synth` (total
+  negative slack 240,238.7 ps over 2,206 end points). The worst path runs
+  from a tag RAM macro through the tag SECDED decoder and the update
+  decision to the sweep's late system-shared flag. The tag unit's LRU bits
+  (1,920 end points, down to -151.8 ps) and the write-back buffer's queue
+  (down to -155.9 ps) take the same decision. The correction wait list, whose
+  entries join the lock lookups, and the refill branch of the lock pass
+  lengthened the decision: the tree before them measured -87.3 ps (total
+  -9,932.2 ps), and the tree before the sector locks for partial stores
+  -6.5 ps. The decision has not been split or retimed since.
 - `make synth` was not run once over every unit on the final tree. Each
   unit's figure is from a run on its final RTL (Measured results).
 - `make pnr` fails. Of the 30 blocks of `syn/pnr/blocks.txt`, four are
