@@ -222,9 +222,16 @@ their units in one two-SM model):
 | `rvm_maint_block` | 705 | 0 | 1,651.3 ps | 16.6 ps | 1,881.5 ps | 4.0 ps | pass | `maint_wb_all` pass |
 | `rvm_reset_sync_block` | 13 | 0 | 1,939.2 ps | 19.1 ps | 2,018.4 ps | 6.0 ps | pass | `reset_mid` pass |
 | `rvm_mem_port_block` | 14,370 | 0 | 1,141.8 ps | 5.3 ps | 1,253.4 ps | 6.9 ps | pass | `port_sector_limit` pass |
+| `rvm_csr_block` | 12,520 | 0 | 358.3 ps | 5.0 ps | 914.7 ps | 1.8 ps | pass | `csr_regs` pass |
+| `rvm_l1_scope_block` | 17,953 | 0 | 1,065.9 ps | 38.5 ps | 1,335.4 ps | 19.8 ps | pass | `release_latency` GATES_TOP_SCOPE |
 
-The four routed netlists ran together in one two-SM model for the
-top-level tests, on the project's own cell models.
+The routed netlists ran together in one two-SM model for the top-level
+tests, on the project's own cell models. `rvm_l2_replay_block` (5,406 cells,
+eight macros) routed with no DRC and passed its reset check and
+`write_order`, but missed hold at the fast corner by 5.8 ps (WC setup
+735.8 ps, hold 16.7 ps, BC setup 1,084.2 ps), on an input into a register
+file's write data. The hold repair now keeps a 20 ps margin, and its second
+layout with that margin had not finished when these figures were taken.
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
 simulate the library's model of `DFFASRHQNx1_ASAP7_75t_R`. `make gates-cells`
@@ -247,6 +254,15 @@ the pipeline's D-to-R order rules out.
 
 Missed targets and tests that fail:
 
+- `scrub_saturated_ecc` (small, seed 169) fails on the slice's assertion that
+  a correction pass never follows a write to its sector after the read that
+  found the error (`rvm_l2_lock`, cycle 1,114,150, slice 1). Every correction
+  now waits in a list that a write to its sector empties, but here a write
+  reached the sector after its correction had become a lock, so without the
+  assertion the pass would have written the older corrected data over it.
+  Which write passes the lock has not been traced. The test is listed in
+  `dv/tests/known_failures.txt`, and the fault is open data corruption of the
+  same kind as design review R12-1 in a narrower window.
 - `rvm_l2_slice` misses the clock by 182.1 ps in `make synth` (total
   negative slack 240,238.7 ps over 2,206 end points). The worst path runs
   from a tag RAM macro through the tag SECDED decoder and the update
@@ -259,11 +275,20 @@ Missed targets and tests that fail:
   -6.5 ps. The decision has not been split or retimed since.
 - `make synth` was not run once over every unit on the final tree. Each
   unit's figure is from a run on its final RTL (Measured results).
-- `make pnr` fails. Of the 30 blocks of `syn/pnr/blocks.txt`, four are
-  routed and pass every check at both corners (Measured results). The
-  layouts of the others were started in this round and had not finished when
-  these figures were taken, or were not started. The crossbar block left 182
-  global-route overflows at 40% utilization and is laid out again at 30%.
+- `make pnr` fails. Of the 30 blocks of `syn/pnr/blocks.txt`, six are
+  routed and pass every check at both corners (Measured results), and
+  `rvm_l2_replay_block` misses fast-corner hold by 5.8 ps. The layouts of
+  `rvm_l2_rsp_block`, `rvm_l2_errq_block` and the second one of
+  `rvm_l2_replay_block` were in detailed routing when these figures were
+  taken, and the other blocks have not been laid out. `rvm_l1_rsp_block`,
+  `rvm_l1_sender_block` and `rvm_l1_mshr_block` changed after their last
+  attempts, which did not finish.
+- `rvm_xbar_block` failed twice: at 40% utilization global routing left 182
+  overflows, and at 30% clock-tree synthesis could not place 40 of the 6,095
+  hold buffers that the repair inserted for 1,263 end points, all at the
+  write-data pins of the VOQ register files, beside two macros placed against
+  the core's lower edge. Keeping the macros off the core edge or registering
+  the VOQ write data has not been tried.
 - `rvm_coalescer_block` (165,479 cells in the flow's synthesis even with the
   lanes past 4 taken as inactive) and `rvm_l1_shared_block` (186,492 with the
   same masking) are past the 40,000-cell rule at every size tried, and are
@@ -272,8 +297,12 @@ Missed targets and tests that fail:
 - The own logic of `rvm_l1_pipe` (five stage registers of about 2,700 bits
   and the stage control) and of `rvm_l2_mshr` is in no layout block, like that
   of `rvm_mss`, `rvm_l1` and `rvm_l2_slice` (the `through-units` line of
-  `blocks.txt`). `rvm_l2_mshr` maps to 58,042 cells even at 2 MSHRs, because
-  below 32 entries its fill and line arrays stay in flip-flops.
+  `blocks.txt`). In the flow's synthesis `rvm_l2_mshr` maps to 85,742 cells
+  at its two-SM size with every array in macros, 78,459 at 17 MSHRs (the
+  fewest that keep its fill arrays in macros) and 58,042 at 2 MSHRs with
+  the arrays in flip-flops. It needs a split into an entry table and an
+  issue, install and fill unit, and `rvm_l1_pipe` a unit of its own for the
+  stage registers and their control.
 - Blocks laid out at reduced sizes, and `rvm_l2_line_buffer_block`, whose
   unit is instantiated at two sizes, cannot replace their unit in the two-SM
   model, so they have no top-level test with their netlist in place.
