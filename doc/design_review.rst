@@ -899,7 +899,7 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        WUSER and makes a ``POISON_WRITE`` record. The fault predates the
        change.
      - data corruption
-     - Fixed. A correction enters the wait list of ``rvm_l2_lock`` (R12-2),
+     - Fixed in part. A correction enters the wait list of ``rvm_l2_lock`` (R12-2),
        and an array write to its set, way and sector in the data stage drops
        it, in its result cycle (the store one pass ahead) or while it waits
        (the store one pass behind, which passed the update stage before the
@@ -913,7 +913,10 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        make no ``POISON_WRITE`` record. The phase failed on the tree before
        the fix. Assertion in ``rvm_l2_lock`` that a correction lock never
        passes after a write to its sector. The variant with a scrub read is
-       not in the test.
+       not in the test. That assertion stops the top-level test
+       ``scrub_saturated_ecc`` (two-SM, seed 169), so a write can still reach
+       the sector of a correction that has already become a lock. The case is
+       listed in the README's known issues and has not been traced.
    * - R12-2
      - A correction that the lock table cannot take is dropped, and nothing
        takes it later. ``correct_alloc`` needs no lock on the line, a free
