@@ -124,15 +124,15 @@ two-SM build (`small`).
 | back-to-back partial stores to one resident line of a slice | 64 to one sector in 92 cycles, 64 to the four sectors in turn in 134 cycles (385 cycles each with the same stimulus on the tree before the sector locks) | none (the test allows 2 cycles per store plus 16) | `test-l2` |
 | load and store pairs to one resident L1 line, two-SM | stores alone 1.16 cycles a request; load then store, store then load and two warps 1.00 | store alone plus 1.5 cycles a pair | `test-top` (`l1_load_store`, small) |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
-| top-level tests | 94 of 94 pass (80 two-SM, 14 full) | all | `test-top` |
-| RTL line and branch coverage, two-SM tests | 99.3% line, 98.8% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
-| proofs | 18 of 18 (15 unbounded, 3 bounded with stated depth), the longest 35 s wall, 36 s for all on 6 cores beside layout runs | all | `formal` |
+| top-level tests | 96 of 97 pass (83 two-SM, 14 full); `scrub_saturated_ecc` fails (Known issues) | all | `test-top` |
+| RTL line and branch coverage, two-SM tests | 99.3% line, 98.5% branch, 87 of 87 cover points, without the data of the failing test | 90%, every cover point | `coverage` |
+| proofs | 21 of 21 (18 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | port assertions on what `rvm_mss` receives, planted protocol faults | 21 of 21 stop on their own assertion at the expected edge (19 SM request hold faults, 2 EXOKAY), 3 s on the two-SM model; not part of `make check` | every such assertion shown to fire | `test-port-assertions` |
-| mutants | 30 rows: 26 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by a sequential proof from reset), none waived; M06, M31 to M34 and M36 killed in their own runs of this round, the older rows in the last round's `.ci/run`; in the final tree's `.ci/run` all 26 joined rows are killed | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| mutants | 30 rows: 26 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by a sequential proof from reset), none waived; on the final tree all 26 joined rows are killed (`make mutants` run by itself on two cores, 7.2 minutes wall, 13.5 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 265 s wall, 12.2 CPU-minutes, during a `.ci/run` on 6 cores; 495 s wall, 14.5 CPU-minutes, during a `.ci/run` on 2 cores | about ten minutes on 2 cores | `build-full` |
-| `.ci/run`, clean clone, empty HOME, `taskset -c 2-7` (6 cores) beside layout and synthesis runs | 2,778 s (46.3 minutes) wall, 173.6 CPU-minutes (lint and elaboration 11.0, proofs 1.7, SVA twins 1.0, tests 94.7, coverage report 0.1, mutants 65.1, of which 37 for six copies of the L2 bench that compiled again in full); passed | about 30 minutes, 120 CPU-minutes | `check` |
-| `.ci/run`, clean clone, empty HOME, `taskset -c 0,1` (2 cores to itself) | 5,346 s (89.1 minutes) wall, 167.7 CPU-minutes (lint and elaboration 10.8, proofs 1.4, SVA twins 0.8, tests 95.1 in 51.1 minutes, coverage report 0.1, mutants 59.3 in 30.4 minutes); passed | 80 minutes on 2 cores | `check` |
+| `.ci/run`, clean clone, empty HOME, `taskset -c 2-7` (6 cores) beside three layout runs, a slice synthesis, a gate-level model build and the two-core run | 4,912 s (81.9 minutes) wall, 124.3 CPU-minutes (lint and elaboration 11.6, proofs 1.8, SVA twins 0.9, tests 90.1, coverage report 0.1, mutants 19.8); failed on `scrub_saturated_ecc`, since listed as a known failure, and on M28, whose line had moved and which was then placed and killed | about 30 minutes, 120 CPU-minutes | `check` |
+| `.ci/run`, clean clone, empty HOME, `taskset -c 0,1` (2 cores to itself) | stopped in its mutant step after 3,484 s of steps (lint and elaboration 414 s, proofs 55 s, SVA twins 36 s, tests 2,975 s, coverage report 4 s) and 103.8 CPU-minutes; the mutant step of the final tree alone then took 432 s and 13.5 CPU-minutes on the same two cores, so about 66 minutes and 117 CPU-minutes in all, from two runs | 80 minutes on 2 cores | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
 `make synth` maps each unit once at full size, keeps the hierarchy below it,
@@ -223,7 +223,7 @@ their units in one two-SM model):
 | `rvm_reset_sync_block` | 13 | 0 | 1,939.2 ps | 19.1 ps | 2,018.4 ps | 6.0 ps | pass | `reset_mid` pass |
 | `rvm_mem_port_block` | 14,370 | 0 | 1,141.8 ps | 5.3 ps | 1,253.4 ps | 6.9 ps | pass | `port_sector_limit` pass |
 | `rvm_csr_block` | 12,520 | 0 | 358.3 ps | 5.0 ps | 914.7 ps | 1.8 ps | pass | `csr_regs` pass |
-| `rvm_l1_scope_block` | 17,953 | 0 | 1,065.9 ps | 38.5 ps | 1,335.4 ps | 19.8 ps | pass | `release_latency` GATES_TOP_SCOPE |
+| `rvm_l1_scope_block` | 17,953 | 0 | 1,065.9 ps | 38.5 ps | 1,335.4 ps | 19.8 ps | pass | `release_latency` pass |
 
 The routed netlists ran together in one two-SM model for the top-level
 tests, on the project's own cell models. `rvm_l2_replay_block` (5,406 cells,
@@ -306,14 +306,15 @@ Missed targets and tests that fail:
 - Blocks laid out at reduced sizes, and `rvm_l2_line_buffer_block`, whose
   unit is instantiated at two sizes, cannot replace their unit in the two-SM
   model, so they have no top-level test with their netlist in place.
-- `make check` is not within 120 CPU-minutes, and not within 80 minutes on
-  two cores. The `.ci/run` of this tree took 173.6 CPU-minutes on six cores
-  beside layout and synthesis runs, and 89.1 minutes and 167.7 CPU-minutes on two cores
-  (Measured results). The mutant step no longer builds a two-SM model of its
-  own, but its six copies of the L2 bench compiled again in full
-  (37 CPU-minutes), where such a copy took 33 s from the object cache outside
-  the check. The 14 full-size tests take 36 CPU-minutes and the 16-SM model
-  build 12 to 15.
+- `make check` is not within 120 CPU-minutes: the `.ci/run` of this round
+  took 124.3 CPU-minutes on six cores (Measured results). The mutant copies
+  now take their unchanged objects from the object cache, because the builds
+  run under a fixed locale (ccache hashes the locale, and Python set its own
+  under `env -i`), which took the mutant step from 65.1 to 19.8
+  CPU-minutes. The 14 full-size tests take about 35 CPU-minutes and the 16-SM
+  model build 14. Within 80 minutes on two cores is met only as a sum of two
+  runs (about 66 minutes), because the two-core run was stopped in its mutant
+  step.
 
 Weaknesses found by reasoning or by probes:
 
