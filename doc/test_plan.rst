@@ -968,10 +968,11 @@ annotated sources to ``build/coverage/annotated``.
 Results
 -------
 
-The figures below were measured by ``make coverage`` at 16:41 UTC on
+The figures below were measured by ``make coverage`` at 21:23 UTC on
 2026-12-21, within a ``.ci/run`` from a clean clone on six cores.
 
-Of the 80 small-configuration tests, 80 passed and were merged.
+Of the 83 small-configuration tests, 82 passed and were merged. The data of
+``scrub_saturated_ecc``, which failed, was left out.
 
 .. list-table::
    :header-rows: 1
@@ -981,16 +982,16 @@ Of the 80 small-configuration tests, 80 passed and were merged.
      - measured
      - target
    * - line coverage of ``rtl/``
-     - 99.3% (915 of 921)
+     - 99.3% (930 of 937)
      - 90%
    * - branch coverage of ``rtl/``
-     - 98.8% (1492 of 1510)
+     - 98.5% (1531 of 1554)
      - 90%
    * - line points, copies per parameter set counted apart, no exclusions
-     - 96.8% (1145 of 1183)
+     - 96.7% (1159 of 1198)
      - none
    * - branch points, copies per parameter set counted apart, no exclusions
-     - 97.1% (1825 of 1880)
+     - 96.9% (1860 of 1920)
      - none
    * - cover points hit
      - 87 of 87

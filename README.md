@@ -130,7 +130,7 @@ two-SM build (`small`).
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | port assertions on what `rvm_mss` receives, planted protocol faults | 21 of 21 stop on their own assertion at the expected edge (19 SM request hold faults, 2 EXOKAY), 3 s on the two-SM model; not part of `make check` | every such assertion shown to fire | `test-port-assertions` |
 | mutants | 30 rows: 26 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by a sequential proof from reset), none waived; on the final tree all 26 joined rows are killed (`make mutants` run by itself on two cores, 7.2 minutes wall, 13.5 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
-| 16-SM testbench model build | 265 s wall, 12.2 CPU-minutes, during a `.ci/run` on 6 cores; 495 s wall, 14.5 CPU-minutes, during a `.ci/run` on 2 cores | about ten minutes on 2 cores | `build-full` |
+| 16-SM testbench model build | 645 s wall, 14.9 CPU-minutes, during the six-core `.ci/run` of this round beside layout runs | about ten minutes on 2 cores | `build-full` |
 | `.ci/run`, clean clone, empty HOME, `taskset -c 2-7` (6 cores) beside three layout runs, a slice synthesis, a gate-level model build and the two-core run | 4,912 s (81.9 minutes) wall, 124.3 CPU-minutes (lint and elaboration 11.6, proofs 1.8, SVA twins 0.9, tests 90.1, coverage report 0.1, mutants 19.8); failed on `scrub_saturated_ecc`, since listed as a known failure, and on M28, whose line had moved and which was then placed and killed | about 30 minutes, 120 CPU-minutes | `check` |
 | `.ci/run`, clean clone, empty HOME, `taskset -c 0,1` (2 cores to itself) | stopped in its mutant step after 3,484 s of steps (lint and elaboration 414 s, proofs 55 s, SVA twins 36 s, tests 2,975 s, coverage report 4 s) and 103.8 CPU-minutes; the mutant step of the final tree alone then took 432 s and 13.5 CPU-minutes on the same two cores, so about 66 minutes and 117 CPU-minutes in all, from two runs | 80 minutes on 2 cores | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
