@@ -1649,6 +1649,13 @@ further OpenSTA reports on their netlists with the same constraints (at most
      - not counted
      - a tag RAM macro's read data through the tag SECDED decode and the
        update decision to ``u_sweep/set_sys_late``
+   * - as above, with the correction wait list in the lock lookups and the
+       refill branch of the lock pass (L2 slice, Corrections)
+     - -182.1
+     - -240,238.7
+     - 2,206
+     - a tag RAM macro's read data through the tag SECDED decode and the
+       update decision to ``u_sweep/set_sys_late``
 
 In the third run the merge RAM's read enable and the rest of the stager meet
 the clock. The failing end points are the counts of the atomic pipeline and
@@ -1676,7 +1683,11 @@ counts are now cleared by the final response. The sixth run adds the lookups
 of the sector locks to the update stage, and its failing end points are the
 sweep's late system-shared flag (-87.3 ps), ``err_dropped`` (-65.5 ps) and
 the write-back buffer's queue registers (-59.0 ps), each reached from the
-tag RAM through the SECDED decode and the update decision.
+tag RAM through the SECDED decode and the update decision. The seventh run
+(446,800 cells) adds the correction wait list to the lookups and the refill
+branch to the lock pass. The same decision now reaches 2,206 failing end
+points, 1,920 of them the tag unit's LRU bits (down to -151.8 ps), then the
+write-back buffer's queue (down to -155.9 ps) and the tag forwarding entry.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
