@@ -224,14 +224,17 @@ their units in one two-SM model):
 | `rvm_mem_port_block` | 14,370 | 0 | 1,141.8 ps | 5.3 ps | 1,253.4 ps | 6.9 ps | pass | `port_sector_limit` pass |
 | `rvm_csr_block` | 12,520 | 0 | 358.3 ps | 5.0 ps | 914.7 ps | 1.8 ps | pass | `csr_regs` pass |
 | `rvm_l1_scope_block` | 17,953 | 0 | 1,065.9 ps | 38.5 ps | 1,335.4 ps | 19.8 ps | pass | `release_latency` pass |
+| `rvm_l2_replay_block` | 5,980 | 0 | 732.1 ps | 51.7 ps | 1,083.3 ps | 15.8 ps | pass | `write_order` not finished |
+| `rvm_l2_errq_block` | 21,514 | 0 | 680.7 ps | 33.9 ps | 1,061.8 ps | 17.7 ps | pass | `ecc_double` pass |
+| `rvm_l2_rsp_block` (4 of 8 jobs) | 28,142 | 0 | 874.9 ps | 14.4 ps | 1,157.2 ps | 3.6 ps | pass | none, reduced size |
 
-The routed netlists ran together in one two-SM model for the top-level
-tests, on the project's own cell models. `rvm_l2_replay_block` (5,406 cells,
-eight macros) routed with no DRC and passed its reset check and
-`write_order`, but missed hold at the fast corner by 5.8 ps (WC setup
-735.8 ps, hold 16.7 ps, BC setup 1,084.2 ps), on an input into a register
-file's write data. The hold repair now keeps a 20 ps margin, and its second
-layout with that margin had not finished when these figures were taken.
+The first six routed netlists ran together in one two-SM model for their
+six top-level tests, on the project's own cell models. In a second model with
+all eight of two-SM size, `csr_regs` and `ecc_double` passed, and the rest
+of that run had not finished when these figures were taken. The first layout of
+`rvm_l2_replay_block` missed hold at the fast corner by 5.8 ps, on an input
+into a register file's write data. The hold repair now keeps a 20 ps margin,
+and the row above is the second layout with it.
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
 simulate the library's model of `DFFASRHQNx1_ASAP7_75t_R`. `make gates-cells`
@@ -275,14 +278,12 @@ Missed targets and tests that fail:
   -6.5 ps. The decision has not been split or retimed since.
 - `make synth` was not run once over every unit on the final tree. Each
   unit's figure is from a run on its final RTL (Measured results).
-- `make pnr` fails. Of the 30 blocks of `syn/pnr/blocks.txt`, six are
-  routed and pass every check at both corners (Measured results), and
-  `rvm_l2_replay_block` misses fast-corner hold by 5.8 ps. The layouts of
-  `rvm_l2_rsp_block`, `rvm_l2_errq_block` and the second one of
-  `rvm_l2_replay_block` were in detailed routing when these figures were
-  taken, and the other blocks have not been laid out. `rvm_l1_rsp_block`,
-  `rvm_l1_sender_block` and `rvm_l1_mshr_block` changed after their last
-  attempts, which did not finish.
+- `make pnr` fails. Of the 30 blocks of `syn/pnr/blocks.txt`, nine are
+  routed and pass every check at both corners (Measured results). The
+  others have not been laid out, or their layouts did not finish:
+  `rvm_l2_line_buffer_block` was in placement when these figures were taken,
+  and `rvm_l1_rsp_block`, `rvm_l1_sender_block` and `rvm_l1_mshr_block`
+  changed with the L1's timing fix after their unfinished attempts.
 - `rvm_xbar_block` failed twice: at 40% utilization global routing left 182
   overflows, and at 30% clock-tree synthesis could not place 40 of the 6,095
   hold buffers that the repair inserted for 1,263 end points, all at the
