@@ -47,9 +47,16 @@ export CORE_AREA = 2 2 138 138
 else ifeq ($(PNR_BLOCK),rvm_xbar_block)
 export CORE_UTILIZATION  ?= 30
 export RTLMP_BOUNDARY_WT  = 0
-export MACRO_PLACE_HALO   = 6 6
+export MACRO_PLACE_HALO   = 4 4
 else
 export CORE_UTILIZATION  ?= 40
+endif
+# Blocks whose ports outnumber the pin slots of one layer pair on a core sized from their cells
+# take their pins on two layer pairs.
+RVM_PIN_HEAVY = rvm_l1_access_block rvm_l1_sender_block rvm_l1_rsp_block
+ifneq ($(filter $(PNR_BLOCK),$(RVM_PIN_HEAVY)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
