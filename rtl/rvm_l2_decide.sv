@@ -205,7 +205,6 @@ module rvm_l2_decide
     return result;
   endfunction
 
-  rvm_sector_mask_t            buffered_full;
   logic             [Ways-1:0] hit_vector;
   logic                        hit;
   logic             [WayW-1:0] hit_way;
@@ -225,12 +224,6 @@ module rvm_l2_decide
   end
 
   // hit
-  always_comb begin
-    for (int s = 0; s < RVM_SECTORS; s++) begin
-      buffered_full[s] = &wb_match_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES];
-    end
-  end
-
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       hit_vector[w] = entry[w].valid != '0 && entry[w].tag == tag_of(t_line);
@@ -278,561 +271,252 @@ module rvm_l2_decide
 
   assign evict_ok = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));
 
-  // bytes an atomic writes in its line
-  logic [RVM_LINE_BYTES-1:0] atomic_bytes;
 
+  localparam type decision_t = rvm_l2_slice_types#(CFG, LOCK_W)::decision_t;
+
+  decision_t            base;
+  decision_t            by_request;
+  decision_t            by_lock;
+  decision_t            by_install;
+  decision_t            by_sweep;
+  decision_t            by_scrub;
+  decision_t            merged;
+  logic      [TagW-1:0] line_tag;
+  logic      [Ways-2:0] lru_hit;
+  entry_t               fresh;
+  logic                 allocate_victim;
+  logic                 write_back;
+
+  assign line_tag = tag_of(t_line);
+  assign lru_hit  = plru_update(lru, hit_way, 1'b0);
+
+  // a pass that changes nothing
   always_comb begin
-    logic [RVM_SECTOR_BYTES-1:0] bytes;
-    bytes = '0;
-    for (int k = 0; k < 2; k++) begin
-      if (t_flit.amo_valid[k]) begin
-        if (t_flit.amo_wide) bytes[8*t_flit.amo_word[k][2:1]+:8] = '1;
-        else bytes[4*t_flit.amo_word[k]+:4] = '1;
-      end
-    end
-    atomic_bytes = RVM_LINE_BYTES'(bytes) << (RVM_SECTOR_BYTES * t_flit.sector);
+    rvm_sector_mask_t hit_sectors;
+    rvm_sector_mask_t miss_sectors;
+
+    base                   = '0;
+    base.next_entry        = entry;
+    base.lru_new           = lru;
+    base.mshr_cmd_index    = mshr_match_index;
+    base.mshr_cmd_way      = hit_way;
+    base.wb_cmd_index      = wb_match_index;
+    base.wb_cmd_line       = t_line;
+    base.lock_alloc_clean  = !entry[hit_way].dirty[t_flit.sector];
+    base.lock_alloc_sector = t_flit.sector;
+    base.lock_alloc_way    = hit_way;
+    base.fresh.tag         = line_tag;
+    base.fresh.sys         = t_flit.sys_shared;
+    base.t_next.set        = t_set;
+    base.t_next.line       = t_line;
+    base.t_next.sector     = t_flit.sector;
+    base.t_next.byte_mask  = t_flit.byte_mask;
+    base.t_next.job_dst    = t_flit.src;
+    base.t_next.job_id     = t_flit.id;
+    base.t_next.job_warp   = t_flit.warp;
+    for (int s = 0; s < RVM_SECTORS; s++) base.t_write_data[s] = t_flit.data;
+
+    hit_sectors = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared ? '0
+                : t_flit.sectors & (hit ? hit_valid : '0);
+    miss_sectors = t_flit.sectors & ~hit_sectors;
+    lookup_hit = t_flit.kind == RVM_REQ_READ ? miss_sectors == '0 : hit && hit_valid[t_flit.sector];
   end
 
-  // decisions
+  // decisions by pass kind
+  rvm_l2_decide_request #(
+      .CFG       (CFG),
+      .req_flit_t(req_flit_t),
+      .LOCK_W    (LOCK_W)
+  ) u_request (
+      .t_replay          (t_replay),
+      .t_flit            (t_flit),
+      .hit               (hit),
+      .hit_way           (hit_way),
+      .hit_valid         (hit_valid),
+      .hit_poison        (hit_poison),
+      .victim_found      (victim_found),
+      .victim            (victim),
+      .victim_dirty      (victim_dirty),
+      .evict_ok          (evict_ok),
+      .lru_hit           (lru_hit),
+      .lock_line_hit     (lock_line_hit),
+      .amo_line_hit      (amo_line_hit),
+      .amo_follow_ways   (amo_follow_ways),
+      .replay_hit        (replay_hit),
+      .lock_merge_hit    (lock_merge_hit),
+      .lock_merge_index  (lock_merge_index),
+      .lock_sector_hit   (lock_sector_hit),
+      .lock_line_stores  (lock_line_stores),
+      .lock_free_valid   (lock_free_valid),
+      .lock_free_index   (lock_free_index),
+      .mshr_match        (mshr_match),
+      .mshr_match_open   (mshr_match_open),
+      .mshr_match_install(mshr_match_install),
+      .mshr_match_sys    (mshr_match_sys),
+      .mshr_match_full   (mshr_match_full),
+      .mshr_match_readers(mshr_match_readers),
+      .mshr_free         (mshr_free),
+      .mshr_free_index   (mshr_free_index),
+      .wb_match          (wb_match),
+      .wb_match_index    (wb_match_index),
+      .wb_match_open     (wb_match_open),
+      .wb_free           (wb_free),
+      .wb_free_index     (wb_free_index),
+      .wb_match_mask     (wb_match_mask),
+      .wb_match_poison   (wb_match_poison),
+      .wb_match_awaiting (wb_match_awaiting),
+      .sweep_active      (sweep_active),
+      .sys_present       (sys_present),
+      .mshr_sys_pending  (mshr_sys_pending),
+      .base              (base),
+      .decision          (by_request)
+  );
+
+  rvm_l2_decide_lock #(
+      .CFG   (CFG),
+      .LOCK_W(LOCK_W)
+  ) u_lock (
+      .t_lock         (t_lock),
+      .line_tag       (line_tag),
+      .entry          (entry),
+      .amo_line_hit   (amo_line_hit),
+      .lock_reading   (lock_reading),
+      .lock_way       (lock_way),
+      .lock_sector    (lock_sector),
+      .lock_allocate  (lock_allocate),
+      .lock_fix       (lock_fix),
+      .lock_dirty     (lock_dirty),
+      .lock_poison    (lock_poison),
+      .lock_refill    (lock_refill),
+      .lock_data      (lock_data),
+      .mshr_match     (mshr_match),
+      .mshr_free      (mshr_free),
+      .mshr_free_index(mshr_free_index),
+      .wb_match       (wb_match),
+      .base           (base),
+      .decision       (by_lock)
+  );
+
+  rvm_l2_decide_install #(
+      .CFG   (CFG),
+      .LOCK_W(LOCK_W)
+  ) u_install (
+      .line_tag            (line_tag),
+      .entry               (entry),
+      .install_enable      (install_enable),
+      .install_failed_bytes(install_failed_bytes),
+      .install_way         (install_way),
+      .install_sys         (install_sys),
+      .install_sectors     (install_sectors),
+      .install_dirty       (install_dirty),
+      .install_poison      (install_poison),
+      .install_data        (install_data),
+      .wb_match            (wb_match),
+      .wb_free             (wb_free),
+      .wb_free_index       (wb_free_index),
+      .base                (base),
+      .decision            (by_install)
+  );
+
+  rvm_l2_decide_sweep #(
+      .CFG   (CFG),
+      .LOCK_W(LOCK_W)
+  ) u_sweep (
+      .t_kind         (t_kind),
+      .t_set          (t_set),
+      .entry          (entry),
+      .victim         (victim),
+      .victim_dirty   (victim_dirty),
+      .victim_line    (victim_line),
+      .wb_victim_match(wb_victim_match),
+      .wb_free        (wb_free),
+      .sweep_cmd      (sweep_cmd),
+      .base           (base),
+      .decision       (by_sweep)
+  );
+
+  rvm_l2_decide_scrub #(
+      .CFG   (CFG),
+      .LOCK_W(LOCK_W)
+  ) u_scrub (
+      .entry          (entry),
+      .way_line       (way_line),
+      .scrub_held_ways(scrub_held_ways),
+      .scrub_way      (scrub_way),
+      .scrub_sector   (scrub_sector),
+      .base           (base),
+      .decision       (by_scrub)
+  );
+
+  // merge
   always_comb begin
-    logic                   full;
-    logic                   present;
-    logic                   allocating;
-    logic                   force_memory;
-    rvm_sector_mask_t       hit_sectors;
-    rvm_sector_mask_t       miss_sectors;
-    logic             [1:0] sector;
-    entry_t                 fresh;
-    logic                   allocate_victim;
-    logic                   write_back;
-    rvm_sector_mask_t       fill_sectors;
-
-    next_entry              = entry;
-    lru_new                 = lru;
-    lru_write               = 1'b0;
-    do_replay               = 1'b0;
-    do_park                 = 1'b0;
-    lock_retry              = 1'b0;
-    t_next_valid            = 1'b0;
-    t_next                  = '0;
-    t_write_data            = '0;
-    mshr_cmd                = 1'b0;
-    mshr_cmd_alloc          = 1'b0;
-    mshr_cmd_index          = mshr_match_index;
-    mshr_cmd_way            = hit_way;
-    mshr_cmd_install        = 1'b0;
-    mshr_cmd_need           = '0;
-    mshr_cmd_waiter         = 1'b0;
-    mshr_cmd_waiter_sectors = '0;
-    mshr_cmd_write          = 1'b0;
-    mshr_cmd_forward        = 1'b0;
-    mshr_cmd_forward_mask   = '0;
-    mshr_cmd_forward_poison = '0;
-    wb_cmd                  = 1'b0;
-    wb_cmd_alloc            = 1'b0;
-    wb_cmd_index            = wb_match_index;
-    wb_cmd_line             = t_line;
-    wb_cmd_line_mask        = '0;
-    wb_cmd_write            = 1'b0;
-    wb_cmd_poison           = 1'b0;
-    wb_cmd_ack              = 1'b0;
-    wb_cmd_ack_error        = 1'b0;
-    wb_cmd_atomic           = 1'b0;
-    lock_alloc              = 1'b0;
-    lock_alloc_fix          = 1'b0;
-    lock_alloc_allocate     = 1'b0;
-    lock_alloc_dirty        = 1'b0;
-    lock_alloc_ready        = 1'b0;
-    lock_alloc_clean        = !entry[hit_way].dirty[t_flit.sector];
-    lock_alloc_sector       = t_flit.sector;
-    lock_alloc_way          = hit_way;
-    lock_merge              = 1'b0;
-    lock_done               = 1'b0;
-    lock_park               = 1'b0;
-    install_done            = 1'b0;
-    install_retry           = 1'b0;
-    sysinv_start            = 1'b0;
-    sysinv_queue            = 1'b0;
-    sysinv_now              = 1'b0;
-    sweep_finish            = 1'b0;
-    full                    = &t_flit.byte_mask;
-    sector                  = t_flit.sector;
-    present                 = hit && hit_valid[sector];
-    allocating              = t_flit.policy == RVM_POL_NORMAL || t_flit.policy == RVM_POL_STREAM;
-    force_memory            = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared;
-    hit_sectors             = force_memory ? '0 : t_flit.sectors & (hit ? hit_valid : '0);
-    miss_sectors            = t_flit.sectors & ~hit_sectors;
-    fresh                   = '0;
-    lookup_hit              = t_flit.kind == RVM_REQ_READ ? miss_sectors == '0 : present;
-    allocate_victim         = 1'b0;
-    write_back              = 1'b0;
-    maint_retry             = 1'b0;
-    scrub_retry             = 1'b0;
-    lock_rebuild            = 1'b0;
-    fill_sectors            = '1;
-    fresh.tag               = tag_of(t_line);
-    fresh.sys               = t_flit.sys_shared;
-
-    t_next.set              = t_set;
-    t_next.line             = t_line;
-    t_next.sector           = sector;
-    t_next.byte_mask        = t_flit.byte_mask;
-    t_next.job_dst          = t_flit.src;
-    t_next.job_id           = t_flit.id;
-    t_next.job_warp         = t_flit.warp;
-    for (int s = 0; s < RVM_SECTORS; s++) t_write_data[s] = t_flit.data;
-
+    merged = base;
     if (t_valid) begin
       unique case (t_kind)
-        PASS_REQ: begin
-          unique case (t_flit.kind)
-            RVM_REQ_READ: begin
-              if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit)) begin
-                do_replay = 1'b1;
-              end else if (miss_sectors != '0 && wb_match && wb_match_awaiting) begin
-                do_replay = 1'b1;
-              end else if (miss_sectors != '0 && mshr_match && (wb_match || !mshr_match_open
-                           || mshr_match_full || (force_memory && mshr_match_install))) begin
-                do_replay = 1'b1;
-              end else if (miss_sectors != '0 && !mshr_match && !mshr_free) begin
-                do_replay = 1'b1;
-              end else if (miss_sectors != '0 && !mshr_match && allocating && !force_memory
-                           && !hit && victim_found && !evict_ok) begin
-                do_replay = 1'b1;
-              end else begin
-                // hit part from the array
-                if (hit_sectors != '0) begin
-                  t_next_valid       = 1'b1;
-                  t_next.op          = DOP_READ;
-                  t_next.access      = 1'b1;
-                  t_next.way         = hit_way;
-                  t_next.sectors     = hit_sectors;
-                  t_next.poison      = hit_poison;
-                  t_next.job         = 1'b1;
-                  t_next.job_kind    = RVM_RSP_FILL;
-                  t_next.job_sectors = hit_sectors;
-                  for (int s = 0; s < RVM_SECTORS; s++) begin
-                    t_next.job_status[s] = hit_poison[s] ? RVM_ERR_DATA : RVM_ERR_NONE;
-                  end
-                  lru_new   = plru_update(lru, hit_way, 1'b0);
-                  lru_write = t_flit.policy == RVM_POL_NORMAL;
-                end
-                // miss part through an entry
-                if (miss_sectors != '0) begin
-                  mshr_cmd                = 1'b1;
-                  mshr_cmd_need           = miss_sectors;
-                  mshr_cmd_waiter         = 1'b1;
-                  mshr_cmd_waiter_sectors = miss_sectors;
-                  if (!mshr_match) begin
-                    mshr_cmd_alloc = 1'b1;
-                    mshr_cmd_index = mshr_free_index;
-                    // buffered bytes of the line are copied in, and a fully buffered sector is not
-                    // read. a fill into a present line takes none for the sectors valid there,
-                    // because those are newer and the install would overwrite them
-                    if (wb_match) begin
-                      fill_sectors = hit && allocating && !force_memory ? ~hit_valid : '1;
-                      mshr_cmd_forward = 1'b1;
-                      mshr_cmd_forward_poison = wb_match_poison & fill_sectors;
-                      for (int s = 0; s < RVM_SECTORS; s++) begin
-                        mshr_cmd_forward_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] =
-                            wb_match_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES]
-                            & {RVM_SECTOR_BYTES{fill_sectors[s]}};
-                      end
-                      mshr_cmd_need       = miss_sectors & ~buffered_full;
-                      t_next_valid        = 1'b1;
-                      t_next.forward      = 1'b1;
-                      t_next.forward_wb   = wb_match_index;
-                      t_next.forward_mshr = mshr_free_index;
-                    end
-                    // a miss whose set has every way held by pending misses, locks or atomics
-                    // is read without allocating, so it does not wait for one of them to finish
-                    mshr_cmd_install = allocating && !force_memory && (hit || victim_found);
-                    mshr_cmd_way     = hit ? hit_way : victim;
-                    allocate_victim  = allocating && !force_memory && !hit && victim_found;
-                  end
-                end
-              end
-            end
-
-            RVM_REQ_WRITE: begin
-              if (lock_merge_hit && present && !full && !t_flit.sys_shared && !amo_line_hit
-                  && (t_replay || !replay_hit)) begin
-                // a partial store joins the pending write of an earlier store to its sector, and
-                // its acknowledgment takes the lock's poison in the result stage
-                lock_merge        = 1'b1;
-                t_next_valid      = 1'b1;
-                t_next.way        = hit_way;
-                t_next.lock       = lock_merge_index;
-                t_next.lock_merge = 1'b1;
-                t_next.job        = 1'b1;
-                t_next.job_kind   = RVM_RSP_ACK;
-                lru_new           = plru_update(lru, hit_way, 1'b0);
-                lru_write         = t_flit.policy == RVM_POL_NORMAL;
-              end else if ((lock_line_hit && !(lock_line_stores && !lock_sector_hit && present
-                           && !full && !t_flit.sys_shared)) || amo_line_hit
-                           || (!t_replay && replay_hit)) begin
-                // a partial store to another sector of a line with store locks only takes its own
-                do_replay = 1'b1;
-              end else if (t_flit.sys_shared) begin
-                // written through: the array if present, and the buffer in every case
-                if (mshr_match || (wb_match && !wb_match_open) || (!wb_match && !wb_free)
-                    || (present && !full && !lock_free_valid)) begin
-                  do_replay = 1'b1;
-                end else begin
-                  wb_cmd           = 1'b1;
-                  wb_cmd_alloc     = !wb_match;
-                  wb_cmd_index     = wb_match ? wb_match_index : wb_free_index;
-                  wb_cmd_write     = 1'b1;
-                  wb_cmd_ack       = 1'b1;
-                  wb_cmd_ack_error = present && !full && hit_poison[sector];
-                  wb_cmd_poison    = present && !full && hit_poison[sector];
-                  if (present && full) begin
-                    next_entry[hit_way].poison[sector] = 1'b0;
-                    t_next_valid                       = 1'b1;
-                    t_next.op                          = DOP_WRITE;
-                    t_next.access                      = 1'b1;
-                    t_next.write                       = 1'b1;
-                    t_next.way                         = hit_way;
-                    t_next.sectors                     = RVM_SECTORS'(1) << sector;
-                  end else if (present) begin
-                    lock_alloc     = 1'b1;
-                    lock_alloc_way = hit_way;
-                    t_next_valid   = 1'b1;
-                    t_next.op      = DOP_RMW;
-                    t_next.access  = 1'b1;
-                    t_next.way     = hit_way;
-                    t_next.sectors = RVM_SECTORS'(1) << sector;
-                    t_next.poison  = hit_poison;
-                    t_next.lock    = lock_free_index;
-                  end
-                end
-              end else if (present) begin
-                // hit on a valid sector
-                if (!full && !lock_free_valid) begin
-                  do_replay = 1'b1;
-                end else begin
-                  t_next_valid    = 1'b1;
-                  t_next.access   = 1'b1;
-                  t_next.way      = hit_way;
-                  t_next.sectors  = RVM_SECTORS'(1) << sector;
-                  t_next.job      = 1'b1;
-                  t_next.job_kind = RVM_RSP_ACK;
-                  t_next.poison   = hit_poison;
-                  lru_new         = plru_update(lru, hit_way, 1'b0);
-                  lru_write       = t_flit.policy == RVM_POL_NORMAL;
-                  if (full) begin
-                    next_entry[hit_way].dirty[sector]  = 1'b1;
-                    next_entry[hit_way].poison[sector] = 1'b0;
-                    t_next.op    = DOP_WRITE;
-                    t_next.write = 1'b1;
-                  end else begin
-                    lock_alloc       = 1'b1;
-                    lock_alloc_way   = hit_way;
-                    lock_alloc_dirty = 1'b1;
-                    t_next.op        = DOP_RMW;
-                    t_next.lock      = lock_free_index;
-                  end
-                end
-              end else if (mshr_match) begin
-                // merged under the fill, but never into a system-shared miss, which an invalidation may
-                // close and drop. a write to a sector that an older read waits on replays until the fill
-                // has answered that read, because the fill carries every merged byte
-                if (mshr_match_open && mshr_match_install && !mshr_match_sys
-                    && !mshr_match_readers[sector]) begin
-                  mshr_cmd        = 1'b1;
-                  mshr_cmd_write  = 1'b1;
-                  mshr_cmd_need   = full ? '0 : RVM_SECTORS'(1) << sector;
-                  t_next_valid    = 1'b1;
-                  t_next.job      = 1'b1;
-                  t_next.job_kind = RVM_RSP_ACK;
-                end else begin
-                  do_replay = 1'b1;
-                end
-              end else if (hit && full) begin
-                // line present, sector filled by the write alone
-                next_entry[hit_way].valid[sector]  = 1'b1;
-                next_entry[hit_way].dirty[sector]  = 1'b1;
-                next_entry[hit_way].poison[sector] = 1'b0;
-                t_next_valid                       = 1'b1;
-                t_next.op                          = DOP_WRITE;
-                t_next.access                      = 1'b1;
-                t_next.write                       = 1'b1;
-                t_next.way                         = hit_way;
-                t_next.sectors                     = RVM_SECTORS'(1) << sector;
-                t_next.job                         = 1'b1;
-                t_next.job_kind                    = RVM_RSP_ACK;
-              end else if (!allocating) begin
-                // uncached miss to the buffer
-                if ((wb_match && !wb_match_open) || (!wb_match && !wb_free)) begin
-                  do_replay = 1'b1;
-                end else begin
-                  wb_cmd          = 1'b1;
-                  wb_cmd_alloc    = !wb_match;
-                  wb_cmd_index    = wb_match ? wb_match_index : wb_free_index;
-                  wb_cmd_write    = 1'b1;
-                  t_next_valid    = 1'b1;
-                  t_next.job      = 1'b1;
-                  t_next.job_kind = RVM_RSP_ACK;
-                end
-              end else if (wb_match || (!hit && !evict_ok) || (!full && !mshr_free)
-                           || (full && !hit && victim_dirty != '0 && !lock_free_valid)) begin
-                do_replay = 1'b1;
-              end else begin
-                // a partial write fetches its sector into the present line or a new way
-                allocate_victim = !hit;
-                fresh.sys       = 1'b0;
-                t_next_valid    = 1'b1;
-                t_next.job      = 1'b1;
-                t_next.job_kind = RVM_RSP_ACK;
-                if (!full) begin
-                  mshr_cmd         = 1'b1;
-                  mshr_cmd_alloc   = 1'b1;
-                  mshr_cmd_index   = mshr_free_index;
-                  mshr_cmd_install = 1'b1;
-                  mshr_cmd_way     = hit ? hit_way : victim;
-                  mshr_cmd_write   = 1'b1;
-                  mshr_cmd_need    = RVM_SECTORS'(1) << sector;
-                end else if (victim_dirty != '0) begin
-                  // the sector is written by a second pass after the victim has been read
-                  lock_alloc          = 1'b1;
-                  lock_alloc_way      = victim;
-                  lock_alloc_allocate = 1'b1;
-                  lock_alloc_dirty    = 1'b1;
-                  lock_alloc_ready    = 1'b1;
-                end else begin
-                  fresh.valid[sector] = 1'b1;
-                  fresh.dirty[sector] = 1'b1;
-                  t_next.op           = DOP_WRITE;
-                  t_next.access       = 1'b1;
-                  t_next.write        = 1'b1;
-                  t_next.way          = victim;
-                  t_next.sectors      = RVM_SECTORS'(1) << sector;
-                end
-              end
-            end
-
-            RVM_REQ_ATOMIC: begin
-              // performed on a valid sector, a missing one is fetched first and the atomic waits.
-              // An atomic in flight on the line does not hold back another one on a present
-              // sector, because the atomic unit forwards its result by set, way and sector.
-              if (lock_line_hit || (amo_line_hit && !present) || (!t_replay && replay_hit)
-                  || (wb_match && !(present && t_flit.sys_shared && wb_match_open)) || mshr_match) begin
-                do_replay = 1'b1;
-              end else if (present && t_flit.sys_shared && !wb_match && !wb_free) begin
-                do_replay = 1'b1;
-              end else if (present) begin
-                // a system-shared line stays clean, its result goes to memory through a buffer entry
-                // that the atomic unit fills and frees once the response has been sent. An open
-                // entry of a store to the line takes the result as a merge
-                if (t_flit.sys_shared) begin
-                  wb_cmd           = 1'b1;
-                  wb_cmd_alloc     = !wb_match;
-                  wb_cmd_index     = wb_match ? wb_match_index : wb_free_index;
-                  wb_cmd_atomic    = 1'b1;
-                  wb_cmd_line_mask = atomic_bytes;
-                  t_next.through   = 1'b1;
-                  t_next.wb_index  = wb_match ? wb_match_index : wb_free_index;
-                end else begin
-                  next_entry[hit_way].dirty[sector] = 1'b1;
-                end
-                // an atomic right behind another on its sector takes the sector from the unit
-                t_next_valid     = 1'b1;
-                t_next.op        = DOP_ATOMIC;
-                t_next.access    = !amo_follow_ways[hit_way] || t_flit.sys_shared;
-                t_next.way       = hit_way;
-                t_next.sectors   = t_next.access ? RVM_SECTORS'(1) << sector : '0;
-                t_next.poison    = hit_poison;
-                t_next.amo       = t_flit.amo;
-                t_next.amo_wide  = t_flit.amo_wide;
-                t_next.amo_valid = t_flit.amo_valid;
-                t_next.amo_word  = t_flit.amo_word;
-                lru_new          = plru_update(lru, hit_way, 1'b0);
-                lru_write        = t_flit.policy == RVM_POL_NORMAL;
-              end else if (!mshr_free || (!hit && !evict_ok)) begin
-                do_replay = 1'b1;
-              end else begin
-                do_park          = 1'b1;
-                mshr_cmd         = 1'b1;
-                mshr_cmd_alloc   = 1'b1;
-                mshr_cmd_index   = mshr_free_index;
-                mshr_cmd_install = 1'b1;
-                mshr_cmd_way     = hit ? hit_way : victim;
-                mshr_cmd_need    = RVM_SECTORS'(1) << sector;
-                allocate_victim  = !hit;
-              end
-            end
-
-            default: begin
-              // system invalidation
-              if (!sweep_active && !sys_present && !mshr_sys_pending) begin
-                sysinv_now = 1'b1;
-              end else if (!sweep_active) begin
-                sysinv_start = 1'b1;
-              end else begin
-                sysinv_queue = 1'b1;
-              end
-            end
-          endcase
-        end
-
-        PASS_LOCK: begin
-          if (amo_line_hit) begin
-            lock_retry = 1'b1;
-          end else if (lock_refill && lock_dirty) begin
-            // the read of a store lock found a fresh double-bit error in a clean sector. the
-            // sector is dropped and the acknowledged bytes go to a miss as a partial write, so
-            // that the copy in memory is fetched and merged under them
-            if (mshr_match || wb_match || !mshr_free) begin
-              lock_retry = 1'b1;
-              lock_park  = 1'b1;
-            end else begin
-              lock_done = 1'b1;
-              if (entry[lock_way].tag == tag_of(t_line)) begin
-                next_entry[lock_way].valid[lock_sector]  = 1'b0;
-                next_entry[lock_way].dirty[lock_sector]  = 1'b0;
-                next_entry[lock_way].poison[lock_sector] = 1'b0;
-              end
-              mshr_cmd         = 1'b1;
-              mshr_cmd_alloc   = 1'b1;
-              mshr_cmd_index   = mshr_free_index;
-              mshr_cmd_install = 1'b1;
-              mshr_cmd_way     = lock_way;
-              mshr_cmd_write   = 1'b1;
-              mshr_cmd_need    = RVM_SECTORS'(1) << lock_sector;
-            end
-          end else if (lock_refill) begin
-            // a system-shared store has written its bytes through, so the sector is only dropped
-            lock_done = 1'b1;
-            if (entry[lock_way].tag == tag_of(t_line)) begin
-              next_entry[lock_way].valid[lock_sector] = 1'b0;
-              next_entry[lock_way].dirty[lock_sector] = 1'b0;
-            end
-          end else if (lock_reading) begin
-            // correction read, skipped when the line has left its way
-            if (entry[lock_way].tag == tag_of(t_line) && entry[lock_way].valid[lock_sector]) begin
-              t_next_valid   = 1'b1;
-              t_next.op      = DOP_FIX_READ;
-              t_next.access  = 1'b1;
-              t_next.way     = lock_way;
-              t_next.sector  = lock_sector;
-              t_next.sectors = RVM_SECTORS'(1) << lock_sector;
-              t_next.poison  = entry[lock_way].poison;
-              t_next.lock    = t_lock;
-            end else begin
-              lock_done = 1'b1;
-            end
-          end else begin
-            lock_done = 1'b1;
-            // the write of a write lock has been acknowledged and must land even when an
-            // uncorrectable tag error has dropped the entry. the entry is then rebuilt with this
-            // sector alone
-            lock_rebuild = lock_dirty &&
-                (entry[lock_way].tag != tag_of(t_line) || entry[lock_way].valid == '0);
-            if (lock_rebuild) begin
-              next_entry[lock_way]     = '0;
-              next_entry[lock_way].tag = tag_of(t_line);
-            end
-            // a store lock also writes a sector that a rebuild by the lock of another sector of
-            // the line has left invalid
-            if (lock_rebuild || (entry[lock_way].tag == tag_of(
-                    t_line
-                ) && (lock_allocate || lock_dirty || entry[lock_way].valid[lock_sector]))) begin
-              if (lock_fix) begin
-                if (entry[lock_way].dirty[lock_sector]) begin
-                  next_entry[lock_way].poison[lock_sector] = 1'b1;
-                end else begin
-                  next_entry[lock_way].valid[lock_sector] = 1'b0;
-                end
-              end else begin
-                next_entry[lock_way].valid[lock_sector]  = 1'b1;
-                next_entry[lock_way].poison[lock_sector] = lock_poison;
-                if (lock_dirty) next_entry[lock_way].dirty[lock_sector] = 1'b1;
-                t_next_valid   = 1'b1;
-                t_next.op      = DOP_WRITE;
-                t_next.access  = 1'b1;
-                t_next.write   = 1'b1;
-                t_next.way     = lock_way;
-                t_next.sectors = RVM_SECTORS'(1) << lock_sector;
-                for (int s = 0; s < RVM_SECTORS; s++) t_write_data[s] = lock_data;
-              end
-            end
-          end
-        end
-
-        PASS_INSTALL: begin
-          if (!install_enable) begin
-            install_done = 1'b1;
-          end else if (install_failed_bytes != '0 && (!wb_free || wb_match)) begin
-            install_retry = 1'b1;
-          end else begin
-            install_done = 1'b1;
-            if (entry[install_way].tag != tag_of(t_line)) begin
-              next_entry[install_way]     = '0;
-              next_entry[install_way].tag = tag_of(t_line);
-            end
-            next_entry[install_way].sys = install_sys;
-            next_entry[install_way].valid = next_entry[install_way].valid | install_sectors;
-            next_entry[install_way].dirty = next_entry[install_way].dirty | install_dirty;
-            next_entry[install_way].poison = (next_entry[install_way].poison & ~install_sectors)
-                                           | install_poison;
-            t_next_valid = 1'b1;
-            t_next.op = DOP_WRITE;
-            t_next.access = install_sectors != '0;
-            t_next.write = 1'b1;
-            t_next.way = install_way;
-            t_next.sectors = install_sectors;
-            t_write_data = install_data;
-            if (install_failed_bytes != '0) begin
-              wb_cmd                 = 1'b1;
-              wb_cmd_alloc           = 1'b1;
-              wb_cmd_index           = wb_free_index;
-              wb_cmd_line_mask       = install_failed_bytes;
-              t_next.wb_line         = 1'b1;
-              t_next.wb_from_install = 1'b1;
-              t_next.wb_index        = wb_free_index;
-            end
-          end
-        end
-
-        PASS_MAINT: begin
-          // maintenance: write back the way if it is dirty and in scope, then invalidate it if asked
-          if (entry[victim].valid != '0 && (!sweep_cmd.ranged
-              || (victim_line >= sweep_cmd.base && victim_line <= sweep_cmd.limit))) begin
-            if (victim_dirty != '0 && (!wb_free || wb_victim_match)) begin
-              maint_retry = 1'b1;
-            end else begin
-              write_back               = 1'b1;
-              next_entry[victim].dirty = '0;
-              if (sweep_cmd.invalidate) next_entry[victim] = '0;
-            end
-          end
-        end
-
-        PASS_SCRUB: begin
-          // a sector under a correction, read-modify-write or atomic is scrubbed once they are done
-          if (scrub_held_ways[scrub_way]) begin
-            scrub_retry = 1'b1;
-          end else if (entry[scrub_way].valid[scrub_sector]) begin
-            t_next_valid   = 1'b1;
-            t_next.op      = DOP_SCRUB;
-            t_next.access  = 1'b1;
-            t_next.way     = scrub_way;
-            t_next.sector  = scrub_sector;
-            t_next.sectors = RVM_SECTORS'(1) << scrub_sector;
-            t_next.poison  = entry[scrub_way].poison;
-            t_next.line    = line_of(entry[scrub_way].tag, t_set);
-          end
-        end
-
-        default: begin
-          // sweep: system-shared lines are clean and simply dropped
-          for (int w = 0; w < Ways; w++) begin
-            if (entry[w].sys && entry[w].dirty == '0) next_entry[w].valid = '0;
-          end
-          sweep_finish = t_set == SetW'(Sets - 1);
-        end
+        PASS_REQ:     merged = by_request;
+        PASS_LOCK:    merged = by_lock;
+        PASS_INSTALL: merged = by_install;
+        PASS_SCRUB:   merged = by_scrub;
+        default:      merged = by_sweep;
       endcase
     end
+  end
+
+  always_comb begin
+    next_entry              = merged.next_entry;
+    lru_new                 = merged.lru_new;
+    lru_write               = merged.lru_write;
+    do_replay               = merged.do_replay;
+    do_park                 = merged.do_park;
+    t_next_valid            = merged.t_next_valid;
+    t_next                  = merged.t_next;
+    t_write_data            = merged.t_write_data;
+    mshr_cmd                = merged.mshr_cmd;
+    mshr_cmd_alloc          = merged.mshr_cmd_alloc;
+    mshr_cmd_index          = merged.mshr_cmd_index;
+    mshr_cmd_way            = merged.mshr_cmd_way;
+    mshr_cmd_install        = merged.mshr_cmd_install;
+    mshr_cmd_need           = merged.mshr_cmd_need;
+    mshr_cmd_waiter         = merged.mshr_cmd_waiter;
+    mshr_cmd_waiter_sectors = merged.mshr_cmd_waiter_sectors;
+    mshr_cmd_write          = merged.mshr_cmd_write;
+    mshr_cmd_forward        = merged.mshr_cmd_forward;
+    mshr_cmd_forward_mask   = merged.mshr_cmd_forward_mask;
+    mshr_cmd_forward_poison = merged.mshr_cmd_forward_poison;
+    wb_cmd                  = merged.wb_cmd;
+    wb_cmd_alloc            = merged.wb_cmd_alloc;
+    wb_cmd_index            = merged.wb_cmd_index;
+    wb_cmd_line             = merged.wb_cmd_line;
+    wb_cmd_line_mask        = merged.wb_cmd_line_mask;
+    wb_cmd_write            = merged.wb_cmd_write;
+    wb_cmd_poison           = merged.wb_cmd_poison;
+    wb_cmd_ack              = merged.wb_cmd_ack;
+    wb_cmd_ack_error        = merged.wb_cmd_ack_error;
+    wb_cmd_atomic           = merged.wb_cmd_atomic;
+    lock_alloc              = merged.lock_alloc;
+    lock_alloc_fix          = merged.lock_alloc_fix;
+    lock_alloc_allocate     = merged.lock_alloc_allocate;
+    lock_alloc_dirty        = merged.lock_alloc_dirty;
+    lock_alloc_clean        = merged.lock_alloc_clean;
+    lock_alloc_ready        = merged.lock_alloc_ready;
+    lock_alloc_sector       = merged.lock_alloc_sector;
+    lock_alloc_way          = merged.lock_alloc_way;
+    lock_merge              = merged.lock_merge;
+    lock_done               = merged.lock_done;
+    lock_park               = merged.lock_park;
+    lock_retry              = merged.lock_retry;
+    lock_rebuild            = merged.lock_rebuild;
+    install_done            = merged.install_done;
+    install_retry           = merged.install_retry;
+    sysinv_start            = merged.sysinv_start;
+    sysinv_queue            = merged.sysinv_queue;
+    sysinv_now              = merged.sysinv_now;
+    sweep_finish            = merged.sweep_finish;
+    maint_retry             = merged.maint_retry;
+    scrub_retry             = merged.scrub_retry;
+    fresh                   = merged.fresh;
+    allocate_victim         = merged.allocate_victim;
+    write_back              = merged.write_back;
 
     // a new way for the line, and the write-back of the dirty sectors it held
     if (allocate_victim) begin

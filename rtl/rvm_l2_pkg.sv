@@ -85,6 +85,64 @@ package rvm_l2_pkg;
       logic [1:0]                 amo_valid;
       logic [1:0][2:0]            amo_word;
     } stage_t;
+
+    // outcome of the update decision, as each pass kind decides it
+    typedef struct packed {
+      entry_t [CFG.l2_ways-1:0]           next_entry;
+      logic [CFG.l2_ways-2:0]             lru_new;
+      logic                               lru_write;
+      logic                               do_replay;
+      logic                               do_park;
+      logic                               allocate_victim;
+      logic                               write_back;
+      entry_t                             fresh;
+      logic                               t_next_valid;
+      stage_t                             t_next;
+      rvm_sector_data_t [RVM_SECTORS-1:0] t_write_data;
+      logic                               mshr_cmd;
+      logic                               mshr_cmd_alloc;
+      logic [RVM_L2_MSHR_W-1:0]           mshr_cmd_index;
+      logic [WayW-1:0]                    mshr_cmd_way;
+      logic                               mshr_cmd_install;
+      rvm_sector_mask_t                   mshr_cmd_need;
+      logic                               mshr_cmd_waiter;
+      rvm_sector_mask_t                   mshr_cmd_waiter_sectors;
+      logic                               mshr_cmd_write;
+      logic                               mshr_cmd_forward;
+      logic [RVM_LINE_BYTES-1:0]          mshr_cmd_forward_mask;
+      rvm_sector_mask_t                   mshr_cmd_forward_poison;
+      logic                               wb_cmd;
+      logic                               wb_cmd_alloc;
+      logic [RVM_L2_WB_W-1:0]             wb_cmd_index;
+      rvm_line_t                          wb_cmd_line;
+      logic [RVM_LINE_BYTES-1:0]          wb_cmd_line_mask;
+      logic                               wb_cmd_write;
+      logic                               wb_cmd_poison;
+      logic                               wb_cmd_ack;
+      logic                               wb_cmd_ack_error;
+      logic                               wb_cmd_atomic;
+      logic                               lock_alloc;
+      logic                               lock_alloc_fix;
+      logic                               lock_alloc_allocate;
+      logic                               lock_alloc_dirty;
+      logic                               lock_alloc_clean;
+      logic                               lock_alloc_ready;
+      logic [1:0]                         lock_alloc_sector;
+      logic [WayW-1:0]                    lock_alloc_way;
+      logic                               lock_merge;
+      logic                               lock_done;
+      logic                               lock_park;
+      logic                               lock_retry;
+      logic                               lock_rebuild;
+      logic                               install_done;
+      logic                               install_retry;
+      logic                               sysinv_start;
+      logic                               sysinv_queue;
+      logic                               sysinv_now;
+      logic                               sweep_finish;
+      logic                               maint_retry;
+      logic                               scrub_retry;
+    } decision_t;
   endclass
   // verilator lint_on DECLFILENAME
 

@@ -27,6 +27,11 @@ rtl/rvm_l2_atomic.sv
 rtl/rvm_l2_atomic_fadd.sv
 rtl/rvm_l2_data.sv
 rtl/rvm_l2_decide.sv
+rtl/rvm_l2_decide_install.sv
+rtl/rvm_l2_decide_lock.sv
+rtl/rvm_l2_decide_request.sv
+rtl/rvm_l2_decide_scrub.sv
+rtl/rvm_l2_decide_sweep.sv
 rtl/rvm_l2_ecc.sv
 rtl/rvm_l2_errq.sv
 rtl/rvm_l2_issue.sv

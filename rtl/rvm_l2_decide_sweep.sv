@@ -1,0 +1,54 @@
+module rvm_l2_decide_sweep
+  import rvm_pkg::*;
+  import rvm_l2_pkg::*;
+#(
+    parameter  rvm_cfg_t    CFG        = RVM_CFG_DEFAULT,
+    parameter  int unsigned LOCK_W     = 3,
+    localparam type         entry_t    = rvm_l2_slice_types#(CFG, LOCK_W)::entry_t,
+    localparam type         decision_t = rvm_l2_slice_types#(CFG, LOCK_W)::decision_t
+) (
+    input rvm_l2_pass_e t_kind,
+    input logic [$clog2(CFG.l2_sets)-1:0] t_set,
+    input entry_t [CFG.l2_ways-1:0] entry,
+
+    // way of a maintenance pass
+    input logic             [$clog2(CFG.l2_ways)-1:0] victim,
+    input rvm_sector_mask_t                           victim_dirty,
+    input rvm_line_t                                  victim_line,
+    input logic                                       wb_victim_match,
+    input logic                                       wb_free,
+    input rvm_sweep_cmd_t                             sweep_cmd,
+
+    // decision of a pass that changes nothing, and this kind's decision
+    input  decision_t base,
+    output decision_t decision
+);
+
+  localparam int unsigned Ways = CFG.l2_ways;
+  localparam int unsigned Sets = CFG.l2_sets;
+  localparam int unsigned SetW = $clog2(Sets);
+
+  always_comb begin
+    decision = base;
+    if (t_kind == PASS_MAINT) begin
+      // maintenance: write back the way if it is dirty and in scope, then invalidate it if asked
+      if (entry[victim].valid != '0 && (!sweep_cmd.ranged
+          || (victim_line >= sweep_cmd.base && victim_line <= sweep_cmd.limit))) begin
+        if (victim_dirty != '0 && (!wb_free || wb_victim_match)) begin
+          decision.maint_retry = 1'b1;
+        end else begin
+          decision.write_back               = 1'b1;
+          decision.next_entry[victim].dirty = '0;
+          if (sweep_cmd.invalidate) decision.next_entry[victim] = '0;
+        end
+      end
+    end else begin
+      // sweep: system-shared lines are clean and simply dropped
+      for (int w = 0; w < Ways; w++) begin
+        if (entry[w].sys && entry[w].dirty == '0) decision.next_entry[w].valid = '0;
+      end
+      decision.sweep_finish = t_set == SetW'(Sets - 1);
+    end
+  end
+
+endmodule

@@ -31,3 +31,4 @@ Rows that left the table:
 | M24 | its line is gone: the crossbar allocator's second pass was rewritten to run beside the first |
 | M09 | its line is gone: the L1 pass now carries the line request as one field, so the sector mask is read as `h_pass.req.sectors` |
 | M10 | its line is gone: the crossbar queue's pop was rewritten for the registered grant |
+| M28 | its line is gone: the request decision moved to `rvm_l2_decide_request` and sets its outcome as a field of the decision struct (`decision.mshr_cmd_write`) |
