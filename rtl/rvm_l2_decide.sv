@@ -23,6 +23,7 @@ module rvm_l2_decide
     input rvm_line_t                              t_line,
     input logic         [             LOCK_W-1:0] t_lock,
     input entry_t       [        CFG.l2_ways-1:0] entry,
+    input logic                                   tag_error,
     input logic         [        CFG.l2_ways-2:0] lru,
 
     // line hazards and ways that must not be replaced
@@ -151,6 +152,7 @@ module rvm_l2_decide
     output logic                                       sysinv_queue,
     output logic                                       sysinv_now,
     output logic                                       sweep_finish,
+    output logic                                       sweep_retry,
     output logic                                       maint_retry,
     output logic                                       scrub_retry,
     output logic                                       lookup_hit
@@ -237,36 +239,47 @@ module rvm_l2_decide
     hit_poison = entry[hit_way].poison;
   end
 
-  // victim: a free way, else the pseudo-lru choice, else the lowest way not held
+  // lowest set bit as a one-hot vector, through a prefix OR that synthesis builds as a tree
+  function automatic logic [Ways-1:0] lowest_of(input logic [Ways-1:0] bits);
+    logic [Ways-1:0] below;
+    below[0] = 1'b0;
+    for (int w = 1; w < Ways; w++) below[w] = below[w-1] | bits[w-1];
+    return bits & ~below;
+  endfunction
+
+  // Victim: a free way, else the pseudo-lru choice, else the lowest way not held. The choice is
+  // one-hot and its fields are selected by AND-OR, because the held ways arrive late.
+  logic [Ways-1:0] victim_onehot;
+
   always_comb begin
     logic [Ways-1:0] empty;
-    logic [WayW-1:0] lru_way;
-    victim_found = 1'b0;
-    victim       = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
+    logic [Ways-1:0] lru_onehot;
+    for (int w = 0; w < Ways; w++) begin
       empty[w] = !held_ways[w] && entry[w].valid == '0;
     end
-    lru_way = plru_victim(lru);
-    victim_found = empty != '0 || !held_ways[lru_way];
-    if (empty != '0) begin
-      for (int w = Ways - 1; w >= 0; w--) begin
-        if (empty[w]) victim = WayW'(w);
-      end
-    end else if (!held_ways[lru_way]) begin
-      victim = lru_way;
-    end else begin
-      for (int w = Ways - 1; w >= 0; w--) begin
-        if (!held_ways[w]) begin
-          victim_found = 1'b1;
-          victim       = WayW'(w);
-        end
+    lru_onehot   = Ways'(1) << plru_victim(lru);
+    victim_found = 1'b0;
+    if (held_ways != '1) begin
+      victim_found = 1'b1;
+    end
+    if (empty != '0) victim_onehot = lowest_of(empty);
+    else if ((lru_onehot & ~held_ways) != '0) victim_onehot = lru_onehot;
+    else victim_onehot = lowest_of(~held_ways);
+    // a maintenance pass names its way
+    if (t_kind == PASS_MAINT) victim_onehot = Ways'(1) << maint_way;
+
+    victim          = '0;
+    victim_dirty    = '0;
+    victim_line     = '0;
+    wb_victim_match = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      if (victim_onehot[w]) begin
+        victim          = victim | WayW'(w);
+        victim_dirty    = victim_dirty | (entry[w].dirty & entry[w].valid);
+        victim_line     = victim_line | way_line[w];
+        wb_victim_match = wb_victim_match | wb_way_match[w];
       end
     end
-    // a maintenance pass names its way
-    if (t_kind == PASS_MAINT) victim = maint_way;
-    victim_dirty = entry[victim].dirty & entry[victim].valid;
-    victim_line = way_line[victim];
-    wb_victim_match = wb_way_match[victim];
   end
 
   assign evict_ok = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));
@@ -425,10 +438,9 @@ module rvm_l2_decide
       .t_kind         (t_kind),
       .t_set          (t_set),
       .entry          (entry),
-      .victim         (victim),
-      .victim_dirty   (victim_dirty),
-      .victim_line    (victim_line),
-      .wb_victim_match(wb_victim_match),
+      .maint_way      (maint_way),
+      .way_line       (way_line),
+      .wb_way_match   (wb_way_match),
       .wb_free        (wb_free),
       .sweep_cmd      (sweep_cmd),
       .base           (base),
@@ -554,7 +566,35 @@ module rvm_l2_decide
       lock_alloc   = 1'b0;
       lock_merge   = 1'b0;
     end
-    victim_taken = allocate_victim && !do_replay;
+
+    // A pass that read a tag error changes nothing and comes back through its source, which the
+    // corrected set written by the tag unit then serves. A request goes back to the replay queue.
+    sweep_retry = 1'b0;
+    if (t_valid && tag_error) begin
+      next_entry   = entry;
+      lru_write    = 1'b0;
+      t_next_valid = 1'b0;
+      mshr_cmd     = 1'b0;
+      wb_cmd       = 1'b0;
+      lock_alloc   = 1'b0;
+      lock_merge   = 1'b0;
+      lock_done    = 1'b0;
+      lock_park    = 1'b0;
+      lock_rebuild = 1'b0;
+      do_park      = 1'b0;
+      install_done = 1'b0;
+      sysinv_start = 1'b0;
+      sysinv_queue = 1'b0;
+      sysinv_now   = 1'b0;
+      sweep_finish = 1'b0;
+      do_replay    = t_kind == PASS_REQ;
+      lock_retry   = t_kind == PASS_LOCK;
+      install_retry = t_kind == PASS_INSTALL;
+      maint_retry  = t_kind == PASS_MAINT;
+      scrub_retry  = t_kind == PASS_SCRUB;
+      sweep_retry  = t_kind == PASS_SWEEP;
+    end
+    victim_taken = allocate_victim && !do_replay && !tag_error;
   end
 
 `ifndef SYNTHESIS
@@ -572,13 +612,21 @@ module rvm_l2_decide
         install_retry,
         install_done,
         maint_retry,
-        scrub_retry
+        scrub_retry,
+        sweep_retry
       }
   ))
   else $error("rvm_l2_decide: more than one outcome for a pass");
 
+  // a pass with a tag error leaves no trace and always comes back
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid && tag_error |->
+      !mshr_cmd && !wb_cmd && !lock_alloc && !lock_merge && !t_next_valid && !lru_write
+      && next_entry == entry && (do_replay || lock_retry || install_retry || maint_retry
+      || scrub_retry || sweep_retry))
+  else $error("rvm_l2_decide: pass with a tag error changed state or was dropped");
+
   // a line sits in one way, and a way that a miss, lock or atomic holds is never replaced
-  assert property (@(posedge clk) disable iff (!rst_n) t_valid && t_kind == PASS_REQ |-> $onehot0(
+  assert property (@(posedge clk) disable iff (!rst_n) t_valid && !tag_error && t_kind == PASS_REQ |-> $onehot0(
       hit_vector
   ))
   else $error("rvm_l2_decide: line present in two ways");

@@ -11,13 +11,12 @@ module rvm_l2_decide_sweep
     input logic [$clog2(CFG.l2_sets)-1:0] t_set,
     input entry_t [CFG.l2_ways-1:0] entry,
 
-    // way of a maintenance pass
-    input logic             [$clog2(CFG.l2_ways)-1:0] victim,
-    input rvm_sector_mask_t                           victim_dirty,
-    input rvm_line_t                                  victim_line,
-    input logic                                       wb_victim_match,
-    input logic                                       wb_free,
-    input rvm_sweep_cmd_t                             sweep_cmd,
+    // way of a maintenance pass, taken from its register and not from the victim choice
+    input logic           [$clog2(CFG.l2_ways)-1:0] maint_way,
+    input rvm_line_t      [        CFG.l2_ways-1:0] way_line,
+    input logic           [        CFG.l2_ways-1:0] wb_way_match,
+    input logic                                     wb_free,
+    input rvm_sweep_cmd_t                           sweep_cmd,
 
     // decision of a pass that changes nothing, and this kind's decision
     input  decision_t base,
@@ -28,18 +27,24 @@ module rvm_l2_decide_sweep
   localparam int unsigned Sets = CFG.l2_sets;
   localparam int unsigned SetW = $clog2(Sets);
 
+  rvm_sector_mask_t maint_dirty;
+  rvm_line_t        maint_line;
+
+  assign maint_dirty = entry[maint_way].dirty & entry[maint_way].valid;
+  assign maint_line  = way_line[maint_way];
+
   always_comb begin
     decision = base;
     if (t_kind == PASS_MAINT) begin
       // maintenance: write back the way if it is dirty and in scope, then invalidate it if asked
-      if (entry[victim].valid != '0 && (!sweep_cmd.ranged
-          || (victim_line >= sweep_cmd.base && victim_line <= sweep_cmd.limit))) begin
-        if (victim_dirty != '0 && (!wb_free || wb_victim_match)) begin
+      if (entry[maint_way].valid != '0 && (!sweep_cmd.ranged
+          || (maint_line >= sweep_cmd.base && maint_line <= sweep_cmd.limit))) begin
+        if (maint_dirty != '0 && (!wb_free || wb_way_match[maint_way])) begin
           decision.maint_retry = 1'b1;
         end else begin
-          decision.write_back               = 1'b1;
-          decision.next_entry[victim].dirty = '0;
-          if (sweep_cmd.invalidate) decision.next_entry[victim] = '0;
+          decision.write_back                  = 1'b1;
+          decision.next_entry[maint_way].dirty = '0;
+          if (sweep_cmd.invalidate) decision.next_entry[maint_way] = '0;
         end
       end
     end else begin

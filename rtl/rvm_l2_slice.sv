@@ -104,6 +104,7 @@ module rvm_l2_slice
   logic             [       Ways-2:0]             tag_lru;
   logic                                           tag_write;
   logic             [       Ways-1:0][EntryW-1:0] tag_write_entry;
+  logic             [       Ways-1:0][EntryW-1:0] tag_entry_late;
   logic                                           lru_write;
   logic             [       Ways-2:0]             lru_new;
 
@@ -124,6 +125,7 @@ module rvm_l2_slice
       .write_valid    (tag_write),
       .write_set      (t_set),
       .write_entry    (tag_write_entry),
+      .write_entry_late(tag_entry_late),
       .lru_write_valid(lru_write),
       .lru_write      (lru_new)
   );
@@ -232,6 +234,8 @@ module rvm_l2_slice
   logic                                        wb_cmd_ack;
   logic                                        wb_cmd_ack_error;
   logic                                        wb_cmd_atomic;
+  logic                                        wb_alloc_applied;
+  logic             [   RVM_L2_WB_W-1:0]       wb_alloc_applied_index;
   logic                                        wb_line_valid;
   logic             [   RVM_L2_WB_W-1:0]       wb_line_index;
   rvm_sector_mask_t                            wb_line_sectors;
@@ -361,7 +365,7 @@ module rvm_l2_slice
   logic [      SetW-1:0]      sweep_issue_set;
   logic                       sweep_active;
   logic                       sys_present;
-  logic                       set_sys;
+  logic                       set_sys_late;
 
   // patrol scrubber
   logic                       scrub_valid;
@@ -444,6 +448,25 @@ module rvm_l2_slice
 
   assign install_issue = a_install;
 
+  // The lock table, the atomic path and the decision compare the update stage's set with copies of
+  // their own, because t_set drives many units and reached those compares late. Every copy takes
+  // the issued set in every cycle, as t_set does.
+  logic [SetW-1:0] t_set_lock;
+  logic [SetW-1:0] t_set_amo;
+  logic [SetW-1:0] t_set_decide;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      t_set_lock   <= '0;
+      t_set_amo    <= '0;
+      t_set_decide <= '0;
+    end else begin
+      t_set_lock   <= tag_read_set;
+      t_set_amo    <= tag_read_set;
+      t_set_decide <= tag_read_set;
+    end
+  end
+
   // the staged install is taken at issue, because the miss handler selects it by a wide index late
   // in the cycle. it does not change while the install pass is in flight, except that a system
   // invalidation in the issue cycle closes a system-shared entry to installing
@@ -496,6 +519,7 @@ module rvm_l2_slice
   logic                  sysinv_queue;
   logic                  sysinv_now;
   logic                  sweep_finish;
+  logic                  sweep_retry;
 
   always_comb begin
     t_line = t_flit.line;
@@ -506,11 +530,9 @@ module rvm_l2_slice
     endcase
   end
 
+  // the decision takes the entries as read, and the syndromes only void a failing pass
   always_comb begin
-    // an entry with an uncorrectable error is dropped and the access proceeds as a miss
-    for (int w = 0; w < Ways; w++) begin
-      entry[w] = tag_double[w] ? '0 : tag_entry_t'(tag_entry_raw[w]);
-    end
+    for (int w = 0; w < Ways; w++) entry[w] = tag_entry_t'(tag_entry_raw[w]);
     tag_error = (tag_single | tag_double) != '0;
   end
 
@@ -526,10 +548,11 @@ module rvm_l2_slice
       .t_kind                 (t_kind),
       .t_replay               (t_replay),
       .t_flit                 (t_flit),
-      .t_set                  (t_set),
+      .t_set                  (t_set_decide),
       .t_line                 (t_line),
       .t_lock                 (t_lock),
       .entry                  (entry),
+      .tag_error              (tag_error),
       .lru                    (tag_lru),
       .lock_line_hit          (lock_line_hit),
       .lock_merge_hit         (lock_merge_hit),
@@ -638,7 +661,8 @@ module rvm_l2_slice
       .sysinv_start           (sysinv_start),
       .sysinv_queue           (sysinv_queue),
       .sysinv_now             (sysinv_now),
-      .sweep_finish           (sweep_finish)
+      .sweep_finish           (sweep_finish),
+      .sweep_retry            (sweep_retry)
   );
 
   // every pass hands its set to the tag unit, which writes it only when an entry has changed
@@ -652,10 +676,17 @@ module rvm_l2_slice
                      && !replay_squash;
 
 
+  // the system-shared flag of a set comes from the entries that the tag unit holds for its write,
+  // a cycle after the decision
   always_comb begin
-    set_sys = 1'b0;
-    for (int w = 0; w < Ways; w++)
-    set_sys = set_sys || (next_entry[w].sys && next_entry[w].valid != '0);
+    /* verilator lint_off UNUSEDSIGNAL */  // only the system-shared and valid bits matter
+    tag_entry_t written;
+    /* verilator lint_on UNUSEDSIGNAL */
+    set_sys_late = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      written      = tag_entry_t'(tag_entry_late[w]);
+      set_sys_late = set_sys_late || (written.sys && written.valid != '0);
+    end
   end
 
   rvm_l2_sweep #(
@@ -673,10 +704,11 @@ module rvm_l2_slice
       .sysinv_start  (sysinv_start),
       .sysinv_queue  (sysinv_queue),
       .finish        (sweep_finish),
+      .retry         (sweep_retry),
       .active        (sweep_active),
       .close_sys     (mshr_close_sys),
-      .set_write     (tag_write),
-      .set_sys       (set_sys),
+      .set_write     (tag_write && !tag_error),
+      .set_sys_late  (set_sys_late),
       .sys_present   (sys_present),
       .sysinv_pending(sysinv_pending),
       .sysinv_sent   (sysinv_sent),
@@ -694,14 +726,18 @@ module rvm_l2_slice
 
   // the sweep starts once every request taken before it has left the slice, and it ends when every
   // write-back has its final response. an entry is given up after its third error response
+  // An allocation is counted a cycle after the decision, and the drain check covers that cycle.
+  logic mshr_alloc_late;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mshr_count <= '0;
-      wb_busy    <= '0;
-      wb_errors  <= '0;
+      mshr_alloc_late <= 1'b0;
+      mshr_count      <= '0;
+      wb_busy         <= '0;
+      wb_errors       <= '0;
     end else begin
-      mshr_count <= mshr_count + MshrCountW'(t_valid && mshr_cmd && mshr_cmd_alloc)
-                  - MshrCountW'(mshr_released);
+      mshr_alloc_late <= t_valid && mshr_cmd && mshr_cmd_alloc;
+      mshr_count      <= mshr_count + MshrCountW'(mshr_alloc_late) - MshrCountW'(mshr_released);
       // the error count is cleared by the final response, not by the allocation, to keep the
       // update decision off its flops
       if (wr_rsp_valid) begin
@@ -712,8 +748,8 @@ module rvm_l2_slice
           wb_errors[wr_rsp.entry] <= wb_errors[wr_rsp.entry] + 1'b1;
         end
       end
-      // an allocation takes the free entry of the lookup, which selects the bits early
-      if (t_valid && wb_cmd && wb_cmd_alloc) wb_busy[wb_free_index] <= 1'b1;
+      // an entry counts as busy once the buffer applies its allocation, a cycle after the decision
+      if (wb_alloc_applied) wb_busy[wb_alloc_applied_index] <= 1'b1;
     end
   end
 
@@ -736,9 +772,10 @@ module rvm_l2_slice
       .walk_done  (scrub_walk_done)
   );
 
-  assign drained = replay_count == '0 && mshr_count == '0 && lock_idle && amo_idle && !install_valid
+  assign drained = replay_count == '0 && mshr_count == '0 && !mshr_alloc_late && lock_idle && amo_idle
+                 && !install_valid
                  && !sweep_active && !t_valid && !d_valid && !r_valid;
-  assign writes_done = wb_busy == '0 && !t_valid && !d_valid && !r_valid;
+  assign writes_done = wb_busy == '0 && !wb_alloc_applied && !t_valid && !d_valid && !r_valid;
 
 
 
@@ -830,7 +867,7 @@ module rvm_l2_slice
       .clk(clk),
       .rst_n(rst_n),
       .lookup_line(t_flit.line),
-      .lookup_set(t_set),
+      .lookup_set(t_set_lock),
       .line_hit(lock_line_hit),
       .held_ways(lock_ways),
       .free_valid(lock_free_valid),
@@ -927,7 +964,7 @@ module rvm_l2_slice
       .bubble_sector        (amo_bubble_sector),
       .bubble_pass          (amo_bubble_pass),
       .lookup_line          (t_line),
-      .lookup_set           (t_set),
+      .lookup_set           (t_set_amo),
       .lookup_sector        (t_flit.sector),
       .update_valid         (t_next_valid && t_next.op == DOP_ATOMIC),
       .update_way           (t_next.way),
@@ -1118,6 +1155,8 @@ module rvm_l2_slice
       .free_valid        (wb_free),
       .free_index        (wb_free_index),
       .cmd_valid         (t_valid && wb_cmd),
+      .cmd_applied_alloc (wb_alloc_applied),
+      .cmd_applied_index (wb_alloc_applied_index),
       .cmd_alloc         (wb_cmd_alloc),
       .cmd_index         (wb_cmd_index),
       .cmd_line          (wb_cmd_line),
@@ -1356,6 +1395,27 @@ module rvm_l2_slice
   initial assert ($bits(tag_entry_t) == EntryW)
     else $fatal(1, "rvm_l2_slice: tag entry width differs from the tag unit's");
 
+  assert property (@(posedge clk) disable iff (!rst_n)
+      t_set_lock == t_set && t_set_amo == t_set && t_set_decide == t_set)
+  else $error("rvm_l2_slice: a copy of the update stage's set differs from it");
+
+  // system-shared flags as they would be if written in the update stage itself
+  logic [Sets-1:0] set_has_sys_now;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_has_sys_now <= '0;
+    end else if (tag_write && !tag_error) begin
+      set_has_sys_now[t_set] <= 1'b0;
+      for (int w = 0; w < Ways; w++) begin
+        if (next_entry[w].sys && next_entry[w].valid != '0) set_has_sys_now[t_set] <= 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (set_has_sys_now != '0) |-> sys_present)
+  else $error("rvm_l2_slice: system-shared line present but not flagged");
+
   // a request never passes a replay entry of its line pushed the cycle before
   logic      pushed_before;
   rvm_line_t pushed_line;
@@ -1415,7 +1475,7 @@ module rvm_l2_slice
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && mshr_cmd && mshr_cmd_alloc |-> mshr_free);
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && wb_cmd && wb_cmd_alloc |-> wb_free);
   assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_released |-> mshr_count != '0 || (t_valid && mshr_cmd && mshr_cmd_alloc))
+      mshr_released |-> mshr_count != '0 || mshr_alloc_late)
   else $error("rvm_l2_slice: miss handler count underflow");
   assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> wb_busy[wr_rsp.entry])
   else $error("rvm_l2_slice: write response for an entry not counted busy");

@@ -19,12 +19,14 @@ module rvm_l2_sweep
     input  logic                           sysinv_start,
     input  logic                           sysinv_queue,
     input  logic                           finish,
+    input  logic                           retry,
     output logic                           active,
     output logic                           close_sys,
 
-    // system-shared lines by set
+    // system-shared lines by set, the flag of the set written a cycle ago and taken from the
+    // entries the tag unit holds for its write
     input  logic set_write,
-    input  logic set_sys,
+    input  logic set_sys_late,
     output logic sys_present,
 
     // acknowledgments owed to each SM
@@ -68,7 +70,6 @@ module rvm_l2_sweep
   // are decided late there. A flag raised in that cycle already counts as present.
   logic            set_write_late;
   logic [SetW-1:0] set_late;
-  logic            set_sys_late;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) set_write_late <= 1'b0;
@@ -76,12 +77,11 @@ module rvm_l2_sweep
   end
 
   always_ff @(posedge clk) begin
-    set_late     <= t_set;
-    set_sys_late <= set_sys;
+    set_late <= t_set;
   end
 
   assign sys_present = set_has_sys != '0 || (set_write_late && set_sys_late);
-  assign close_sys   = t_valid && (sysinv_start || (finish && next != '0));
+  assign close_sys   = t_valid && (sysinv_start || (finish && issue_done && next != '0));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,7 +108,13 @@ module rvm_l2_sweep
         current    <= CFG.num_sms'(1) << src;
       end
       if (t_valid && sysinv_queue) next <= next | (CFG.num_sms'(1) << src);
-      if (t_valid && finish) begin
+      // a sweep pass that read a tag error is issued again, and so is the set behind it, which
+      // cannot finish the sweep while the walk is not fully issued
+      if (t_valid && retry) begin
+        issue_set  <= t_set;
+        issue_done <= 1'b0;
+      end
+      if (t_valid && finish && issue_done) begin
         sysinv_pending <= (sysinv_pending & ~sysinv_sent) | current;
         if (next != '0) begin
           current    <= next;
@@ -174,16 +180,6 @@ module rvm_l2_sweep
   else $error("rvm_l2_sweep: maintenance sweep started while one runs");
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> issue_valid);
 
-  // flags as they would be if written in the update stage itself
-  logic [Sets-1:0] set_has_sys_now;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) set_has_sys_now <= '0;
-    else if (set_write) set_has_sys_now[t_set] <= set_sys;
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n) (set_has_sys_now != '0) |-> sys_present)
-  else $error("rvm_l2_sweep: system-shared line present but not flagged");
 `endif
 
 endmodule

@@ -12,7 +12,7 @@ module rvm_l2_tag
     input logic                           read_valid,
     input logic [$clog2(CFG.l2_sets)-1:0] read_set,
 
-    // entries of the set read the cycle before, with the last update forwarded
+    // entries of the set read the cycle before as they are stored, with the last updates forwarded
     output logic [CFG.l2_ways-1:0][ENTRY_W-1:0] entry,
     output logic [CFG.l2_ways-1:0]              single_error,
     output logic [CFG.l2_ways-1:0]              double_error,
@@ -23,6 +23,7 @@ module rvm_l2_tag
     input logic                                        write_valid,
     input logic [$clog2(CFG.l2_sets)-1:0]              write_set,
     input logic [        CFG.l2_ways-1:0][ENTRY_W-1:0] write_entry,
+    output logic [       CFG.l2_ways-1:0][ENTRY_W-1:0] write_entry_late,
     input logic                                        lru_write_valid,
     input logic [        CFG.l2_ways-2:0]              lru_write
 );
@@ -49,6 +50,18 @@ module rvm_l2_tag
   logic                               ram_write_enable;
   logic [      SetW-1:0]              ram_write_set;
   logic [      Ways-1:0][ENTRY_W-1:0] decoded;
+  logic [      Ways-1:0][ENTRY_W-1:0] fixed;
+  logic                               read_error;
+  logic                               repair_valid;
+  logic [      SetW-1:0]              repair_set;
+  logic [      Ways-1:0][ENTRY_W-1:0] repair_entry;
+  logic                               repair_hit;
+  logic                               repair_load;
+  logic                               repair_clean;
+  logic                               lru_pending_valid;
+  logic [      SetW-1:0]              lru_pending_set;
+  logic [      Ways-2:0]              lru_pending;
+  logic                               lru_forward_hit;
   logic [      Ways-1:0]              way_single;
   logic [      Ways-1:0]              way_double;
   logic [      Ways-1:0][ CheckW-1:0] way_syndrome;
@@ -88,6 +101,7 @@ module rvm_l2_tag
   end
 
   assign forward_changed  = forward_entry != seen_entry || seen_error;
+  assign write_entry_late = forward_entry;
   assign ram_write_enable = sweeping || (forward_valid && forward_changed);
   assign ram_write_set    = sweeping ? sweep_set : forward_set;
 
@@ -118,6 +132,11 @@ module rvm_l2_tag
     );
   end
 
+  // a failing way is written back corrected, or invalid after a double-bit error
+  always_comb begin
+    for (int w = 0; w < Ways; w++) fixed[w] = way_double[w] ? '0 : decoded[w];
+  end
+
   // a read misses the update being written in its own cycle and the one written in the next, so
   // both are forwarded, the younger first. the set compares are made in the cycle of the read, so
   // every pass is forwarded, whether its set is written or not
@@ -141,16 +160,51 @@ module rvm_l2_tag
     end
   end
 
+  // A pass that read an error changes nothing, and its write carries the corrected set instead. The
+  // pass right behind on the set takes it through the forward, and the repair copy below serves
+  // later reads of the set, so a stuck bit is not read again.
   always_ff @(posedge clk) begin
-    if (write_valid) forward_entry <= write_entry;
+    if (write_valid) forward_entry <= read_error ? fixed : write_entry;
     if (write_valid) seen_entry <= entry;
     if (forward_valid) older_entry <= forward_entry;
   end
 
+  // Repair copy of the last set that was written back after an error, kept up to date by every
+  // later write of the set. It is dropped when its set reads clean from the ram again, so that only
+  // a lasting fault keeps it and a new fault in the set is found at the next read.
+  assign repair_load  = forward_valid && seen_error && !(repair_valid && repair_set == forward_set);
+  assign repair_clean = repair_hit && (way_single | way_double) == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      repair_valid <= 1'b0;
+      repair_set   <= '0;
+      repair_hit   <= 1'b0;
+    end else begin
+      if (repair_load) begin
+        repair_valid <= 1'b1;
+        repair_set   <= forward_set;
+      end else if (repair_clean) begin
+        repair_valid <= 1'b0;
+      end
+      // a hit is not taken across a load or a drop, because the copy then changes
+      repair_hit <= read_valid && repair_valid && repair_set == read_set && !repair_load
+                  && !repair_clean;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (repair_load || (forward_valid && repair_valid && repair_set == forward_set)) begin
+      repair_entry <= forward_entry;
+    end
+  end
+
+  assign read_error = (single_error | double_error) != '0;
+
   // a corrected or dropped entry is written back even when the pass changes nothing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) seen_error <= 1'b0;
-    else if (write_valid) seen_error <= (single_error | double_error) != '0;
+    else if (write_valid) seen_error <= read_error;
   end
 
   always_comb begin
@@ -162,22 +216,43 @@ module rvm_l2_tag
       entry        = older_entry;
       single_error = '0;
       double_error = '0;
+    end else if (repair_hit) begin
+      entry        = repair_entry;
+      single_error = '0;
+      double_error = '0;
     end else begin
-      entry        = decoded;
+      for (int w = 0; w < Ways; w++) entry[w] = ram_read[CodeW*w+:ENTRY_W];
       single_error = way_single;
       double_error = way_double;
     end
     for (int w = 0; w < Ways; w++) syndrome[w] = 8'(way_syndrome[w]);
   end
 
-  // pseudo-lru in flops
-  assign lru = lru_bits[stage_set];
+  // Pseudo-lru in flops. The tree of the update stage is held in a register and written one cycle
+  // later, so the decision reaches 15 flops and not every set. The pass right behind on the set
+  // takes the register, which holds the tree read when the pass wrote none.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lru_pending_valid <= 1'b0;
+      lru_forward_hit   <= 1'b0;
+    end else begin
+      lru_pending_valid <= lru_write_valid;
+      lru_forward_hit   <= write_valid && write_set == read_set;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    lru_pending_set <= write_set;
+    lru_pending     <= lru_write_valid ? lru_write : lru;
+  end
+
+  assign lru = lru_forward_hit ? lru_pending : lru_bits[stage_set];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lru_bits <= '0;
-    end else if (lru_write_valid) begin
-      lru_bits[write_set] <= lru_write;
+    end else if (lru_pending_valid) begin
+      lru_bits[lru_pending_set] <= lru_pending;
     end
   end
 
@@ -190,6 +265,25 @@ module rvm_l2_tag
   ) |-> forward_hit == (forward_valid && forward_set == stage_set) &&
       older_hit == (older_valid && older_set == stage_set))
   else $error("rvm_l2_tag: forward select made at the read disagrees with the stage set");
+
+  // the tree seen by a pass equals a copy written at once, whatever the pending write
+  logic [Sets-1:0][Ways-2:0] lru_model;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lru_model <= '0;
+    else if (lru_write_valid) lru_model[write_set] <= lru_write;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(read_valid) |-> lru == lru_model[stage_set])
+  else $error("rvm_l2_tag: tree read past its pending write");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lru_pending_valid && lru_forward_hit && lru_pending_set == stage_set |-> lru == lru_pending)
+  else $error("rvm_l2_tag: pending tree not forwarded to the pass behind on its set");
+
+  // the repair copy and a write-back of corrected entries are never read with an error flag
+  assert property (@(posedge clk) disable iff (!rst_n)
+      forward_hit || older_hit || repair_hit |-> !read_error)
+  else $error("rvm_l2_tag: forwarded entries carry an error flag");
 `endif
 
 endmodule

@@ -23,6 +23,8 @@ module rvm_l2_wbuf
 
     // command from the update stage
     input logic                                  cmd_valid,
+    output logic                                 cmd_applied_alloc,
+    output logic             [   RVM_L2_WB_W-1:0] cmd_applied_index,
     input logic                                  cmd_alloc,
     input logic             [   RVM_L2_WB_W-1:0] cmd_index,
     input rvm_line_t                             cmd_line,
@@ -151,23 +153,26 @@ module rvm_l2_wbuf
   logic                                  q_lookup_match;
   logic             [   CFG.l2_ways-1:0] q_way_match;
 
+  // the fields take every pass without an enable, because the valid is decided late. They are
+  // used only with q_valid
   always_ff @(posedge clk) begin
-    if (cmd_valid) begin
-      q_alloc        <= cmd_alloc;
-      q_index        <= cmd_index;
-      q_line         <= cmd_line;
-      q_line_mask    <= cmd_line_mask;
-      q_write_valid  <= cmd_write_valid;
-      q_write_sector <= cmd_write_sector;
-      q_write_mask   <= cmd_write_mask;
-      q_write_poison <= cmd_write_poison;
-      q_ack_valid    <= cmd_ack_valid;
-      q_ack_src      <= cmd_ack_src;
-      q_ack_warp     <= cmd_ack_warp;
-      q_ack_error    <= cmd_ack_error;
-      q_atomic       <= cmd_atomic;
-    end
+    q_alloc        <= cmd_alloc;
+    q_index        <= cmd_index;
+    q_line         <= cmd_line;
+    q_line_mask    <= cmd_line_mask;
+    q_write_valid  <= cmd_write_valid;
+    q_write_sector <= cmd_write_sector;
+    q_write_mask   <= cmd_write_mask;
+    q_write_poison <= cmd_write_poison;
+    q_ack_valid    <= cmd_ack_valid;
+    q_ack_src      <= cmd_ack_src;
+    q_ack_warp     <= cmd_ack_warp;
+    q_ack_error    <= cmd_ack_error;
+    q_atomic       <= cmd_atomic;
   end
+
+  assign cmd_applied_alloc = q_valid && q_alloc;
+  assign cmd_applied_index = q_index;
 
   // byte mask and poison of the entry once the waiting command has been applied
   always_comb begin
@@ -570,6 +575,19 @@ module rvm_l2_wbuf
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && q_valid && cmd_index == q_index
                    |-> !cmd_alloc)
   else $error("rvm_l2_wbuf: allocation right behind a command to the same entry");
+
+  // a waiting allocation is found by the lookups of the pass behind and is not free to it
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_alloc |->
+      !(free_valid && free_index == q_index))
+  else $error("rvm_l2_wbuf: entry of a waiting allocation offered as free");
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_alloc && q_line == lookup_line
+      |-> match && match_index == q_index)
+  else $error("rvm_l2_wbuf: waiting allocation missed by the line lookup");
+  for (genvar w = 0; w < CFG.l2_ways; w++) begin : gen_way_bypass
+    assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_alloc && q_line == way_line[w]
+        |-> way_match[w])
+    else $error("rvm_l2_wbuf: waiting allocation missed by the victim lookup");
+  end
   assert property (@(posedge clk) disable iff (!rst_n) q_valid |=> mask[$past(
       q_index
   )] == $past(
