@@ -466,6 +466,11 @@ module rvm_l2_tb;
            || err.event_type == RVM_EV_TAG_SINGLE || err.event_type == RVM_EV_TAG_DOUBLE)
           && err.syndrome == 8'd0)
         found = 1'b0;
+      if (!found && tolerate_tag_on && err.event_type == RVM_EV_TAG_SINGLE
+          && err.addr == tolerate_tag_addr && err.syndrome != 8'd0) begin
+        found = 1'b1;
+        tolerated_tag_records++;
+      end
       if (!found || err.unit != RVM_UNIT_SLICE || err.index != 4'd0 || err.warp_valid) begin
         $display("error: unexpected error record event %0d addr %h uncontained %0d",
                  err.event_type, err.addr, err.uncontained);
@@ -2013,6 +2018,8 @@ module rvm_l2_tb;
              squashed_replays);
   endtask
 
+`include "rvm_l2_timing_tests.svh"
+
   task automatic check_all_lines();
     rvm_line_t lines[$];
     foreach (reference.image[line]) lines.push_back(line);
@@ -2091,6 +2098,14 @@ module rvm_l2_tb;
     $display("correction keep phase done: %0d checks, %0d errors", checks, errors);
     correct_refill_phase();
     $display("correction refill phase done: %0d checks, %0d errors", checks, errors);
+    lru_behind_phase();
+    $display("tree behind phase done: %0d checks, %0d errors", checks, errors);
+    evict_read_phase();
+    $display("evict and read phase done: %0d checks, %0d errors", checks, errors);
+    evict_pair_phase();
+    $display("eviction pair phase done: %0d checks, %0d errors", checks, errors);
+    stuck_tag_phase();
+    $display("stuck tag bit phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
