@@ -691,19 +691,91 @@ Atomic result slot
 
 Replacement state and tag writes
    The pseudo-LRU tree of each set (15 bits at 16 ways) is kept in flip-flops
-   of ``rvm_l2_tag``, apart from the tag RAM. It is read in the update stage
-   and written at its end, so the next pass to the set sees it without
-   forwarding. A hit moves the tree away from its way, a normal allocation
-   does the same, and a streaming allocation turns the tree toward its way.
-   Hits of streaming and uncached requests leave the tree unchanged.
+   of ``rvm_l2_tag``, apart from the tag RAM. A hit moves the tree away from
+   its way, a normal allocation does the same, and a streaming allocation
+   turns the tree toward its way. Hits of streaming and uncached requests
+   leave the tree unchanged.
+
+   The tree is read in the update stage. The tree that the update stage
+   decides is held in a pending register and written into its set at the end
+   of the next cycle, so the decision reaches 15 flip-flops and not the
+   flip-flops of every set. The pending register takes the tree that the pass
+   read when it writes none. The set compare of the pass behind is made in
+   the cycle of its tag read and registered, and a pass whose set equals the
+   set of the pass ahead takes the pending register instead of the array.
 
    The tag RAM is written only when a pass changes an entry of its set (tag,
    valid, dirty, poison or system-shared bit), or when the read of the set
-   found a corrected or uncorrectable error, so that the corrected or dropped
-   entry replaces the faulty codeword. A hit that changes only the tree writes
+   found an error (see Tag ECC). A hit that changes only the tree writes
    nothing to the RAM. The compare is made in the cycle after the update
    stage, between the new entries and the entries the update stage was given,
-   and the write follows in the same cycle as before.
+   and the write follows in the same cycle.
+
+   An assertion in ``rvm_l2_tag`` compares the tree of every pass with a copy
+   that is written in the update stage itself. ``make test-l2`` (tree behind
+   phase) sends two misses to a full set of dirty lines in consecutive cycles,
+   four times, and fails unless the victims written back are those of a
+   reference tree and the second miss met the pending tree of the first.
+
+Tag ECC
+   The compare and the decision use the tag entries as they are read from
+   the RAM. The SECDED syndromes of the 16 ways are computed beside them and
+   are never corrected into the decision. A pass that reads a nonzero syndrome
+   in any way of its set changes nothing: no entry, tree, command or data
+   stage access. It logs its tag record, and its tag write carries the
+   corrected set instead of its own, with every way that has a double-bit
+   error invalidated. The record of a double-bit error in a dirty way is
+   marked uncontained and raises the interrupt.
+
+   The voided pass is decided again on the corrected set. The pass right
+   behind it on the same set already takes the corrected entries through the
+   tag unit's forward. The voided pass itself comes back through its source,
+   which offers it again as after any other retry:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 25 75
+
+      * - pass
+        - retried by
+      * - request
+        - the replay queue, like a hazard replay (a replayed head stays at
+          the head)
+      * - lock pass
+        - the lock table, which offers the lock again
+      * - install
+        - the miss handler, as an install retry
+      * - maintenance pass
+        - the maintenance walk, which rewinds to the way of the pass
+      * - system invalidation sweep
+        - ``rvm_l2_sweep``, which rewinds its walk to the set of the pass and
+          takes a finish only once every set has been issued again
+      * - scrub read
+        - the scrubber, as for a held way
+
+   A pass is not held in the update stage, because the atomic result slot
+   and the replay entry issued behind the head are placed by the issue cycle,
+   and a hold would move the passes behind against them. A fill, sweep step
+   or lock pass therefore never takes a replay slot for a tag error.
+
+   A stuck bit would void every pass that reads its set from the RAM. The tag
+   unit therefore keeps a repair copy of the last set that was written back
+   after an error, updated by every later write of that set, and a read of
+   that set takes the copy when no forward applies. The copy is dropped when
+   its set reads clean from the RAM again, so a transient fault frees it at
+   the next read and a new fault in the set is found then. A set with a
+   lasting fault costs one voided pass each time the copy moves to it, and
+   never stops. The copy holds one set, so two sets with lasting faults that
+   are used in turn void passes in turn.
+
+   Assertions in ``rvm_l2_decide`` check that a voided pass changes nothing
+   and always has a retry, and in ``rvm_l2_tag`` that forwarded and repaired
+   entries carry no error flag. ``make test-l2`` (stuck tag bit phase) holds
+   a tag bit of one way at one under 900 loads, stores and atomics to 24
+   lines of the set, a system invalidation, a maintenance write-back of every
+   line and scrub reads, and moves the repair copy away between rounds. It
+   fails if a request is not answered or answered wrongly, or unless passes
+   were voided and reads were served by the copy.
 
 Update stage timing
    Several inputs of the update stage are prepared a cycle early so that its
@@ -733,6 +805,18 @@ Update stage timing
      many units and reached that compare late. Both registers take the
      arbiter's set in every cycle.
    * The hit, miss and replay events leave the slice through a register.
+   * The lock table, the atomic path and the decision compare the update
+     stage's set with copies of ``t_set`` in registers of their own, which
+     take the issued set in every cycle, because ``t_set`` drove more than a
+     hundred loads through one inverter.
+   * The victim is chosen as a one-hot vector, and its dirty mask, line and
+     buffer match are selected by AND-OR, because the held ways arrive late.
+     A maintenance pass takes its way, line and buffer match from its way
+     register and not from the victim choice.
+   * The slice counts a write-back buffer entry as busy when the buffer
+     applies its allocation, and a new MSHR one cycle after its allocation.
+     The drain and write checks of the maintenance sweep include that
+     cycle.
    * The write-back buffer registers the command of the update stage and
      applies it to its entry one cycle later (see Write-back buffer command).
      The miss handler's counts and masks, a new lock, the replay queue's tail
@@ -752,9 +836,37 @@ Update stage timing
      victim is chosen, and the victim's result is then selected by the victim,
      so the buffer compare does not follow the victim choice.
 
-   The update stage still checks the tag code, compares, looks up the MSHRs,
-   the write-back buffer, the replay queue and the locks, chooses the victim
-   and decides in one cycle.
+   The update stage compares the tag entries as read, looks up the MSHRs, the
+   write-back buffer, the replay queue and the locks, chooses the victim and
+   decides in one cycle. The tag syndromes only void a failing pass at the
+   end of the decision (see Tag ECC).
+
+Decision modules
+   ``rvm_l2_decide`` computes what every pass kind needs (the hit way, the
+   victim and whether it may be evicted, the line of every way and the tree
+   after a hit) and a base decision that changes nothing. One module per pass
+   kind starts from the base and decides its own kind, and ``rvm_l2_decide``
+   takes the decision of the kind in the update stage. It then adds the new
+   way of an allocation and the eviction of a dirty victim, clears a replayed
+   pass and voids a pass with a tag error. The decision is one packed struct
+   (``decision_t`` of ``rvm_l2_pkg``).
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 30 70
+
+      * - module
+        - decides
+      * - ``rvm_l2_decide_request``
+        - loads, stores, atomics and system invalidations
+      * - ``rvm_l2_decide_lock``
+        - lock passes of partial stores and corrections, and refills
+      * - ``rvm_l2_decide_install``
+        - installs of finished misses
+      * - ``rvm_l2_decide_sweep``
+        - maintenance passes and system invalidation sweep passes
+      * - ``rvm_l2_decide_scrub``
+        - scrub reads
 
 Write-back buffer command
    A command from the update stage (an allocation, a write merge, an
@@ -791,13 +903,29 @@ Write-back buffer command
    burst carries every merged byte. The mask and poison are captured one cycle
    before the AW and stay unchanged until the last beat.
 
-   Assertions in ``rvm_l2_wbuf`` check each of these rules, and that the
-   bypassed mask and poison equal the entry after the command is applied.
+   The command register takes every pass without an enable, because the
+   valid is decided late, and its fields are used only with the valid.
+   Assertions in ``rvm_l2_wbuf`` check each of these rules, that a waiting
+   allocation is found by the line lookup and the victim lookup of the pass
+   behind and is never offered to it as free, and that the bypassed mask and
+   poison equal the entry after the command is applied.
+
+   ``make test-l2`` checks the two hazards of a waiting allocation. The evict
+   and read phase makes a miss evict a dirty line and sends a load or a
+   partial store of that line in the next cycle, in six rounds, and fails if
+   a later load returns other than the reference data or no lookup met the
+   waiting entry. The eviction pair phase leaves one free entry, the others
+   held by uncached stores whose write responses take 600 cycles, and sends
+   two misses to a full set of dirty lines in consecutive cycles. The second
+   finds no free entry and replays until a response frees one. It fails if
+   the victims then read back differently from the reference or the second
+   eviction never met the first's allocation of the last entry.
 
 Late commands
-   Besides the write-back buffer command, five results of the update decision
-   are held in a register and applied at the end of the next cycle, when the
-   next pass is in the update stage. Each unit shows the waiting result to its
+   Besides the write-back buffer command and the tree (see Replacement state
+   and tag writes), five results of the update decision are held in a register
+   and applied at the end of the next cycle, when the next pass is in the
+   update stage. Each unit shows the waiting result to its
    own lookups, so the pass right behind decides as if it had been applied.
 
    .. list-table::
@@ -828,7 +956,8 @@ Late commands
         - nothing, because the counts are high for that cycle only and admit
           fewer atomics
       * - ``rvm_l2_sweep``
-        - the system-shared flag of the set
+        - the system-shared flag of the set, formed from the entries that
+          the tag unit holds for the write of the set
         - the shortcut of a system invalidation, which counts a raised
           waiting flag as a present line
 
@@ -842,7 +971,9 @@ Late commands
 
    The waiting system-shared flag can only add a present line. A flag that is
    cleared late shows a line that has already gone for one cycle, and a system
-   invalidation then sweeps instead of answering at once. Assertions in each
+   invalidation then sweeps instead of answering at once. A pass with a tag
+   error does not write the flag, because its entries are those of the faulty
+   read, and the flag keeps its value. Assertions in each
    unit check that the entry a late result lands on is still in the state the
    decision saw, and ``make test-l2`` (late command phase) makes the pass right
    behind meet each waiting result and fails if one of them was never met.
@@ -1476,12 +1607,12 @@ configuration.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 440,432
-     - 169,793
+     - 463,626
+     - 172,546
      - 136
-     - -87
-     - 2,577
-     - a tag RAM macro's read data to ``u_sweep/set_sys_late``
+     - -377
+     - 2,843
+     - ``t_set_amo[3]`` to ``u_replay/fill[4]``
    * - ``rvm_l1``
      - 802,729
      - 171,492
@@ -1558,9 +1689,10 @@ following:
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - a tag RAM macro's read data, tag SECDED decode, update decision, the
-       sweep's late system-shared flag
-     - -87
+     - the update stage's set, the lock table's line lookup, the held ways,
+       the victim choice, the request decision and the replay push to the
+       replay queue's fill count
+     - -377
 
 The L1 meets the clock by 72 ps with no failing end point. Its worst path
 runs from ``b_remaining`` of the coalescer through the line grouping of the
@@ -1592,7 +1724,8 @@ The two-stage allocator that it replaced missed by 437 ps without the
 uncertainty.
 
 Three runs of ``make synth SYNTH_UNITS=rvm_l2_slice``
-were made in the round before, and three more later. The counts of failing end points below come from
+were made in the round before, three more later and the last two on the
+present tree. The counts of failing end points below come from
 further OpenSTA reports on their netlists with the same constraints (at most
 3,000 end points were listed):
 
@@ -1656,6 +1789,25 @@ further OpenSTA reports on their netlists with the same constraints (at most
      - 2,206
      - a tag RAM macro's read data through the tag SECDED decode and the
        update decision to ``u_sweep/set_sys_late``
+   * - as above, with the decision split by pass kind, the tag entries
+       decided as read and a failing pass voided (L2 slice, Tag ECC), the
+       tree written one cycle late and the write-back buffer's command
+       register loaded without an enable
+     - -427.1
+     - -511,322.8
+     - 2,388
+     - ``u_issue/t_set[3]`` through the lock table's line lookup, the held
+       ways, the victim choice and the range compare of the maintenance
+       decision to ``u_sweep/set_sys_late``
+   * - as above, with copies of ``t_set`` for the lock, atomic and decision
+       lookups, a one-hot victim, the maintenance way taken from its
+       register, the system-shared flag formed from the tag unit's write
+       register, and the buffer busy bits and MSHR count applied a cycle late
+     - -377.1
+     - -359,966.9
+     - 2,109
+     - ``t_set_amo[3]`` through the lock table's line lookup, the held ways,
+       the victim choice and the request decision to ``u_replay/fill[4]``
 
 In the third run the merge RAM's read enable and the rest of the stager meet
 the clock. The failing end points are the counts of the atomic pipeline and
@@ -1688,6 +1840,26 @@ tag RAM through the SECDED decode and the update decision. The seventh run
 branch to the lock pass. The same decision now reaches 2,206 failing end
 points, 1,920 of them the tag unit's LRU bits (down to -151.8 ps), then the
 write-back buffer's queue (down to -155.9 ps) and the tag forwarding entry.
+
+The last two runs are of the RTL as it stands, the last one of the present
+tree (463,626 cells). Taking the corrected tag bits off the decision removed
+the tag RAM from the worst paths, and the pending tree leaves 15 end points
+where the tree of every set had 1,920 (-82.4 ps in the last run). Both runs
+miss by more than the run before them, on paths that start at ``t_set``. In
+the first of them one inverter drives more than a hundred loads of the lock
+table's line lookup (340 ps). Synthesis merged the copies of ``t_set`` into
+one register, because they sit in one module and take the same input, so
+that inverter (281 ps, 88 loads) is still on the worst path of the last
+run. There the held ways reach the victim choice at about 950 ps, the
+one-hot victim's prefix OR and its field select take about 450 ps more, and
+the request decision, the merge of the kind decisions and the replay squash
+follow. The failing end points of the last run are the replay queue's fill
+count and head (down to -377.1 ps), the MSHR entry fields written on
+allocation (1,024 end points, down to -266.4 ps), the new lock's fields in
+the lock table (down to -231.7 ps), the tag unit's write register (624 end
+points, down to -137.7 ps) and the write-back buffer's merge read (-145.8
+ps). The copies of ``t_set`` would have to sit in separate modules to
+survive, and the decision has not been shortened further.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
