@@ -773,9 +773,11 @@ Tag ECC
    entries carry no error flag. ``make test-l2`` (stuck tag bit phase) holds
    a tag bit of one way at one under 900 loads, stores and atomics to 24
    lines of the set, a system invalidation, a maintenance write-back of every
-   line and scrub reads, and moves the repair copy away between rounds. It
-   fails if a request is not answered or answered wrongly, or unless passes
-   were voided and reads were served by the copy.
+   line and scrub reads, and moves the repair copy away between rounds and
+   before each sweep. It fails if a request is not answered or answered
+   wrongly, unless reads were served by the copy, or unless a request, a
+   system invalidation sweep pass, a maintenance pass and a scrub read were
+   each voided at least once.
 
 Update stage timing
    Several inputs of the update stage are prepared a cycle early so that its
@@ -808,7 +810,8 @@ Update stage timing
    * The lock table, the atomic path and the decision compare the update
      stage's set with copies of ``t_set`` in registers of their own, which
      take the issued set in every cycle, because ``t_set`` drove more than a
-     hundred loads through one inverter.
+     hundred loads through one inverter. ``make synth`` merges these copies
+     into one register (see Synthesis).
    * The victim is chosen as a one-hot vector, and its dirty mask, line and
      buffer match are selected by AND-OR, because the held ways arrive late.
      A maintenance pass takes its way, line and buffer match from its way
