@@ -32,7 +32,7 @@ type
 
   kind_t: enum { K_NONE, K_RD, K_WR, K_PW, K_AT, K_EV, K_CORR, K_LOCK, K_FILL, K_SCRUB };
   act_t: enum { A_NONE, A_WRITE, A_DED };
-  scrub_t: enum { SC_IDLE, SC_READY, SC_BUSY, SC_WAIT, SC_DONE };
+  scrub_t: enum { SC_READY, SC_BUSY, SC_WAIT, SC_DONE };
 
   pass_t: record
     kind: kind_t;
@@ -886,9 +886,9 @@ begin
   clear_pass(t_stage);
   clear_pass(u_stage);
   clear_pass(d_stage);
-  scrub := SC_IDLE;
-  undefine scrub_way;
-  undefine scrub_sec;
+  scrub := SC_READY;
+  scrub_way := SCRUB_WAY;
+  scrub_sec := SCRUB_SEC;
   scrub_open := false;
   next := 1;
   reqs_left := NREQ;
@@ -945,16 +945,6 @@ ruleset w: way_t do
   end;
 end;
 
--- scrubber
-
-rule "scrub start"
-  scrub = SC_IDLE
-==>
-begin
-  scrub := SC_READY;
-  scrub_way := SCRUB_WAY;
-  scrub_sec := SCRUB_SEC;
-end;
 
 -- memory
 
