@@ -585,6 +585,9 @@ begin
     if w != NWAY then
       if exists s: sec_t do ways[w].valid[s] & ways[w].dirty[s] end then
         if !wbuf_free() then
+          if !wbuf.busy then
+            cover "an eviction counts the entry registered by the pass ahead" true;
+          end;
           replay(p);
           return;
         end;
@@ -836,7 +839,7 @@ begin
   clear_pass(p);
 end;
 
--- reset: both lines resident and clean
+-- reset: both lines resident
 
 startstate "reset"
 begin
@@ -863,6 +866,10 @@ begin
       end;
     end;
   end;
+  -- line 1 holds a write that memory has not seen
+  ways[1].dirty[1] := true;
+  mem[1][1] := MAXV;
+
   plru := 0;
   plru_cmd_valid := false;
   undefine plru_cmd;
@@ -897,10 +904,11 @@ end;
 
 -- requests from the crossbar
 
--- line 1 only stands in the way, takes upsets and is scrubbed
+-- line 1 is only evicted, and sector 1 only read and partially written
 ruleset k: kind_t; l: line_t; s: sec_t do
   rule "request"
-    l = 0 & (k = K_RD | k = K_WR | k = K_PW | k = K_AT | (k = K_EV & s = 0))
+    ((l = 0 & (k = K_RD | k = K_PW | (s = 0 & (k = K_WR | k = K_AT))))
+     | (k = K_EV & s = 0))
     & inq.kind = K_NONE & reqs_left > 0
     & ((k != K_WR & k != K_PW & k != K_AT) | next <= MAXV)
   ==>
