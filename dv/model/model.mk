@@ -4,7 +4,7 @@ MODEL_TIME_LIMIT := 300
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_RUMUR_FLAGS := --deadlock-detection stuck
 
-MODEL_NAMES := rvm_scope_msg rvm_l1_pipe
+MODEL_NAMES := rvm_scope_msg rvm_l1_pipe rvm_l2_pipe
 
 # faulty variants, each sets one protocol constant to 0 and must fail
 MODEL_FAULTS := \
@@ -16,7 +16,13 @@ MODEL_FAULTS := \
   rvm_l1_pipe.EPOCH_CHECK \
   rvm_l1_pipe.FORWARD_H \
   rvm_l1_pipe.FORWARD_C \
-  rvm_l1_pipe.COUNT_AT_EMIT
+  rvm_l1_pipe.COUNT_AT_EMIT \
+  rvm_l2_pipe.WBUF_CMD_FORWARD \
+  rvm_l2_pipe.LOCK_IN_ORDER \
+  rvm_l2_pipe.MERGE_IN_ORDER \
+  rvm_l2_pipe.DED_WRITES_NOTHING \
+  rvm_l2_pipe.KEEP_CORRECTION_LOCK \
+  rvm_l2_pipe.CLEAN_WRITES_NOTHING
 
 MODEL_PASS := $(addprefix $(MODEL_OUT_DIR)/,$(addsuffix .pass,$(MODEL_NAMES)))
 MODEL_FAIL := $(addprefix $(MODEL_OUT_DIR)/,$(addsuffix .fault,$(MODEL_FAULTS)))
@@ -46,7 +52,8 @@ $(MODEL_OUT_DIR)/%.pass: $(MODEL_SRC_DIR)/%.m | model-tool
 
 # a faulty variant passes this check only when its verifier reports an error,
 # and it keeps exploring so that every property the fault breaks is listed
-$(MODEL_OUT_DIR)/%.fault: $(MODEL_SRC_DIR)/rvm_scope_msg.m $(MODEL_SRC_DIR)/rvm_l1_pipe.m | model-tool
+$(MODEL_OUT_DIR)/%.fault: $(MODEL_SRC_DIR)/rvm_scope_msg.m $(MODEL_SRC_DIR)/rvm_l1_pipe.m \
+    $(MODEL_SRC_DIR)/rvm_l2_pipe.m | model-tool
 	@mkdir -p $(MODEL_OUT_DIR)
 	@model=$(basename $*); const=$(subst .,,$(suffix $*)); \
 	  grep -q "^  $$const: 1;" $(MODEL_SRC_DIR)/$$model.m || { echo "FAIL $*: constant not found"; exit 1; }; \
