@@ -6,9 +6,13 @@ engine is built. The message model follows every message between two L1s, two
 L2 slices and the memory, and checks litmus outcomes at device and system
 scope. The pipeline model follows one L1 cycle by cycle through its T, H, D
 and R stages with its tag, valid, MSHR and fill-buffer state, and checks data,
-write order at a release and progress. Both are explored exhaustively by
-rumur with deadlock detection in stuck mode, so a state in which no rule can
-fire is an error unless the model has come to rest.
+write order at a release and progress. A third model, the slice pipeline
+model, follows one L2 slice cycle by cycle with its tags, sector locks, replay
+queue, MSHR and write-back buffer under ECC upsets, and checks that no
+acknowledged write is lost, that reads return the write ordered before them,
+and that corrections never undo a newer write. All three are explored
+exhaustively by rumur with deadlock detection in stuck mode, so a state in
+which no rule can fire is an error unless the model has come to rest.
 
 ``make model`` generates each verifier, compiles it with ``-O2 -mcx16`` and
 runs it under a limit of 300 seconds. The target fails when a verifier reports
@@ -112,6 +116,107 @@ fills arrive for MSHRs closed by a write and for MSHRs of an older epoch,
 that a sealed MSHR and the newer MSHR that replaced it wait for the line
 together, that H uses a forwarded valid bit that differs from its T-stage
 read, and that C compares with a tag written after its T-stage read.
+
+Slice pipeline model
+--------------------
+
+The model holds one L2 slice at the smallest size at which requests collide:
+one set of two ways with two sectors each, one value per sector, a lock table
+of two entries of which entry 1 is kept for corrections, a replay queue of two
+entries, one MSHR and one write-back buffer entry. At reset line 0 is resident
+and clean in way 0 and line 1 in way 1, and sector 1 of line 1 is dirty and
+newer than memory. The crossbar sends up to three requests, chosen freely from
+reads and partial writes of either sector of line 0, full writes and atomics
+of its sector 0, and evictions of either line, which stand for victim and
+maintenance passes. Every write and atomic carries a new value, up to three in
+all. Up to two upsets strike in any cycle, each adding one flipped bit to the
+tag entry of way 0, to a data word of way 0 or to sector 0 of way 1. One
+flipped bit in a word is correctable and two are not. The scrubber reads
+sector 0 of way 1, at any time after reset.
+
+A clock rule moves the tag read, update and data stages at once and takes one
+input: a new request, the head of the replay queue, a lock pass, an install
+pass, a correction, a scrub read or a bubble. Inputs that can be replayed are
+taken only while the replay queue has room for them and for those ahead of
+them. The tag read records whether any way of the set has a tag syndrome. A
+pass that has one is not decided in its first update cycle. The tag read stage
+and the input hold, a bubble enters the data stage, and in the next cycle the
+pass is decided on corrected bits. A way with a single-bit tag error is
+written back corrected, and a way with a double-bit error is invalidated, its
+dirty sectors counting as lost with an interrupt.
+
+The update stage sees every tag write ahead of it. It makes the line-order
+check over the replay queue, the MSHR and the lock table, takes and joins
+locks, allocates the MSHR, forwards write-back buffer bytes into it, evicts
+and installs. Its pseudo-LRU write and write-back buffer command are held in a
+register and applied at the end of the next cycle, and the pass behind sees
+both as if they were applied. A miss to a line whose eviction is registered
+replays, and an eviction that finds the entry taken by a registered command
+replays. The data stage reads and writes the array and checks ECC, answers
+reads and atomics, and executes an atomic as one read, execute and write step.
+It also makes the first read of a lock and writes a lock back in its lock
+pass. A read or scrub read that finds a single-bit error, or a double-bit
+error in a sector that is not poisoned, places a correction in a one-entry
+input, and the correction is dropped when that input is full. The fill of the MSHR reads memory at any time, and the write response
+of the buffer entry writes memory (poison included) at any time after its
+command has been applied.
+
+A partial write to a valid sector takes lock entry 0 and is acknowledged in
+its update stage. Its first pass reads the sector, and a double-bit error or
+poison there poisons the lock. Its lock pass writes the sector back, dirty.
+A later partial write to the sector joins the lock while the lock pass has not
+been issued, the line has no pending miss and no older request to the line
+waits in the replay queue. A correction is a partial write with an empty byte
+mask and takes any free entry, the kept one first. Its first pass reads the
+sector and decides what its lock pass does: write the corrected word back
+after a single-bit error, apply the double-bit rule after a double-bit error
+(poison a dirty sector, invalidate a clean one), or nothing when no error is
+left. A correction that finds its sector under a store lock, or under a
+correction lock that has not yet read, joins it and adds nothing, because that
+lock rewrites or re-reads the sector. A correction that finds no free lock is
+dropped, and a scrub read whose correction is dropped is issued again.
+
+Reads, atomics, full writes and evictions wait for every lock of their line.
+Requests to a line with a pending miss wait in the replay queue, so an MSHR
+never has waiters or writes merged after its allocation. A write miss places
+its value in the MSHR line buffer and is acknowledged there. A read or atomic
+miss allocates the MSHR and replays until the install pass has written the
+line.
+
+.. list-table:: Checks of the slice pipeline model
+   :header-rows: 1
+   :widths: 34 66
+
+   * - check
+     - condition
+   * - acknowledged writes
+     - In every state, the newest acknowledged write of every sector is the
+       value that the next access would find, looking in a store lock, the
+       array, the MSHR line buffer, the registered buffer command, the buffer
+       entry and memory in that order. Copies further down the order, such as
+       forwarded bytes still held in the buffer, are allowed.
+   * - reads and atomics
+     - Each returns the newest write that reached the slice before it, or an
+       error response when that write's data met an uncorrectable error.
+   * - poison
+     - A poisoned sector holds data that met an uncorrectable error.
+   * - corrections
+     - A lock pass of a correction never writes a value older than the sector
+       holds.
+   * - scrubber
+     - Once the slice is at rest, a single-bit error that the scrubber found
+       has been corrected or overwritten.
+   * - locks
+     - No sector has two locks.
+   * - progress
+     - No state other than rest is without an enabled rule.
+
+Writes lost with a double-bit tag error in a dirty way, which the slice
+reports as uncontained, are exempt from the first two checks. Cover properties confirm that a miss sees an eviction
+registered by the pass ahead, that an eviction counts the entry taken by a
+registered command, that a partial write joins a lock, that a correction is
+dropped for lack of a lock, that a correction finds no error left, and that a
+pass is decided again on corrected tag bits.
 
 Results
 -------
@@ -231,11 +336,37 @@ The protocol that both models implement, and that the design must follow, is:
 * A system-scope load of a system-shared line reads memory and leaves the L2
   line as it is.
 
+The slice pipeline model relies on these rules of the slice:
+
+* The lock table is part of the line-order check. Reads, atomics, full writes
+  and evictions wait for every lock of their line, and the victim choice
+  skips a way that holds a lock.
+* A partial write joins the lock of its sector only while that lock's pass
+  has not been issued and no older request to the line waits in the replay
+  queue. It never joins a correction lock.
+* Store locks use every entry but the kept one. A correction takes any free
+  entry and is dropped when none is free. A correction whose sector holds a
+  store lock, or a correction lock that has not yet read the sector, joins it
+  and changes nothing.
+* A correction writes nothing when its read finds no error, whether it was
+  started by a single-bit or a double-bit error. A correction whose read
+  finds a double-bit error poisons a dirty sector or invalidates a clean one
+  and writes no data.
+* The scrubber issues its read again when the correction it started is
+  dropped, and looks up a sector again when its way holds a lock.
+* A registered write-back buffer command counts in the next pass's buffer
+  lookup and free count. A miss to a line whose eviction is registered
+  replays, and a miss to a line held in the buffer copies its sectors into
+  the MSHR line buffer.
+* The lock pass of a store whose line was dropped by a double-bit tag error
+  rebuilds the tag entry with only its own sector, valid and dirty.
+
 What the models leave out
 -------------------------
 
-Lines have one sector and one value, so byte masks, partial writes and
-out-of-order sectors in the fill buffer are not modeled. There is no
+In the message and L1 pipeline models, lines have one sector and one value,
+so byte masks, partial writes and out-of-order sectors in the fill buffer are
+not modeled. There is no
 replacement or eviction in the L1 or the L2, no write-back buffer (a
 write-through reaches memory in the same step as the L2 update), no replay
 queue beyond holding a slice input until it can proceed, and no crossbar
@@ -250,3 +381,23 @@ set with one way, and the second line takes that way at most once and is
 never read, so replacement among several ways is not exercised. The
 12-cycle release bound is not checked. The message model asserts that
 responses are reserved but contains no variant that fails to reserve them.
+
+The slice pipeline model has one set. With two lines in two ways a miss
+always finds an invalid way, so the pseudo-LRU choice among valid ways and
+victim evictions on allocation are not exercised, and evictions are requests
+of their own. A value stands for the bytes of a sector, so a partial write
+replaces the whole value and byte masks are not modeled. Requests to a line
+with a pending miss wait in the replay queue instead of merging into the
+MSHR, so MSHR waiters and the order among them are not checked. The atomic
+unit is a single step in the data stage, so forwarding between atomics, the
+result slot and the atomic bubble are absent. The replay queue issues only
+its head, in any cycle, without wake-up events or the timer. System-shared
+lines, write-through, uncached and streaming policies, system-invalidation
+and maintenance sweeps with their flags, AXI errors and write retries, the
+staged install and the scrubber's interval and urgency are left out. A
+poisoned fill is installed poisoned instead of failing, and a partial write
+whose read meets a double-bit error in a clean sector poisons it instead of
+refilling it. Only line 0 is read and written, only the tag entry of way 0
+is upset, and the scrubber reads one sector. The model is cut to three
+requests and two upsets because it already reaches about 3.6 million states
+at these bounds.
