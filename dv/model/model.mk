@@ -4,6 +4,10 @@ MODEL_TIME_LIMIT := 300
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_RUMUR_FLAGS := --deadlock-detection stuck
 
+# faulty copies of the slice model fail in tens of thousands of states, and
+# their traces would fill hundreds of megabytes, so only the messages are kept
+MODEL_FAULT_FLAGS_rvm_l2_pipe := --counterexample-trace off
+
 MODEL_NAMES := rvm_scope_msg rvm_l1_pipe rvm_l2_pipe
 
 # faulty variants, each sets one protocol constant to 0 and must fail
@@ -58,7 +62,8 @@ $(MODEL_OUT_DIR)/%.fault: $(MODEL_SRC_DIR)/rvm_scope_msg.m $(MODEL_SRC_DIR)/rvm_
 	@model=$(basename $*); const=$(subst .,,$(suffix $*)); \
 	  grep -q "^  $$const: 1;" $(MODEL_SRC_DIR)/$$model.m || { echo "FAIL $*: constant not found"; exit 1; }; \
 	  sed "s/^  $$const: 1;/  $$const: 0;/" $(MODEL_SRC_DIR)/$$model.m > $(MODEL_OUT_DIR)/$*.m
-	rumur $(MODEL_RUMUR_FLAGS) --max-errors 100000 --output $(MODEL_OUT_DIR)/$*.c $(MODEL_OUT_DIR)/$*.m
+	rumur $(MODEL_RUMUR_FLAGS) $(MODEL_FAULT_FLAGS_$(basename $*)) --max-errors 100000 \
+	  --output $(MODEL_OUT_DIR)/$*.c $(MODEL_OUT_DIR)/$*.m
 	cc $(MODEL_CFLAGS) -o $(MODEL_OUT_DIR)/$* $(MODEL_OUT_DIR)/$*.c -lpthread
 	@rc=0; timeout $(MODEL_TIME_LIMIT) $(MODEL_OUT_DIR)/$* > $(MODEL_OUT_DIR)/$*.log 2>&1 || rc=$$?; \
 	  errors=$$(grep -E '^[[:space:]]*[0-9]+ error\(s\) found' $(MODEL_OUT_DIR)/$*.log | grep -oE '[0-9]+' | head -1); \
