@@ -253,9 +253,10 @@ Faulty variants
 These are deliberate test bugs. ``make model`` applies each one to a copy of
 the model in the build folder by setting one constant to 0, and passes only
 if the copy reports an error. Faulty copies keep exploring after an error, so
-the last column lists every property that ``make model`` saw fail. A faulty
-copy of the pipeline model also reports deadlocks, which are states whose
-every successor fails a check.
+the last column lists every property that ``make model`` saw fail. Faulty
+copies of the L1 and slice pipeline models also report deadlocks, which are
+states whose every successor fails a check. Faulty copies of the slice
+pipeline model print the failed property without its trace.
 
 .. list-table::
    :header-rows: 1
@@ -292,6 +293,32 @@ every successor fails a check.
    * - ``COUNT_AT_EMIT``
      - the write counter counts a write when it leaves the L1
      - release check
+   * - ``WBUF_CMD_FORWARD``
+     - the next pass does not see a registered write-back buffer command in
+       its buffer lookup and free count
+     - acknowledged writes
+   * - ``LOCK_IN_ORDER``
+     - the lock table is left out of the line-order check, so an atomic
+       passes a lock of its sector, while reads and full writes still wait
+       for locks
+     - reads and atomics, error responses, acknowledged writes, corrections
+   * - ``MERGE_IN_ORDER``
+     - a partial write joins a lock while an older request to its line waits
+       in the replay queue
+     - reads and atomics, error responses
+   * - ``DED_WRITES_NOTHING``
+     - a correction whose read finds a double-bit error writes a wrong word
+       with fresh check bits and no poison
+     - acknowledged writes
+   * - ``KEEP_CORRECTION_LOCK``
+     - no lock entry is kept for corrections, and the scrubber moves on when
+       its correction is dropped
+     - scrubber
+   * - ``CLEAN_WRITES_NOTHING``
+     - a correction whose read finds no error left still does what it was
+       started for, so one started by a double-bit error poisons or
+       invalidates a sector that a newer write has replaced
+     - poison
 
 Rules the models rely on
 ------------------------
