@@ -240,12 +240,18 @@ Results
      - 34,620,615
      - 173 s
      - no error, no deadlock
+   * - slice pipeline model
+     - 3,589,959
+     - 10,636,750
+     - 103 s
+     - no error, no deadlock
 
 Times are those the verifiers report, on eight threads of a machine shared
 with other jobs. Generating and compiling each verifier takes about 40
 seconds. The message model was also run by hand with one constant changed,
 outside ``make model``, and found no error with one request credit (18,507
-states) and with one L2 MSHR per slice (17,537 states).
+states) and with one L2 MSHR per slice (17,537 states). The slice pipeline
+model, built by hand for one thread, took 142 s on the same loaded machine.
 
 Faulty variants
 ---------------
