@@ -157,9 +157,10 @@ reads and atomics, and executes an atomic as one read, execute and write step.
 It also makes the first read of a lock and writes a lock back in its lock
 pass. A read or scrub read that finds a single-bit error, or a double-bit
 error in a sector that is not poisoned, places a correction in a one-entry
-input, and the correction is dropped when that input is full. The fill of the MSHR reads memory at any time, and the write response
-of the buffer entry writes memory (poison included) at any time after its
-command has been applied.
+input, and the correction is dropped when that input is full. The fill of
+the MSHR reads memory at any time, and the write response of the buffer entry
+writes memory (poison included) at any time after its command has been
+applied.
 
 A partial write to a valid sector takes lock entry 0 and is acknowledged in
 its update stage. Its first pass reads the sector, and a double-bit error or
