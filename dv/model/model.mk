@@ -4,7 +4,11 @@ MODEL_TIME_LIMIT := 300
 MODEL_CFLAGS := -O2 -mcx16
 MODEL_RUMUR_FLAGS := --deadlock-detection stuck
 
-MODEL_NAMES := rvm_scope_msg rvm_l1_pipe
+# faulty copies of the slice model fail in tens of thousands of states, and
+# their traces would fill hundreds of megabytes, so only the messages are kept
+MODEL_FAULT_FLAGS_rvm_l2_pipe := --counterexample-trace off
+
+MODEL_NAMES := rvm_scope_msg rvm_l1_pipe rvm_l2_pipe
 
 # faulty variants, each sets one protocol constant to 0 and must fail
 MODEL_FAULTS := \
@@ -16,7 +20,13 @@ MODEL_FAULTS := \
   rvm_l1_pipe.EPOCH_CHECK \
   rvm_l1_pipe.FORWARD_H \
   rvm_l1_pipe.FORWARD_C \
-  rvm_l1_pipe.COUNT_AT_EMIT
+  rvm_l1_pipe.COUNT_AT_EMIT \
+  rvm_l2_pipe.WBUF_CMD_FORWARD \
+  rvm_l2_pipe.LOCK_IN_ORDER \
+  rvm_l2_pipe.MERGE_IN_ORDER \
+  rvm_l2_pipe.DED_WRITES_NOTHING \
+  rvm_l2_pipe.KEEP_CORRECTION_LOCK \
+  rvm_l2_pipe.CLEAN_WRITES_NOTHING
 
 MODEL_PASS := $(addprefix $(MODEL_OUT_DIR)/,$(addsuffix .pass,$(MODEL_NAMES)))
 MODEL_FAIL := $(addprefix $(MODEL_OUT_DIR)/,$(addsuffix .fault,$(MODEL_FAULTS)))
@@ -46,12 +56,14 @@ $(MODEL_OUT_DIR)/%.pass: $(MODEL_SRC_DIR)/%.m | model-tool
 
 # a faulty variant passes this check only when its verifier reports an error,
 # and it keeps exploring so that every property the fault breaks is listed
-$(MODEL_OUT_DIR)/%.fault: $(MODEL_SRC_DIR)/rvm_scope_msg.m $(MODEL_SRC_DIR)/rvm_l1_pipe.m | model-tool
+$(MODEL_OUT_DIR)/%.fault: $(MODEL_SRC_DIR)/rvm_scope_msg.m $(MODEL_SRC_DIR)/rvm_l1_pipe.m \
+    $(MODEL_SRC_DIR)/rvm_l2_pipe.m | model-tool
 	@mkdir -p $(MODEL_OUT_DIR)
 	@model=$(basename $*); const=$(subst .,,$(suffix $*)); \
 	  grep -q "^  $$const: 1;" $(MODEL_SRC_DIR)/$$model.m || { echo "FAIL $*: constant not found"; exit 1; }; \
 	  sed "s/^  $$const: 1;/  $$const: 0;/" $(MODEL_SRC_DIR)/$$model.m > $(MODEL_OUT_DIR)/$*.m
-	rumur $(MODEL_RUMUR_FLAGS) --max-errors 100000 --output $(MODEL_OUT_DIR)/$*.c $(MODEL_OUT_DIR)/$*.m
+	rumur $(MODEL_RUMUR_FLAGS) $(MODEL_FAULT_FLAGS_$(basename $*)) --max-errors 100000 \
+	  --output $(MODEL_OUT_DIR)/$*.c $(MODEL_OUT_DIR)/$*.m
 	cc $(MODEL_CFLAGS) -o $(MODEL_OUT_DIR)/$* $(MODEL_OUT_DIR)/$*.c -lpthread
 	@rc=0; timeout $(MODEL_TIME_LIMIT) $(MODEL_OUT_DIR)/$* > $(MODEL_OUT_DIR)/$*.log 2>&1 || rc=$$?; \
 	  errors=$$(grep -E '^[[:space:]]*[0-9]+ error\(s\) found' $(MODEL_OUT_DIR)/$*.log | grep -oE '[0-9]+' | head -1); \
