@@ -33,6 +33,9 @@ rtl/rvm_l2_issue.sv
 rtl/rvm_l2_lock.sv
 rtl/rvm_l2_line_buffer.sv
 rtl/rvm_l2_mshr.sv
+rtl/rvm_l2_mshr_fill.sv
+rtl/rvm_l2_mshr_table.sv
+rtl/rvm_l2_mshr_written.sv
 rtl/rvm_l2_replay.sv
 rtl/rvm_l2_rsp.sv
 rtl/rvm_l2_slice.sv

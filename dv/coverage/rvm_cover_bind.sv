@@ -609,7 +609,7 @@ bind rvm_l2_replay rvm_cover_l2_replay #(
     .count(count)
 );
 
-bind rvm_l2_mshr rvm_cover_l2_mshr #(
+bind rvm_l2_mshr_table rvm_cover_l2_mshr #(
     .CFG(CFG)
 ) u_cover (
     .clk               (clk),

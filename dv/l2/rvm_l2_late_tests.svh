@@ -18,11 +18,11 @@
         late_lock_hits++;
       end
       if (dut.u_lock.taken && dut.t_valid && dut.lock_alloc) late_lock_pairs++;
-      if (dut.u_mshr.late_match && dut.t_valid && dut.mshr_cmd && !dut.mshr_cmd_alloc
+      if (dut.u_mshr.u_table.late_match && dut.t_valid && dut.mshr_cmd && !dut.mshr_cmd_alloc
           && dut.mshr_cmd_waiter) begin
         late_waiter_hits++;
       end
-      if (dut.u_mshr.late_match && dut.u_mshr.late_waiter && dut.t_valid && dut.mshr_match_full) begin
+      if (dut.u_mshr.u_table.late_match && dut.u_mshr.u_table.late_waiter && dut.t_valid && dut.mshr_match_full) begin
         late_full_hits++;
       end
       if (dut.u_amo.dropped_late && dut.amo_issue) late_drop_hits++;

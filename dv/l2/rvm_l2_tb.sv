@@ -1511,13 +1511,13 @@ module rvm_l2_tb;
   int unsigned tag_writes;
 
   always @(posedge clk) begin
-    if (rst_n && dut.u_mshr.stage_reading && dut.u_mshr.merge_reading) stage_read_waits++;
-    if (rst_n && dut.t_valid && dut.mshr_match && dut.u_mshr.install_pass_done
+    if (rst_n && dut.u_mshr.u_fill.stage_reading && dut.u_mshr.merge_reading) stage_read_waits++;
+    if (rst_n && dut.t_valid && dut.mshr_match && dut.u_mshr.u_fill.install_pass_done
         && dut.mshr_match_index == dut.u_mshr.stage_index) begin
       install_gap_passes++;
     end
-    if (rst_n && dut.u_mshr.install_pass_done
-        && dut.u_mshr.stage_state.name() != "STAGE_INSTALL") begin
+    if (rst_n && dut.u_mshr.u_fill.install_pass_done
+        && dut.u_mshr.u_fill.stage_state.name() != "STAGE_INSTALL") begin
       late_outcomes++;
     end
     if (rst_n && dut.init_done && dut.u_tag.ram_write_enable) tag_writes++;
@@ -1582,7 +1582,7 @@ module rvm_l2_tb;
     for (int round = 0; round < 24 && install_gap_passes == count_start; round++) begin
       line = line_in_set(Set + 2, 1 + round);
       issue_read(line, 4'b0011, RVM_POL_NORMAL);
-      while (!dut.u_mshr.stage_reading) @(posedge clk);
+      while (!dut.u_mshr.u_fill.stage_reading) @(posedge clk);
       repeat (round % 6) @(posedge clk);
       issue_read(line, 4'b1100, RVM_POL_NORMAL);
       drain();
