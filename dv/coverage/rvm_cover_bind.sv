@@ -609,7 +609,7 @@ bind rvm_l2_replay rvm_cover_l2_replay #(
     .count(count)
 );
 
-bind rvm_l2_mshr_table rvm_cover_l2_mshr #(
+bind rvm_l2_mshr rvm_cover_l2_mshr #(
     .CFG(CFG)
 ) u_cover (
     .clk               (clk),
@@ -624,8 +624,8 @@ bind rvm_l2_mshr_table rvm_cover_l2_mshr #(
     .cmd_waiter_src    (cmd_waiter_src),
     .rd_rsp_valid      (rd_rsp_valid),
     .rd_rsp            (rd_rsp),
-    .closed            (closed),
-    .written           (written)
+    .closed            (u_table.closed),
+    .written           (u_written.written)
 );
 
 bind rvm_l2_slice rvm_cover_l2_slice u_cover (
