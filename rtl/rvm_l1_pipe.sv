@@ -105,80 +105,9 @@ module rvm_l1_pipe
   typedef rvm_l1_pipe_types#(CFG)::pass_t pass_t;
   typedef rvm_l1_pipe_types#(CFG)::plan_t plan_t;
 
-  // what a parity retry keeps of its load
-  typedef struct packed {
-    logic [RVM_PRT_W-1:0] prt;
-    rvm_warp_t            warp;
-    rvm_scope_e           scope;
-    rvm_policy_e          policy;
-    logic                 sys_shared;
-    rvm_lane_mask_t       lanes;
-    rvm_line_t            line;
-    rvm_sector_mask_t     sectors;
-  } retry_t;
-
-  // admission
-  logic                                                  admit;
-  logic                                                  admit_retry;
-  logic                                                  admit_replay;
-  logic                                                  admit_shared;
-  logic                                                  admit_lreq;
-  logic                                                  lreq_global;
-  logic                                                  room;
-  logic                                                  slot_free;
-  logic                                                  mshr_room;
-  logic                                                  send_room;
-  logic                                                  write_room;
-  logic                                                  refetch_room;
-  logic             [    SendFreeW-1:0]                  send_budget;
-  logic             [        FreeW-1:0]                  loads_ahead;
-  logic             [    SendFreeW-1:0]                  pushes_ahead;
-  logic             [    SendFreeW-1:0]                  loads_undecided;
-  logic             [    SendFreeW-1:0]                  spare_taken;
-  logic             [   BeatCountW-1:0]                  beats_ahead;
-  logic             [   BeatCountW-1:0]                  beat_count;
-  logic             [   BeatCountW-1:0]                  retry_count;
-  pass_t                                                 lreq_pass;
-  pass_t                                                 replay_pass;
-  pass_t                                                 shared_pass;
-  pass_t                                                 next_pass;
-  logic                                                  partial_word;
-
-  // flits held behind a load hit that is not yet checked
-  logic                                                  decided_valid;
-  rvm_l1_send_t                                          decided;
-  logic                                                  guarded;
-  logic                                                  refetch;
-  logic             [   HoldCountW-1:0]                  hold_count;
-  logic                                                  refetch_owed;
-  logic                                                  refetch_clear;
-  logic                                                  retry_ahead;
-
-  // retry queue
-  logic                                                  retry_push;
-  logic                                                  retry_valid;
-  retry_t                                                retry_entry;
-  retry_t                                                retry_head;
-  pass_t                                                 retry_pass;
-
-  // shared memory
-  logic                                                  shared_accept;
-  logic                                                  shared_ready;
-  logic                                                  shared_busy;
-  logic             [    RVM_PRT_W-1:0]                  shared_prt;
-  rvm_lane_mask_t                                        shared_lanes;
-  rvm_warp_t                                             shared_warp;
-  logic                                                  shared_store;
-  logic                                                  shared_pass_valid;
-  rvm_lane_mask_t                                        shared_served;
-  logic                                                  shared_last;
-  logic                                                  shared_rmw;
-  plan_t                                                 shared_plan;
-  logic             [    RVM_LANES-1:0][           63:0] shared_data;
-  rvm_err_e         [    RVM_LANES-1:0]                  shared_err;
-  logic                                                  shared_parity;
-
   // stages
+  logic                                                  admit;
+  pass_t                                                 next_pass;
   logic                                                  t_valid;
   pass_t                                                 t_pass;
   logic                                                  c_valid;
@@ -197,6 +126,41 @@ module rvm_l1_pipe
   logic                                                  r_hit;
   rvm_sector_mask_t                                      r_failed;
   plan_t                                                 r_plan;
+  logic                                                  tags_used;
+  logic                                                  compare_valid;
+  logic                                                  pipe_busy;
+  logic             [   BeatCountW-1:0]                  beat_count;
+  logic                                                  retry_push;
+
+  // flits held behind a load hit that is not yet checked
+  logic                                                  decided_valid;
+  rvm_l1_send_t                                          decided;
+  logic                                                  guarded;
+  logic                                                  refetch;
+  logic             [   HoldCountW-1:0]                  hold_count;
+  logic                                                  refetch_owed;
+  logic                                                  refetch_clear;
+
+  // shared memory
+  logic                                                  shared_accept;
+  logic                                                  shared_accept_store;
+  logic                                                  shared_ready;
+  logic                                                  shared_busy;
+  logic             [    RVM_PRT_W-1:0]                  shared_prt;
+  rvm_lane_mask_t                                        shared_lanes;
+  rvm_warp_t                                             shared_warp;
+  logic                                                  shared_store;
+  logic                                                  shared_pass_valid;
+  logic                                                  admit_shared;
+  rvm_lane_mask_t                                        shared_served;
+  logic                                                  shared_last;
+  logic                                                  shared_rmw;
+  plan_t                                                 shared_plan;
+  logic             [    RVM_LANES-1:0][           63:0] shared_data;
+  rvm_err_e         [    RVM_LANES-1:0]                  shared_err;
+  logic                                                  shared_parity;
+  logic                                                  shared_gather;
+  logic                                                  shared_retire;
 
   // tags in H
   logic             [         SetW-1:0]                  h_set;
@@ -206,9 +170,7 @@ module rvm_l1_pipe
   logic             [         Ways-1:0][RVM_SECTORS-1:0] way_valid;
   logic             [         Ways-1:0][RVM_SECTORS-1:0] new_valid;
   logic             [         WayW-1:0]                  victim;
-  logic                                                  tags_used;
   logic                                                  valid_write;
-  logic                                                  retry_room;
   logic             [        Banks-1:0]                  shared_enable;
   logic             [        Banks-1:0][       RowW-1:0] shared_row;
   logic             [        Banks-1:0][           31:0] shared_write_data;
@@ -231,215 +193,162 @@ module rvm_l1_pipe
   logic             [        Banks-1:0][           31:0] bank_read_data;
   logic             [        Banks-1:0][            1:0] bank_read_error;
   logic                                                  sweeping;
-  logic                                                  sweep_first;
   logic                                                  merge_pending;
   logic             [         Ways-1:0]                  tag_bad;
   logic                                                  parity_event;
   logic                                                  records_idle;
 
-  function automatic logic takes_mshr(input logic valid, input rvm_l1_pass_e kind);
-    return valid && kind == PASS_LOAD;
-  endfunction
+  // admission and the stage registers
+  rvm_l1_admit #(
+      .CFG       (CFG),
+      .SEND_DEPTH(SEND_DEPTH),
+      .LOAD_SPARE(LOAD_SPARE),
+      .BEAT_DEPTH(BeatDepth)
+  ) u_admit (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .lreq_valid         (lreq_valid),
+      .lreq_ready         (lreq_ready),
+      .lreq               (lreq),
+      .replay_valid       (replay_valid),
+      .replay_ready       (replay_ready),
+      .replay_index       (replay_index),
+      .replay_line        (replay_line),
+      .replay_waiter      (replay_waiter),
+      .replay_first       (replay_first),
+      .replay_last        (replay_last),
+      .shared_pass_valid  (shared_pass_valid),
+      .admit_shared       (admit_shared),
+      .shared_accept      (shared_accept),
+      .shared_accept_store(shared_accept_store),
+      .shared_ready       (shared_ready),
+      .shared_busy        (shared_busy),
+      .shared_rmw         (shared_rmw),
+      .shared_prt         (shared_prt),
+      .shared_warp        (shared_warp),
+      .shared_store       (shared_store),
+      .shared_served      (shared_served),
+      .shared_last        (shared_last),
+      .shared_enable      (shared_enable),
+      .shared_row         (shared_row),
+      .shared_write_data  (shared_write_data),
+      .shared_byte_enable (shared_byte_enable),
+      .shared_plan        (shared_plan),
+      .shared_gather      (shared_gather),
+      .shared_retire      (shared_retire),
+      .mshr_free_count    (mshr_free_count),
+      .send_free          (send_free),
+      .hold_count         (hold_count),
+      .refetch_owed       (refetch_owed),
+      .refetch_clear      (refetch_clear),
+      .beat_count         (beat_count),
+      .sweeping           (sweeping),
+      .merge_pending      (merge_pending),
+      .records_idle       (records_idle),
+      .admit              (admit),
+      .next_pass          (next_pass),
+      .t_valid            (t_valid),
+      .t_pass             (t_pass),
+      .c_valid            (c_valid),
+      .c_pass             (c_pass),
+      .h_valid            (h_valid),
+      .h_pass             (h_pass),
+      .d_valid            (d_valid),
+      .d_pass             (d_pass),
+      .d_hit              (d_hit),
+      .r_valid            (r_valid),
+      .r_pass             (r_pass),
+      .r_hit              (r_hit),
+      .tags_used          (tags_used),
+      .compare_valid      (compare_valid),
+      .mshr_read_valid    (mshr_read_valid),
+      .pipe_busy          (pipe_busy),
+      .cacheable          (cacheable),
+      .hit                (hit),
+      .guarded            (guarded),
+      .refetch            (refetch),
+      .retry_push         (retry_push),
+      .parity_event       (parity_event),
+      .events             (events),
+      .idle               (idle)
+  );
 
-  function automatic logic takes_flit(input logic valid, input rvm_l1_pass_e kind);
-    return valid && (kind == PASS_LOAD || kind == PASS_STORE || kind == PASS_ATOMIC);
-  endfunction
+  rvm_l1_pass_stage #(
+      .CFG(CFG)
+  ) u_t (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (admit),
+      .in_pass  (next_pass),
+      .out_valid(t_valid),
+      .out_pass (t_pass)
+  );
 
-  function automatic logic may_hit(input logic valid, input rvm_l1_pass_e kind, input logic retry);
-    return valid && kind == PASS_LOAD && !retry;
-  endfunction
+  rvm_l1_pass_stage #(
+      .CFG(CFG)
+  ) u_c (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (t_valid),
+      .in_pass  (t_pass),
+      .out_valid(c_valid),
+      .out_pass (c_pass)
+  );
 
-  // line request to pass
-  always_comb begin
-    partial_word = 1'b0;
-    for (int word = 0; word < Banks; word++) begin
-      partial_word = partial_word || (|lreq.byte_mask[4*word+:4] && !(&lreq.byte_mask[4*word+:4]));
-    end
-  end
+  rvm_l1_pass_stage #(
+      .CFG(CFG)
+  ) u_h (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (c_valid),
+      .in_pass  (c_pass),
+      .out_valid(h_valid),
+      .out_pass (h_pass)
+  );
 
-  always_comb begin
-    lreq_pass = '0;
-    case (lreq.op)
-      RVM_OP_STORE:  lreq_pass.kind = PASS_STORE;
-      RVM_OP_ATOMIC: lreq_pass.kind = PASS_ATOMIC;
-      default:       lreq_pass.kind = PASS_LOAD;
-    endcase
-    lreq_pass.rmw = lreq.op == RVM_OP_STORE && partial_word;
-    for (int slot = 0; slot < 2; slot++) begin
-      lreq_pass.amo_word[slot] = lreq.shared_offset[lreq.amo_lane[slot]][4:2];
-    end
-    lreq_pass.req = lreq;
-  end
+  rvm_l1_bank_stage #(
+      .CFG(CFG)
+  ) u_d (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (h_valid),
+      .in_pass   (h_out),
+      .in_data   (h_out_data),
+      .in_hit    (hit),
+      .in_failed (fill_failed),
+      .in_plan   (h_plan),
+      .out_valid (d_valid),
+      .out_pass  (d_pass),
+      .out_data  (d_data),
+      .out_hit   (d_hit),
+      .out_failed(d_failed),
+      .out_plan  (d_plan)
+  );
 
-  always_comb begin
-    replay_pass = '0;
-    replay_pass.kind = PASS_FILL;
-    replay_pass.req.line = replay_line;
-    replay_pass.mshr = replay_index;
-    replay_pass.waiter = replay_waiter;
-    replay_pass.first = replay_first;
-    replay_pass.last = replay_last;
-  end
-
-  always_comb begin
-    shared_pass = '0;
-    shared_pass.kind = PASS_SHARED;
-    shared_pass.rmw = shared_rmw;
-    shared_pass.req.prt = shared_prt;
-    shared_pass.req.warp = shared_warp;
-    shared_pass.req.lanes = shared_served;
-    shared_pass.last = shared_last;
-  end
-
-  // admission keeps room for every beat, miss and flit the passes ahead may need
-  assign beats_ahead = BeatCountW'(t_valid) + BeatCountW'(c_valid) + BeatCountW'(h_valid)
-      + BeatCountW'(d_valid) + BeatCountW'(r_valid) + beat_count + retry_count;
-  assign loads_ahead = FreeW'(takes_mshr(
-      t_valid, t_pass.kind
-  )) + FreeW'(takes_mshr(
-      c_valid, c_pass.kind
-  )) + FreeW'(takes_mshr(
-      h_valid, h_pass.kind
-  )) + FreeW'(takes_mshr(
-      d_valid, d_pass.kind
-  ));
-  assign pushes_ahead = SendFreeW'(takes_flit(
-      t_valid, t_pass.kind
-  )) + SendFreeW'(takes_flit(
-      c_valid, c_pass.kind
-  )) + SendFreeW'(takes_flit(
-      h_valid, h_pass.kind
-  ));
-  assign mshr_room = mshr_free_count > loads_ahead;
-
-  // Line requests count against SEND_DEPTH entries over the sender and the hold queue. A load in
-  // T, C or H sends a flit only if it misses, so up to LOAD_SPARE such loads are counted against
-  // entries of their own, and a store behind a load hit does not wait for the load to reach H.
-  // The sender has one entry more than that. A refetch may take it, so it can pass held flits
-  // even when they fill the count, as it must for them to move on.
-  assign loads_undecided = SendFreeW'(may_hit(
-      t_valid, t_pass.kind, t_pass.retry
-  )) + SendFreeW'(may_hit(
-      c_valid, c_pass.kind, c_pass.retry
-  )) + SendFreeW'(may_hit(
-      h_valid, h_pass.kind, h_pass.retry
-  ));
-  assign spare_taken = loads_undecided > SendFreeW'(LOAD_SPARE) ? SendFreeW'(LOAD_SPARE)
-      : loads_undecided;
-  assign send_budget = send_free - SendFreeW'(hold_count);
-  assign send_room = send_budget > pushes_ahead + 1'b1;
-  assign write_room = send_budget + spare_taken > pushes_ahead + SendFreeW'(LOAD_SPARE) + 1'b1;
-  assign refetch_room = send_budget > pushes_ahead;
-
-  // a read-modify-write pass writes its banks in the cycle after R, so the two slots behind it
-  // stay empty. Shared passes wait for the zeroing sweep of the shared rows, and while one waits
-  // nothing is admitted, so that the sweep gets every bank cycle.
-  assign sweep_first = sweeping && shared_pass_valid;
-  assign slot_free = !(t_valid && t_pass.rmw) && !(c_valid && c_pass.rmw) && !sweep_first;
-  assign room = beats_ahead < BeatCountW'(BeatDepth) && slot_free;
-
-  assign lreq_global = lreq.space == RVM_SPACE_GLOBAL;
-
-  // one retry at a time goes from the queue to H, and only once no held flit older than its load
-  // is left to pass
-  assign retry_ahead = (t_valid && t_pass.retry) || (c_valid && c_pass.retry)
-      || (h_valid && h_pass.retry);
-
-  // a retry moves a counted pass back into T, so it needs no beat room, and a retry that waits
-  // for a free MSHR lets the replays through, because only they free one
-  always_comb begin
-    admit_retry  = 1'b0;
-    admit_replay = 1'b0;
-    admit_shared = 1'b0;
-    admit_lreq   = 1'b0;
-    if (slot_free && retry_valid && mshr_room && refetch_room && refetch_clear && !retry_ahead) begin
-      admit_retry = 1'b1;
-    end else if (room) begin
-      if (replay_valid) begin
-        admit_replay = 1'b1;
-      end else if (shared_pass_valid) begin
-        admit_shared = 1'b1;
-      end else if (lreq_valid && lreq_global) begin
-        case (lreq_pass.kind)
-          PASS_LOAD: admit_lreq = mshr_room && send_room && !retry_valid;
-          default:   admit_lreq = write_room && !retry_valid;
-        endcase
-      end
-    end
-  end
-
-  assign admit = admit_retry || admit_replay || admit_shared || admit_lreq;
-  assign replay_ready = admit_replay;
-  assign shared_accept = lreq_valid && !lreq_global && !retry_valid;
-  assign lreq_ready = lreq_global ? admit_lreq : shared_accept && shared_ready;
-
-  always_comb begin
-    next_pass = lreq_pass;
-    if (admit_retry) next_pass = retry_pass;
-    else if (admit_replay) next_pass = replay_pass;
-    else if (admit_shared) next_pass = shared_pass;
-  end
-
-  // stage registers
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t_valid <= 1'b0;
-      c_valid <= 1'b0;
-      h_valid <= 1'b0;
-      d_valid <= 1'b0;
-      r_valid <= 1'b0;
-      t_pass <= '0;
-      c_pass <= '0;
-      h_pass <= '0;
-      d_pass <= '0;
-      r_pass <= '0;
-      d_data <= '0;
-      r_data <= '0;
-      d_hit <= 1'b0;
-      r_hit <= 1'b0;
-      d_failed <= '0;
-      r_failed <= '0;
-      d_plan <= '0;
-      r_plan <= '0;
-    end else begin
-      t_valid <= admit;
-      c_valid <= t_valid;
-      h_valid <= c_valid;
-      d_valid <= h_valid;
-      r_valid <= d_valid;
-      if (admit) begin
-        t_pass <= next_pass;
-      end
-      if (t_valid) begin
-        c_pass <= t_pass;
-      end
-      if (c_valid) begin
-        h_pass <= c_pass;
-      end
-      if (h_valid) begin
-        d_pass <= h_out;
-        d_data <= h_out_data;
-        d_hit <= hit;
-        d_failed <= fill_failed;
-        d_plan <= h_plan;
-      end
-      if (d_valid) begin
-        r_pass <= d_pass;
-        r_data <= d_data;
-        r_hit <= d_hit;
-        r_failed <= d_failed;
-        r_plan <= d_plan;
-      end
-    end
-  end
+  rvm_l1_bank_stage #(
+      .CFG(CFG)
+  ) u_r (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .in_valid  (d_valid),
+      .in_pass   (d_pass),
+      .in_data   (d_data),
+      .in_hit    (d_hit),
+      .in_failed (d_failed),
+      .in_plan   (d_plan),
+      .out_valid (r_valid),
+      .out_pass  (r_pass),
+      .out_data  (r_data),
+      .out_hit   (r_hit),
+      .out_failed(r_failed),
+      .out_plan  (r_plan)
+  );
 
   // t: tag read. c: tag compare, waiter and fill buffer reads, MSHR line compare. The MSHR unit
   // registers its compare for H, so it takes the line of C, the stage just ahead of H.
-  assign tags_used = t_valid && t_pass.kind != PASS_SHARED;
-  assign mshr_read_valid = c_valid && c_pass.kind == PASS_FILL;
-  assign mshr_read_index = c_pass.mshr;
+  assign mshr_read_index  = c_pass.mshr;
   assign mshr_read_waiter = c_pass.waiter;
-  assign mshr_early_line = c_pass.req.line;
+  assign mshr_early_line  = c_pass.req.line;
 
   rvm_l1_tags #(
       .CFG(CFG)
@@ -450,7 +359,7 @@ module rvm_l1_pipe
       .invalidate      (invalidate),
       .read_valid      (tags_used),
       .read_set        (t_pass.req.line[SetW-1:0]),
-      .compare_valid   (c_valid && c_pass.kind != PASS_SHARED),
+      .compare_valid   (compare_valid),
       .compare_line    (c_pass.req.line),
       .tag_equal       (way_tag_equal),
       .tag_error       (way_tag_error),
@@ -527,15 +436,6 @@ module rvm_l1_pipe
       .send               (decided)
   );
 
-  // a store or atomic decided while a load hit of its line waits for its parity check in D or R, or
-  // while a failed load waits for its refetch, is held until that refetch has left, so the refetch
-  // reads the line as it was before the write. Every later flit stays behind the held one.
-  assign guarded = (h_pass.kind == PASS_STORE || h_pass.kind == PASS_ATOMIC)
-      && ((d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.req.line == h_pass.req.line)
-          || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.req.line == h_pass.req.line)
-          || refetch_owed);
-  assign refetch = h_valid && h_pass.kind == PASS_LOAD && h_pass.retry;
-
   rvm_l1_hold #(
       .T    (rvm_l1_send_t),
       .DEPTH(HoldDepth)
@@ -554,7 +454,6 @@ module rvm_l1_pipe
       .refetch_clear(refetch_clear)
   );
 
-
   assign h_set = h_pass.req.line[SetW-1:0];
   assign h_tag = h_pass.req.line[RVM_LINE_W-1:SetW];
 
@@ -567,7 +466,7 @@ module rvm_l1_pipe
       .rst_n          (rst_n),
       .sm_id          (sm_id),
       .carve_ways     (carve_ways),
-      .pipe_busy      (t_valid || c_valid || h_valid || d_valid || r_valid || merge_pending),
+      .pipe_busy      (pipe_busy),
       .h_pass         (h_pass),
       .tag_bad        (tag_bad),
       .d_valid        (d_valid),
@@ -612,7 +511,7 @@ module rvm_l1_pipe
       .accept_prt      (lreq.prt),
       .accept_lanes    (lreq.lanes),
       .accept_warp     (lreq.warp),
-      .accept_store    (lreq.op == RVM_OP_STORE),
+      .accept_store    (shared_accept_store),
       .accept_size     (lreq.size),
       .accept_offset   (lreq.shared_offset),
       .accept_data     (lreq.data),
@@ -631,89 +530,21 @@ module rvm_l1_pipe
       .plan_row        (shared_row),
       .plan_data       (shared_write_data),
       .plan_byte_enable(shared_byte_enable),
-      .gather_valid    (r_valid && r_pass.kind == PASS_SHARED),
+      .gather_valid    (shared_gather),
       .gather_served   (r_pass.req.lanes),
       .gather_data     (bank_read_data),
       .gather_error    (bank_read_error),
       .result_data     (shared_data),
       .result_err      (shared_err),
       .result_parity   (shared_parity),
-      .retire          (r_valid && r_pass.kind == PASS_SHARED && r_pass.last)
+      .retire          (shared_retire)
   );
-
-  always_comb begin
-    shared_plan.enable = shared_enable;
-    shared_plan.write = shared_store && !h_pass.rmw ? shared_enable : '0;
-    shared_plan.row = shared_row;
-    shared_plan.data = shared_write_data;
-    shared_plan.byte_enable = shared_byte_enable;
-  end
-
-  // retry of a load hit that read a bad word
-  assign retry_entry = '{
-          prt: r_pass.req.prt,
-          warp: r_pass.req.warp,
-          scope: r_pass.req.scope,
-          policy: r_pass.req.policy,
-          sys_shared: r_pass.req.sys_shared,
-          lanes: r_pass.req.lanes,
-          line: r_pass.req.line,
-          sectors: r_pass.req.sectors
-      };
-
-  rvm_fifo #(
-      .T    (retry_t),
-      .DEPTH(BeatDepth)
-  ) u_retry (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(retry_push),
-      .push_ready(retry_room),
-      .push_data (retry_entry),
-      .pop_valid (retry_valid),
-      .pop_ready (admit_retry),
-      .pop_data  (retry_head),
-      .count     (retry_count)
-  );
-
-  always_comb begin
-    retry_pass = '0;
-    retry_pass.kind = PASS_LOAD;
-    retry_pass.retry = 1'b1;
-    retry_pass.req.op = RVM_OP_LOAD;
-    retry_pass.req.space = RVM_SPACE_GLOBAL;
-    retry_pass.req.prt = retry_head.prt;
-    retry_pass.req.warp = retry_head.warp;
-    retry_pass.req.scope = retry_head.scope;
-    retry_pass.req.policy = retry_head.policy;
-    retry_pass.req.sys_shared = retry_head.sys_shared;
-    retry_pass.req.lanes = retry_head.lanes;
-    retry_pass.req.line = retry_head.line;
-    retry_pass.req.sectors = retry_head.sectors;
-  end
-
-  // events
-  assign events.hit = hit;
-  assign events.miss = h_valid && h_pass.kind == PASS_LOAD && cacheable && !h_pass.retry && !hit;
-  assign events.parity = parity_event;
-
-  assign idle = !t_valid && !c_valid && !h_valid && !d_valid && !r_valid && !merge_pending && beat_count == '0
-      && retry_count == '0 && hold_count == '0 && !shared_busy && records_idle && !sweeping;
 
 `ifndef SYNTHESIS
-  assert property (@(posedge clk) disable iff (!rst_n) retry_push |-> retry_room)
-  else $error("rvm_l1_pipe: retry queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) mshr_alloc |-> mshr_free_valid)
   else $error("rvm_l1_pipe: miss without a free entry");
   assert property (@(posedge clk) disable iff (!rst_n) send_valid |-> send_free != '0)
   else $error("rvm_l1_pipe: flit queue overflow");
-
-  // loads between T and H may take the loads' own entries, but every pass there that can still
-  // send a flit must find an entry of the sender
-  assert property (@(posedge clk) disable iff (!rst_n) pushes_ahead <= send_budget)
-  else $error("rvm_l1_pipe: a pass between T and H has no sender entry left");
-  assert property (@(posedge clk) disable iff (!rst_n) lreq_valid && !lreq_ready |=> lreq_valid)
-  else $error("rvm_l1_pipe: line request withdrawn");
 
   // a failed load hit's refetch must reach the L2 ahead of every later write to its line, so no
   // write of that line may have gone straight to the sender in the two cycles since the load left H

@@ -21,6 +21,9 @@ rtl/rvm_l1_rsp.sv
 rtl/rvm_l1_scope.sv
 rtl/rvm_l1_sender.sv
 rtl/rvm_l1_shared.sv
+rtl/rvm_l1_admit.sv
+rtl/rvm_l1_bank_stage.sv
+rtl/rvm_l1_pass_stage.sv
 rtl/rvm_l1_tags.sv
 rtl/rvm_l2_amo_path.sv
 rtl/rvm_l2_atomic.sv

@@ -528,7 +528,7 @@ module tb_l1_core;
   always @(posedge clk) begin
     if (rst_n && u_pipe.sweeping) begin
       sweep_cycles++;
-      admitted_in_sweep += int'(u_pipe.admit_lreq);
+      admitted_in_sweep += int'(u_pipe.u_admit.admit_lreq);
     end
   end
 
@@ -879,9 +879,9 @@ module tb_l1_core;
       do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
       do_load(33'h3100, RVM_POL_NORMAL, RVM_SCOPE_DEV, 4'h1);
       repeat (20) @(posedge clk);
-      if (mshr_free_count != 0 || !u_pipe.retry_valid) begin
+      if (mshr_free_count != 0 || !u_pipe.u_admit.retry_valid) begin
         $display("ERROR test 14 did not reach a full MSHR file with a retry waiting (free %0d retry %0d)",
-                 mshr_free_count, u_pipe.retry_valid);
+                 mshr_free_count, u_pipe.u_admit.retry_valid);
         errors++;
       end
       wait_idle();
