@@ -8,9 +8,10 @@ PNR_ALL    := rvm_err_log_block rvm_reset_sync_block rvm_maint_block rvm_csr_blo
               rvm_l2_rsp_block rvm_coalescer_block rvm_l2_atomic_block rvm_l2_amo_path_block \
               rvm_xbar_block rvm_l2_wbuf_block rvm_l2_line_buffer_block rvm_l1_mshr_block \
               rvm_l1_hold_block rvm_l1_tags_block rvm_l1_shared_block rvm_l1_decide_block \
-              rvm_l1_access_block rvm_l2_mshr_table_block rvm_l2_mshr_written_block \
-              rvm_l2_mshr_fill_block rvm_l1_admit_block rvm_l1_pass_stage_block \
-              rvm_l1_bank_stage_block
+              rvm_l1_access_block
+# the units of the L2 MSHR unit and of the L1 pipeline
+PNR_ALL    += rvm_l2_mshr_table_block rvm_l2_mshr_written_block rvm_l2_mshr_fill_block \
+              rvm_l1_admit_block rvm_l1_pass_stage_block rvm_l1_bank_stage_block
 PNR_BLOCKS ?= $(PNR_ALL)
 PNR_CORES  ?= 4
 
