@@ -58,143 +58,135 @@ module rvm_l1
   localparam int unsigned SendDepth = 6;
   localparam int unsigned LoadSpare = 3;
   localparam int unsigned SendFreeW = $clog2(SendDepth + LoadSpare + 2);
-  localparam int unsigned ErrDepth = 4;
 
   // modes and scope state
-  logic                          [                   2:0] carve_ways;
-  rvm_addr_t                                              aperture_base;
-  rvm_addr_t                                              aperture_limit;
-  logic                                                   hold;
-  logic                                                   port_hold;
-  logic                                                   writes_idle;
-  logic                          [     CFG.num_warps-1:0] fence_open;
-  logic                                                   invalidate;
-  logic                                                   l1_idle;
+  logic                          [              2:0] carve_ways;
+  rvm_addr_t                                         aperture_base;
+  rvm_addr_t                                         aperture_limit;
+  logic                                              hold;
+  logic                                              port_hold;
+  logic                                              writes_idle;
+  logic                          [CFG.num_warps-1:0] fence_open;
+  logic                                              invalidate;
+  logic                                              l1_idle;
 
   // coalescer outputs
-  logic                                                   coalescer_req_ready;
-  logic                                                   coalescer_idle;
-  logic                                                   prt_alloc_valid;
-  logic                                                   prt_alloc_ready;
-  logic                          [         RVM_PRT_W-1:0] prt_alloc_index;
-  rvm_prt_entry_t                                         prt_alloc_entry;
-  logic                                                   prt_line_valid;
-  logic                          [         RVM_PRT_W-1:0] prt_line_index;
-  logic                                                   prt_line_last;
-  logic                                                   err_beat_valid;
-  logic                                                   err_beat_ready;
-  rvm_l1_beat_t                                           err_beat;
-  logic                                                   lreq_valid;
-  logic                                                   lreq_ready;
-  rvm_l1_lreq_t                                           lreq;
-  logic                                                   count_valid;
-  rvm_warp_t                                              count_warp;
-  logic                          [                   5:0] count_writes;
-  logic                                                   count_read;
-  logic                                                   fence_valid;
-  rvm_warp_t                                              fence_warp;
-  rvm_scope_e                                             fence_scope;
-  rvm_sem_e                                               fence_sem;
-  logic                          [     CFG.num_warps-1:0] unsent;
-  logic                                                   coalescer_err_valid;
-  logic                                                   coalescer_err_ready;
-  rvm_err_rec_t                                           coalescer_err;
+  logic                                              coalescer_req_valid;
+  logic                                              coalescer_req_ready;
+  logic                                              coalescer_idle;
+  logic                                              prt_alloc_valid;
+  logic                                              prt_alloc_ready;
+  logic                          [    RVM_PRT_W-1:0] prt_alloc_index;
+  rvm_prt_entry_t                                    prt_alloc_entry;
+  logic                                              prt_line_valid;
+  logic                          [    RVM_PRT_W-1:0] prt_line_index;
+  logic                                              prt_line_last;
+  logic                                              err_beat_valid;
+  logic                                              err_beat_ready;
+  rvm_l1_beat_t                                      err_beat;
+  logic                                              lreq_valid;
+  logic                                              lreq_ready;
+  rvm_l1_lreq_t                                      lreq;
+  logic                                              count_valid;
+  rvm_warp_t                                         count_warp;
+  logic                          [              5:0] count_writes;
+  logic                                              count_read;
+  logic                                              fence_valid;
+  rvm_warp_t                                         fence_warp;
+  rvm_scope_e                                        fence_scope;
+  rvm_sem_e                                          fence_sem;
+  logic                          [CFG.num_warps-1:0] unsent;
+  logic                                              coalescer_err_valid;
+  logic                                              coalescer_err_ready;
+  rvm_err_rec_t                                      coalescer_err;
 
   // response assembly
-  logic                                                   beat_valid;
-  logic                                                   beat_ready;
-  rvm_l1_beat_t                                           beat;
-  logic                          [     CFG.num_warps-1:0] fence_done;
-  logic                          [     CFG.num_warps-1:0] fence_error;
-  logic                          [     CFG.num_warps-1:0] fence_taken;
-  logic                                                   read_done_valid;
-  rvm_warp_t                                              read_done_warp;
-  logic                                                   rsp_idle;
+  logic                                              beat_valid;
+  logic                                              beat_ready;
+  rvm_l1_beat_t                                      beat;
+  logic                          [CFG.num_warps-1:0] fence_done;
+  logic                          [CFG.num_warps-1:0] fence_error;
+  logic                          [CFG.num_warps-1:0] fence_taken;
+  logic                                              read_done_valid;
+  rvm_warp_t                                         read_done_warp;
+  logic                                              rsp_idle;
 
   // pipeline and miss handling
-  logic                                                   pipe_beat_valid;
-  logic                                                   pipe_beat_ready;
-  rvm_l1_beat_t                                           pipe_beat;
-  rvm_line_t                                              mshr_early_line;
-  rvm_line_t                                              mshr_lookup_line;
-  logic                                                   mshr_open_valid;
-  logic                          [            IndexW-1:0] mshr_open_index;
-  logic                                                   mshr_open_full;
-  rvm_sector_mask_t                                       mshr_open_sectors;
-  logic                                                   mshr_free_valid;
-  logic                          [            IndexW-1:0] mshr_free_index;
-  logic                          [             FreeW-1:0] mshr_free_count;
-  logic                                                   mshr_alloc;
-  rvm_sector_mask_t                                       mshr_alloc_sectors;
-  logic                                                   mshr_alloc_closed;
-  logic                                                   mshr_alloc_stream;
-  logic                                                   mshr_merge;
-  rvm_sector_mask_t                                       mshr_merge_sectors;
-  logic                          [         RVM_PRT_W-1:0] mshr_waiter_prt;
-  rvm_lane_mask_t                                         mshr_waiter_lanes;
-  rvm_sector_mask_t                                       mshr_waiter_sectors;
-  logic                                                   mshr_close_line;
-  logic                                                   mshr_seal_open;
-  logic                                                   mshr_release;
-  logic                          [            IndexW-1:0] mshr_release_index;
-  logic                          [            IndexW-1:0] mshr_query_index;
-  logic                                                   mshr_query_closed;
-  logic                                                   mshr_query_stream;
-  rvm_sector_mask_t                                       mshr_query_sectors;
-  rvm_sector_mask_t                                       mshr_query_failed;
-  logic                                                   replay_valid;
-  logic                                                   replay_ready;
-  logic                          [            IndexW-1:0] replay_index;
-  rvm_line_t                                              replay_line;
-  logic                          [           WaiterW-1:0] replay_waiter;
-  logic                                                   replay_first;
-  logic                                                   replay_last;
-  logic                                                   mshr_read_valid;
-  logic                          [            IndexW-1:0] mshr_read_index;
-  logic                          [           WaiterW-1:0] mshr_read_waiter;
-  logic                          [     RVM_LINE_BITS-1:0] mshr_read_line;
-  logic                          [         RVM_PRT_W-1:0] mshr_read_prt;
-  rvm_lane_mask_t                                         mshr_read_lanes;
-  rvm_sector_mask_t                                       mshr_read_sectors;
-  logic                                                   pipe_err_valid;
-  logic                                                   pipe_err_ready;
-  rvm_err_rec_t                                           pipe_err;
-  logic                                                   pipe_idle;
-  logic                                                   mshr_idle;
+  logic                                              pipe_beat_valid;
+  logic                                              pipe_beat_ready;
+  rvm_l1_beat_t                                      pipe_beat;
+  rvm_line_t                                         mshr_early_line;
+  rvm_line_t                                         mshr_lookup_line;
+  logic                                              mshr_open_valid;
+  logic                          [       IndexW-1:0] mshr_open_index;
+  logic                                              mshr_open_full;
+  rvm_sector_mask_t                                  mshr_open_sectors;
+  logic                                              mshr_free_valid;
+  logic                          [       IndexW-1:0] mshr_free_index;
+  logic                          [        FreeW-1:0] mshr_free_count;
+  logic                                              mshr_alloc;
+  rvm_sector_mask_t                                  mshr_alloc_sectors;
+  logic                                              mshr_alloc_closed;
+  logic                                              mshr_alloc_stream;
+  logic                                              mshr_merge;
+  rvm_sector_mask_t                                  mshr_merge_sectors;
+  logic                          [    RVM_PRT_W-1:0] mshr_waiter_prt;
+  rvm_lane_mask_t                                    mshr_waiter_lanes;
+  rvm_sector_mask_t                                  mshr_waiter_sectors;
+  logic                                              mshr_close_line;
+  logic                                              mshr_seal_open;
+  logic                                              mshr_release;
+  logic                          [       IndexW-1:0] mshr_release_index;
+  logic                          [       IndexW-1:0] mshr_query_index;
+  logic                                              mshr_query_closed;
+  logic                                              mshr_query_stream;
+  rvm_sector_mask_t                                  mshr_query_sectors;
+  rvm_sector_mask_t                                  mshr_query_failed;
+  logic                                              replay_valid;
+  logic                                              replay_ready;
+  logic                          [       IndexW-1:0] replay_index;
+  rvm_line_t                                         replay_line;
+  logic                          [      WaiterW-1:0] replay_waiter;
+  logic                                              replay_first;
+  logic                                              replay_last;
+  logic                                              mshr_read_valid;
+  logic                          [       IndexW-1:0] mshr_read_index;
+  logic                          [      WaiterW-1:0] mshr_read_waiter;
+  logic                          [RVM_LINE_BITS-1:0] mshr_read_line;
+  logic                          [    RVM_PRT_W-1:0] mshr_read_prt;
+  rvm_lane_mask_t                                    mshr_read_lanes;
+  rvm_sector_mask_t                                  mshr_read_sectors;
+  logic                                              pipe_err_valid;
+  logic                                              pipe_err_ready;
+  rvm_err_rec_t                                      pipe_err;
+  logic                                              pipe_idle;
+  logic                                              mshr_idle;
 
   // sender
-  logic                                                   send_valid;
-  logic                          [         SendFreeW-1:0] send_free;
-  rvm_l1_pipe_pkg::rvm_l1_send_t                          send_flit;
-  logic                                                   sysinv_valid;
-  logic                                                   sysinv_ready;
-  logic                          [       RVM_SLICE_W-1:0] sysinv_slice;
-  rvm_req_flit_t                                          flit;
-  logic                                                   sender_idle;
+  logic                                              send_valid;
+  logic                          [    SendFreeW-1:0] send_free;
+  rvm_l1_pipe_pkg::rvm_l1_send_t                     send_flit;
+  logic                                              sysinv_valid;
+  logic                                              sysinv_ready;
+  logic                          [  RVM_SLICE_W-1:0] sysinv_slice;
+  rvm_req_flit_t                                     flit;
+  logic                                              sender_idle;
 
   // response ports
-  logic                          [                   1:0] fill_valid;
-  logic                          [            IndexW-1:0] fill_index          [2];
-  logic                          [                   1:0] fill_sector         [2];
-  logic                          [                   1:0] fill_error;
-  rvm_sector_data_t                                       fill_data           [2];
-  logic                          [                   1:0] ack_valid;
-  rvm_warp_t                                              ack_warp            [2];
-  logic                          [                   1:0] ack_error;
-  logic                          [                   1:0] amo_rsp_valid;
-  logic                          [             SlotW-1:0] amo_rsp_slot        [2];
-  rvm_err_e                                               amo_rsp_status      [2];
-  logic                          [                 127:0] amo_rsp_data        [2];
-  rvm_warp_t                                              amo_rsp_warp        [2];
-  logic                          [                   1:0] sysinv_ack;
-
-  // error record merge
-  logic                                                   err_push_valid;
-  logic                                                   err_push_ready;
-  rvm_err_rec_t                                           err_push;
-  logic                                                   err_turn;
-  logic                                                   take_pipe_err;
-  logic                          [$clog2(ErrDepth+1)-1:0] err_count;
+  logic                          [              1:0] fill_valid;
+  logic                          [       IndexW-1:0] fill_index          [2];
+  logic                          [              1:0] fill_sector         [2];
+  logic                          [              1:0] fill_error;
+  rvm_sector_data_t                                  fill_data           [2];
+  logic                          [              1:0] ack_valid;
+  rvm_warp_t                                         ack_warp            [2];
+  logic                          [              1:0] ack_error;
+  logic                          [              1:0] amo_rsp_valid;
+  logic                          [        SlotW-1:0] amo_rsp_slot        [2];
+  rvm_err_e                                          amo_rsp_status      [2];
+  logic                          [            127:0] amo_rsp_data        [2];
+  rvm_warp_t                                         amo_rsp_warp        [2];
+  logic                          [              1:0] sysinv_ack;
 
   rvm_coalescer #(
       .CFG     (CFG),
@@ -203,7 +195,7 @@ module rvm_l1
       .clk            (clk),
       .rst_n          (rst_n),
       .sm_id          (sm_id),
-      .req_valid      (sm_req_valid && l2_ready),
+      .req_valid      (coalescer_req_valid),
       .req_ready      (coalescer_req_ready),
       .req            (sm_req),
       .carve_ways     (carve_ways),
@@ -238,12 +230,6 @@ module rvm_l1
       .err            (coalescer_err),
       .idle           (coalescer_idle)
   );
-
-  assign sm_req_ready = coalescer_req_ready && l2_ready;
-  assign port_hold = hold || maint_hold;
-
-  rvm_l1_events_t pipe_events;
-  rvm_err_drop_t  pipe_err_dropped;
 
   rvm_l1_pipe #(
       .CFG       (CFG),
@@ -308,8 +294,8 @@ module rvm_l1
       .err_valid          (pipe_err_valid),
       .err_ready          (pipe_err_ready),
       .err                (pipe_err),
-      .events             (pipe_events),
-      .err_dropped        (pipe_err_dropped),
+      .events             (events),
+      .err_dropped        (err_dropped),
       .idle               (pipe_idle)
   );
 
@@ -401,34 +387,6 @@ module rvm_l1
 
   assign net_req = flit;
 
-  // response ports, each sinks one flit every cycle
-  for (genvar port = 0; port < 2; port++) begin : g_port
-    rvm_rsp_kind_e kind;
-    assign kind = net_rsp[port].kind;
-
-    assign fill_valid[port] = net_rsp_valid[port] && kind == RVM_RSP_FILL;
-    assign fill_index[port] = net_rsp[port].id[IndexW-1:0];
-    assign fill_sector[port] = net_rsp[port].sector;
-    assign fill_error[port] = net_rsp[port].status != RVM_ERR_NONE;
-    assign fill_data[port] = net_rsp[port].data;
-
-    assign amo_rsp_valid[port] = net_rsp_valid[port] && kind == RVM_RSP_ATOMIC;
-    assign amo_rsp_slot[port] = net_rsp[port].id[SlotW-1:0];
-    // a failed write-through of a system-shared atomic leaves its old values good, so the lanes
-    // answer without an error and the warp's next release reports it
-    assign amo_rsp_status[port] = net_rsp[port].status == RVM_ERR_WRITE ? RVM_ERR_NONE
-        : net_rsp[port].status;
-    assign amo_rsp_data[port] = net_rsp[port].data[127:0];
-
-    // an atomic response also retires the write the coalescer counted for it
-    assign ack_valid[port] = net_rsp_valid[port] && (kind == RVM_RSP_ACK || kind == RVM_RSP_ATOMIC);
-    assign ack_warp[port] = kind == RVM_RSP_ACK ? net_rsp[port].warp : amo_rsp_warp[port];
-    assign ack_error[port] = (kind == RVM_RSP_ACK && net_rsp[port].status != RVM_ERR_NONE)
-        || (kind == RVM_RSP_ATOMIC && net_rsp[port].status == RVM_ERR_WRITE);
-
-    assign sysinv_ack[port] = net_rsp_valid[port] && kind == RVM_RSP_SYSINV;
-  end
-
   rvm_l1_scope #(
       .CFG(CFG)
   ) u_scope (
@@ -501,67 +459,55 @@ module rvm_l1
       .idle           (rsp_idle)
   );
 
-  assign l1_idle = coalescer_idle && pipe_idle && mshr_idle && sender_idle && rsp_idle;
-
-  // drained stays up for the rest of the hold, because nothing new is sent once the hold has
-  // emptied the L1. Fills of loads still outstanding pass through the pipeline meanwhile.
-  logic drain_point;
-  logic drained_seen;
-
-  assign drain_point = coalescer_idle && pipe_idle && sender_idle && writes_idle;
-  assign drained = maint_hold && (drained_seen || drain_point);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) drained_seen <= 1'b0;
-    else drained_seen <= drained;
-  end
-
-  // only the pipeline's parity buffers lose records, the coalescer and the merge below hold back
-  assign events = pipe_events;
-  assign err_dropped = pipe_err_dropped;
-  assign idle = l1_idle && err_count == '0;
-
-  // error records, coalescer and pipeline in turn
-  assign take_pipe_err = pipe_err_valid && (err_turn || !coalescer_err_valid);
-  assign err_push_valid = coalescer_err_valid || pipe_err_valid;
-  assign err_push = take_pipe_err ? pipe_err : coalescer_err;
-  assign pipe_err_ready = err_push_ready && take_pipe_err;
-  assign coalescer_err_ready = err_push_ready && !take_pipe_err;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      err_turn <= 1'b0;
-    end else if (err_push_valid && err_push_ready) begin
-      err_turn <= !take_pipe_err;
-    end
-  end
-
-  rvm_fifo #(
-      .T    (rvm_err_rec_t),
-      .DEPTH(ErrDepth)
-  ) u_err (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(err_push_valid),
-      .push_ready(err_push_ready),
-      .push_data (err_push),
-      .pop_valid (err_valid),
-      .pop_ready (err_ready),
-      .pop_data  (err),
-      .count     (err_count)
+  // sm port, response ports, drain and error records
+  rvm_l1_ports #(
+      .CFG       (CFG),
+      .rsp_flit_t(rsp_flit_t)
+  ) u_ports (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .l2_ready           (l2_ready),
+      .sm_req_valid       (sm_req_valid),
+      .sm_req_ready       (sm_req_ready),
+      .coalescer_req_valid(coalescer_req_valid),
+      .coalescer_req_ready(coalescer_req_ready),
+      .hold               (hold),
+      .maint_hold         (maint_hold),
+      .port_hold          (port_hold),
+      .net_rsp_valid      (net_rsp_valid),
+      .net_rsp            (net_rsp),
+      .fill_valid         (fill_valid),
+      .fill_index         (fill_index),
+      .fill_sector        (fill_sector),
+      .fill_error         (fill_error),
+      .fill_data          (fill_data),
+      .amo_rsp_valid      (amo_rsp_valid),
+      .amo_rsp_slot       (amo_rsp_slot),
+      .amo_rsp_status     (amo_rsp_status),
+      .amo_rsp_data       (amo_rsp_data),
+      .amo_rsp_warp       (amo_rsp_warp),
+      .ack_valid          (ack_valid),
+      .ack_warp           (ack_warp),
+      .ack_error          (ack_error),
+      .sysinv_ack         (sysinv_ack),
+      .coalescer_idle     (coalescer_idle),
+      .pipe_idle          (pipe_idle),
+      .mshr_idle          (mshr_idle),
+      .sender_idle        (sender_idle),
+      .rsp_idle           (rsp_idle),
+      .writes_idle        (writes_idle),
+      .l1_idle            (l1_idle),
+      .drained            (drained),
+      .idle               (idle),
+      .coalescer_err_valid(coalescer_err_valid),
+      .coalescer_err_ready(coalescer_err_ready),
+      .coalescer_err      (coalescer_err),
+      .pipe_err_valid     (pipe_err_valid),
+      .pipe_err_ready     (pipe_err_ready),
+      .pipe_err           (pipe_err),
+      .err_valid          (err_valid),
+      .err_ready          (err_ready),
+      .err                (err)
   );
-
-`ifndef SYNTHESIS
-  for (genvar port = 0; port < 2; port++) begin : g_rsp_check
-    assert property (@(posedge clk) disable iff (!rst_n)
-                     net_rsp_valid[port] && net_rsp[port].kind != RVM_RSP_ACK
-                     && net_rsp[port].kind != RVM_RSP_SYSINV |-> net_rsp[port].id[0] == 1'(port))
-    else $error("rvm_l1: response on the wrong port");
-  end
-  assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid)
-  else $error("rvm_l1: error record withdrawn");
-  assert property (@(posedge clk) disable iff (!rst_n) drained |-> sender_idle && coalescer_idle)
-  else $error("rvm_l1: request accepted or sent while drained");
-`endif
 
 endmodule

@@ -16,6 +16,7 @@ rtl/rvm_l1_decide.sv
 rtl/rvm_l1_hold.sv
 rtl/rvm_l1_mshr.sv
 rtl/rvm_l1_pipe.sv
+rtl/rvm_l1_ports.sv
 rtl/rvm_l1_queue.sv
 rtl/rvm_l1_rsp.sv
 rtl/rvm_l1_scope.sv
@@ -49,6 +50,7 @@ rtl/rvm_l2_wbuf.sv
 rtl/rvm_maint.sv
 rtl/rvm_mem_port.sv
 rtl/rvm_mss.sv
+rtl/rvm_mss_status.sv
 rtl/rvm_reset_sync.sv
 rtl/rvm_secded_dec.sv
 rtl/rvm_secded_enc.sv

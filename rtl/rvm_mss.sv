@@ -136,7 +136,21 @@ module rvm_mss
       .rst_n_sync (rst_n_sync)
   );
 
-  assign l2_ready = &slice_init_done;
+  // slice initialization and the axi beat counts
+  rvm_mss_status #(
+      .CFG(CFG)
+  ) u_status (
+      .clk            (clk),
+      .rst_n          (rst_n_sync),
+      .slice_init_done(slice_init_done),
+      .l2_ready       (l2_ready),
+      .axi_r_valid    (axi_r_valid),
+      .axi_r_ready    (axi_r_ready),
+      .axi_w_valid    (axi_w_valid),
+      .axi_w_ready    (axi_w_ready),
+      .axi_read_beat  (axi_read_beat),
+      .axi_write_beat (axi_write_beat)
+  );
 
   // l1 per sm
   for (genvar sm = 0; sm < NumSms; sm++) begin : g_l1
@@ -283,10 +297,6 @@ module rvm_mss
   logic unused_idle;
   /* verilator lint_on UNUSEDSIGNAL */
   assign unused_idle = ^l1_idle;
-
-  // beats counted at the axi handshakes
-  assign axi_read_beat = axi_r_valid & axi_r_ready;
-  assign axi_write_beat = axi_w_valid & axi_w_ready;
 
   // maintenance sequencer and slice hash
   rvm_maint #(

@@ -11,7 +11,8 @@ PNR_ALL    := rvm_err_log_block rvm_reset_sync_block rvm_maint_block rvm_csr_blo
               rvm_l1_access_block
 # the units of the L2 MSHR unit and of the L1 pipeline
 PNR_ALL    += rvm_l2_mshr_table_block rvm_l2_mshr_written_block rvm_l2_mshr_fill_block \
-              rvm_l1_admit_block rvm_l1_pass_stage_block rvm_l1_bank_stage_block
+              rvm_l1_admit_block rvm_l1_pass_stage_block rvm_l1_bank_stage_block \
+              rvm_l1_ports_block rvm_mss_status_block
 PNR_BLOCKS ?= $(PNR_ALL)
 PNR_CORES  ?= 4
 
