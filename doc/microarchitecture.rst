@@ -19,6 +19,16 @@ Stages
    RAM's read time nor the select of one set's valid bits out of all sets is
    part of H.
 
+   The admission control and the retry queue are the unit ``rvm_l1_admit``.
+   The stage registers are units of their own, ``rvm_l1_pass_stage`` for T,
+   C and H and ``rvm_l1_bank_stage`` for D and R, which also carries the line
+   data, hit, failed sectors and bank plan. Each loads its pass when the stage
+   before it is valid, as the stages did inside ``rvm_l1_pipe``, which now
+   only connects these units to the tag, decision, hold, access and
+   shared-memory units. The gating of the SM port, the decoding of the two
+   response ports, the drained and idle flags and the queue of error records
+   are the unit ``rvm_l1_ports``, so ``rvm_l1`` only connects its units.
+
 Misses
    An L1 MSHR is open when it carries no no-install mark and its epoch equals
    the L1 epoch. Only an open MSHR installs its line, and only an open MSHR
@@ -957,6 +967,18 @@ beats are written into its fill buffer by MSHR and sector. An entry whose
 sectors have all arrived then passes three stages. Each stage holds one entry,
 so up to three finished entries are answered at once.
 
+``rvm_l2_mshr`` only connects four units. The entry table
+(``rvm_l2_mshr_table``) holds the state of every entry, answers the lookups
+of the update stage, applies the commands and issues the reads. The written
+bytes (``rvm_l2_mshr_written``) keep the byte masks of every entry. The fill
+unit (``rvm_l2_mshr_fill``) holds the picker, the stager and the walker
+described below, with the fill buffer and the waiter lists, and the line
+buffer (``rvm_l2_line_buffer``) takes the merged writes. The table shows the
+fill unit the finished entries and, for the indices that the fill unit
+holds in registers, the fields of the entry it works on. The fill unit
+returns the pick, the installed mark and the freeing of an entry. These
+connections add no register, so every cycle is as it was in one unit.
+
 Allocation
    A miss always takes the first free entry. That entry takes the line, set
    and system-shared flag of every pass, whether the pass allocates or not,
@@ -1094,7 +1116,9 @@ Event counters
 Top level
 ---------
 
-``rvm_mss`` only wires the units together. Its assertions check the rules of
+``rvm_mss`` only wires the units together. The AND of the slices'
+initialization flags and the beat pulses of the AXI handshakes for the
+counters are the unit ``rvm_mss_status``. Its assertions check the rules of
 its own ports as the specification gives them (Ports, SM request and
 response, AXI4 master, APB4 slave, Reset). They are written on the ports of
 the top, so they hold for any unit behind them.
@@ -1719,15 +1743,18 @@ line and from the unit's own header in ``rtl/``. The top has the unit's ports,
 with each unpacked array port turned into a flat vector in which element ``i``
 sits at ``[i*$bits(T) +: $bits(T)]``. The gate-level shell is written by the
 same script from the same line, so the two cannot diverge, and a port that the
-script cannot parse stops the build. ``rvm_l1`` and ``rvm_l2_slice`` are far
-past 40,000 cells even at two SMs and are covered by their units, and so is
-``rvm_l1_pipe``, whose units together are past it. The own logic of these
-three and of ``rvm_mss`` (stage registers, wiring and the small glue between
-units) is therefore not laid out. They are named on the ``through-units`` line
-of ``blocks.txt``. Before the first layout, ``block.py cover`` reads the
-instances in the RTL and fails if a module below ``rvm_mss_small`` is neither
-inside a block nor on that line, or if ``PNR_ALL`` in ``syn/pnr.mk`` and
-``blocks.txt`` list different blocks.
+script cannot parse stops the build. ``rvm_mss``, ``rvm_l1``, ``rvm_l1_pipe``
+and ``rvm_l2_mshr`` hold no logic of their own and only connect their units,
+so they have no block and are named on the ``through-units`` line of
+``blocks.txt``. ``rvm_l2_slice``, which is far past 40,000 cells, is on that
+line too, but still holds registers of its own that no block lays out.
+Before the first layout, ``block.py cover`` reads the instances in the RTL and
+fails if a module below ``rvm_mss_small`` is neither inside a block nor on
+that line, if a module in no block has an ``always_ff`` of its own outside its
+simulation checks (the code under ``ifndef SYNTHESIS``), or if ``PNR_ALL`` in
+``syn/pnr.mk`` and ``blocks.txt`` list different blocks. The check names
+``rvm_l2_slice`` on every run as a module with registers of its own in no
+block, and does not fail on it.
 
 After routing, ``syn/pnr/report.tcl`` reads the final database with the
 parasitics extracted by OpenRCX and writes the figures of each block, and
@@ -1775,9 +1802,13 @@ The access unit is reduced to 64 sets, at which each of its 32 banks is one
 RAM macro. Below 32 entries the fill and line arrays of the L2 MSHR unit and
 the write-back buffer hold 4,096 bits or less and stay in flip-flops, so fewer
 entries make these units larger. The write-back buffer is laid out with 2 of
-its 16 entries, and the MSHR unit, which maps to 58,042 cells even at 2 MSHRs,
-is covered by a block of its line buffer at its own 32 entries. The atomic
-path takes 8 of its 16 slots through its ``SLOTS`` parameter.
+its 16 entries. The MSHR unit, which mapped to 58,042 cells as one unit even
+at 2 MSHRs, is laid out as its entry table, written bytes and fill unit at
+the two-SM size of 32 MSHRs, beside the block of its line buffer. The L1
+pipeline's stage registers hold 19,400 flip-flops together, 82,389 cells as
+one unit, so the passes of T, C and H and the bank stages of D and R are
+units of their own. The atomic path takes 8 of its 16 slots through its
+``SLOTS`` parameter.
 
 .. list-table:: Blocks of ``make pnr``
    :header-rows: 1
@@ -1875,6 +1906,30 @@ path takes 8 of its 16 slots through its ``SLOTS`` parameter.
    * - ``rvm_l2_errq_block``
      - ``rvm_l2_errq``, ``rvm_fifo``
      - seven sources, depth 8
+   * - ``rvm_l2_mshr_table_block``
+     - ``rvm_l2_mshr_table``
+     - two-SM, 32 MSHRs
+   * - ``rvm_l2_mshr_written_block``
+     - ``rvm_l2_mshr_written``
+     - two-SM, 32 MSHRs
+   * - ``rvm_l2_mshr_fill_block``
+     - ``rvm_l2_mshr_fill``, ``rvm_fifo``, ``rvm_sram_1r1w``
+     - two-SM, 32 MSHRs
+   * - ``rvm_l1_admit_block``
+     - ``rvm_l1_admit``, ``rvm_fifo``
+     - two-SM, flit count 6 and 3 spare
+   * - ``rvm_l1_pass_stage_block``
+     - ``rvm_l1_pass_stage``
+     - two-SM
+   * - ``rvm_l1_bank_stage_block``
+     - ``rvm_l1_bank_stage``
+     - two-SM
+   * - ``rvm_l1_ports_block``
+     - ``rvm_l1_ports``, ``rvm_fifo``
+     - two-SM
+   * - ``rvm_mss_status_block``
+     - ``rvm_mss_status``
+     - two-SM
 
 ``rvm_mss`` has no block. It is the whole design, and its own logic (the
 reset synchronizer instance, the gathering of ``l2_ready``, error sources and
@@ -1889,6 +1944,56 @@ the period. Its tag entry and stage types come from ``rvm_l2_pkg``, sized by
 the configuration, which lets the wrapper name them. Its 5,521 pins do not fit
 on the edge of a core sized from its 15,640 cells at 40 % utilization, so its
 die is set to 140 µm by 140 µm.
+
+``rvm_mss_status`` has no flops either and is timed in the same way. It is
+three gates, and its block exists so that no logic of the top is left out of
+layout.
+
+The units that took the logic of the L1 pipeline, the L1, the top and the L2
+MSHR unit map to the following cell counts in the flow's synthesis step
+alone (``make -f $FLOW_HOME/Makefile ... PNR_BLOCK=<block> synth`` from the
+wrapper of ``block.py wrapper``, as ``make pnr-layout`` runs it), counting
+every cell, the RAM macros included.
+
+.. list-table:: Synthesized size of the blocks of the split units
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Flip-flops
+     - Macros
+   * - ``rvm_l2_mshr_table_block``
+     - 22,857
+     - 2,662
+     - 0
+   * - ``rvm_l2_mshr_written_block``
+     - 36,134
+     - 4,267
+     - 0
+   * - ``rvm_l2_mshr_fill_block``
+     - 16,111
+     - 2,348
+     - 28
+   * - ``rvm_l1_admit_block``
+     - 9,346
+     - 698
+     - 0
+   * - ``rvm_l1_pass_stage_block``
+     - 12,042
+     - 2,852
+     - 0
+   * - ``rvm_l1_bank_stage_block``
+     - 22,872
+     - 5,417
+     - 0
+   * - ``rvm_l1_ports_block``
+     - 2,456
+     - 273
+     - 0
+   * - ``rvm_mss_status_block``
+     - 3
+     - 0
+     - 0
 
 .. list-table:: Timing constraints of ``make pnr``
    :header-rows: 1
