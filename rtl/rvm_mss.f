@@ -16,11 +16,15 @@ rtl/rvm_l1_decide.sv
 rtl/rvm_l1_hold.sv
 rtl/rvm_l1_mshr.sv
 rtl/rvm_l1_pipe.sv
+rtl/rvm_l1_ports.sv
 rtl/rvm_l1_queue.sv
 rtl/rvm_l1_rsp.sv
 rtl/rvm_l1_scope.sv
 rtl/rvm_l1_sender.sv
 rtl/rvm_l1_shared.sv
+rtl/rvm_l1_admit.sv
+rtl/rvm_l1_bank_stage.sv
+rtl/rvm_l1_pass_stage.sv
 rtl/rvm_l1_tags.sv
 rtl/rvm_l2_amo_path.sv
 rtl/rvm_l2_atomic.sv
@@ -38,6 +42,9 @@ rtl/rvm_l2_issue.sv
 rtl/rvm_l2_lock.sv
 rtl/rvm_l2_line_buffer.sv
 rtl/rvm_l2_mshr.sv
+rtl/rvm_l2_mshr_fill.sv
+rtl/rvm_l2_mshr_table.sv
+rtl/rvm_l2_mshr_written.sv
 rtl/rvm_l2_replay.sv
 rtl/rvm_l2_rsp.sv
 rtl/rvm_l2_slice.sv
@@ -48,6 +55,7 @@ rtl/rvm_l2_wbuf.sv
 rtl/rvm_maint.sv
 rtl/rvm_mem_port.sv
 rtl/rvm_mss.sv
+rtl/rvm_mss_status.sv
 rtl/rvm_reset_sync.sv
 rtl/rvm_secded_dec.sv
 rtl/rvm_secded_enc.sv
