@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Prove a surviving mutant equivalent to the design with eqy, or with --identical show that
 Yosys elaborates the mutant and the design to the same netlist, or with --sequential prove with
-abc pdr that the mutant's outputs equal the design's in every cycle after a reset."""
+eqy and abc pdr that the mutant's outputs equal the design's in every cycle after a reset."""
+import json
 import pathlib
 import re
 import subprocess
@@ -31,37 +32,44 @@ write_rtlil {out}
 """
 
 
-# the miter starts from the state that one cycle of reset leaves, and rst_n stays free after it
-SEQUENTIAL = """read_slang -DSYNTHESIS --unroll-limit 100000 {gold} --top {top}
+# Each side is read and reset on its own: one cycle of reset leaves the register values that
+# become the init values, and rst_n stays free after it. Only the ports are matched, so eqy keeps
+# the module in partitions that hold its registers, and abc pdr proves each from that state.
+RESET = """[{name}]
+read_slang -DSYNTHESIS --unroll-limit 100000 {files} --top {top}
 prep -top {top}
-rename {top} gold
-design -stash gold
-read_slang -DSYNTHESIS --unroll-limit 100000 {gate} --top {top}
-prep -top {top}
-rename {top} gate
-design -stash gate
-design -copy-from gold -as gold gold
-design -copy-from gate -as gate gate
-miter -equiv -flatten -make_assert gold gate miter
-hierarchy -top miter
 async2sync
 dffunmap
-sim -clock in_clk -resetn in_rst_n -rstlen 1 -n 1 -w
-write_rtlil {out}
+sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w
+memory_map
+opt_clean
+
 """
 
 
-def sequential(work, gold_files, gate_files, top):
-    """Unbounded proof that no input sequence after reset tells the mutant from the design."""
-    script = work / "miter.ys"
-    miter = work / "miter.il"
-    script.write_text(SEQUENTIAL.format(gold=gold_files, gate=gate_files, top=top, out=miter))
+PORTS = """read_slang -DSYNTHESIS --unroll-limit 100000 {files} --top {top}
+prep -top {top}
+write_json {out}
+"""
+
+
+def ports(work, files, top):
+    script = work / "ports.ys"
+    out = work / "ports.json"
+    script.write_text(PORTS.format(files=files, top=top, out=out))
     subprocess.run(["yosys", "-q", "-s", str(script)], cwd=work, check=True)
-    config = work / "miter.sby"
-    config.write_text("[options]\nmode prove\n\n[engines]\nabc pdr\n\n"
-                      "[script]\nread_rtlil miter.il\nprep -top miter\n\n"
-                      f"[files]\n{miter}\n")
-    result = subprocess.run(["sby", "-f", str(config), "-d", str(work / "miter")], cwd=work)
+    return list(json.loads(out.read_text())["modules"][top]["ports"])
+
+
+def sequential(work, gold_files, gate_files, top):
+    """Unbounded proof by eqy that no input sequence after reset tells the mutant from the design."""
+    config = work / "sequential.eqy"
+    config.write_text(RESET.format(name="gold", files=gold_files, top=top)
+                      + RESET.format(name="gate", files=gate_files, top=top)
+                      + "[match *]\nnodefault\n"
+                      + "".join(f"gold-match {port}\n" for port in ports(work, gold_files, top))
+                      + "\n[strategy pdr]\nuse sby\nxprop off\nengine abc pdr\n")
+    result = subprocess.run(["eqy", "-f", str(config), "-d", str(work / "sequential")], cwd=work)
     return result.returncode == 0
 
 

@@ -16,10 +16,18 @@ in `waived.txt` with its reason (at most two).
 
 A survivor that no test can catch is proved equivalent with `prove.py` and listed in
 `equivalent.txt`. Without options it runs eqy, which compares the two netlists register by
-register. `--identical` compares the elaborated netlists. `--sequential` builds a miter of the
-design and the mutant, starts it from the state that a reset leaves and proves with abc pdr that
-their outputs agree in every later cycle, which also covers a register that differs only in
-states that are never reached.
+register. `--identical` compares the elaborated netlists. `--sequential` also runs eqy, with
+another configuration: each side takes one cycle of reset in Yosys, whose register values become
+its initial state, and only the ports are matched, so the partitions hold the registers of both
+sides. The `sby` strategy then proves each partition with abc pdr, from that state and for every
+later input sequence, `rst_n` included. This covers a register that differs from the design's
+only in states that no sequence from reset reaches, which the register matching of the default
+configuration reports as a difference. The configuration is written to
+`build/mutants/eqy/<id>/sequential.eqy`.
+
+The sequential proof of M35 takes about 11 s, with all nine partitions of `rvm_maint` proved.
+Run the same way, the killed rows M31 and M34 of the same unit fail in the partition of
+`errors`, M31 at step 2.
 
 Rows that left the table:
 
