@@ -438,6 +438,50 @@ been repeated on the new RTL.
    * - ``rvm_xbar_alloc``: the ranked heads are never loaded
      - starvation bound of the response network
 
+Equivalent mutants
+------------------
+
+A mutant that no test can catch counts only when it is proved equivalent to
+the design. ``dv/mutants/prove.py`` writes the mutated unit next to the
+design's files, reads both sides with ``read_slang`` and runs one of three
+checks on the unit alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - mode
+     - check
+     - rows
+   * - default
+     - eqy with its default matching, which pairs the registers of both sides
+       by name and proves each partition between them with ``sby``
+       (``smtbmc`` with yices, depth 2)
+     - M26, M30
+   * - ``--identical``
+     - Yosys flattens and optimizes both sides, and the netlists must be the
+       same apart from source locations
+     - M20
+   * - ``--sequential``
+     - eqy with an ``sby`` strategy and ``abc pdr``, from the state that one
+       cycle of reset leaves, with only the ports matched
+     - M35
+
+In the sequential mode each side runs ``async2sync``, ``dffunmap`` and
+``sim -clock clk -resetn rst_n -rstlen 1 -n 1 -w`` before eqy partitions it,
+so every register carries its value after reset as its initial value.
+Because no internal net is matched, each partition holds the registers of
+both sides that its output depends on, and the strategy runs without
+``xprop``, which would replace the initial values of the gate side with
+arbitrary ones. ``abc pdr`` then proves the outputs equal in every cycle, for
+every input sequence after that first cycle, with ``rst_n`` free. M35 presets
+``all_drained`` of ``rvm_maint`` to 1 in reset. The flag is loaded from the
+L1s in every cycle and read only in the drain state, at least two cycles after
+a start, so the outputs never differ. The register matching of the default
+mode compares the reset values themselves and cannot prove it. All nine
+partitions of ``rvm_maint`` pass in about 11 s. The killed rows M31 and M34 of
+the same unit fail the same run in the partition of ``errors``, M31 at step 2.
+
 Limits
 ------
 
@@ -472,3 +516,6 @@ Limits
 * A failing proof whose trace touches an unused FIFO row at depth 3 ends as
   ERROR rather than FAIL, because the witness conversion of ``abc pdr``
   crashes on that row. Both count as failed.
+* The sequential equivalence proof of a mutant starts from the register
+  values that one cycle of reset leaves in Yosys. A unit whose reset takes
+  more than one cycle to settle would need a longer reset sequence there.
