@@ -25,7 +25,11 @@ JOBS ?= $(shell nproc)
 # The benches that mutants are run against are generated as many small C++ files, never
 # grouped by the job count. A mutant then changes two or three of them, and its copy takes
 # the objects of the others from ccache whatever JOBS it was built with.
-MUTANT_SPLIT := --output-groups 0 --output-split 5000
+#
+# -fno-dfg keeps the model's class header the same when a mutant ties a signal to a constant.
+# The DFG pass otherwise folds the constant and removes the variables it reaches, and since every
+# generated file includes that header, the copy of such a mutant compiled its whole bench again.
+MUTANT_SPLIT := --output-groups 0 --output-split 5000 -fno-dfg
 
 # waiver: assertions sample rst_n in `disable iff` while the flops use it as an asynchronous reset
 VERILATOR_LINT := verilator --lint-only -Wall -Wno-SYNCASYNCNET
