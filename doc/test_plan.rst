@@ -736,17 +736,100 @@ Corner cases
 Port assertion faults
 ---------------------
 
-``make test-port-assertions`` checks that the port assertions of ``rvm_mss``
-on what the block receives can fire. Each line of
-``dv/tests/cases/port_faults.txt`` names a fault that the testbench applies
-for one cycle on one port with ``+port_fault`` (a request valid dropped or a
-request field changed while it waits for ``sm_req_ready``, or an R beat with
-EXOKAY), the cycle from which it is armed and the assertion message expected
-at a given clock edge. ``dv/tests/port_faults.py`` passes a line only if the
-run stops on exactly that message at that edge, and fails it if the run
-passes, times out or stops on anything else. The 21 lines run in 3 s on the
-two-SM model. The target is not part of ``make check``, because the check
-builds no plain two-SM model.
+``make test-port-assertions`` checks that every port assertion of ``rvm_mss``
+can fire. Each line of ``dv/tests/cases/port_faults.txt`` names a fault that
+the testbench applies for one cycle on one input port with ``+port_fault`` (a
+request valid dropped or a request field changed while it waits for
+``sm_req_ready``, or an R beat with EXOKAY), the cycle from which it is armed
+and the assertion message expected at a given clock edge.
+
+The assertions on what the block sends are shown to fire by planted faults,
+which are deliberate test bugs on a copy of the RTL and never switches in the
+product. The target copies the RTL and the testbench into
+``build/port_faults/planted/src`` and gives the units that drive the outputs
+(``rvm_mem_port``, ``rvm_l1_rsp`` and ``rvm_csr``) the code of
+``dv/tests/port_faults/``. In the copy, the logic of such a unit drives
+``planted_<output>`` wherever it drove the output, its own assertions
+included, and the inserted code passes that value to the port unless the
+fault selected by ``+planted_fault`` changes it. The copy is built once as a
+two-SM model, with the optimization of the coverage model and without its
+instrumentation. Each line of ``dv/tests/cases/port_faults_planted.txt``
+selects one fault, which changes one output for one transfer or one cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - fault
+     - unit
+     - change
+   * - ``axi_aw_held``, ``axi_w_held``
+     - ``rvm_mem_port``
+     - AWADDR bit 7 or WDATA bit 0 inverted in the cycle after one that
+       offered the transfer without ready
+   * - ``axi_ar_held``
+     - ``rvm_mem_port``
+     - ARVALID dropped in that cycle
+   * - ``axi_r_ready``, ``axi_b_ready``
+     - ``rvm_mem_port``
+     - RREADY or BREADY low for one cycle outside reset
+   * - ``axi_ar_size``, ``axi_aw_burst``
+     - ``rvm_mem_port``
+     - ARSIZE 4 or AWBURST FIXED on one request
+   * - ``axi_ar_id``, ``axi_aw_id``
+     - ``rvm_mem_port``
+     - ARID equal to ``rd_ids``, or AWID bit 7 set, on one request
+   * - ``axi_w_last_early``
+     - ``rvm_mem_port``
+     - WLAST on the first beat of a longer burst whose AW has been taken
+   * - ``axi_w_last_late``
+     - ``rvm_mem_port``
+     - WLAST low on the last beat of a four-beat burst, reported when the
+       next beat is offered
+   * - ``axi_ar_valid_reset``
+     - ``rvm_mem_port``
+     - ARVALID high in reset
+   * - ``sm_rsp_held``
+     - ``rvm_l1_rsp``
+     - response tag bit 0 inverted in the cycle after one that offered the
+       response without ``sm_rsp_ready``
+   * - ``sm_rsp_empty``
+     - ``rvm_l1_rsp``
+     - one response with neither a beat nor a fence completion
+   * - ``sm_rsp_fence_error``
+     - ``rvm_l1_rsp``
+     - a ``fence_error`` bit on a response without fence completions
+   * - ``sm_rsp_valid_reset``
+     - ``rvm_l1_rsp``
+     - ``sm_rsp_valid`` high in reset
+   * - ``apb_pready``
+     - ``rvm_csr``
+     - ``apb_pready`` low for one cycle outside reset
+   * - ``apb_prdata``
+     - ``rvm_csr``
+     - ``apb_prdata`` 1 in the access phase of a write
+   * - ``apb_pslverr_reset``, ``irq_reset``
+     - ``rvm_csr``
+     - ``apb_pslverr`` or ``irq`` high in reset
+
+The code of a fault reports the falling edge before the rising edge that
+samples the changed output, after the inputs of that falling edge have
+settled, as the testbench reports the faults of the inputs.
+``dv/tests/port_faults.py`` passes a line only if the run stops on exactly the
+expected message at the expected edge after that report, and fails it if the
+run passes, times out, never applies the fault or stops on anything else. For
+a planted fault the testbench's own checks of the outputs may report the
+change half a cycle before the assertions sample it. Those error lines are
+counted in the result and do not fail the line.
+
+Two rules of the memory ports have no planted fault yet: the outstanding
+sector budget of AR, and AW and W bursts apart by more than ``wr_ids``. Their
+assertions have not been seen to fire. ``sm_req_ready`` in and after reset is
+driven by ``rvm_l1``, and only the ``sm_rsp_valid`` half of that reset rule
+has a planted fault.
+
+The target is not part of ``make check``, because the check builds neither a
+plain two-SM model nor the planted copy.
 
 Gate-level checks
 -----------------

@@ -180,14 +180,36 @@ perf-top:
 	$(MAKE) --no-print-directory run-top TEST=perf_stream CFG=full; b=$$?; \
 	test $$a = 0 && test $$b = 0
 
-# Negative tests of the port assertions on what rvm_mss receives. Every line of the list breaks
-# one rule on one port of the two-SM model and passes only if the run stops on that rule's own
-# assertion. PORT_FAULT_BIN may name another two-SM model with assertions, such as COV_BIN.
+# Negative tests of the port assertions of rvm_mss. Every line of the first list breaks one rule
+# on one input port of the two-SM model, and every line of the second runs a copy of the RTL in
+# which the unit that drives an output breaks one rule there. A line passes only if the run stops
+# on that rule's own assertion. PORT_FAULT_BIN may name another two-SM model with assertions, such
+# as COV_BIN.
 PORT_FAULT_LIST := dv/tests/cases/port_faults.txt
 PORT_FAULT_BIN ?= $(TOP_SMALL_BIN)
+PLANTED_LIST := dv/tests/cases/port_faults_planted.txt
+PLANTED_DIR := $(TOP_BUILD)/port_faults/planted
+PLANTED_BIN := $(PLANTED_DIR)/obj/Vrvm_tb_top
 
-.PHONY: test-port-assertions
+# The copy is built without coverage, at the optimization of the coverage model. Its planted code
+# adds variables to the model's class header, so it takes no objects of another model from ccache.
+$(PLANTED_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS) dv/tests/port_faults.py $(wildcard dv/tests/port_faults/*.svh)
+	@rm -rf $(PLANTED_DIR)
+	@mkdir -p $(PLANTED_DIR)/src $(PLANTED_DIR)/obj
+	@cp --parents $(TOP_RTL_SRC) $(TOP_TB_DEPS) $(PLANTED_DIR)/src/
+	@python3 dv/tests/port_faults.py --plant $(PLANTED_DIR)/src
+	@echo "building $@"
+	@cd $(PLANTED_DIR)/src && $(TOP_VERILATOR) $(TOP_VFLAGS) \
+	  -MAKEFLAGS OPT_FAST=$(COV_CFLAGS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(COV_CFLAGS) \
+	  --Mdir $(abspath $(PLANTED_DIR))/obj -o Vrvm_tb_top $(TOP_RTL_SRC) $(TOP_TB_SRC) \
+	  > $(abspath $(PLANTED_DIR))/build.log 2>&1 \
+	  || (tail -n 40 $(abspath $(PLANTED_DIR))/build.log; exit 1)
 
-test-port-assertions: $(PORT_FAULT_BIN)
+.PHONY: test-port-assertions build-planted
+
+build-planted: $(PLANTED_BIN)
+
+test-port-assertions: $(PORT_FAULT_BIN) $(PLANTED_BIN)
 	@python3 dv/tests/port_faults.py --list $(PORT_FAULT_LIST) --binary $(PORT_FAULT_BIN) \
+	  --planted-list $(PLANTED_LIST) --planted-binary $(PLANTED_BIN) \
 	  --logs $(TOP_BUILD)/port_faults --jobs $(TOP_JOBS)
