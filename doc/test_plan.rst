@@ -930,9 +930,13 @@ no object of the design build in the cache. Verilator's precompiled header is
 not the same from one compile to the next, so a copy that compiles its own
 header misses on every file of its bench. ``dv/mutants/run.py`` started
 without make points ``CCACHE_DIR`` at ``build/ccache`` of the repository for
-the same reason. A mutant that ties a signal to a constant can remove
-variables from the model's class header, which every generated file
-includes, and its copy then compiles the whole bench (M05 and M17).
+the same reason. Verilator's DFG pass folds a signal that a mutant ties to
+a constant and removes the variables it reaches from the model's class
+header, which every generated file includes, so the copies of M05 and M17
+compiled their whole bench again. The benches that mutants run against are
+therefore verilated with ``-fno-dfg`` (in ``MUTANT_SPLIT``), which keeps the
+header of every constant row of the L1, L2 and atomic benches the same as the
+design's.
 
 The benches that mutants run against (``test-l1``, ``test-l2``,
 ``test-errq``, ``test-atomic`` and ``test-coalescer``) are generated as
