@@ -828,8 +828,12 @@ assertions have not been seen to fire. ``sm_req_ready`` in and after reset is
 driven by ``rvm_l1``, and only the ``sm_rsp_valid`` half of that reset rule
 has a planted fault.
 
-The target is not part of ``make check``, because the check builds neither a
-plain two-SM model nor the planted copy.
+With ``PORT_FAULT_BIN`` set to the coverage model, ``make
+test-port-assertions`` passed 42 of 42 lines (21 on the inputs, 21 planted)
+in 7 s of wall time and 7 cpu-seconds on two jobs. Building the planted copy
+(``make build-planted``) took 215 to 251 cpu-seconds when its objects were not
+in the cache. The target is not part of ``make check``, because the check
+builds neither a plain two-SM model nor the planted copy.
 
 Gate-level checks
 -----------------
@@ -936,7 +940,14 @@ header, which every generated file includes, so the copies of M05 and M17
 compiled their whole bench again. The benches that mutants run against are
 therefore verilated with ``-fno-dfg`` (in ``MUTANT_SPLIT``), which keeps the
 header of every constant row of the L1, L2 and atomic benches the same as the
-design's.
+design's. With the design benches in the cache, as after the ``test`` step,
+``make mutants MUTANT_JOBS=2 JOBS=2`` took 853 cpu-seconds and 604 s of wall
+time before this change, with 89.7% of the compiles found in the cache and
+M05 and M17 compiled in full (189 and 57 cpu-seconds), and 575 cpu-seconds
+and 392 s after it, with 97.9% found. The benches themselves take longer
+without the pass: building the L2, L1, record queue, atomic and coalescer benches
+took about 450 cpu-seconds against about 400, and ``make test-l2`` 14 against
+11 cpu-seconds.
 
 The benches that mutants run against (``test-l1``, ``test-l2``,
 ``test-errq``, ``test-atomic`` and ``test-coalescer``) are generated as
