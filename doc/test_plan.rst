@@ -945,9 +945,9 @@ design's. With the design benches in the cache, as after the ``test`` step,
 time before this change, with 89.7% of the compiles found in the cache and
 M05 and M17 compiled in full (189 and 57 cpu-seconds), and 575 cpu-seconds
 and 392 s after it, with 97.9% found. The benches themselves take longer
-without the pass: building the L2, L1, record queue, atomic and coalescer benches
-took about 450 cpu-seconds against about 400, and ``make test-l2`` 14 against
-11 cpu-seconds.
+without the pass: building the L2, L1, record queue, atomic and coalescer
+benches took about 450 cpu-seconds against about 400, and ``make test-l2`` 14
+against 11 cpu-seconds.
 
 The benches that mutants run against (``test-l1``, ``test-l2``,
 ``test-errq``, ``test-atomic`` and ``test-coalescer``) are generated as
