@@ -1,5 +1,6 @@
 module rvm_coalescer
   import rvm_pkg::*;
+  import rvm_coalescer_pkg::*;
 #(
     parameter rvm_cfg_t CFG      = RVM_CFG_DEFAULT,
     parameter type      sm_req_t = rvm_sm_req_t
@@ -59,588 +60,190 @@ module rvm_coalescer
 );
 
   localparam int unsigned Lanes = RVM_LANES;
-  localparam int unsigned LaneW = $clog2(RVM_LANES);
-  localparam int unsigned LineBytes = RVM_LINE_BYTES;
-  localparam int unsigned Warps = CFG.num_warps;
-  localparam int unsigned ShmChunkW = 4;
-  localparam int unsigned RecordDepth = 2;
+  localparam int unsigned ByteLanes = RVM_COALESCER_BYTE_LANES;
+  localparam int unsigned DataBytes = RVM_COALESCER_DATA_BYTES;
+  localparam int unsigned MaskBytes = RVM_COALESCER_MASK_BYTES;
 
-  typedef enum logic {
-    ITEM_LINE,
-    ITEM_ERROR
-  } item_e;
+  // request split into addresses and byte lanes
+  rvm_addr_t          [    Lanes-1:0]                 req_addr;
+  rvm_coalescer_req_t                                 req_head;
+  logic               [ByteLanes-1:0][Lanes-1:0][7:0] req_data;
+  logic               [ByteLanes-1:0][Lanes-1:0][7:0] req_compare;
 
-  // lowest set bit through a log-depth prefix or
-  function automatic rvm_lane_mask_t lowest(input rvm_lane_mask_t request);
-    rvm_lane_mask_t below;
-    below = request << 1;
-    for (int step = 1; step < Lanes; step = step * 2) below = below | (below << step);
-    return request & ~below;
-  endfunction
-
-  function automatic logic [LaneW-1:0] encode(input rvm_lane_mask_t onehot);
-    logic [LaneW-1:0] index;
-    for (int bit_index = 0; bit_index < LaneW; bit_index++) begin
-      rvm_lane_mask_t column;
-      for (int lane = 0; lane < Lanes; lane++)
-      column[lane] = onehot[lane] && (((lane >> bit_index) & 1) != 0);
-      index[bit_index] = |column;
-    end
-    return index;
-  endfunction
-
-  // request checks, done on the port so that the first stage holds checked lanes
-  logic                           accept;
-  logic                           is_fence;
-  logic                           op_reserved;
-  logic                           fields_reserved;
-  logic                           warp_bad;
-  logic                           warp_open;
-  logic                           malformed;
-  logic                           atomic_bad;
-  logic           [          2:0] size_mask;
-  logic           [ShmChunkW-1:0] shm_chunks;
-  rvm_err_e       [    Lanes-1:0] check_err;
-  rvm_lane_mask_t                 check_failed;
-  rvm_lane_mask_t                 check_good;
-
-  always_comb begin
-    is_fence = (req.op == RVM_OP_FENCE);
-    op_reserved = (req.op > RVM_OP_FENCE);
-    warp_bad = (32'(req.warp) >= Warps);
-    warp_open = !warp_bad && fence_open[req.warp];
-    if (is_fence) begin
-      fields_reserved = (req.scope == RVM_SCOPE_RESERVED) || (req.sem == RVM_SEM_RESERVED);
-    end else begin
-      fields_reserved = (req.scope == RVM_SCOPE_RESERVED) || (req.policy == RVM_POL_RESERVED);
-    end
-    malformed = op_reserved || fields_reserved || warp_bad || warp_open;
-    atomic_bad = (req.op == RVM_OP_ATOMIC) &&
-        ((req.space == RVM_SPACE_SHARED) || (req.size == RVM_SIZE_1) ||
-         (req.size == RVM_SIZE_2) || (req.amo > RVM_AMO_FADD) ||
-         ((req.amo == RVM_AMO_FADD) && (req.size == RVM_SIZE_8)));
-    size_mask = 3'((4'd1 << req.size) - 4'd1);
-    shm_chunks = (32'(carve_ways) >= CFG.l1_ways) ? '0 : ShmChunkW'(CFG.l1_ways - 32'(carve_ways));
-
-    for (int lane = 0; lane < Lanes; lane++) begin
-      logic      misalign;
-      logic      outside;
-      rvm_addr_t addr;
-      rvm_addr_t last_byte;
-      addr = req.lane[lane].addr;
-      last_byte = {addr[RVM_ADDR_W-1:3], addr[2:0] | size_mask};
-      misalign = |(addr[2:0] & size_mask);
-      if (req.space == RVM_SPACE_SHARED) begin
-        outside = (addr[RVM_ADDR_W-1:RVM_SHARED_OFFSET_W] != '0) ||
-            (ShmChunkW'(addr[RVM_SHARED_OFFSET_W-1-:2]) >= shm_chunks);
-      end else begin
-        outside = (addr < aperture_base) || (last_byte > aperture_limit);
-      end
-      // a malformed request marks inactive lanes too, which gives its beat the request status
-      if (malformed) check_err[lane] = RVM_ERR_MALFORMED;
-      else if (!req.lane_mask[lane]) check_err[lane] = RVM_ERR_NONE;
-      else if (atomic_bad) check_err[lane] = RVM_ERR_ATOMIC;
-      else if (misalign) check_err[lane] = RVM_ERR_MISALIGN;
-      else if (outside && req.space == RVM_SPACE_SHARED) check_err[lane] = RVM_ERR_SHARED;
-      else if (outside) check_err[lane] = RVM_ERR_APERTURE;
-      else check_err[lane] = RVM_ERR_NONE;
-      check_failed[lane] = req.lane_mask[lane] && (check_err[lane] != RVM_ERR_NONE);
-    end
-    check_good = req.lane_mask & ~check_failed;
-  end
-
-  // port. A fence goes to the scope engine in the cycle it is accepted, so it passes line requests
-  // of other warps that are stalled here, also one in the skid register or a malformed fence. The
-  // scope engine holds it until its own warp has nothing left in the coalescer. A malformed fence
-  // waits in its own register for the first stage, and the port takes no other request meanwhile,
-  // to keep the error records in order.
-  logic                           a_valid;
-  sm_req_t                        a_req;
-  rvm_lane_mask_t                 a_failed;
-  rvm_lane_mask_t                 a_good;
-  rvm_err_e       [    Lanes-1:0] a_err;
-  logic                           a_malformed;
-  logic                           a_ordered;
-  logic                           bad_valid;
-  rvm_warp_t                      bad_warp;
-  logic           [RVM_TAG_W-1:0] bad_tag;
-  logic                           bad_ordered;
-  logic                           take_line;
-  logic                           take_bad;
-
-  assign req_ready = !hold && (is_fence ? !(malformed && bad_valid) : !(a_valid || bad_valid));
-  assign accept = req_valid && req_ready;
-  assign take_line = accept && !is_fence;
-  assign take_bad = accept && is_fence && malformed;
-
-  assign fence_valid = accept && is_fence && !malformed;
-  assign fence_warp = req.warp;
-  assign fence_scope = req.scope;
-  assign fence_sem = req.sem;
-
-  // first stage: checked request, loaded from the skid register, the malformed fence or the port
-  logic                           b_valid;
-  sm_req_t                        b_req;
-  logic           [RVM_PRT_W-1:0] b_prt;
-  rvm_lane_mask_t                 b_remaining;
-  rvm_lane_mask_t                 b_failed;
-  rvm_err_e       [    Lanes-1:0] b_err;
-  logic                           b_malformed;
-  logic                           b_ordered;
-  logic                           b_error_pending;
-  logic                           b_free;
-  logic                           b_move;
-  logic                           b_done;
-  logic                           b_load;
-  sm_req_t                        bad_req;
-  sm_req_t                        load_req;
-  rvm_lane_mask_t                 load_failed;
-  rvm_lane_mask_t                 load_good;
-  rvm_err_e       [    Lanes-1:0] load_err;
-  logic                           load_malformed;
-  logic                           load_ordered;
-
-  always_comb begin
-    bad_req = '0;
-    bad_req.warp = bad_warp;
-    bad_req.tag = bad_tag;
-    bad_req.op = RVM_OP_FENCE;
-
-    if (a_valid) begin
-      load_req = a_req;
-      load_failed = a_failed;
-      load_good = a_good;
-      load_err = a_err;
-      load_malformed = a_malformed;
-      load_ordered = a_ordered;
-    end else if (bad_valid) begin
-      load_req = bad_req;
-      load_failed = '0;
-      load_good = '0;
-      load_err = '{default: RVM_ERR_MALFORMED};
-      load_malformed = 1'b1;
-      load_ordered = bad_ordered;
-    end else begin
-      load_req = req;
-      load_failed = check_failed;
-      load_good = check_good;
-      load_err = check_err;
-      load_malformed = malformed || (check_failed != '0);
-      load_ordered = !warp_open && !warp_bad;
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    assign req_addr[lane] = req.lane[lane].addr;
+    for (genvar byte_lane = 0; byte_lane < ByteLanes; byte_lane++) begin : g_byte
+      assign req_data[byte_lane][lane] = req.lane[lane].data[8*byte_lane+:8];
+      assign req_compare[byte_lane][lane] = req.lane[lane].compare[8*byte_lane+:8];
     end
   end
 
-  assign b_load = (a_valid || bad_valid || take_line) && b_free && prt_alloc_ready;
-  assign prt_alloc_valid = b_load;
+  assign req_head = '{
+          warp: req.warp,
+          tag: req.tag,
+          op: req.op,
+          space: req.space,
+          size: req.size,
+          scope: req.scope,
+          policy: req.policy,
+          sys_shared: req.sys_shared,
+          amo: req.amo,
+          sem: req.sem,
+          lane_mask: req.lane_mask,
+          addr: req_addr
+      };
 
-  always_comb begin
-    prt_alloc_entry.warp = load_req.warp;
-    prt_alloc_entry.tag  = load_req.tag;
-    prt_alloc_entry.op   = load_req.op;
-    prt_alloc_entry.size = load_req.size;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      prt_alloc_entry.offset[lane] = load_req.lane[lane].addr[RVM_LINE_OFFSET_W-1:0];
-    end
-  end
+  // control unit
+  rvm_coalescer_lreq_t                  lreq_head;
+  rvm_err_e            [Lanes-1:0]      beat_err;
+  logic                                 a_load;
+  logic                                 b_load;
+  logic                                 b_from_a;
+  logic                                 b_from_bad;
+  logic                                 c_load;
+  logic                                 d_load;
+  logic                                 spare_load;
+  logic                                 spare_valid;
+  rvm_op_e                              c_op;
+  rvm_space_e                           c_space;
+  rvm_size_e                            c_size;
+  rvm_lane_mask_t                       c_lanes;
+  logic                [Lanes-1:0][6:0] c_offset;
+  logic                [      1:0][4:0] c_amo_lane;
+  logic                [      1:0]      c_amo_valid;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      a_valid   <= 1'b0;
-      bad_valid <= 1'b0;
-    end else begin
-      if (a_valid && b_load) a_valid <= 1'b0;
-      else if (take_line && !b_load) a_valid <= 1'b1;
-      if (bad_valid && !a_valid && b_load) bad_valid <= 1'b0;
-      else if (take_bad) bad_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_line && !b_load) begin
-      a_req <= req;
-      a_failed <= check_failed;
-      a_good <= check_good;
-      a_err <= check_err;
-      a_malformed <= malformed || (check_failed != '0);
-      a_ordered <= !warp_open && !warp_bad;
-    end
-    if (take_bad) begin
-      bad_warp <= req.warp;
-      bad_tag <= req.tag;
-      bad_ordered <= !warp_open && !warp_bad;
-    end
-  end
-
-  // line grouping: lowest remaining lane leads
-  rvm_lane_mask_t                  lead;
-  rvm_lane_mask_t                  same_line;
-  rvm_lane_mask_t                  same_sector;
-  rvm_lane_mask_t                  second;
-  rvm_lane_mask_t                  group;
-  logic           [RVM_ADDR_W-1:5] lead_addr;
-  logic           [     LaneW-1:0] lead_index;
-  logic           [     LaneW-1:0] second_index;
-  logic                            group_last;
-
-  always_comb begin
-    lead = lowest(b_remaining);
-    lead_index = encode(lead);
-    for (int bit_index = 5; bit_index < RVM_ADDR_W; bit_index++) begin
-      rvm_lane_mask_t column;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        column[lane] = lead[lane] && b_req.lane[lane].addr[bit_index];
-      end
-      lead_addr[bit_index] = |column;
-    end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      same_line[lane] = b_remaining[lane] &&
-          (b_req.lane[lane].addr[RVM_ADDR_W-1:RVM_LINE_OFFSET_W] ==
-           lead_addr[RVM_ADDR_W-1:RVM_LINE_OFFSET_W]);
-      same_sector[lane] = b_remaining[lane] &&
-          (b_req.lane[lane].addr[RVM_ADDR_W-1:5] == lead_addr[RVM_ADDR_W-1:5]);
-    end
-    second = lowest(same_sector & ~lead);
-    second_index = encode(second);
-    if (b_req.space == RVM_SPACE_SHARED) group = b_remaining;
-    else if (b_req.op == RVM_OP_ATOMIC) group = lead | second;
-    else group = same_line;
-    group_last = ((b_remaining & ~group) == '0);
-  end
-
-  // error record of the request
-  rvm_err_rec_t   record;
-  logic           record_push;
-  logic           record_ready;
-
-  rvm_lane_mask_t first_failed;
-
-  always_comb begin
-    first_failed = lowest(b_failed);
-    record = '0;
-    record.event_type = RVM_EV_MALFORMED;
-    record.unit = RVM_UNIT_L1;
-    record.index = sm_id;
-    record.warp_valid = 1'b1;
-    record.warp = b_req.warp;
-    record.syndrome = 8'(RVM_ERR_MALFORMED);
-    for (int bit_index = 0; bit_index < RVM_ADDR_W; bit_index++) begin
-      rvm_lane_mask_t column;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        column[lane] = first_failed[lane] && b_req.lane[lane].addr[bit_index];
-      end
-      record.addr[bit_index] = |column;
-    end
-    if (b_failed != '0) record.syndrome = 8'(b_err[encode(first_failed)]);
-  end
-
-  // second stage: one group per cycle
-  logic                                      c_valid;
-  item_e                                     c_item;
-  logic                                      c_last;
-  logic           [RVM_PRT_W-1:0]            c_prt;
-  /* verilator lint_off UNUSEDSIGNAL */  // tag and sem are answered from the table, not from here
-  sm_req_t                                   c_req;
-  /* verilator lint_on UNUSEDSIGNAL */
-  rvm_lane_mask_t                            c_lanes;
-  rvm_err_e       [    Lanes-1:0]            c_err;
-  logic           [          1:0][LaneW-1:0] c_amo_lane;
-  logic           [          1:0]            c_amo_valid;
-  logic                                      c_free;
-  logic                                      c_move;
-  logic                                      c_ordered;
-  item_e                                     b_item;
-
-  assign b_item = b_error_pending ? ITEM_ERROR : ITEM_LINE;
-  assign record_push = b_valid && c_free && (b_item == ITEM_ERROR) && b_malformed;
-  assign b_move = b_valid && c_free && (record_ready || !record_push);
-  assign b_done = b_move && ((b_item == ITEM_ERROR && b_remaining == '0) ||
-                             (b_item == ITEM_LINE && group_last));
-  assign b_free = !b_valid || b_done;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      b_valid <= 1'b0;
-      b_remaining <= '0;
-      b_error_pending <= 1'b0;
-    end else begin
-      if (b_load) begin
-        b_valid <= 1'b1;
-        b_remaining <= load_good;
-        b_error_pending <= (load_failed != '0) || (load_good == '0);
-      end else if (b_move) begin
-        if (b_done) b_valid <= 1'b0;
-        if (b_item == ITEM_ERROR) b_error_pending <= 1'b0;
-        else b_remaining <= b_remaining & ~group;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (b_load) begin
-      b_req <= load_req;
-      b_prt <= prt_alloc_index;
-      b_failed <= load_failed;
-      b_err <= load_err;
-      b_malformed <= load_malformed;
-      b_ordered <= load_ordered;
-    end
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */  // the record queue fill level is not needed
-  rvm_fifo #(
-      .T    (rvm_err_rec_t),
-      .DEPTH(RecordDepth)
-  ) u_record_fifo (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(record_push),
-      .push_ready(record_ready),
-      .push_data (record),
-      .pop_valid (err_valid),
-      .pop_ready (err_ready),
-      .pop_data  (err),
-      .count     ()
+  rvm_coalescer_ctrl #(
+      .CFG(CFG)
+  ) u_ctrl (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .sm_id            (sm_id),
+      .req_valid        (req_valid),
+      .req_ready        (req_ready),
+      .req              (req_head),
+      .carve_ways       (carve_ways),
+      .aperture_base    (aperture_base),
+      .aperture_limit   (aperture_limit),
+      .hold             (hold),
+      .fence_open       (fence_open),
+      .unsent           (unsent),
+      .prt_alloc_valid  (prt_alloc_valid),
+      .prt_alloc_ready  (prt_alloc_ready),
+      .prt_alloc_index  (prt_alloc_index),
+      .prt_alloc_entry  (prt_alloc_entry),
+      .prt_line_valid   (prt_line_valid),
+      .prt_line_index   (prt_line_index),
+      .prt_line_last    (prt_line_last),
+      .err_beat_valid   (err_beat_valid),
+      .err_beat_ready   (err_beat_ready),
+      .err_beat_lane_err(beat_err),
+      .lreq_valid       (lreq_valid),
+      .lreq_ready       (lreq_ready),
+      .lreq_head        (lreq_head),
+      .count_valid      (count_valid),
+      .count_warp       (count_warp),
+      .count_writes     (count_writes),
+      .count_read       (count_read),
+      .fence_valid      (fence_valid),
+      .fence_warp       (fence_warp),
+      .fence_scope      (fence_scope),
+      .fence_sem        (fence_sem),
+      .err_valid        (err_valid),
+      .err_ready        (err_ready),
+      .err              (err),
+      .idle             (idle),
+      .a_load           (a_load),
+      .b_load           (b_load),
+      .b_from_a         (b_from_a),
+      .b_from_bad       (b_from_bad),
+      .c_load           (c_load),
+      .d_load           (d_load),
+      .spare_load       (spare_load),
+      .spare_valid      (spare_valid),
+      .c_op             (c_op),
+      .c_space          (c_space),
+      .c_size           (c_size),
+      .c_lanes          (c_lanes),
+      .c_offset         (c_offset),
+      .c_amo_lane       (c_amo_lane),
+      .c_amo_valid      (c_amo_valid)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
-  // b to c
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      c_valid <= 1'b0;
-    end else if (b_move) begin
-      c_valid <= 1'b1;
-    end else if (c_move) begin
-      c_valid <= 1'b0;
-    end
+  // byte lanes of the store and operand crossbar
+  /* verilator lint_off UNUSEDSIGNAL */  // a narrow store repeats only byte lanes 0 to 3
+  logic [ByteLanes-1:0][    Lanes-1:0][7:0] c_data;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ByteLanes-1:0][DataBytes-1:0][7:0] lane_data;
+  logic [ByteLanes-1:0][MaskBytes-1:0]      lane_mask;
+
+  for (genvar byte_lane = 0; byte_lane < ByteLanes; byte_lane++) begin : g_bytes
+    rvm_coalescer_bytes u_bytes (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .byte_lane  (3'(byte_lane)),
+        .req_data   (req_data[byte_lane]),
+        .req_compare(req_compare[byte_lane]),
+        .a_load     (a_load),
+        .b_load     (b_load),
+        .b_from_a   (b_from_a),
+        .b_from_bad (b_from_bad),
+        .c_load     (c_load),
+        .d_load     (d_load),
+        .spare_load (spare_load),
+        .spare_valid(spare_valid),
+        .c_op       (c_op),
+        .c_space    (c_space),
+        .c_size     (c_size),
+        .c_lanes    (c_lanes),
+        .c_offset   (c_offset),
+        .c_amo_lane (c_amo_lane),
+        .c_amo_valid(c_amo_valid),
+        .c_data     (c_data[byte_lane]),
+        .c_narrow   ({c_data[byte_lane&3], c_data[byte_lane&1], c_data[0]}),
+        .data       (lane_data[byte_lane]),
+        .byte_mask  (lane_mask[byte_lane])
+    );
   end
 
-  always_ff @(posedge clk) begin
-    if (b_move) begin
-      c_item <= b_item;
-      c_last <= b_done;
-      c_prt <= b_prt;
-      c_req <= b_req;
-      c_lanes <= (b_item == ITEM_ERROR) ? b_failed : (b_item == ITEM_LINE) ? group : '0;
-      c_err <= b_err;
-      c_amo_lane <= {second_index, lead_index};
-      c_amo_valid <= {second != '0, 1'b1};
-      c_ordered <= b_ordered;
-    end
+  // line request and error beat
+  logic [2*RVM_LINE_BITS-1:0] lreq_data;
+  logic [ RVM_LINE_BYTES-1:0] lreq_mask;
+
+  for (genvar index = 0; index < 2 * RVM_LINE_BYTES; index++) begin : g_data
+    assign lreq_data[8*index+:8] = lane_data[index%ByteLanes][index/ByteLanes];
   end
 
-  // store bytes, the highest lane wins. The winner is found per byte with a log-depth suffix or.
-  // The bytes are one loop rather than a generate block each, which keeps the simulation model small.
-  logic [        Lanes-1:0][         63:0] replicated;
-  logic [        Lanes-1:0][LineBytes-1:0] lane_bytes;
-  logic [    LineBytes-1:0]                store_mask;
-  logic [RVM_LINE_BITS-1:0]                store_data;
-  logic [              2:0]                store_size_bits;
-
-  assign store_size_bits = 3'((4'd1 << c_req.size) - 4'd1);
-
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      logic [7:0] word_bytes;
-      unique case (c_req.size)
-        RVM_SIZE_1: replicated[lane] = {8{c_req.lane[lane].data[7:0]}};
-        RVM_SIZE_2: replicated[lane] = {4{c_req.lane[lane].data[15:0]}};
-        RVM_SIZE_4: replicated[lane] = {2{c_req.lane[lane].data[31:0]}};
-        default: replicated[lane] = c_req.lane[lane].data;
-      endcase
-      for (int offset = 0; offset < 8; offset++) begin
-        word_bytes[offset] = ((3'(offset) ^ c_req.lane[lane].addr[2:0]) & ~store_size_bits) == 3'd0;
-      end
-      lane_bytes[lane] = '0;
-      for (int word = 0; word < LineBytes / 8; word++) begin
-        if (c_lanes[lane] && c_req.lane[lane].addr[6:3] == 4'(word))
-          lane_bytes[lane][8*word+:8] = word_bytes;
-      end
-    end
+  for (genvar index = 0; index < RVM_LINE_BYTES; index++) begin : g_mask
+    assign lreq_mask[index] = lane_mask[index%ByteLanes][index/ByteLanes];
   end
 
-  always_comb begin
-    for (int b = 0; b < LineBytes; b++) begin
-      rvm_lane_mask_t writers;
-      rvm_lane_mask_t above;
-      for (int lane = 0; lane < Lanes; lane++) writers[lane] = lane_bytes[lane][b];
-      above = writers >> 1;
-      for (int step = 1; step < Lanes; step = step * 2) above = above | (above >> step);
-      store_data[8*b+:8] = '0;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (writers[lane] && !above[lane])
-          store_data[8*b+:8] = store_data[8*b+:8] | replicated[lane][8*(b%8)+:8];
-      end
-      store_mask[b] = |writers;
-    end
-  end
+  assign lreq = '{
+          prt: lreq_head.prt,
+          warp: lreq_head.warp,
+          op: lreq_head.op,
+          space: lreq_head.space,
+          size: lreq_head.size,
+          scope: lreq_head.scope,
+          policy: lreq_head.policy,
+          sys_shared: lreq_head.sys_shared,
+          amo: lreq_head.amo,
+          lanes: lreq_head.lanes,
+          line: lreq_head.line,
+          sectors: lreq_head.sectors,
+          byte_mask: lreq_mask,
+          amo_lane: lreq_head.amo_lane,
+          amo_valid: lreq_head.amo_valid,
+          shared_offset: lreq_head.shared_offset,
+          data: lreq_data
+      };
 
-  // line request formation
-  rvm_l1_lreq_t       form;
-  logic         [5:0] form_writes;
-  logic               form_read;
-  logic               form_global;
-
-  always_comb begin
-
-    form = '0;
-    form.prt = c_prt;
-    form.warp = c_req.warp;
-    form.op = c_req.op;
-    form.space = c_req.space;
-    form.size = c_req.size;
-    form.scope = c_req.scope;
-    form.policy = c_req.policy;
-    form.sys_shared = c_req.sys_shared;
-    form.amo = c_req.amo;
-    form.lanes = c_lanes;
-    form.line = c_req.lane[c_amo_lane[0]].addr[RVM_ADDR_W-1:RVM_LINE_OFFSET_W];
-    form_global = (c_req.space == RVM_SPACE_GLOBAL);
-
-    // sectors and shared offsets
-    for (int lane = 0; lane < Lanes; lane++) begin
-      // global requests carry the line offset here, the pipeline takes atomic words from it
-      if (form_global) form.shared_offset[lane] = RVM_SHARED_OFFSET_W'(c_req.lane[lane].addr[6:0]);
-      else form.shared_offset[lane] = c_req.lane[lane].addr[RVM_SHARED_OFFSET_W-1:0];
-      if (c_lanes[lane] && form_global) begin
-        form.sectors[c_req.lane[lane].addr[6:5]] = 1'b1;
-      end
-    end
-
-    // store bytes
-    if (form_global && c_req.op == RVM_OP_STORE) begin
-      form.byte_mask = store_mask;
-      form.data[RVM_LINE_BITS-1:0] = store_data;
-    end
-
-    // atomic operands and shared store data
-    if (c_req.op == RVM_OP_ATOMIC) begin
-      form.amo_lane  = c_amo_lane;
-      form.amo_valid = c_amo_valid;
-      for (int slot = 0; slot < 2; slot++) begin
-        if (c_amo_valid[slot]) begin
-          form.data[128*slot+:128] = {
-            c_req.lane[c_amo_lane[slot]].compare, c_req.lane[c_amo_lane[slot]].data
-          };
-        end
-      end
-    end else if (!form_global && c_req.op == RVM_OP_STORE) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (c_lanes[lane]) form.data[64*lane+:64] = c_req.lane[lane].data;
-      end
-    end
-
-    // scope engine counts
-    form_writes = '0;
-    if (c_item != ITEM_LINE) begin
-      form_writes = '0;
-    end else if (form_global && c_req.op == RVM_OP_STORE) begin
-      form_writes = 6'(form.sectors[0]) + 6'(form.sectors[1]) + 6'(form.sectors[2]) +
-          6'(form.sectors[3]);
-    end else if (form_global && c_req.op == RVM_OP_ATOMIC) begin
-      form_writes = 6'd1;
-    end
-    // every beat of a load or atomic is counted as a read, shared and error beats too, because an
-    // acquire or release must not overtake any of them at the sm port
-    if (c_item == ITEM_ERROR) begin
-      form_read = (c_req.op == RVM_OP_LOAD) || (c_req.op == RVM_OP_ATOMIC);
-    end else begin
-      form_read = (c_req.op == RVM_OP_LOAD) || (form_global && c_req.op == RVM_OP_ATOMIC);
-    end
-  end
-
-  // output stage with a spare register behind it. C moves only into a free spare, so the stages
-  // before it never wait on the pipeline's admission in the same cycle.
-  typedef struct packed {
-    item_e                item;
-    logic                 last;
-    rvm_l1_lreq_t         lreq;
-    rvm_err_e [Lanes-1:0] err;
-    logic                 ordered;
-    logic [5:0]           writes;
-    logic                 read;
-  } output_t;
-
-  output_t formed;
-  output_t d;
-  output_t spare;
-  logic    d_valid;
-  logic    spare_valid;
-  logic    d_load;
-  logic    d_fire;
-
-  always_comb begin
-    formed.item = c_item;
-    formed.last = c_last;
-    formed.lreq = form;
-    formed.err = c_err;
-    formed.ordered = c_ordered;
-    formed.writes = form_writes;
-    formed.read = form_read;
-  end
-
-  assign c_move = c_valid && !spare_valid;
-  assign c_free = !c_valid || c_move;
-  assign d_load = !d_valid || d_fire;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d_valid <= 1'b0;
-      spare_valid <= 1'b0;
-    end else if (d_load) begin
-      d_valid <= spare_valid || c_move;
-      spare_valid <= 1'b0;
-    end else if (c_move) begin
-      spare_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (d_load) d <= spare_valid ? spare : formed;
-    if (c_move && !d_load) spare <= formed;
-  end
-
-  assign lreq_valid = d_valid && (d.item == ITEM_LINE);
-  assign lreq = d.lreq;
-  assign err_beat_valid = d_valid && (d.item == ITEM_ERROR);
-  assign d_fire = (lreq_valid && lreq_ready) || (err_beat_valid && err_beat_ready);
-
-  always_comb begin
-    err_beat = '0;
-    err_beat.prt = d.lreq.prt;
-    err_beat.kind = RVM_BEAT_ERROR;
-    err_beat.lanes = d.lreq.lanes;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      err_beat.lane_err[lane] = d.err[lane];
-    end
-  end
-
-  assign idle = !a_valid && !bad_valid && !b_valid && !c_valid && !d_valid && !err_valid;
-
-  // warps with a request that is not yet counted, registered, so it falls a cycle after the count
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unsent <= '0;
-    end else begin
-      for (int w = 0; w < Warps; w++) begin
-        unsent[w] <= (a_valid && a_ordered && a_req.warp == RVM_WARP_W'(w)) ||
-            (bad_valid && bad_ordered && bad_warp == RVM_WARP_W'(w)) ||
-            (b_valid && b_ordered && b_req.warp == RVM_WARP_W'(w)) ||
-            (c_valid && c_ordered && c_req.warp == RVM_WARP_W'(w)) ||
-            (d_valid && d.ordered && d.lreq.warp == RVM_WARP_W'(w)) ||
-            (spare_valid && spare.ordered && spare.lreq.warp == RVM_WARP_W'(w));
-      end
-    end
-  end
-
-  assign prt_line_valid = (lreq_valid && lreq_ready) || (err_beat_valid && err_beat_ready);
-  assign prt_line_index = d.lreq.prt;
-  assign prt_line_last = d.last;
-
-  assign count_valid = (lreq_valid && lreq_ready && (d.read || d.writes != '0)) ||
-      (err_beat_valid && err_beat_ready && d.read);
-  assign count_warp = d.lreq.warp;
-  assign count_writes = d.writes;
-  assign count_read = d.read;
+  assign err_beat = '{
+          prt: lreq_head.prt,
+          kind: RVM_BEAT_ERROR,
+          lanes: lreq_head.lanes,
+          lane_err: beat_err,
+          default: '0
+      };
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) lreq_valid && !lreq_ready |=> lreq_valid && $stable(
@@ -652,30 +255,6 @@ module rvm_coalescer
       err_beat
   ))
   else $error("rvm_coalescer: error beat changed while stalled");
-  assert property (@(posedge clk) disable iff (!rst_n) hold |-> !req_ready)
-  else $error("rvm_coalescer: request accepted under hold");
-  assert property (@(posedge clk) disable iff (!rst_n) count_valid |-> count_writes <= 6'd4)
-  else $error("rvm_coalescer: more than four writes in one line request");
-  assert property (@(posedge clk) disable iff (!rst_n) lreq_valid |-> lreq.lanes != '0)
-  else $error("rvm_coalescer: global line request without lanes");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      c_valid && c_item == ITEM_LINE |-> (c_lanes & ~c_req.lane_mask) == '0)
-  else $error("rvm_coalescer: inactive lane in a line request");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      lreq_valid && lreq.op == RVM_OP_ATOMIC |-> $countones(
-      lreq.lanes
-  ) <= 2)
-  else $error("rvm_coalescer: more than two atomic lanes in one line request");
-  assert property (@(posedge clk) disable iff (!rst_n) fence_valid |-> 32'(fence_warp) < Warps)
-  else $error("rvm_coalescer: fence from a warp out of range");
-  assert property (@(posedge clk) disable iff (!rst_n) a_valid && !b_load |=> a_valid && $stable(
-      a_req
-  ))
-  else $error("rvm_coalescer: skid register changed while waiting");
-  assert property (@(posedge clk) disable iff (!rst_n) spare_valid |-> d_valid)
-  else $error("rvm_coalescer: spare register filled before the output register");
-  assert property (@(posedge clk) disable iff (!rst_n) take_line |-> !a_valid && !bad_valid)
-  else $error("rvm_coalescer: request accepted with the skid register full");
 `endif
 
 endmodule

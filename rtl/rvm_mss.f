@@ -3,8 +3,11 @@ rtl/rvm_l1_pipe_pkg.sv
 rtl/rvm_l2_atomic_fp_pkg.sv
 rtl/rvm_l2_pkg.sv
 rtl/rvm_sram_pkg.sv
+rtl/rvm_coalescer_pkg.sv
 rtl/rvm_age_arb.sv
 rtl/rvm_coalescer.sv
+rtl/rvm_coalescer_bytes.sv
+rtl/rvm_coalescer_ctrl.sv
 rtl/rvm_csr.sv
 rtl/rvm_csr_counters.sv
 rtl/rvm_err_log.sv

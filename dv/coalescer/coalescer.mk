@@ -14,7 +14,8 @@ COALESCER_RUNS := s1:+seed=1 s2:+seed=2 s3:+seed=3 s4:+seed=4 s5:+seed=5 s6:+see
                   directed41:+seed=41,+directed=1 directed42:+seed=42,+directed=1 \
                   pass43:+seed=43,+directed=2 burst44:+seed=44,+directed=3 skid45:+seed=45,+directed=4
 COALESCER_SRC   := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1r1w.sv \
-                   rtl/rvm_l1_queue.sv rtl/rvm_coalescer.sv rtl/rvm_l1_rsp.sv rtl/rvm_l1_scope.sv \
+                   rtl/rvm_l1_queue.sv rtl/rvm_coalescer_pkg.sv rtl/rvm_coalescer.sv \
+                   rtl/rvm_coalescer_ctrl.sv rtl/rvm_coalescer_bytes.sv rtl/rvm_l1_rsp.sv rtl/rvm_l1_scope.sv \
                    $(COALESCER_DIR)/tb_coalescer.sv
 
 # the testbench reads the structs as plain packed data, so width warnings of the testbench

@@ -1221,8 +1221,8 @@ module tb_coalescer;
         if (!req_ready) begin
           fail($sformatf("fence of warp %0d offered past a held request was not taken at once", req.warp));
         end else begin
-          if (u_coalescer.a_valid) takes_past_skid++;
-          if (u_coalescer.bad_valid) takes_past_bad++;
+          if (u_coalescer.u_ctrl.a_valid) takes_past_skid++;
+          if (u_coalescer.u_ctrl.bad_valid) takes_past_bad++;
         end
       end
 

@@ -583,7 +583,7 @@ bind rvm_l1_scope rvm_cover_l1_scope #(
     .l1_idle        (l1_idle)
 );
 
-bind rvm_coalescer rvm_cover_coalescer u_cover (
+bind rvm_coalescer_ctrl rvm_cover_coalescer u_cover (
     .clk        (clk),
     .rst_n      (rst_n),
     .take_bad   (take_bad),
