@@ -51,210 +51,114 @@ module rvm_l1_shared
 );
 
   localparam int unsigned Lanes = RVM_LANES;
-  localparam int unsigned SetW = $clog2(CFG.l1_sets);
+  localparam int unsigned PlanBanks = 8;
+  localparam int unsigned GatherLanes = 8;
 
-  logic                                                issuing;
-  rvm_lane_mask_t                                      remaining;
-  logic           [Lanes-1:0][RVM_SHARED_OFFSET_W-1:0] offset;
-  logic           [Lanes-1:0][               RowW-1:0] row;
-  logic           [Lanes-1:0][                   63:0] store_data;
-  logic           [Lanes-1:0][              Lanes-1:0] same_group;
-  logic           [Lanes-1:0][              Lanes-1:0] same_row;
-  rvm_size_e                                           size;
-  logic                                                wide;
-  rvm_lane_mask_t                                      leader;
-  logic           [Lanes-1:0][                   31:0] lane_word;
-  logic           [Lanes-1:0][                    3:0] lane_bytes;
-  logic           [Lanes-1:0][                   31:0] lane_keep;
-  logic           [Lanes-1:0][                   63:0] lane_value;
-  rvm_err_e       [Lanes-1:0]                          lane_err;
-  logic           [Lanes-1:0][                   63:0] buffer_data;
-  rvm_err_e       [Lanes-1:0]                          buffer_err;
-  logic                                                buffer_parity;
+  // control unit
+  rvm_size_e                            size;
+  logic                                 wide;
+  logic                                 accepted;
+  logic           [Lanes-1:0][     6:0] lane_offset;
+  logic           [Lanes-1:0][     6:2] lane_word_index;
+  logic           [Lanes-1:0][RowW-1:0] lane_row;
+  logic           [Lanes-1:0][    31:0] lane_word;
+  logic           [Lanes-1:0][    31:0] lane_high;
+  logic           [Lanes-1:0][     3:0] lane_bytes;
+  rvm_lane_mask_t                       gather_bad;
 
-  function automatic logic [4:0] bank_of(input logic [6:2] word, input logic lane_wide);
-    return lane_wide ? {word[6:3], 1'b0} : word;
-  endfunction
+  rvm_l1_shared_ctrl #(
+      .CFG(CFG)
+  ) u_ctrl (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .carve_ways   (carve_ways),
+      .accept_valid (accept_valid),
+      .accept_ready (accept_ready),
+      .accept_prt   (accept_prt),
+      .accept_lanes (accept_lanes),
+      .accept_warp  (accept_warp),
+      .accept_store (accept_store),
+      .accept_size  (accept_size),
+      .accept_offset(accept_offset),
+      .accept_data  (accept_data),
+      .accepted     (accepted),
+      .busy         (busy),
+      .held_prt     (held_prt),
+      .held_lanes   (held_lanes),
+      .held_warp    (held_warp),
+      .held_store   (held_store),
+      .pass_valid   (pass_valid),
+      .pass_ready   (pass_ready),
+      .pass_served  (pass_served),
+      .pass_last    (pass_last),
+      .pass_rmw     (pass_rmw),
+      .size         (size),
+      .wide         (wide),
+      .lane_offset  (lane_offset),
+      .lane_row     (lane_row),
+      .lane_word    (lane_word),
+      .lane_high    (lane_high),
+      .lane_bytes   (lane_bytes),
+      .gather_valid (gather_valid),
+      .gather_bad   (gather_bad),
+      .result_parity(result_parity),
+      .retire       (retire)
+  );
 
-  function automatic logic covers(input logic [6:2] word, input logic lane_wide, input int bank);
-    return lane_wide ? word[6:3] == 4'(bank >> 1) : word == 5'(bank);
-  endfunction
-
-  // accept and conflict matrices
-  assign accept_ready = !busy;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      busy       <= 1'b0;
-      issuing    <= 1'b0;
-      remaining  <= '0;
-      offset     <= '0;
-      row        <= '0;
-      store_data <= '0;
-      same_group <= '0;
-      same_row   <= '0;
-      size       <= RVM_SIZE_1;
-      wide       <= 1'b0;
-      held_prt   <= '0;
-      held_lanes <= '0;
-      held_warp  <= '0;
-      held_store <= 1'b0;
-    end else if (accept_valid && accept_ready) begin
-      busy       <= 1'b1;
-      issuing    <= 1'b1;
-      remaining  <= accept_lanes;
-      offset     <= accept_offset;
-      store_data <= accept_data;
-      size       <= accept_size;
-      wide       <= accept_size == RVM_SIZE_8;
-      held_prt   <= accept_prt;
-      held_lanes <= accept_lanes;
-      held_warp  <= accept_warp;
-      held_store <= accept_store;
-      for (int lane = 0; lane < Lanes; lane++) begin
-        row[lane] <= (RowW'(carve_ways) << SetW) + RowW'(accept_offset[lane] >> RVM_LINE_OFFSET_W);
-        for (int other = 0; other < Lanes; other++) begin
-          same_group[lane][other] <= bank_of(
-              accept_offset[lane][6:2], accept_size == RVM_SIZE_8
-          ) == bank_of(
-              accept_offset[other][6:2], accept_size == RVM_SIZE_8
-          );
-          same_row[lane][other] <= accept_offset[lane][RVM_SHARED_OFFSET_W-1:7]
-              == accept_offset[other][RVM_SHARED_OFFSET_W-1:7];
-        end
-      end
-    end else begin
-      if (pass_valid && pass_ready) begin
-        remaining <= remaining & ~pass_served;
-        if (pass_last) issuing <= 1'b0;
-      end
-      if (retire) busy <= 1'b0;
-    end
+  for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
+    assign lane_word_index[lane] = lane_offset[lane][6:2];
   end
 
-  // lowest remaining lane of each bank leads, every lane on its row goes along
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      logic below;
-      below = 1'b0;
-      for (int other = 0; other < lane; other++) begin
-        below = below | (remaining[other] && same_group[lane][other]);
-      end
-      leader[lane] = remaining[lane] && !below;
-    end
-    for (int lane = 0; lane < Lanes; lane++) begin
-      pass_served[lane] = remaining[lane] && |(leader & same_group[lane] & same_row[lane]);
-    end
+  // bank plan, a slice per group of banks
+  for (genvar group = 0; group < Banks / PlanBanks; group++) begin : g_plan
+    rvm_l1_shared_plan #(
+        .CFG  (CFG),
+        .BANKS(PlanBanks)
+    ) u_plan (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .first_bank      (5'(group * PlanBanks)),
+        .plan_served     (plan_served),
+        .wide            (wide),
+        .lane_word_index (lane_word_index),
+        .lane_row        (lane_row),
+        .lane_word       (lane_word),
+        .lane_high       (lane_high),
+        .lane_bytes      (lane_bytes),
+        .plan_enable     (plan_enable[group*PlanBanks+:PlanBanks]),
+        .plan_row        (plan_row[group*PlanBanks+:PlanBanks]),
+        .plan_data       (plan_data[group*PlanBanks+:PlanBanks]),
+        .plan_byte_enable(plan_byte_enable[group*PlanBanks+:PlanBanks])
+    );
   end
 
-  assign pass_valid = issuing;
-  assign pass_last  = (remaining & ~pass_served) == '0;
-  assign pass_rmw   = held_store && (size == RVM_SIZE_1 || size == RVM_SIZE_2);
-
-  // store word and byte enables of each lane
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      case (size)
-        RVM_SIZE_8, RVM_SIZE_4: begin
-          lane_word[lane]  = store_data[lane][31:0];
-          lane_bytes[lane] = 4'hf;
-        end
-        RVM_SIZE_2: begin
-          lane_word[lane]  = {2{store_data[lane][15:0]}};
-          lane_bytes[lane] = offset[lane][1] ? 4'hc : 4'h3;
-        end
-        default: begin
-          lane_word[lane]  = {4{store_data[lane][7:0]}};
-          lane_bytes[lane] = 4'h1 << offset[lane][1:0];
-        end
-      endcase
-      for (int index = 0; index < 4; index++) begin
-        lane_keep[lane][8*index+:8] = {8{lane_bytes[lane][index]}};
-      end
-    end
-  end
-
-  // bank plan, the highest lane wins a byte written twice
-  always_comb begin
-    plan_enable = '0;
-    plan_row = '0;
-    plan_data = '0;
-    plan_byte_enable = '0;
-    for (int bank = 0; bank < Banks; bank++) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (plan_served[lane] && covers(offset[lane][6:2], wide, bank)) begin
-          plan_enable[bank] = 1'b1;
-          plan_row[bank] = plan_row[bank] | row[lane];
-          plan_data[bank] = (plan_data[bank] & ~lane_keep[lane])
-              | (((wide && bank[0]) ? store_data[lane][63:32] : lane_word[lane]) & lane_keep[lane]);
-          plan_byte_enable[bank] = plan_byte_enable[bank] | lane_bytes[lane];
-        end
-      end
-    end
-  end
-
-  // lane crossbar
-  always_comb begin
-    for (int lane = 0; lane < Lanes; lane++) begin
-      logic [4:0] bank;
-      logic [31:0] low;
-      logic [31:0] high;
-      logic bad;
-      bank = bank_of(offset[lane][6:2], wide);
-      low  = gather_data[bank];
-      high = gather_data[bank|5'd1];
-      bad  = |gather_error[bank] || (wide && |gather_error[bank|5'd1]);
-      case (size)
-        RVM_SIZE_8: lane_value[lane] = {high, low};
-        RVM_SIZE_4: lane_value[lane] = {32'd0, low};
-        RVM_SIZE_2: lane_value[lane] = {48'd0, offset[lane][1] ? low[31:16] : low[15:0]};
-        default: lane_value[lane] = {56'd0, low[8*offset[lane][1:0]+:8]};
-      endcase
-      lane_err[lane] = bad ? RVM_ERR_DATA : RVM_ERR_NONE;
-    end
-  end
-
-  always_comb begin
-    result_data = buffer_data;
-    result_err = buffer_err;
-    result_parity = buffer_parity;
-    if (gather_valid && !held_store) begin
-      for (int lane = 0; lane < Lanes; lane++) begin
-        if (gather_served[lane]) begin
-          result_data[lane] = lane_value[lane];
-          result_err[lane] = lane_err[lane];
-          result_parity = result_parity | (lane_err[lane] != RVM_ERR_NONE);
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      buffer_data   <= '0;
-      buffer_err    <= '{default: RVM_ERR_NONE};
-      buffer_parity <= 1'b0;
-    end else if (accept_valid && accept_ready) begin
-      buffer_err    <= '{default: RVM_ERR_NONE};
-      buffer_parity <= 1'b0;
-    end else if (gather_valid) begin
-      buffer_data   <= result_data;
-      buffer_err    <= result_err;
-      buffer_parity <= result_parity;
-    end
+  // lane crossbar, a slice per group of lanes
+  for (genvar group = 0; group < Lanes / GatherLanes; group++) begin : g_gather
+    rvm_l1_shared_gather #(
+        .CFG  (CFG),
+        .LANES(GatherLanes)
+    ) u_gather (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .accepted     (accepted),
+        .held_store   (held_store),
+        .size         (size),
+        .wide         (wide),
+        .lane_offset  (lane_offset[group*GatherLanes+:GatherLanes]),
+        .gather_valid (gather_valid),
+        .gather_served(gather_served[group*GatherLanes+:GatherLanes]),
+        .gather_data  (gather_data),
+        .gather_error (gather_error),
+        .result_data  (result_data[group*GatherLanes+:GatherLanes]),
+        .result_err   (result_err[group*GatherLanes+:GatherLanes]),
+        .gather_bad   (gather_bad[group*GatherLanes+:GatherLanes])
+    );
   end
 
 `ifndef SYNTHESIS
   if (Banks != 32) begin : g_bank_check
     $error("rvm_l1_shared: a line is 32 banks of one word");
   end
-  assert property (@(posedge clk) disable iff (!rst_n)
-                   pass_valid |-> pass_served != '0 || pass_last)
-  else $error("rvm_l1_shared: pass serves no lane");
-  assert property (@(posedge clk) disable iff (!rst_n) retire |-> busy && !issuing)
-  else $error("rvm_l1_shared: retire without a finished request");
-  assert property (@(posedge clk) disable iff (!rst_n) pass_valid && !pass_ready |=> pass_valid)
-  else $error("rvm_l1_shared: pass withdrawn");
 `endif
 
 endmodule

@@ -24,6 +24,9 @@ rtl/rvm_l1_rsp.sv
 rtl/rvm_l1_scope.sv
 rtl/rvm_l1_sender.sv
 rtl/rvm_l1_shared.sv
+rtl/rvm_l1_shared_ctrl.sv
+rtl/rvm_l1_shared_gather.sv
+rtl/rvm_l1_shared_plan.sv
 rtl/rvm_l1_tags.sv
 rtl/rvm_l2_amo_path.sv
 rtl/rvm_l2_atomic.sv
