@@ -191,6 +191,37 @@ Coalescer port
    other request of its warp, so a later fence of that warp waits until the
    error beat has left the coalescer.
 
+Coalescer units
+   ``rvm_coalescer`` only connects its units. ``rvm_coalescer_ctrl`` holds
+   the request checks, the skid register, the stage registers with the lane
+   addresses, the line grouping, the error records and the output register
+   and its spare without the line data. Eight ``rvm_coalescer_bytes``
+   slices each hold one byte lane, that is one byte of every 64-bit word.
+   A slice keeps that byte of every lane's data and compare value in the
+   skid register and the first two stages, forms that byte of the store
+   data, byte mask, atomic operands and shared store data from the second
+   stage, and keeps it in the output register and its spare. Byte ``k`` of
+   the slice of byte lane ``b`` is byte ``8*k + b`` of the line request's
+   data, and bit ``k`` of its mask is bit ``8*k + b`` of the byte mask. The
+   control unit drives the load of every stage register, so the slices move
+   in the same cycle as the stages they belong to. A store of 1, 2 or 4
+   bytes repeats its low bytes across the word, so each slice also reads
+   the second-stage bytes of byte lanes 0, ``b & 1`` and ``b & 3``. The
+   slices are identical and take ``b`` from an input that
+   ``rvm_coalescer`` ties. The second stage takes the request's line from
+   the lead address of the grouping rather than selecting it from the lane
+   addresses, and from lane 0 when no lane is left, as before.
+
+Shared-memory units
+   ``rvm_l1_shared`` only connects its units. ``rvm_l1_shared_ctrl`` holds
+   the accepted request, the two conflict matrices and the pass selection,
+   forms the store word and byte enables of each lane, and keeps the parity
+   flag of the read. Four ``rvm_l1_shared_plan`` slices each plan eight
+   banks from every lane, and four ``rvm_l1_shared_gather`` slices each
+   answer eight lanes from every bank and keep the result buffer of those
+   lanes. The plan slices have no flops. Each slice takes its first bank or
+   its lanes from the wiring, so the four of a kind are identical.
+
 Fences
    A DEV or SYS release waits for both counters of its warp to reach zero. A
    DEV or SYS acquire waits for the read counter before it invalidates, and it
@@ -1723,7 +1754,8 @@ script cannot parse stops the build. ``rvm_l1`` and ``rvm_l2_slice`` are far
 past 40,000 cells even at two SMs and are covered by their units, and so is
 ``rvm_l1_pipe``, whose units together are past it. The own logic of these
 three and of ``rvm_mss`` (stage registers, wiring and the small glue between
-units) is therefore not laid out. They are named on the ``through-units`` line
+units) is therefore not laid out. ``rvm_coalescer`` and ``rvm_l1_shared``
+have no logic of their own and are covered by their units as well. They are named on the ``through-units`` line
 of ``blocks.txt``. Before the first layout, ``block.py cover`` reads the
 instances in the RTL and fails if a module below ``rvm_mss_small`` is neither
 inside a block nor on that line, or if ``PNR_ALL`` in ``syn/pnr.mk`` and
@@ -1768,9 +1800,38 @@ table. The sizes are set from the same RTL, through the configuration struct
 or the unit's own parameter. The response unit is reduced in
 ``CFG.num_lanes``, which every product configuration sets to all 32 lanes, and
 builds its lane crossbar for those lanes only. The coalescer and the
-shared-memory unit are past 40,000 cells (165,479 and 186,492 with their lanes
-past 4 taken as inactive, which removes little) and are laid out whole, which
-breaks the 40,000-cell rule.
+shared-memory unit map to 165,479 and 186,492 cells whole, even with their
+lanes past 4 taken as inactive, because their lane and bank crossbars do not
+shrink with the lane count. They are laid out as their units instead (see
+Coalescer units and Shared-memory units under Design rules), each at the size
+of the product, which the two-SM build shares. The crossbar slices are
+identical instances, so the layout of one stands for its siblings. The units
+map to the following cell counts in the flow's ``synth`` step, run alone on
+the wrapper of each block with the configuration of ``make pnr``
+(``syn/pnr/config.mk``):
+
+.. list-table:: Coalescer and shared-memory units in the flow's synthesis
+   :header-rows: 1
+
+   * - Block
+     - Instances
+     - Cells
+   * - ``rvm_coalescer_ctrl_block``
+     - 1
+     - 36,028
+   * - ``rvm_coalescer_bytes_block``
+     - 8
+     - 18,168
+   * - ``rvm_l1_shared_ctrl_block``
+     - 1
+     - 31,186
+   * - ``rvm_l1_shared_plan_block``
+     - 4
+     - 22,493
+   * - ``rvm_l1_shared_gather_block``
+     - 4
+     - 22,101
+
 The access unit is reduced to 64 sets, at which each of its 32 banks is one
 RAM macro. Below 32 entries the fill and line arrays of the L2 MSHR unit and
 the write-back buffer hold 4,096 bits or less and stay in flip-flops, so fewer
@@ -1803,9 +1864,12 @@ path takes 8 of its 16 slots through its ``SLOTS`` parameter.
    * - ``rvm_xbar_block``
      - ``rvm_xbar``, ``rvm_xbar_net``, ``rvm_xbar_alloc``, ``rvm_xbar_voq``, ``rvm_age_arb``, ``rvm_sram_1r1w``
      - two-SM (2 by 2)
-   * - ``rvm_coalescer_block``
-     - ``rvm_coalescer``, ``rvm_fifo``
+   * - ``rvm_coalescer_ctrl_block``
+     - ``rvm_coalescer_ctrl``, ``rvm_fifo``
      - two-SM
+   * - ``rvm_coalescer_bytes_block``
+     - ``rvm_coalescer_bytes``
+     - one of eight byte lanes
    * - ``rvm_l1_tags_block``
      - ``rvm_l1_tags``, ``rvm_sram_1r1w``
      - two-SM
@@ -1818,9 +1882,15 @@ path takes 8 of its 16 slots through its ``SLOTS`` parameter.
    * - ``rvm_l1_access_block``
      - ``rvm_l1_access``, ``rvm_l1_banks``, ``rvm_l1_queue``, ``rvm_fifo``, ``rvm_sram_1p``, ``rvm_sram_1r1w``
      - 64 of 256 sets, beat queue depth 8
-   * - ``rvm_l1_shared_block``
-     - ``rvm_l1_shared``
+   * - ``rvm_l1_shared_ctrl_block``
+     - ``rvm_l1_shared_ctrl``
      - two-SM
+   * - ``rvm_l1_shared_plan_block``
+     - ``rvm_l1_shared_plan``
+     - 8 of 32 banks, one of four slices
+   * - ``rvm_l1_shared_gather_block``
+     - ``rvm_l1_shared_gather``
+     - 8 of 32 lanes, one of four slices
    * - ``rvm_l1_mshr_block``
      - ``rvm_l1_mshr``, ``rvm_sram_1r1w``
      - 4 of 32 MSHRs
@@ -1889,6 +1959,9 @@ the period. Its tag entry and stage types come from ``rvm_l2_pkg``, sized by
 the configuration, which lets the wrapper name them. Its 5,521 pins do not fit
 on the edge of a core sized from its 15,640 cells at 40 % utilization, so its
 die is set to 140 µm by 140 µm.
+
+The bank plan slice of shared memory (``rvm_l1_shared_plan``) has no flops
+either, and the ports of its block are timed in the same way.
 
 .. list-table:: Timing constraints of ``make pnr``
    :header-rows: 1
