@@ -210,7 +210,7 @@ Coalescer units
    slices are identical and take ``b`` from an input that
    ``rvm_coalescer`` ties. The second stage takes the request's line from
    the lead address of the grouping rather than selecting it from the lane
-   addresses, and from lane 0 when no lane is left, as before.
+   addresses, and from lane 0 when no lane is left.
 
 Shared-memory units
    ``rvm_l1_shared`` only connects its units. ``rvm_l1_shared_ctrl`` holds
