@@ -52,9 +52,9 @@ module rvm_l1_shared
 
   localparam int unsigned Lanes = RVM_LANES;
   localparam int unsigned PlanBanks = 8;
-  localparam int unsigned GatherLanes = 8;
+  localparam int unsigned SliceLanes = 8;
 
-  // control unit
+  // wires between the units
   rvm_size_e                            size;
   logic                                 wide;
   logic                                 accepted;
@@ -80,7 +80,6 @@ module rvm_l1_shared
       .accept_store (accept_store),
       .accept_size  (accept_size),
       .accept_offset(accept_offset),
-      .accept_data  (accept_data),
       .accepted     (accepted),
       .busy         (busy),
       .held_prt     (held_prt),
@@ -96,9 +95,6 @@ module rvm_l1_shared
       .wide         (wide),
       .lane_offset  (lane_offset),
       .lane_row     (lane_row),
-      .lane_word    (lane_word),
-      .lane_high    (lane_high),
-      .lane_bytes   (lane_bytes),
       .gather_valid (gather_valid),
       .gather_bad   (gather_bad),
       .result_parity(result_parity),
@@ -132,26 +128,30 @@ module rvm_l1_shared
     );
   end
 
-  // lane crossbar, a slice per group of lanes
-  for (genvar group = 0; group < Lanes / GatherLanes; group++) begin : g_gather
-    rvm_l1_shared_gather #(
+  // store words and lane crossbar, a slice per group of lanes
+  for (genvar group = 0; group < Lanes / SliceLanes; group++) begin : g_lanes
+    rvm_l1_shared_lanes #(
         .CFG  (CFG),
-        .LANES(GatherLanes)
-    ) u_gather (
+        .LANES(SliceLanes)
+    ) u_lanes (
         .clk          (clk),
         .rst_n        (rst_n),
         .accepted     (accepted),
+        .accept_data  (accept_data[group*SliceLanes*64+:SliceLanes*64]),
         .held_store   (held_store),
         .size         (size),
         .wide         (wide),
-        .lane_offset  (lane_offset[group*GatherLanes+:GatherLanes]),
+        .lane_offset  (lane_offset[group*SliceLanes+:SliceLanes]),
+        .lane_word    (lane_word[group*SliceLanes+:SliceLanes]),
+        .lane_high    (lane_high[group*SliceLanes+:SliceLanes]),
+        .lane_bytes   (lane_bytes[group*SliceLanes+:SliceLanes]),
         .gather_valid (gather_valid),
-        .gather_served(gather_served[group*GatherLanes+:GatherLanes]),
+        .gather_served(gather_served[group*SliceLanes+:SliceLanes]),
         .gather_data  (gather_data),
         .gather_error (gather_error),
-        .result_data  (result_data[group*GatherLanes+:GatherLanes]),
-        .result_err   (result_err[group*GatherLanes+:GatherLanes]),
-        .gather_bad   (gather_bad[group*GatherLanes+:GatherLanes])
+        .result_data  (result_data[group*SliceLanes+:SliceLanes]),
+        .result_err   (result_err[group*SliceLanes+:SliceLanes]),
+        .gather_bad   (gather_bad[group*SliceLanes+:SliceLanes])
     );
   end
 

@@ -9,21 +9,20 @@ module rvm_l1_shared_ctrl
     input logic [2:0] carve_ways,
 
     // shared-memory line request, held until its last pass retires
-    input  logic                                                          accept_valid,
-    output logic                                                          accept_ready,
-    input  logic           [      RVM_PRT_W-1:0]                          accept_prt,
-    input  rvm_lane_mask_t                                                accept_lanes,
-    input  rvm_warp_t                                                     accept_warp,
-    input  logic                                                          accept_store,
-    input  rvm_size_e                                                     accept_size,
-    input  logic           [      RVM_LANES-1:0][RVM_SHARED_OFFSET_W-1:0] accept_offset,
-    input  logic           [2*RVM_LINE_BITS-1:0]                          accept_data,
-    output logic                                                          accepted,
-    output logic                                                          busy,
-    output logic           [      RVM_PRT_W-1:0]                          held_prt,
-    output rvm_lane_mask_t                                                held_lanes,
-    output rvm_warp_t                                                     held_warp,
-    output logic                                                          held_store,
+    input  logic                                                    accept_valid,
+    output logic                                                    accept_ready,
+    input  logic           [RVM_PRT_W-1:0]                          accept_prt,
+    input  rvm_lane_mask_t                                          accept_lanes,
+    input  rvm_warp_t                                               accept_warp,
+    input  logic                                                    accept_store,
+    input  rvm_size_e                                               accept_size,
+    input  logic           [RVM_LANES-1:0][RVM_SHARED_OFFSET_W-1:0] accept_offset,
+    output logic                                                    accepted,
+    output logic                                                    busy,
+    output logic           [RVM_PRT_W-1:0]                          held_prt,
+    output rvm_lane_mask_t                                          held_lanes,
+    output rvm_warp_t                                               held_warp,
+    output logic                                                    held_store,
 
     // passes, each serving the lanes whose bank has no other row requested
     output logic           pass_valid,
@@ -32,14 +31,11 @@ module rvm_l1_shared_ctrl
     output logic           pass_last,
     output logic           pass_rmw,
 
-    // held lanes for the bank plan and the lane crossbar
+    // held lanes for the lane slices and the bank plan
     output rvm_size_e                           size,
     output logic                                wide,
     output logic      [RVM_LANES-1:0][     6:0] lane_offset,
     output logic      [RVM_LANES-1:0][RowW-1:0] lane_row,
-    output logic      [RVM_LANES-1:0][    31:0] lane_word,
-    output logic      [RVM_LANES-1:0][    31:0] lane_high,
-    output logic      [RVM_LANES-1:0][     3:0] lane_bytes,
 
     // parity of the lanes that the crossbar answers
     input  logic           gather_valid,
@@ -55,7 +51,6 @@ module rvm_l1_shared_ctrl
   rvm_lane_mask_t                                      remaining;
   logic           [Lanes-1:0][RVM_SHARED_OFFSET_W-1:0] offset;
   logic           [Lanes-1:0][               RowW-1:0] row;
-  logic           [Lanes-1:0][                   63:0] store_data;
   logic           [Lanes-1:0][              Lanes-1:0] same_group;
   logic           [Lanes-1:0][              Lanes-1:0] same_row;
   rvm_lane_mask_t                                      leader;
@@ -76,7 +71,6 @@ module rvm_l1_shared_ctrl
       remaining  <= '0;
       offset     <= '0;
       row        <= '0;
-      store_data <= '0;
       same_group <= '0;
       same_row   <= '0;
       size       <= RVM_SIZE_1;
@@ -90,7 +84,6 @@ module rvm_l1_shared_ctrl
       issuing    <= 1'b1;
       remaining  <= accept_lanes;
       offset     <= accept_offset;
-      store_data <= accept_data;
       size       <= accept_size;
       wide       <= accept_size == RVM_SIZE_8;
       held_prt   <= accept_prt;
@@ -137,26 +130,10 @@ module rvm_l1_shared_ctrl
   assign pass_last  = (remaining & ~pass_served) == '0;
   assign pass_rmw   = held_store && (size == RVM_SIZE_1 || size == RVM_SIZE_2);
 
-  // store word and byte enables of each lane
   always_comb begin
     for (int lane = 0; lane < Lanes; lane++) begin
       lane_offset[lane] = offset[lane][6:0];
       lane_row[lane] = row[lane];
-      lane_high[lane] = store_data[lane][63:32];
-      case (size)
-        RVM_SIZE_8, RVM_SIZE_4: begin
-          lane_word[lane]  = store_data[lane][31:0];
-          lane_bytes[lane] = 4'hf;
-        end
-        RVM_SIZE_2: begin
-          lane_word[lane]  = {2{store_data[lane][15:0]}};
-          lane_bytes[lane] = offset[lane][1] ? 4'hc : 4'h3;
-        end
-        default: begin
-          lane_word[lane]  = {4{store_data[lane][7:0]}};
-          lane_bytes[lane] = 4'h1 << offset[lane][1:0];
-        end
-      endcase
     end
   end
 

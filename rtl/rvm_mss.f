@@ -25,7 +25,7 @@ rtl/rvm_l1_scope.sv
 rtl/rvm_l1_sender.sv
 rtl/rvm_l1_shared.sv
 rtl/rvm_l1_shared_ctrl.sv
-rtl/rvm_l1_shared_gather.sv
+rtl/rvm_l1_shared_lanes.sv
 rtl/rvm_l1_shared_plan.sv
 rtl/rvm_l1_tags.sv
 rtl/rvm_l2_amo_path.sv

@@ -1,7 +1,7 @@
 L1_TB_DIR := dv/l1
 L1_TB_OUT := $(BUILD)/l1
 L1_TB_SRC := rtl/rvm_pkg.sv rtl/rvm_l1_pipe_pkg.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1p.sv rtl/rvm_sram_1r1w.sv rtl/rvm_fifo.sv rtl/rvm_l1_queue.sv rtl/rvm_l1_banks.sv \
-             rtl/rvm_l1_tags.sv rtl/rvm_l1_shared.sv rtl/rvm_l1_shared_ctrl.sv rtl/rvm_l1_shared_gather.sv \
+             rtl/rvm_l1_tags.sv rtl/rvm_l1_shared.sv rtl/rvm_l1_shared_ctrl.sv rtl/rvm_l1_shared_lanes.sv \
              rtl/rvm_l1_shared_plan.sv rtl/rvm_l1_mshr.sv rtl/rvm_l1_sender.sv \
              rtl/rvm_l1_decide.sv rtl/rvm_l1_access.sv rtl/rvm_l1_hold.sv rtl/rvm_l1_pipe.sv $(L1_TB_DIR)/tb_l1_core.sv
 

@@ -1,4 +1,4 @@
-module rvm_l1_shared_gather
+module rvm_l1_shared_lanes
   import rvm_pkg::*;
 #(
     parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
@@ -9,11 +9,17 @@ module rvm_l1_shared_gather
     input logic rst_n,
 
     // held request
-    input logic                       accepted,
-    input logic                       held_store,
-    input rvm_size_e                  size,
-    input logic                       wide,
-    input logic      [LANES-1:0][6:0] lane_offset,
+    input logic                        accepted,
+    input logic      [LANES-1:0][63:0] accept_data,
+    input logic                        held_store,
+    input rvm_size_e                   size,
+    input logic                        wide,
+    input logic      [LANES-1:0][ 6:0] lane_offset,
+
+    // store word and byte enables of each lane for the bank plan
+    output logic [LANES-1:0][31:0] lane_word,
+    output logic [LANES-1:0][31:0] lane_high,
+    output logic [LANES-1:0][ 3:0] lane_bytes,
 
     // lane crossbar of the pass in R
     input  logic                       gather_valid,
@@ -26,6 +32,7 @@ module rvm_l1_shared_gather
     output logic     [LANES-1:0]       gather_bad
 );
 
+  logic     [LANES-1:0][63:0] store_data;
   logic     [LANES-1:0][63:0] lane_value;
   rvm_err_e [LANES-1:0]       lane_err;
   logic     [LANES-1:0][63:0] buffer_data;
@@ -34,6 +41,35 @@ module rvm_l1_shared_gather
   function automatic logic [4:0] bank_of(input logic [6:2] word, input logic lane_wide);
     return lane_wide ? {word[6:3], 1'b0} : word;
   endfunction
+
+  // store data of the held request
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      store_data <= '0;
+    end else if (accepted) begin
+      store_data <= accept_data;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_high[lane] = store_data[lane][63:32];
+      case (size)
+        RVM_SIZE_8, RVM_SIZE_4: begin
+          lane_word[lane]  = store_data[lane][31:0];
+          lane_bytes[lane] = 4'hf;
+        end
+        RVM_SIZE_2: begin
+          lane_word[lane]  = {2{store_data[lane][15:0]}};
+          lane_bytes[lane] = lane_offset[lane][1] ? 4'hc : 4'h3;
+        end
+        default: begin
+          lane_word[lane]  = {4{store_data[lane][7:0]}};
+          lane_bytes[lane] = 4'h1 << lane_offset[lane][1:0];
+        end
+      endcase
+    end
+  end
 
   // lane crossbar
   always_comb begin
@@ -85,7 +121,7 @@ module rvm_l1_shared_gather
 
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) accepted |-> !gather_valid)
-  else $error("rvm_l1_shared_gather: request accepted beside a gather of the last one");
+  else $error("rvm_l1_shared_lanes: request accepted beside a gather of the last one");
 `endif
 
 endmodule
