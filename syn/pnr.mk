@@ -9,7 +9,7 @@ PNR_ALL    := rvm_err_log_block rvm_reset_sync_block rvm_maint_block rvm_csr_blo
               rvm_l2_atomic_block rvm_l2_amo_path_block \
               rvm_xbar_block rvm_l2_wbuf_block rvm_l2_line_buffer_block rvm_l1_mshr_block \
               rvm_l1_hold_block rvm_l1_tags_block rvm_l1_shared_ctrl_block rvm_l1_shared_plan_block \
-              rvm_l1_shared_gather_block rvm_l1_decide_block \
+              rvm_l1_shared_lanes_block rvm_l1_decide_block \
               rvm_l1_access_block
 PNR_BLOCKS ?= $(PNR_ALL)
 PNR_CORES  ?= 4
