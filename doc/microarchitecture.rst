@@ -214,13 +214,17 @@ Coalescer units
 
 Shared-memory units
    ``rvm_l1_shared`` only connects its units. ``rvm_l1_shared_ctrl`` holds
-   the accepted request, the two conflict matrices and the pass selection,
-   forms the store word and byte enables of each lane, and keeps the parity
-   flag of the read. Four ``rvm_l1_shared_plan`` slices each plan eight
-   banks from every lane, and four ``rvm_l1_shared_gather`` slices each
-   answer eight lanes from every bank and keep the result buffer of those
-   lanes. The plan slices have no flops. Each slice takes its first bank or
-   its lanes from the wiring, so the four of a kind are identical.
+   the accepted request without its store data, the two conflict matrices
+   and the pass selection, and keeps the parity flag of the read. Four
+   ``rvm_l1_shared_lanes`` slices each serve eight lanes. A lane slice
+   holds the store data of its lanes and forms their store words and byte
+   enables, and it answers its lanes from every bank and keeps their result
+   buffer. Four ``rvm_l1_shared_plan`` slices each plan eight banks from the
+   store words of every lane and have no flops. Each slice takes its first
+   bank or its lanes from the wiring, so the four of a kind are identical.
+   The store data stays out of the control unit because its 2,048 bits in
+   and the store words out would need more pins than the edge of the unit's
+   core can take.
 
 Fences
    A DEV or SYS release waits for both counters of its warp to reach zero. A
@@ -1816,21 +1820,33 @@ the wrapper of each block with the configuration of ``make pnr``
    * - Block
      - Instances
      - Cells
+     - Port bits
    * - ``rvm_coalescer_ctrl_block``
      - 1
      - 36,028
+     - 2,950
    * - ``rvm_coalescer_bytes_block``
      - 8
      - 18,168
+     - 2,095
    * - ``rvm_l1_shared_ctrl_block``
      - 1
-     - 31,186
+     - 18,840
+     - 1,263
    * - ``rvm_l1_shared_plan_block``
      - 4
      - 22,493
-   * - ``rvm_l1_shared_gather_block``
+     - 3,072
+   * - ``rvm_l1_shared_lanes_block``
      - 4
-     - 22,101
+     - 25,989
+     - 2,768
+
+The flow's pin placement (``3_2_place_iop``, run on from these syntheses)
+places the pins of each of these blocks on the edge of a core sized at 40 %
+utilization. The bank plan slice is the fullest, with 3,072 pins on 3,268
+positions. A control unit of shared memory that also held the store data
+had 5,487 pins for 4,404 positions.
 
 The access unit is reduced to 64 sets, at which each of its 32 banks is one
 RAM macro. Below 32 entries the fill and line arrays of the L2 MSHR unit and
@@ -1888,8 +1904,8 @@ path takes 8 of its 16 slots through its ``SLOTS`` parameter.
    * - ``rvm_l1_shared_plan_block``
      - ``rvm_l1_shared_plan``
      - 8 of 32 banks, one of four slices
-   * - ``rvm_l1_shared_gather_block``
-     - ``rvm_l1_shared_gather``
+   * - ``rvm_l1_shared_lanes_block``
+     - ``rvm_l1_shared_lanes``
      - 8 of 32 lanes, one of four slices
    * - ``rvm_l1_mshr_block``
      - ``rvm_l1_mshr``, ``rvm_sram_1r1w``
