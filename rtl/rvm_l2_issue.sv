@@ -30,8 +30,6 @@ module rvm_l2_issue
     input logic                                          maint_valid,
     input logic      [          $clog2(CFG.l2_sets)-1:0] maint_set,
     input logic                                          hold_new,
-    input logic                                          hold_reads,
-    input logic                                          hold_scrub,
     input logic                                          replay_valid,
     input req_flit_t                                     replay_flit,
     input logic      [$clog2(CFG.l2_replay_depth+1)-1:0] replay_count,
@@ -157,23 +155,20 @@ module rvm_l2_issue
                     && in_flit.line == amo_bubble_line && in_flit.sector == amo_bubble_sector;
 
   // an urgent scrub read takes the slot ahead of locks, installs, replays and new requests
-  // Requests and replays are held while corrections wait for a lock, and scrub reads while the
-  // wait list is crowded, so that the reads in flight cannot overflow it. Lock passes go on,
-  // because the waiting corrections need the locks of their lines released.
-  assign go_any = init_done && pipe_ready && !(scrub_urgent && !hold_scrub);
+  assign go_any = init_done && pipe_ready && !scrub_urgent;
   assign go = go_any && !amo_bubble;
   assign a_lock = go && lock_valid;
   assign a_install = go && !a_lock && install_valid && !install_inflight;
   assign a_sweep = go && !a_lock && !a_install && sweep_valid;
   assign a_maint = go && !a_lock && !a_install && !a_sweep && maint_valid;
   assign a_replay = go_any && (!amo_bubble || follow_replay) && !a_lock && !a_install && !a_sweep
-                  && !a_maint && replay_valid && amo_replay_ok && job_room && !hold_reads
+                  && !a_maint && replay_valid && amo_replay_ok && job_room
                   && (replay_chain || (!replay_inflight && replay_wake));
   assign a_new = go_any && (!amo_bubble || follow_new) && !a_lock && !a_install && !a_sweep
                && !a_maint && !a_replay && in_valid && amo_new_ok && job_room && replay_room
-               && !hold_new && !hold_reads;
+               && !hold_new;
   assign a_scrub = init_done && pipe_ready && !amo_bubble && !a_lock && !a_install && !a_sweep
-                 && !a_maint && !a_replay && !a_new && scrub_valid && !hold_scrub;
+                 && !a_maint && !a_replay && !a_new && scrub_valid;
 
   assign amo_issue = (a_replay && replay_flit.kind == RVM_REQ_ATOMIC)
                    || (a_new && in_flit.kind == RVM_REQ_ATOMIC);
@@ -262,7 +257,7 @@ module rvm_l2_issue
       {a_lock, a_install, a_sweep, a_maint, a_replay, a_new, a_scrub}
   ));
   assert property (@(posedge clk) disable iff (!rst_n)
-      scrub_urgent && init_done && pipe_ready && !amo_bubble && !hold_scrub |-> a_scrub)
+      scrub_urgent && init_done && pipe_ready && !amo_bubble |-> a_scrub)
   else $error("rvm_l2_issue: urgent scrub read not issued");
   assert property (@(posedge clk) disable iff (!rst_n) replay_popped |=> replay_wake)
   else $error("rvm_l2_issue: replay head left waiting after the replay ahead of it left");

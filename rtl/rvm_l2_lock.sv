@@ -37,6 +37,7 @@ module rvm_l2_lock
     input  logic                                       pass_done,
     input  logic                                       pass_retry,
     input  logic                                       pass_park,
+    input  logic                                       pass_write,
     input  logic                                       wake,
     output rvm_line_t                                  pass_line,
     output logic                                       pass_reading,
@@ -71,32 +72,34 @@ module rvm_l2_lock
     input  rvm_line_t      result_line,
     output logic           result_lock_poison,
     output logic           result_lock_clean,
+    output logic           result_lock_double,
 
-    // result stage: merged read-modify-writes, correction reads and new corrections
-    input logic                                       result_rmw,
-    input logic                                       result_fix_read,
-    input logic             [      $clog2(LOCKS)-1:0] result_index,
-    input logic                                       result_single,
-    input logic                                       result_double,
-    input logic                                       result_poison,
-    input rvm_sector_data_t                           result_merged,
-    input rvm_sector_data_t                           result_read,
-    input logic                                       correct_valid,
-    input rvm_line_t                                  correct_line,
-    input logic             [$clog2(CFG.l2_sets)-1:0] correct_set,
-    input logic             [$clog2(CFG.l2_ways)-1:0] correct_way,
-    input logic             [                    1:0] correct_sector,
-    input logic                                       correct_poison,
-    input logic                                       correct_fix,
+    // result stage: merged read-modify-writes, correction reads and new corrections. A new
+    // correction takes a lock at the end of the cycle or is dropped
+    input  logic                                       result_rmw,
+    input  logic                                       result_fix_read,
+    input  logic             [      $clog2(LOCKS)-1:0] result_index,
+    input  logic                                       result_single,
+    input  logic                                       result_double,
+    input  logic                                       result_poison,
+    input  rvm_sector_data_t                           result_merged,
+    input  rvm_sector_data_t                           result_read,
+    input  logic                                       correct_valid,
+    input  rvm_line_t                                  correct_line,
+    input  logic             [$clog2(CFG.l2_sets)-1:0] correct_set,
+    input  logic             [$clog2(CFG.l2_ways)-1:0] correct_way,
+    input  logic             [                    1:0] correct_sector,
+    input  logic                                       correct_poison,
+    input  logic                                       correct_double,
+    output logic                                       correct_dropped,
+    output logic                                       correct_room,
 
     // array write in the data stage
-    input logic                           write_valid,
-    input logic [$clog2(CFG.l2_sets)-1:0] write_set,
-    input logic [$clog2(CFG.l2_ways)-1:0] write_way,
-    input rvm_sector_mask_t               write_sectors,
+    input logic                                       write_valid,
+    input logic             [$clog2(CFG.l2_sets)-1:0] write_set,
+    input logic             [$clog2(CFG.l2_ways)-1:0] write_way,
+    input rvm_sector_mask_t                           write_sectors,
 
-    output logic correct_waiting,
-    output logic correct_crowded,
     output logic released,
     output logic idle
 );
@@ -104,11 +107,6 @@ module rvm_l2_lock
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
   localparam int unsigned WayW = $clog2(CFG.l2_ways);
   localparam int unsigned LockW = $clog2(LOCKS);
-  // Requests are held while any correction waits, and scrub reads while more than two wait. A
-  // read issued under either rule leaves room for itself and the three results ahead of it.
-  localparam int unsigned Waits = 6;
-  localparam int unsigned WaitW = $clog2(Waits);
-  localparam int unsigned ScrubWaits = Waits - 4;
 
   rvm_l2_lock_state_e [LOCKS-1:0]           state;
   rvm_line_t          [LOCKS-1:0]           line;
@@ -122,7 +120,12 @@ module rvm_l2_lock
   logic               [LOCKS-1:0]           fix;
   logic               [LOCKS-1:0]           clean;
   logic               [LOCKS-1:0]           refill;
+  logic               [LOCKS-1:0]           correction;
+  logic               [LOCKS-1:0]           found_double;
   rvm_sector_be_t     [LOCKS-1:0]           mask;
+  logic                                     any_free;
+  logic               [LockW-1:0]           spare_index;
+  logic                                     correct_known;
   logic                                     correct_alloc;
   logic               [LOCKS-1:0]           line_match;
 
@@ -131,25 +134,7 @@ module rvm_l2_lock
   // retries would take every issue slot from the install it waits for. The timer wakes it in
   // case the release came before its pass had seen it.
   logic               [LOCKS-1:0]           parked;
-  logic               [          4:0]       park_timer;
-
-  // corrections waiting for a lock
-  logic               [Waits-1:0]           wait_valid;
-  rvm_line_t          [Waits-1:0]           wait_line;
-  logic               [Waits-1:0][SetW-1:0] wait_set;
-  logic               [Waits-1:0][WayW-1:0] wait_way;
-  logic               [Waits-1:0][     1:0] wait_sector;
-  logic               [Waits-1:0]           wait_poison;
-  logic               [Waits-1:0]           wait_fix;
-  logic               [Waits-1:0]           wait_written;
-  logic               [Waits-1:0]           wait_locked;
-  logic                                     wait_push;
-  logic               [WaitW-1:0]           wait_slot;
-  logic                                     wait_room;
-  logic                                     wait_take;
-  logic               [WaitW-1:0]           wait_pick;
-  logic                                     correct_written;
-  logic                                     correct_known;
+  logic               [      4:0]           park_timer;
 
   // a new lock from the update stage, written one cycle late
   logic                                     taken;
@@ -173,17 +158,20 @@ module rvm_l2_lock
 
   // lookups
   // A read-modify-write is offered in its result cycle, because its merged sector is written at
-  // that clock edge and its pass reads the sector one cycle later.
+  // that clock edge and its pass reads the sector one cycle later. A new lock of the update stage
+  // takes the lowest free entry and a correction the highest. The update stage is offered a lock
+  // only while two are free, so the last free entry is kept for corrections.
   always_comb begin
-    free_valid = 1'b0;
-    free_index = '0;
-    pick_valid = 1'b0;
-    pick       = '0;
-    line_hit   = 1'b0;
-    held_ways  = '0;
+    any_free    = 1'b0;
+    free_index  = '0;
+    spare_index = '0;
+    pick_valid  = 1'b0;
+    pick        = '0;
+    line_hit    = 1'b0;
+    held_ways   = '0;
     for (int i = LOCKS - 1; i >= 0; i--) begin
       if (state[i] == LOCK_FREE && !(taken && taken_index == LockW'(i))) begin
-        free_valid = 1'b1;
+        any_free   = 1'b1;
         free_index = LockW'(i);
       end
       if (((state[i] == LOCK_ISSUE_READ || state[i] == LOCK_WRITE_READY) && !parked[i])
@@ -199,11 +187,12 @@ module rvm_l2_lock
     end
     if (taken && taken_line == lookup_line) line_hit = 1'b1;
     if (taken && taken_set == lookup_set) held_ways[taken_way] = 1'b1;
-    for (int k = 0; k < Waits; k++) begin
-      if (wait_valid[k] && wait_line[k] == lookup_line) line_hit = 1'b1;
-      if (wait_valid[k] && wait_set[k] == lookup_set) held_ways[wait_way[k]] = 1'b1;
+    for (int i = 0; i < LOCKS; i++) begin
+      if (state[i] == LOCK_FREE && !(taken && taken_index == LockW'(i))) spare_index = LockW'(i);
     end
   end
+
+  assign free_valid = any_free && spare_index != free_index;
 
   // sector lookup
   // Partial stores to other sectors of a line may hold locks side by side, but only while every
@@ -220,12 +209,6 @@ module rvm_l2_lock
     if (taken && taken_line == lookup_line) begin
       if (taken_sector == lookup_sector) sector_hit = 1'b1;
       if (!taken_dirty || taken_allocate || taken_fix || taken_ready) line_stores = 1'b0;
-    end
-    for (int k = 0; k < Waits; k++) begin
-      if (wait_valid[k] && wait_line[k] == lookup_line) begin
-        if (wait_sector[k] == lookup_sector) sector_hit = 1'b1;
-        line_stores = 1'b0;
-      end
     end
   end
 
@@ -278,102 +261,41 @@ module rvm_l2_lock
 
   assign result_lock_poison = poison[result_index];
   assign result_lock_clean  = clean[result_index];
+  assign result_lock_double = found_double[result_index];
 
   // corrections
-  // A correction waits here until its line has no lock and the update stage takes no lock. An
-  // array write to its sector in the data stage drops it, because the write has replaced the
-  // codeword that the read found in error. A second correction of a sector already waiting or
-  // locked for one is not kept.
+  // A lock of the sector, or one taken for it in the update stage, reads the sector after this
+  // read and rewrites or drops it, so the correction is not needed. A correction that finds no
+  // free entry is dropped, and the next read of the sector finds the error again.
   always_comb begin
-    correct_written = write_valid && write_set == correct_set && write_way == correct_way
-                    && write_sectors[correct_sector];
-    correct_known = 1'b0;
-    for (int k = 0; k < Waits; k++) begin
-      if (wait_valid[k] && wait_set[k] == correct_set && wait_way[k] == correct_way
-          && wait_sector[k] == correct_sector) begin
-        correct_known = 1'b1;
-      end
-    end
+    correct_known = (taken && taken_line == correct_line && taken_sector == correct_sector)
+                  || (alloc_valid && alloc_line == correct_line && alloc_sector == correct_sector);
     for (int i = 0; i < LOCKS; i++) begin
-      if (state[i] != LOCK_FREE && !dirty[i] && !allocate[i] && line[i] == correct_line
-          && sector[i] == correct_sector) begin
+      if (state[i] != LOCK_FREE && line[i] == correct_line && sector[i] == correct_sector) begin
         correct_known = 1'b1;
       end
     end
-    wait_push = correct_valid && !correct_written && !correct_known;
-
-    wait_room = 1'b0;
-    wait_slot = '0;
-    for (int k = Waits - 1; k >= 0; k--) begin
-      if (!wait_valid[k]) begin
-        wait_room = 1'b1;
-        wait_slot = WaitW'(k);
-      end
-    end
-
-    wait_take = 1'b0;
-    wait_pick = '0;
-    for (int k = Waits - 1; k >= 0; k--) begin
-      wait_written[k] = write_valid && write_set == wait_set[k] && write_way == wait_way[k]
-                      && write_sectors[wait_sector[k]];
-      wait_locked[k] = taken && taken_line == wait_line[k];
-      for (int i = 0; i < LOCKS; i++) begin
-        if (state[i] != LOCK_FREE && line[i] == wait_line[k]) wait_locked[k] = 1'b1;
-      end
-      if (wait_valid[k] && !wait_written[k] && !wait_locked[k]) begin
-        wait_take = 1'b1;
-        wait_pick = WaitW'(k);
-      end
-    end
-    correct_alloc = wait_take && free_valid && !alloc_valid;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      wait_valid  <= '0;
-      wait_line   <= '0;
-      wait_set    <= '0;
-      wait_way    <= '0;
-      wait_sector <= '0;
-      wait_poison <= '0;
-      wait_fix    <= '0;
-    end else begin
-      wait_valid <= wait_valid & ~wait_written;
-      if (correct_alloc) wait_valid[wait_pick] <= 1'b0;
-      if (wait_push) begin
-        wait_valid[wait_slot]  <= 1'b1;
-        wait_line[wait_slot]   <= correct_line;
-        wait_set[wait_slot]    <= correct_set;
-        wait_way[wait_slot]    <= correct_way;
-        wait_sector[wait_slot] <= correct_sector;
-        wait_poison[wait_slot] <= correct_poison;
-        wait_fix[wait_slot]    <= correct_fix;
-      end
-    end
-  end
-
-  always_comb begin
-    int unsigned waiting;
-    waiting = 0;
-    for (int k = 0; k < Waits; k++) waiting += 32'(wait_valid[k]);
-    correct_waiting = waiting != 0;
-    correct_crowded = waiting > ScrubWaits;
+    correct_room    = any_free;
+    correct_alloc   = correct_valid && !correct_known && any_free;
+    correct_dropped = correct_valid && !correct_known && !any_free;
   end
 
   // state updates
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state    <= '{default: LOCK_FREE};
-      line     <= '0;
-      set      <= '0;
-      way      <= '0;
-      sector   <= '0;
-      poison   <= '0;
-      dirty    <= '0;
-      allocate <= '0;
-      fix      <= '0;
-      clean    <= '0;
-      refill   <= '0;
+      state        <= '{default: LOCK_FREE};
+      line         <= '0;
+      set          <= '0;
+      way          <= '0;
+      sector       <= '0;
+      poison       <= '0;
+      dirty        <= '0;
+      allocate     <= '0;
+      fix          <= '0;
+      clean        <= '0;
+      refill       <= '0;
+      correction   <= '0;
+      found_double <= '0;
     end else begin
       if (pick_take) begin
         state[pick] <= state[pick] == LOCK_ISSUE_READ ? LOCK_READING : LOCK_WRITING;
@@ -383,17 +305,19 @@ module rvm_l2_lock
         state[pass_index] <= state[pass_index] == LOCK_READING ? LOCK_ISSUE_READ : LOCK_WRITE_READY;
       end
       if (taken) begin
-        state[taken_index]    <= taken_ready ? LOCK_WRITE_READY : LOCK_READING;
-        line[taken_index]     <= taken_line;
-        set[taken_index]      <= taken_set;
-        way[taken_index]      <= taken_way;
-        sector[taken_index]   <= taken_sector;
-        poison[taken_index]   <= 1'b0;
-        dirty[taken_index]    <= taken_dirty;
-        allocate[taken_index] <= taken_allocate;
-        fix[taken_index]      <= taken_fix;
-        clean[taken_index]    <= taken_clean;
-        refill[taken_index]   <= 1'b0;
+        state[taken_index]        <= taken_ready ? LOCK_WRITE_READY : LOCK_READING;
+        line[taken_index]         <= taken_line;
+        set[taken_index]          <= taken_set;
+        way[taken_index]          <= taken_way;
+        sector[taken_index]       <= taken_sector;
+        poison[taken_index]       <= 1'b0;
+        dirty[taken_index]        <= taken_dirty;
+        allocate[taken_index]     <= taken_allocate;
+        fix[taken_index]          <= taken_fix;
+        clean[taken_index]        <= taken_clean;
+        refill[taken_index]       <= 1'b0;
+        correction[taken_index]   <= 1'b0;
+        found_double[taken_index] <= 1'b0;
       end
       // a fresh double-bit error in a clean sector drops the sector at the pass, and the bytes of
       // the stores are merged under a refill from memory instead of poisoning the sector
@@ -411,18 +335,21 @@ module rvm_l2_lock
           state[result_index] <= LOCK_FREE;
         end
       end
+      // a correction reads its sector again in its first pass, whatever its read found
       if (correct_alloc) begin
-        state[free_index]    <= wait_fix[wait_pick] ? LOCK_WRITE_READY : LOCK_ISSUE_READ;
-        line[free_index]     <= wait_line[wait_pick];
-        set[free_index]      <= wait_set[wait_pick];
-        way[free_index]      <= wait_way[wait_pick];
-        sector[free_index]   <= wait_sector[wait_pick];
-        poison[free_index]   <= wait_poison[wait_pick];
-        dirty[free_index]    <= 1'b0;
-        allocate[free_index] <= 1'b0;
-        fix[free_index]      <= wait_fix[wait_pick];
-        clean[free_index]    <= 1'b0;
-        refill[free_index]   <= 1'b0;
+        state[spare_index]        <= LOCK_ISSUE_READ;
+        line[spare_index]         <= correct_line;
+        set[spare_index]          <= correct_set;
+        way[spare_index]          <= correct_way;
+        sector[spare_index]       <= correct_sector;
+        poison[spare_index]       <= correct_poison;
+        dirty[spare_index]        <= 1'b0;
+        allocate[spare_index]     <= 1'b0;
+        fix[spare_index]          <= 1'b0;
+        clean[spare_index]        <= 1'b0;
+        refill[spare_index]       <= 1'b0;
+        correction[spare_index]   <= 1'b1;
+        found_double[spare_index] <= correct_double;
       end
     end
   end
@@ -486,7 +413,7 @@ module rvm_l2_lock
   always_comb begin
     idle = 1'b1;
     for (int i = 0; i < LOCKS; i++) if (state[i] != LOCK_FREE) idle = 1'b0;
-    if (taken || wait_valid != '0) idle = 1'b0;
+    if (taken) idle = 1'b0;
   end
 
   assign released = (pass_valid && pass_done)
@@ -512,34 +439,38 @@ module rvm_l2_lock
     end
   end
 
-  // a correction lock whose sector is written before its pass
-  logic [LOCKS-1:0] corrective;
+  // A correction writes the data of its second read. Any array write to its sector after that
+  // read would be lost under the correction's write.
+  logic [LOCKS-1:0] written;
   logic [LOCKS-1:0] overwritten;
+
+  always_comb begin
+    for (int i = 0; i < LOCKS; i++) begin
+      written[i] = write_valid && write_set == set[i] && write_way == way[i]
+                 && write_sectors[sector[i]];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      corrective  <= '0;
       overwritten <= '0;
     end else begin
       for (int i = 0; i < LOCKS; i++) begin
-        if (state[i] != LOCK_FREE && write_valid && write_set == set[i] && write_way == way[i]
-            && write_sectors[sector[i]]) begin
-          overwritten[i] <= 1'b1;
-        end
-      end
-      if (taken) corrective[taken_index] <= 1'b0;
-      if (correct_alloc) begin
-        corrective[free_index]  <= 1'b1;
-        overwritten[free_index] <= 1'b0;
+        if (result_fix_read && result_index == LockW'(i)) overwritten[i] <= written[i];
+        else if (written[i]) overwritten[i] <= 1'b1;
       end
     end
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_valid && corrective[pass_index] |-> !overwritten[pass_index])
-  else $error("rvm_l2_lock: correction pass for a sector written after the read that found the error");
-  assert property (@(posedge clk) disable iff (!rst_n) wait_push |-> wait_room)
-  else $error("rvm_l2_lock: correction dropped at a full wait list");
+      pass_valid && pass_write && correction[pass_index] |-> !overwritten[pass_index])
+  else $error("rvm_l2_lock: correction writes a sector that was written after its read");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid && pass_write && correction[pass_index] |-> !pass_reading && !fix[pass_index])
+  else $error("rvm_l2_lock: correction writes without a read or after a double-bit error");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      correct_alloc |-> state[spare_index] == LOCK_FREE && !(alloc_valid && free_index == spare_index))
+  else $error("rvm_l2_lock: correction takes an entry in use");
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_valid)
   else $error("rvm_l2_lock: lock table overflow");
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);

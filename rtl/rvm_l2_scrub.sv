@@ -20,6 +20,12 @@ module rvm_l2_scrub
     output logic [                    1:0] sector,
     input  logic                           pass_valid,
     input  logic                           pass_retry,
+    input  logic                           pass_read,
+
+    // result stage of a read, and its correction dropped for want of a lock
+    input logic result_valid,
+    input logic result_redo,
+    input logic lock_free,
 
     output logic walk_done
 );
@@ -30,8 +36,9 @@ module rvm_l2_scrub
   localparam int unsigned WayW = $clog2(Ways);
   localparam int unsigned PositionW = SetW + WayW + 2;
 
-  // a pass waits until the one before it has left the result stage, so that a correction it
-  // started holds the line when the next sector of that line is looked up
+  // reads are spaced by four cycles, and a read that goes to the data stage is also in flight
+  // until its result, so that a correction it started holds the line when the next sector of that
+  // line is looked up, and a sector whose correction found no free lock is read again
   localparam int unsigned Spacing = 3;
 
   // a read that has waited this long takes the next pipeline slot ahead of every other pass
@@ -45,14 +52,20 @@ module rvm_l2_scrub
   logic [          1:0] spacing;
   logic                 inflight;
   logic                 last;
+  logic                 step;
+  logic                 redo;
   logic [    WaitW-1:0] waited;
 
-  assign issue_set    = position[PositionW-1-:SetW];
-  assign way          = position[2+:WayW];
-  assign sector       = position[1:0];
-  assign last         = position == '1;
-  assign issue_valid  = walking && init_done && !hold && !inflight && spacing == '0;
+  assign issue_set = position[PositionW-1-:SetW];
+  assign way = position[2+:WayW];
+  assign sector = position[1:0];
+  assign last = position == '1;
+  assign issue_valid  = walking && init_done && !hold && !inflight && spacing == '0
+                      && (!redo || lock_free);
   assign issue_urgent = issue_valid && waited == WaitW'(UrgentWait);
+
+  // a read moves on at its result, unless its correction found no free lock
+  assign step = (pass_valid && !pass_retry && !pass_read) || (result_valid && !result_redo);
 
   // cycles the due read has waited, kept over a hold
   always_ff @(posedge clk or negedge rst_n) begin
@@ -74,6 +87,7 @@ module rvm_l2_scrub
       position  <= '0;
       spacing   <= '0;
       inflight  <= 1'b0;
+      redo      <= 1'b0;
       walk_done <= 1'b0;
     end else begin
       walk_done <= 1'b0;
@@ -83,20 +97,21 @@ module rvm_l2_scrub
         inflight <= 1'b1;
         spacing  <= 2'(Spacing);
       end
-      if (pass_valid) begin
-        inflight <= 1'b0;
-        if (!pass_retry) begin
-          position <= position + 1'b1;
-          if (last) begin
-            walking   <= 1'b0;
-            walk_done <= 1'b1;
-          end
+      if ((pass_valid && (pass_retry || !pass_read)) || result_valid) inflight <= 1'b0;
+      // a read again waits for a free lock, because every read of the sector logs its error
+      if (result_valid) redo <= result_redo;
+      if (step) begin
+        position <= position + 1'b1;
+        if (last && walking) begin
+          walking   <= 1'b0;
+          walk_done <= 1'b1;
         end
       end
       if (interval == '0) begin
         walking  <= 1'b0;
         timer    <= '0;
         position <= '0;
+        redo     <= 1'b0;
       end else if (!walking && !inflight && timer >= interval) begin
         walking  <= 1'b1;
         timer    <= '0;
@@ -111,6 +126,11 @@ module rvm_l2_scrub
   else $error("rvm_l2_scrub: scrub pass without an issue");
   assert property (@(posedge clk) disable iff (!rst_n) issue |=> pass_valid)
   else $error("rvm_l2_scrub: scrub pass lost between issue and update");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pass_valid && !pass_retry && pass_read |-> ##2 result_valid)
+  else $error("rvm_l2_scrub: scrub read lost between update and result");
+  assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> inflight)
+  else $error("rvm_l2_scrub: scrub result without a read in flight");
 
   // progress: an urgent read that is still due is issued unless the pipeline is stopped
   assert property (@(posedge clk) disable iff (!rst_n) issue_valid |-> waited <= WaitW'(UrgentWait))

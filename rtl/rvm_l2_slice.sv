@@ -292,8 +292,9 @@ module rvm_l2_slice
   logic                                        lock_result_clean;
   rvm_sector_data_t                            lock_pass_data;
   logic                                        lock_released;
-  logic                                        lock_correct_waiting;
-  logic                                        lock_correct_crowded;
+  logic                                        lock_result_double;
+  logic                                        lock_correct_dropped;
+  logic                                        lock_correct_room;
   logic                                        lock_idle;
 
   // atomics
@@ -400,8 +401,6 @@ module rvm_l2_slice
       .maint_valid   (maint_valid),
       .maint_set     (maint_set),
       .hold_new      (sweep_busy),
-      .hold_reads    (lock_correct_waiting),
-      .hold_scrub    (lock_correct_crowded),
       .replay_valid  (replay_head_valid),
       .replay_flit   (replay_head),
       .replay_count  (replay_count),
@@ -733,6 +732,10 @@ module rvm_l2_slice
       .sector     (scrub_sector),
       .pass_valid (t_valid && t_kind == PASS_SCRUB),
       .pass_retry (scrub_retry),
+      .pass_read  (t_next_valid && t_next.op == DOP_SCRUB),
+      .result_valid(r_valid && r_stage.op == DOP_SCRUB),
+      .result_redo(lock_correct_dropped),
+      .lock_free  (lock_correct_room),
       .walk_done  (scrub_walk_done)
   );
 
@@ -851,6 +854,7 @@ module rvm_l2_slice
       .pass_done(lock_done),
       .pass_retry(lock_retry),
       .pass_park(lock_park),
+      .pass_write(t_next_valid && t_next.write),
       .wake(mshr_released || wb_released || (t_valid && t_kind == PASS_INSTALL && install_done)),
       .pass_line(lock_pass_line),
       .pass_reading(lock_pass_reading),
@@ -892,17 +896,18 @@ module rvm_l2_slice
       .correct_way(r_stage.way),
       .correct_sector(error_sector),
       .correct_poison(r_stage.poison[error_sector]),
-      .correct_fix(array_double[error_sector]),
+      .correct_double(array_double[error_sector]),
+      .correct_dropped(lock_correct_dropped),
+      .correct_room(lock_correct_room),
       .result_merge(r_valid && r_stage.lock_merge),
       .result_line(r_stage.line),
       .result_lock_poison(lock_result_poison),
       .result_lock_clean(lock_result_clean),
+      .result_lock_double(lock_result_double),
       .write_valid(array_valid && array_write),
       .write_set(array_set),
       .write_way(array_way),
       .write_sectors(array_sectors),
-      .correct_waiting(lock_correct_waiting),
-      .correct_crowded(lock_correct_crowded),
       .released(lock_released),
       .idle(lock_idle)
   );
@@ -1241,13 +1246,18 @@ module rvm_l2_slice
     tag_rec.uncontained = (first & lost_dirty) != '0;
 
     // one record per failing sector. the correction read repeats an error that its first read has
-    // logged, and a poisoned sector is not logged again
+    // logged, unless it finds a double-bit error where that read found a single one, and a
+    // poisoned sector is not logged again
     for (int sector = 0; sector < RVM_SECTORS; sector++) begin
       data_rec_valid[sector] = r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_RMW
                                            || r_stage.op == DOP_ATOMIC || r_stage.op == DOP_EVICT
                                            || r_stage.op == DOP_SCRUB)
           && checked[sector]
           && (array_single[sector] || (array_double[sector] && !r_stage.poison[sector]));
+      if (r_valid && r_stage.op == DOP_FIX_READ && checked[sector] && array_double[sector]
+          && !r_stage.poison[sector] && !lock_result_double) begin
+        data_rec_valid[sector] = 1'b1;
+      end
       data_rec_double[sector] = array_double[sector];
       data_rec[sector] = '0;
       data_rec[sector].event_type = array_double[sector] ? RVM_EV_ECC_DOUBLE : RVM_EV_ECC_SINGLE;
