@@ -9,7 +9,7 @@
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.u_lock.correct_valid && dut.u_lock.correct_fix) begin
+      if (dut.u_lock.correct_valid && dut.u_lock.correct_double) begin
         if (dut.array_valid && dut.array_write && dut.array_set == dut.r_stage.set
             && dut.array_way == dut.r_stage.way && dut.array_sectors[dut.error_sector]) begin
           race_written_data++;
@@ -19,7 +19,7 @@
           race_written_update++;
         end
       end
-      if (dut.u_lock.correct_valid && !dut.u_lock.correct_fix) begin
+      if (dut.u_lock.correct_valid && !dut.u_lock.correct_double) begin
         bit line_locked;
         line_locked = 1'b0;
         for (int i = 0; i < 8; i++) begin

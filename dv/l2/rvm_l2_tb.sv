@@ -132,6 +132,7 @@ module rvm_l2_tb;
 `include "rvm_l2_late_tests.svh"
 `include "rvm_l2_store_tests.svh"
 `include "rvm_l2_correct_tests.svh"
+`include "rvm_l2_lock_tests.svh"
 
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -2091,6 +2092,24 @@ module rvm_l2_tb;
     $display("correction keep phase done: %0d checks, %0d errors", checks, errors);
     correct_refill_phase();
     $display("correction refill phase done: %0d checks, %0d errors", checks, errors);
+    scrub_store_race_phase();
+    $display("scrub store race phase done: %0d checks, %0d errors", checks, errors);
+    atomic_correction_phase();
+    $display("atomic correction phase done: %0d checks, %0d errors", checks, errors);
+    double_correction_phase();
+    $display("double correction phase done: %0d checks, %0d errors", checks, errors);
+    evicted_correction_phase();
+    $display("evicted correction phase done: %0d checks, %0d errors", checks, errors);
+    full_table_phase();
+    $display("full lock table phase done: %0d checks, %0d errors", checks, errors);
+    atomic_behind_lock_phase();
+    $display("atomic behind lock phase done: %0d checks, %0d errors", checks, errors);
+    load_behind_lock_phase();
+    $display("load behind lock phase done: %0d checks, %0d errors", checks, errors);
+    second_flip_phase();
+    $display("second flip phase done: %0d checks, %0d errors", checks, errors);
+    scrub_full_table_phase();
+    $display("scrub full table phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
