@@ -1410,7 +1410,8 @@ the ``4 * l2_sets * l2_ways`` reads 4 cycles of spacing, 64 cycles of waiting
 and 5 cycles in which atomics issued before the read became urgent stop the
 pipeline. It does not count the time for which maintenance operations and
 system-invalidation sweeps pause the scrubber, the re-read of a sector whose
-line is under a correction, a partial write or an atomic, or cycles in which
+line is under a correction, a partial write or an atomic, the re-read of a
+sector whose correction found no free sector lock, or cycles in which
 the pipeline stops because the slice's error records are not yet taken by the
 error-record queue. While a pass runs in a saturated slice it takes one
 pipeline slot in 68 cycles. When a pass lasts longer than
@@ -1421,10 +1422,14 @@ again at the first set. Scrub passes pause while a maintenance operation or a
 system invalidation sweep runs in the slice.
 
 A sector that the scrubber finds with an error is handled as a read by a
-request would handle it, with no warp to answer. A single-bit data error is
-corrected and the sector written back under the sector lock that also holds
-back younger accesses of that line. A double-bit error invalidates a clean
-sector and sets the poison bit of a dirty one. A sector already poisoned is
+request would handle it, with no warp to answer. The error starts a
+correction, which takes a sector lock that holds back younger accesses of the
+line and reads the sector again. A single-bit error is then corrected and the
+sector written back. A double-bit error invalidates a clean sector and sets
+the poison bit of a dirty one. If a write has replaced the sector in between,
+nothing is written. One sector lock is kept for corrections. A correction
+that finds no free lock is dropped, and the scrubber reads the sector again
+once a lock is free, which logs and counts the error again. A sector already poisoned is
 not reported again. Tag errors are corrected, or the way is invalidated, as
 for any other pass. Every error leaves the record of the table in
 `Error records`_, with ``WARP_VALID`` 0, and is counted in

@@ -510,13 +510,14 @@ L2 slice
 Line order
    Requests to one line are processed in arrival order. A request that finds an
    older request to its line in the replay queue, in an MSHR, in the atomic
-   pipeline, or waiting for an ECC correction or a partial-write merge to reach
-   the array, waits behind it. There are two exceptions. An atomic to a present
+   pipeline or in the lock table (a partial store or an ECC correction that has
+   not yet reached the array), waits behind it. There are two exceptions. An atomic to a present
    sector follows an earlier atomic of its line into the atomic pipeline and
    takes the forwarded result, so that one word sees one lane operation per
    cycle. A partial store to a valid sector joins the lock of an earlier
-   partial store to its sector, or takes a lock of its own beside the locks of
-   partial stores to other sectors (see Partial stores to one line). A line
+   partial store to its sector while no older request to the line waits in the
+   replay queue, or takes a lock of its own beside the locks of partial stores
+   to other sectors (see Partial stores to one line). A line
    with an operation in the atomic pipeline is never chosen as a victim.
 
 Replay wake-up
@@ -551,7 +552,10 @@ Replay rate
 Partial stores to one line
    A partial store to a valid sector takes a lock, reads the sector in the
    data stage, merges its bytes into it in the result stage and writes the
-   sector back by a lock pass. The lock is offered to the issue stage in the
+   sector back by a lock pass. The update stage takes a lock only while two
+   entries are free, because the last free entry is kept for corrections
+   (see Corrections), and a store that finds one or none free waits in the
+   replay queue. The lock is offered to the issue stage in the
    result cycle of its read, because the merged sector is written at that
    clock edge, so the lock pass can be in the update stage three cycles after
    the store.
@@ -585,11 +589,12 @@ Partial stores to one line
    lock is held, because every other write to the sector waits for the lock.
 
    A partial store to another sector of the line takes a lock of its own when
-   its sector is valid, it is not system-shared, a lock is free and every lock
-   of the line belongs to a partial store to a valid sector. Otherwise it
-   waits in the replay queue. Each sector has at most one lock, and reads,
-   atomics and full-sector stores of the line still wait for every lock. A
-   correction of the line waits for every lock (see Corrections). If an
+   its sector is valid, it is not system-shared, two locks are free and every
+   lock of the line belongs to a partial store to a valid sector. Otherwise it
+   waits in the replay queue, so a correction lock holds back every store of
+   its line. Each sector has at most one lock, and reads, atomics and
+   full-sector stores of the line wait for every lock. A correction of another
+   sector takes its lock beside the store locks (see Corrections). If an
    uncorrectable tag error drops the line in between, the first
    lock pass rebuilds the entry with its own sector (see Acknowledged writes
    in a sector lock), and the pass of a store lock then writes its sector into
@@ -600,7 +605,12 @@ Partial stores to one line
    back to one sector of a resident line and 64 to its four sectors in turn,
    and fails if either burst takes more than 2 cycles per store plus 16
    cycles. It also checks reads and full-sector stores between the stores and
-   a store that joins a poisoned sector. The correction refill phase makes the
+   a store that joins a poisoned sector. The atomic behind lock phase sends two
+   atomics right behind a partial store or a correction of their sector, and
+   the load behind lock phase sends an exact load of a sector behind a partial
+   store's lock and then two partial stores to the same bytes. They fail unless
+   every atomic returns the reference model's old value and every load returns
+   exactly the data of the stores sent before it. The correction refill phase makes the
    read of a partial store find a fresh double-bit error in a clean sector,
    with two stores joining its lock, and fails unless every store is
    acknowledged without an error, a later load returns memory's bytes merged
@@ -616,30 +626,36 @@ Partial stores to one line
 Corrections
    A load, atomic or scrub read whose result finds a single-bit error, or a
    double-bit error in a sector that is not yet poisoned, starts a correction
-   of the lowest such sector. The correction enters a wait list of six
-   entries in ``rvm_l2_lock`` at the end of its result cycle. An entry becomes
-   a lock in a cycle in which its line has no lock, a lock is free and the
-   update stage takes none. A single-bit correction reads the sector again
-   and writes the corrected data back, and a double-bit correction poisons a
-   dirty sector or invalidates a clean one without a read.
+   of the lowest such sector. The correction carries no data. It is a partial
+   write with an empty byte mask that the slice issues to itself, and it takes
+   a lock in ``rvm_l2_lock`` at the end of the read's result cycle. Passes
+   that reach the update stage from the next cycle on see the lock, so
+   younger reads, atomics and stores of the line wait behind it in arrival
+   order, and the victim choice and the scrubber skip its way. Passes that
+   were already past the update stage are older than the correction and
+   reach the array before it reads the sector.
 
-   The waiting entries are part of the line, way and sector lookups, so a
-   younger access to the line waits as for a lock, and the scrubber and the
-   victim choice skip the way. A write to the entry's set, way and sector in
-   the data stage drops the entry, because the write has replaced the
-   codeword that the read found in error. This covers the store that passes
-   the update stage in the read's result cycle, before the entry is visible,
-   and is checked in the result cycle itself for the store one pass ahead of
-   it. A correction of a sector that already waits, or that holds a
-   correction lock, is not entered again.
+   The first lock pass reads the sector again. It retries while the line has
+   an operation in the atomic pipeline, and it ends without a read when the
+   line has left its way. If the read finds no error, the lock is released
+   and nothing is written, so a write that reached the sector after the read
+   that found the error is kept. A single-bit error is corrected in the
+   result stage and written back by a second lock pass. If the read finds a
+   double-bit error, the second pass poisons a dirty sector or invalidates a
+   clean one and writes no data. The read logs a double-bit error unless the
+   read that started the correction had logged one, and counts it as a scrub
+   error when a scrub read started the correction.
 
-   While any entry waits, the issue stage holds new requests and replays, and
-   while more than two wait it also holds scrub reads (an urgent scrub read
-   included). Lock passes, installs and sweeps go on, because the waiting
-   entries need the locks of their lines released. A read issued under either
-   rule finds room for its own correction and those of the three passes ahead
-   of it. Scrub reads are held later than requests, so that a pass under
-   errors is not slowed by every short wait.
+   A correction takes no lock when its sector already has one or gets one in
+   the update stage in the same cycle, because that lock reads the sector
+   after the read that found the error and rewrites or drops it. Two
+   corrections of one sector therefore make one pass. A correction takes the
+   highest free entry and the update stage the lowest. Because the update
+   stage leaves the last free entry alone, the two never meet, and a
+   correction finds a lock unless other corrections hold the kept entry. A
+   correction that finds no free entry is dropped, because its record is
+   already logged and the next read of the sector finds the error again.
+   Corrections never hold the issue stage.
 
    ``make test-l2`` (correction race phase) makes a load of a dirty sector
    with a fresh double-bit error meet a full-sector store to it one and two
@@ -647,11 +663,40 @@ Corrections
    error and a write-back of every line sends no poisoned beat. The
    correction keep phase starts single-bit corrections while a partial store
    takes a lock in the result cycle, while a store holds a lock of the same
-   line and while eight refill locks (see Partial stores to one line) that
-   wait for misses fill the table. It fails unless every corrected record has
-   its correction pass and the next read of the sector finds no error. Assertions in ``rvm_l2_lock`` check that a correction lock
-   never passes after a write to its sector and that no correction meets a
-   full wait list.
+   line and while refill locks (see Partial stores to one line) that wait for
+   misses fill the table. It fails unless every corrected record has its
+   correction pass and the next read of the sector finds no error.
+
+   Further phases of ``make test-l2`` fail unless every load and atomic
+   returns the reference model's data and status and every expected record,
+   and no other, is logged:
+
+   * scrub store race: a scrub read finds a single- or double-bit error in a
+     dirty sector while a full-sector store to it is sent zero to seven cycles
+     after the scrub read before. It also fails unless the store met the
+     correction in the data stage and in the update stage.
+   * atomic correction: a load finds a single-bit error and two atomics of
+     the sector follow it. It also fails unless an atomic result is written
+     while the correction waits.
+   * double correction: two loads find the same single-bit error, and exactly
+     one correction pass must follow.
+   * evicted correction: a streaming load of the least recently used line of
+     a full set finds an error and a miss right behind it evicts the line. It
+     also fails unless a correction pass finds its line gone.
+   * full lock table: seven refill locks and a correction fill the table when
+     a second load finds an error. It also fails unless a hit sent behind it
+     is answered within 200 cycles while the stores still wait, and the next
+     load of the sector corrects it.
+   * second flip: a second bit of the word flips between the load that found
+     a single-bit error and its correction's read. The double-bit record must
+     be logged, a clean sector refetched and a dirty one read as poisoned.
+   * scrub full table: partial stores hold seven locks while the scrubber
+     finds a single-bit error. A load of the sector sent while they still
+     hold their locks must find no error.
+
+   Assertions in ``rvm_l2_lock`` check that a correction never writes a
+   sector that any write reached after its own read, that it writes only
+   after a read without a double-bit error, and that it takes a free entry.
 
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
@@ -874,13 +919,15 @@ System-shared atomics
 Patrol scrubber
    ``rvm_l2_scrub`` walks set, way and sector and asks for a pipeline pass at
    the lowest priority. A pass waits three cycles after the previous one has
-   been issued, so that a correction started by the previous pass already
-   holds its way when the next sector of that line is looked up, and a sector
-   whose way holds a lock or an atomic is looked up again. A read that has
+   been issued, and a pass that reads the array also waits for the result
+   cycle of that read, so that a correction started by the previous pass
+   already holds its way when the next sector of that line is looked up. A
+   sector whose way holds a lock or an atomic is looked up again, and so is a
+   sector whose correction found no free lock, once a lock is free. That
+   read logs the error again. A read that has
    been due for 64 cycles is urgent. The issue stage then withholds lock
    passes, installs, replays and new requests, so the read takes the next cycle
-   with a ready pipeline, except while more than two corrections wait (see
-   Corrections). Maintenance and system-invalidation sweep passes
+   with a ready pipeline. Maintenance and system-invalidation sweep passes
    need no such rule, because the scrubber is held while they run. A lock pass
    or install that loses the slot waits one cycle, as it does for a stopped
    pipeline. The wait count is kept over a hold, and the atomic bubble can still

@@ -73,6 +73,7 @@ module rvm_l2_lock
     output logic           result_lock_poison,
     output logic           result_lock_clean,
     output logic           result_lock_double,
+    output logic           result_lock_scrub,
 
     // result stage: merged read-modify-writes, correction reads and new corrections. A new
     // correction takes a lock at the end of the cycle or is dropped
@@ -91,6 +92,7 @@ module rvm_l2_lock
     input  logic             [                    1:0] correct_sector,
     input  logic                                       correct_poison,
     input  logic                                       correct_double,
+    input  logic                                       correct_scrub,
     output logic                                       correct_dropped,
     output logic                                       correct_room,
 
@@ -122,6 +124,7 @@ module rvm_l2_lock
   logic               [LOCKS-1:0]           refill;
   logic               [LOCKS-1:0]           correction;
   logic               [LOCKS-1:0]           found_double;
+  logic               [LOCKS-1:0]           found_scrub;
   rvm_sector_be_t     [LOCKS-1:0]           mask;
   logic                                     any_free;
   logic               [LockW-1:0]           spare_index;
@@ -262,6 +265,7 @@ module rvm_l2_lock
   assign result_lock_poison = poison[result_index];
   assign result_lock_clean  = clean[result_index];
   assign result_lock_double = found_double[result_index];
+  assign result_lock_scrub  = found_scrub[result_index];
 
   // corrections
   // A lock of the sector, or one taken for it in the update stage, reads the sector after this
@@ -296,6 +300,7 @@ module rvm_l2_lock
       refill       <= '0;
       correction   <= '0;
       found_double <= '0;
+      found_scrub  <= '0;
     end else begin
       if (pick_take) begin
         state[pick] <= state[pick] == LOCK_ISSUE_READ ? LOCK_READING : LOCK_WRITING;
@@ -318,6 +323,7 @@ module rvm_l2_lock
         refill[taken_index]       <= 1'b0;
         correction[taken_index]   <= 1'b0;
         found_double[taken_index] <= 1'b0;
+        found_scrub[taken_index]  <= 1'b0;
       end
       // a fresh double-bit error in a clean sector drops the sector at the pass, and the bytes of
       // the stores are merged under a refill from memory instead of poisoning the sector
@@ -350,6 +356,7 @@ module rvm_l2_lock
         refill[spare_index]       <= 1'b0;
         correction[spare_index]   <= 1'b1;
         found_double[spare_index] <= correct_double;
+        found_scrub[spare_index]  <= correct_scrub;
       end
     end
   end

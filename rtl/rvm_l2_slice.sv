@@ -293,6 +293,7 @@ module rvm_l2_slice
   rvm_sector_data_t                            lock_pass_data;
   logic                                        lock_released;
   logic                                        lock_result_double;
+  logic                                        lock_result_scrub;
   logic                                        lock_correct_dropped;
   logic                                        lock_correct_room;
   logic                                        lock_idle;
@@ -897,6 +898,7 @@ module rvm_l2_slice
       .correct_sector(error_sector),
       .correct_poison(r_stage.poison[error_sector]),
       .correct_double(array_double[error_sector]),
+      .correct_scrub(r_stage.op == DOP_SCRUB),
       .correct_dropped(lock_correct_dropped),
       .correct_room(lock_correct_room),
       .result_merge(r_valid && r_stage.lock_merge),
@@ -904,6 +906,7 @@ module rvm_l2_slice
       .result_lock_poison(lock_result_poison),
       .result_lock_clean(lock_result_clean),
       .result_lock_double(lock_result_double),
+      .result_lock_scrub(lock_result_scrub),
       .write_valid(array_valid && array_write),
       .write_set(array_set),
       .write_way(array_way),
@@ -1289,7 +1292,8 @@ module rvm_l2_slice
   logic data_rec_scrub;
 
   assign tag_rec_scrub  = t_kind == PASS_SCRUB;
-  assign data_rec_scrub = r_stage.op == DOP_SCRUB;
+  assign data_rec_scrub = r_stage.op == DOP_SCRUB
+                        || (r_stage.op == DOP_FIX_READ && lock_result_scrub);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
