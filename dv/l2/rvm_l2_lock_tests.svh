@@ -258,6 +258,20 @@
     end
   endtask
 
+  task automatic answered_within(input rvm_line_t line, input int unsigned limit, input string what);
+    int          slot;
+    int unsigned start;
+    slot = -1;
+    foreach (reads[i]) if (reads[i] != null && reads[i].line == line) slot = i;
+    start = cycle;
+    while (slot >= 0 && reads[slot] != null && cycle - start < limit) @(posedge clk);
+    checks++;
+    if (slot >= 0 && reads[slot] != null) begin
+      $display("error: locks: %s not answered within %0d cycles", what, limit);
+      errors++;
+    end
+  endtask
+
   task automatic wait_locks(input int unsigned count);
     int unsigned start;
     start = cycle;
@@ -280,8 +294,6 @@
     rvm_line_t   second;
     rvm_line_t   bystander;
     int unsigned full_start;
-    int          slot;
-    int unsigned start;
     full_start = correction_met_full;
     foreach (held[i]) held[i] = line_in_set(126 + i / 2, 1 + i % 2);
     first     = line_in_set(109, 1);
@@ -299,16 +311,9 @@
     wait_locks(7);
     issue_read(first, 4'b0001, RVM_POL_NORMAL);
     issue_read(second, 4'b0001, RVM_POL_NORMAL);
+    repeat (10) @(posedge clk);
     issue_read(bystander, 4'b0010, RVM_POL_NORMAL);
-    slot = -1;
-    foreach (reads[i]) if (reads[i] != null && reads[i].line == bystander) slot = i;
-    start = cycle;
-    while (slot >= 0 && reads[slot] != null && cycle - start < 200) @(posedge clk);
-    checks++;
-    if (slot >= 0 && reads[slot] != null) begin
-      $display("error: locks: a hit waited %0d cycles behind a full lock table", cycle - start);
-      errors++;
-    end
+    answered_within(bystander, 200, "a hit behind a full lock table");
     drain();
     read_latency = 40;
     check_records();
@@ -465,6 +470,7 @@
         errors++;
       end
       issue_read(target, 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+      answered_within(target, 200, "a load of the scrubbed sector while the stores wait");
       drain();
       read_latency = 40;
       check_records();
