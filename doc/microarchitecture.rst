@@ -1735,6 +1735,9 @@ tag RAM through the SECDED decode and the update decision. The seventh run
 branch to the lock pass. The same decision now reaches 2,206 failing end
 points, 1,920 of them the tag unit's LRU bits (down to -151.8 ps), then the
 write-back buffer's queue (down to -155.9 ps) and the tag forwarding entry.
+The wait list has since been removed, and corrections now take their lock
+from the result stage (L2 slice, Corrections). The slice has not been
+synthesized with that change.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
