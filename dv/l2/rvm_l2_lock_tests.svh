@@ -6,6 +6,7 @@
   int unsigned correction_met_full;
   int unsigned atomic_met_lock;
   int unsigned scrub_met_stores;
+  int unsigned merge_behind_load;
 
   function automatic int unsigned locks_busy();
     int unsigned busy;
@@ -50,6 +51,10 @@
         correction_skipped++;
       end
       if (dut.u_lock.correct_valid && locks_busy() == 8) correction_met_full++;
+      if (dut.t_valid && dut.t_kind == rvm_l2_pkg::PASS_REQ && dut.t_flit.kind == RVM_REQ_WRITE
+          && !dut.t_replay && dut.lock_merge_hit && dut.replay_hit) begin
+        merge_behind_load++;
+      end
       if (dut.t_valid && dut.t_kind == rvm_l2_pkg::PASS_REQ && dut.t_flit.kind == RVM_REQ_ATOMIC
           && dut.lock_line_hit) begin
         atomic_met_lock++;
@@ -369,8 +374,10 @@
   // A load waits behind the lock of a partial store, and a later store to the same bytes from the
   // same warp must not join the lock ahead of it. The load returns exactly the first store's data.
   task automatic load_behind_lock_phase();
-    rvm_line_t  line;
-    logic [1:0] sector;
+    rvm_line_t   line;
+    logic [1:0]  sector;
+    int unsigned met_start;
+    met_start = merge_behind_load;
     line = line_in_set(84, 1);
     issue_read(line, 4'hf, RVM_POL_NORMAL);
     drain();
@@ -386,6 +393,8 @@
     end
     issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
     drain();
+    lock_expect("a store open to a merge while a load of its line waits",
+                merge_behind_load - met_start);
   endtask
 
   // A load finds a single-bit error and a second bit of the word flips before the correction
