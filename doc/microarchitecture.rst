@@ -610,7 +610,9 @@ Partial stores to one line
    the load behind lock phase sends an exact load of a sector behind a partial
    store's lock and then two partial stores to the same bytes. They fail unless
    every atomic returns the reference model's old value and every load returns
-   exactly the data of the stores sent before it. The correction refill phase makes the
+   exactly the data of the stores sent before it, and unless an atomic met a
+   lock of its line and a store met an open lock while a load of its line
+   waited. The correction refill phase makes the
    read of a partial store find a fresh double-bit error in a clean sector,
    with two stores joining its lock, and fails unless every store is
    acknowledged without an error, a later load returns memory's bytes merged
