@@ -3,6 +3,7 @@ class rvm_tb_axi_watch;
   rvm_tb_env env;
 
   int unsigned reads_of[longint unsigned];
+  longint unsigned sector_read_cycles[longint unsigned][$];
   int unsigned writes_of[longint unsigned];
   longint unsigned last_write_response[longint unsigned];
   longint unsigned read_beats;
@@ -31,6 +32,7 @@ class rvm_tb_axi_watch;
 
   function void clear();
     reads_of.delete();
+    sector_read_cycles.delete();
     writes_of.delete();
     last_write_response.delete();
     read_beats = 0;
@@ -40,6 +42,16 @@ class rvm_tb_axi_watch;
 
   function int unsigned reads(longint unsigned line_addr);
     return reads_of.exists(line_addr) ? reads_of[line_addr] : 0;
+  endfunction
+
+  // AR transfers that covered a sector within a span of cycles
+  function int unsigned sector_reads(longint unsigned sector, longint unsigned first,
+                                     longint unsigned last);
+    int unsigned n = 0;
+    if (!sector_read_cycles.exists(sector)) return 0;
+    foreach (sector_read_cycles[sector][i])
+      if (sector_read_cycles[sector][i] >= first && sector_read_cycles[sector][i] <= last) n++;
+    return n;
   endfunction
 
   function int unsigned writes(longint unsigned line_addr);
@@ -74,6 +86,8 @@ class rvm_tb_axi_watch;
         if (a.ar_valid_in && a.ar_ready) begin
           longint unsigned line_addr = longint'(a.ar_in.addr) & ~longint'(127);
           reads_of[line_addr] = reads(line_addr) + 1;
+          for (int k = 0; k <= int'(a.ar_in.len); k++)
+            sector_read_cycles[(longint'(a.ar_in.addr) & ~longint'(31)) + 32 * k].push_back(env.cycle);
         end
         if (a.aw_valid_in && a.aw_ready) begin
           longint unsigned line_addr = longint'(a.aw_in.addr) & ~longint'(127);

@@ -67,12 +67,9 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
       "sys_atomic_overtake": sys_atomic_overtake();
       "scrub_single": scrub_idle(0);
       "scrub_double": scrub_idle(1);
-      "scrub_traffic": scrub_traffic();
-      "scrub_store_race": scrub_store_race();
       "scrub_dirty_double": scrub_dirty_double();
       "scrub_tag_single": scrub_tags(0);
       "scrub_tag_double": scrub_tags(1);
-      "tag_merge_drop": tag_merge_drop();
       "event_counters": event_counters();
       "irq_sources": irq_sources();
       "reset_mid_sweep": reset_mid_feature(0);
@@ -1050,51 +1047,6 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     env.wait_cycles(cycles);
   endtask
 
-  // scrubber under random traffic with flips
-  task scrub_traffic();
-    counter_values_t earlier, later;
-    longint unsigned corrected, uncorrectable;
-    longint unsigned single_records, double_records;
-    require_flips(288);
-    env.defer_data = 1;
-    if (env.flip_double_ppm != 0) env.ref_model.sticky_possible = 1;
-    read_counters(earlier);
-    env.csr_write(CSR_SCRUB_INTERVAL, 16);
-    core.fault_traffic(0, 60);
-    env.stop_collector();
-    env.csr_write(CSR_SCRUB_INTERVAL, 0);
-    env.wait_cycles(200);
-    read_counters(later);
-    env.show_records();
-    env.check_slice_records();
-    env.check_data_lanes();
-    if (later[COUNT_SCRUB_PASS] == earlier[COUNT_SCRUB_PASS])
-      env.fail("no scrub pass completed under traffic");
-    corrected = later[COUNT_ECC_CORRECTED] - earlier[COUNT_ECC_CORRECTED] +
-        later[COUNT_SCRUB_CORRECTED] - earlier[COUNT_SCRUB_CORRECTED];
-    uncorrectable = later[COUNT_ECC_UNCORRECTABLE] - earlier[COUNT_ECC_UNCORRECTABLE] +
-        later[COUNT_SCRUB_UNCORRECTABLE] - earlier[COUNT_SCRUB_UNCORRECTABLE];
-
-    // one count per record made, and a record made is read or dropped with a count
-    single_records = env.count_records(RVM_EV_ECC_SINGLE) + env.count_records(RVM_EV_TAG_SINGLE);
-    double_records = env.count_records(RVM_EV_ECC_DOUBLE) + env.count_records(RVM_EV_TAG_DOUBLE);
-    if (corrected < single_records || corrected > single_records + env.overflow_count)
-      env.fail($sformatf(
-               "%0d corrected errors counted, %0d records read and %0d dropped",
-               corrected,
-               single_records,
-               env.overflow_count
-               ));
-    if (uncorrectable < double_records || uncorrectable > double_records + env.overflow_count)
-      env.fail($sformatf(
-               "%0d uncorrectable errors counted, %0d records read and %0d dropped",
-               uncorrectable,
-               double_records,
-               env.overflow_count
-               ));
-    if (corrected == 0) env.fail("no corrected error counted with single flips injected");
-  endtask
-
   // poll the pass counter, reading records meanwhile, until every slice has finished one more pass
   // A pass reads every sector of every way of every set, at most one read every four cycles.
   function longint unsigned shortest_pass();
@@ -1144,69 +1096,6 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     if (later != first)
       env.fail($sformatf(
                "%0d scrub passes counted after the scrubber was stopped halfway", later - first));
-  endtask
-
-  // partial stores keep landing on a few dirty lines while the scrubber corrects every sector
-  task scrub_store_race();
-    int writers = 32;
-    int per_sm = writers / env.num_sms;
-    int rounds = 450;
-    longint unsigned lines[$];
-    counter_values_t earlier, later;
-    longint unsigned corrected, single_records;
-    require_flips(288);
-    if (env.flip_double_ppm != 0) env.fail("scrub_store_race takes single flips only");
-    env.set_backpressure(0, 100, 100);
-    start_watch();
-    for (int slice = 0; slice < env.num_slices; slice++)
-      for (int n = 0; n < 4; n++) lines.push_back(nth_line_in_slice(40'h00_0079_4000, slice, n));
-
-    // each writer owns one word of every line, so the last store of a word is its value
-    for (int g = 0; g < writers; g++) begin
-      rvm_tb_prog p = new();
-      foreach (lines[k]) p.add(line_store(lines[k], 32'd1 << g, 64'h4000_0000 + 64'(g << 16)));
-      env.start_prog(g / per_sm, 4 + g % per_sm, p);
-    end
-    env.wait_idle();
-    env.wait_cycles(200);
-    drain_into_seen(0);
-    env.csr_write(CSR_ERR_OVERFLOW, 0);
-    env.seen_records.delete();
-    env.overflow_count = 0;
-    read_counters(earlier);
-    env.csr_write(CSR_SCRUB_INTERVAL, 16);
-    for (int g = 0; g < writers; g++) begin
-      rvm_tb_prog p = new();
-      for (int r = 0; r < rounds; r++) begin
-        longint unsigned line_addr = lines[(r+g)%lines.size()];
-        p.add(line_store(line_addr, 32'd1 << g, 64'h5000_0000 + 64'(g << 16) + 64'(r)));
-        if (r % 16 == 0) p.add(dev_line_load(line_addr));
-        p.add(make_item(ITEM_DELAY, 60 + (g % 7) * 10));
-      end
-      env.start_prog(g / per_sm, 4 + g % per_sm, p);
-    end
-    wait_scrub_passes(earlier[COUNT_SCRUB_PASS], 400000);
-    while (env.busy()) drain_into_seen(100);
-    stop_scrub(later);
-    env.show_records();
-    env.check_slice_records();
-    if (later[COUNT_SCRUB_CORRECTED] == earlier[COUNT_SCRUB_CORRECTED])
-      env.fail("the scrubber corrected nothing with a flip on every data read");
-    corrected = later[COUNT_ECC_CORRECTED] - earlier[COUNT_ECC_CORRECTED] +
-        later[COUNT_SCRUB_CORRECTED] - earlier[COUNT_SCRUB_CORRECTED];
-    single_records = env.count_records(RVM_EV_ECC_SINGLE);
-    if (corrected < single_records || corrected > single_records + env.overflow_count)
-      env.fail($sformatf(
-               "%0d corrected errors counted, %0d records read and %0d dropped",
-               corrected,
-               single_records,
-               env.overflow_count
-               ));
-    if (env.count_records(RVM_EV_ECC_DOUBLE) != 0) env.fail("ECC_DOUBLE record with single flips");
-
-    // no store lost to a correction written over it
-    maint_run(RVM_MAINT_WB_ALL, 0, "write back all after the scrub race");
-    void'(check_memory(env.cycle, lines, "stores racing scrub corrections"));
   endtask
 
   // the scrubber meets double errors in dirty sectors, which are poisoned and written back with it
@@ -1417,97 +1306,6 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     foreach (lines[k]) env.run_op((k + 1) % env.num_sms, 6, dev_line_load(lines[k]));
     maint_run(RVM_MAINT_WB_ALL, 0, "write back all after tag scrubbing");
     void'(check_memory(env.cycle, lines, "lines under tag scrubbing"));
-  endtask
-
-  // partial stores merging into valid sectors while loads of the same set drop tag entries
-  // Every round starts with no dirty line in the L2, so an UNCONTAINED tag record made during the
-  // round can only be the stored line, and the store may be lost only with such a record.
-  task tag_merge_drop();
-    int rounds = 48;
-    int slice_of_set;
-    longint unsigned base = 40'h00_007C_0000;
-    longint unsigned others = 40'h00_0A7C_0000;
-    int kept = 0;
-    int excused = 0;
-    int unchecked = 0;
-    require_flips(736);
-    env.set_backpressure(0, 100, 100);
-    start_watch();
-    env.ref_model.sticky_possible = 1;
-    slice_of_set =
-        int'(rvm_slice_of(rvm_line_t'(base >> 7), env.hash_active, env.slice_bits, env.set_bits));
-    for (int r = 0; r < rounds; r++) begin
-      longint unsigned line_addr = set_line(base, r);
-      longint unsigned word = line_addr + 32 * (r % 4) + 4 * rng.range(0, 7);
-      logic [63:0] value = {32'd0, 32'(rng.next())};
-      logic [63:0] old_value;
-      int offset = r % 6;
-      rvm_tb_op st, check;
-      rvm_tb_prog p;
-      bit uncontained = 0;
-
-      env.run_op(0, 8, dev_line_load(line_addr));
-      old_value = memory_word(word, 4);
-      env.seen_records.delete();
-      env.overflow_count = 0;
-      env.start_collector();
-
-      // the store and its own check load, and loads of other lines of the set around it
-      st = one_lane(RVM_OP_STORE, word, 2, RVM_SCOPE_WG, RVM_POL_NORMAL, value);
-      check = one_lane(RVM_OP_LOAD, word, 2, RVM_SCOPE_DEV);
-      check.no_data_check = 1;
-      p = new();
-      p.add(st);
-      p.add(make_item(ITEM_DELAY, 30));
-      p.add(check);
-      env.start_prog(0, 8, p);
-      for (int k = 0; k < 8; k++) begin
-        rvm_tb_prog q = new();
-        q.add(make_item(ITEM_DELAY, offset + k / 2));
-        q.add(one_lane(RVM_OP_LOAD, set_line(others, 64 * r + k), 2, RVM_SCOPE_DEV));
-        env.start_prog(1 % env.num_sms, 10 + k, q);
-      end
-      env.wait_idle();
-      env.stop_collector();
-      foreach (env.seen_records[i])
-      if (env.seen_records[i].event_type == RVM_EV_TAG_DOUBLE &&
-            env.seen_records[i].uncontained && int'(env.seen_records[i].index) == slice_of_set)
-        uncontained = 1;
-      if (!check.done) env.fail($sformatf("round %0d: check load not answered", r));
-      else if (check.result_err[0] != RVM_ERR_NONE)
-        env.fail($sformatf(
-                 "round %0d: check load of %h answered with error %0d", r, word, check.result_err[0]
-                 ));
-      else if (check.result[0] == value) kept++;
-      else if (uncontained) excused++;
-      else if (env.overflow_count != 0) unchecked++;
-      else
-        env.fail($sformatf(
-                 "round %0d: load of %h returned %h after the acknowledged store of %h (old %h), no UNCONTAINED tag record",
-                 r,
-                 word,
-                 check.result[0],
-                 value,
-                 old_value
-                 ));
-
-      // write everything back, so the next round starts without a dirty line
-      maint_run(RVM_MAINT_WB_ALL, 0, $sformatf("write back all after round %0d", r));
-      begin
-        rvm_err_rec_t recs[$];
-        do env.drain_records(recs); while (recs.size() != 0);
-        env.csr_write(CSR_ERR_OVERFLOW, 0);
-        env.csr_write(CSR_IRQ_STATUS, IRQ_ALL);
-      end
-    end
-    env.note($sformatf(
-             "%0d of %0d stores kept, %0d lost with an UNCONTAINED record, %0d not decided because records were dropped",
-             kept,
-             rounds,
-             excused,
-             unchecked
-             ));
-    if (kept < rounds / 2) env.fail($sformatf("only %0d of %0d stores kept", kept, rounds));
   endtask
 
   // event counters against counts that follow from the traffic

@@ -15,6 +15,7 @@ class rvm_tb_ref;
   bit fence_open[];
 
   hist_entry_t hist[longint unsigned][$];
+  int unsigned prune_at[longint unsigned];
   logic [7:0] init_mem[longint unsigned];
   rvm_tb_op writes[$];
 
@@ -70,6 +71,7 @@ class rvm_tb_ref;
     pub_wg   = new[num_sms];
     foreach (pub_wg[i]) pub_wg[i] = new(total + 1);
     hist.delete();
+    prune_at.delete();
     foreach (carve[i]) begin
       carve[i] = TB_L1_WAYS;
       carve_new[i] = TB_L1_WAYS;
@@ -248,7 +250,9 @@ class rvm_tb_ref;
     e.value = value;
     e.op_id = 32'(id);
     hist[key].push_back(e);
-    if (hist[key].size() >= 48 && hist[key].size() % 32 == 0) prune(key);
+    if (hist[key].size() >= 48 && hist[key].size() % 32 == 0 &&
+        (!prune_at.exists(key) || hist[key].size() >= prune_at[key]))
+      prune(key);
   endfunction
 
   function void record_store(rvm_tb_op op, longint unsigned now);
@@ -379,16 +383,17 @@ class rvm_tb_ref;
   // drop writes that every observer has a newer ordered write for
   function void prune(longint unsigned key);
     int unsigned known[];
+    hist_entry_t entries[$] = hist[key];
     hist_entry_t keep[$];
     rvm_tb_op everywhere[$];
     int unsigned covered[int];
     known = env.global_knowledge();
-    foreach (hist[key][j]) begin
-      rvm_tb_op later = writes[hist[key][j].op_id];
+    foreach (entries[j]) begin
+      rvm_tb_op later = writes[entries[j].op_id];
       if (known[later.gwarp] >= later.seq) everywhere.push_back(later);
     end
-    foreach (hist[key][i]) begin
-      rvm_tb_op w = writes[hist[key][i].op_id];
+    foreach (entries[i]) begin
+      rvm_tb_op w = writes[entries[i].op_id];
       int x = w.gwarp;
       if (!covered.exists(x)) begin
         int unsigned k = 0;
@@ -398,9 +403,14 @@ class rvm_tb_ref;
         end
         covered[x] = k;
       end
-      if (w.seq > covered[x]) keep.push_back(hist[key][i]);
+      if (w.seq > covered[x]) keep.push_back(entries[i]);
     end
     hist[key] = keep;
+
+    // A history that observers keep alive whole, such as one whose bytes each warp writes alone
+    // while every other warp can still load them, is not pruned again until it has doubled.
+    if (keep.size() * 4 > entries.size() * 3) prune_at[key] = 2 * entries.size();
+    else if (prune_at.exists(key)) prune_at.delete(key);
   endfunction
 
   function void note_read_fault(longint unsigned sector_addr, int kind, longint unsigned now);

@@ -96,6 +96,7 @@ module rvm_tb_top;
   rvm_tb_feature_tests features;
   rvm_tb_stress_tests stress;
   rvm_tb_contain_tests contain;
+  rvm_tb_scrub_tests scrub;
 
   // one broken port rule, selected by +port_fault
   string port_fault = "";
@@ -294,6 +295,8 @@ module rvm_tb_top;
     tests.suites.push_back(stress);
     contain = new(env, features);
     tests.suites.push_back(contain);
+    scrub = new(env, features);
+    tests.suites.push_back(scrub);
     $display("test %s seed %0d, %0d SMs, %0d slices, %0d ports", name, seed, NS, CFG.num_slices,
              NP);
     #1;
