@@ -343,14 +343,45 @@ Tests
        and for double flips the dropped clean sectors and ``UNCORRECTABLE``
    * - ``scrub_traffic``
      - 309
-     - scrubber under random traffic with single and double flips, ECC
-       counters against the records read
-   * - ``scrub_store_race``
-     - 315
-     - partial stores of 32 warps to a few dirty lines of each slice through
-       a whole scrub pass, a single flip on every L2 data read. Memory after
-       a write back all must hold every store, and the corrected counters
-       must match the records
+     - scrubber under random traffic with single and double flips. The
+       traffic goes on until ``SCRUB_PASS``, read over APB, shows a pass of
+       every slice. Every pass must end within ``292 * l2_sets * l2_ways``
+       cycles of its start (598,016), the bound of the patrol scrubber, and
+       the test fails when no pass of every slice is counted within it. The
+       counter adds the slices, so every split of the counted passes between
+       the slices in which no pass is shorter than ``16 * l2_sets *
+       l2_ways`` cycles is considered, and the longest pass of any split
+       must keep the bound. ``make run-top TEST=scrub_traffic CFG=small``
+       measured at most 79,155 cycles with seed 309. The ECC counters must
+       match the records read and dropped
+   * - ``scrub_pass_load``
+     - 325
+     - 16 warps of each SM load and store whole lines of a resident
+       footprint of a quarter of the L2, two requests outstanding per warp,
+       a single flip on 2% of the L2 data reads. The pass of every slice is
+       measured as in ``scrub_traffic`` and printed next to the bound, and
+       request and scrub corrections must both be counted. ``make run-top
+       TEST=scrub_pass_load CFG=small`` measured at most 47,677 cycles with
+       seed 325
+   * - ``scrub_store_race``, ``scrub_partial_race``
+     - 315, 324
+     - the scrubber corrects sectors of dirty lines while stores to them are
+       in flight, a single flip on every L2 data read, through three passes
+       of every slice. In ``scrub_store_race`` each of 16 warps stores whole
+       lines to its own line of slice 0. In ``scrub_partial_race`` 16 warps
+       store two bytes of their own into every sector of one line of each
+       slice. Every store is followed by a DEV release, so it is in flight
+       from its acceptance to the next acknowledgment flit to its warp on the
+       probe nets. ``SCRUB_CORRECTED`` is polled, and a race is a correction
+       counted while a store was in flight to its sector (found through its
+       record for whole-line stores) or to every line (partial stores)
+       throughout the cycles in which the count can have been made. The test
+       fails without a race (``make run-top`` counted 16 with seed 315 and 8
+       with seed 324). Every record must be an ``ECC_SINGLE`` of a
+       written sector, the corrected counters must match the records, no
+       uncorrectable error may be counted, the DEV loads of every sector by
+       its writers must return their last stores without an error, and
+       memory after a write back all must hold every store
    * - ``scrub_dirty_double``
      - 316
      - double flips on every L2 data read of dirty lines that only the
@@ -364,13 +395,22 @@ Tests
        single flips) dirty lines resident. Tag records of a slice, the scrub
        counters against the records, no ``FATAL``, then every line read back
        and compared in memory after a write back all
-   * - ``tag_merge_drop``
-     - 319
-     - 48 rounds of a partial store merging into a valid sector while eight
-       loads of other lines of the set read the tag row, with a double flip
-       on every tag read. The store's own DEV load must return it, unless an
-       ``UNCONTAINED`` tag record of the slice was made in the round (no line
-       is dirty when a round starts)
+   * - ``tag_merge_drop``, ``tag_merge_drop_two``
+     - 319, 326
+     - 16 rounds, a double flip on every tag read. An attempt of a round
+       loads eight lines of one set and then a line of the same set, and
+       four warps store partial words to one sector of that line (to two
+       sectors in each request for ``tag_merge_drop_two``), each followed by
+       a DEV release, while 24 loads of the other lines read the tag row. A
+       DEV line load follows once every store is acknowledged, and an
+       invalidate all ends the attempt. The line was dropped under a store's
+       lock when no store read the line from memory and the check load read
+       every sector that no store wrote from memory and returned every stored
+       word. A round repeats its attempt up to 24 times, and the test fails,
+       at the first round that does not see the drop, unless every round
+       sees it. A stored word may read back wrong
+       only with an ``UNCONTAINED`` tag record of the slice and the whole
+       line read from memory by the check load
    * - ``store_over_double``
      - 321
      - 40 dirty sectors, each loaded by a DEV load with a full-sector store
@@ -642,7 +682,8 @@ Corner cases
        ``rvm_cover_mss.cov_axi_w_poison``
    * - a double-bit tag error between the read and the write of a partial
        store merging into a valid sector, the entry rebuilt with that sector
-     - ``tag_merge_drop`` (once in its 48 rounds, seed 319)
+     - ``tag_merge_drop`` in the run under `Results`_, with its earlier
+       stimulus of 48 single-store rounds
      - ``rvm_cover_l2_slice.cov_lock_rebuild``
    * - a DECERR on a fill with waiters from several SMs
      - ``fill_error``
@@ -671,6 +712,14 @@ Corner cases
    * - a slice pipeline that is wanted in every cycle while a scrub read is
        due
      - ``scrub_saturated``, ``scrub_saturated_ecc``
+     - none
+   * - a scrub pass under request corrections and load, against the bound
+       of a pass
+     - ``scrub_traffic``, ``scrub_pass_load``
+     - none
+   * - a whole-line or partial store in flight to a sector while the
+       scrubber corrects it
+     - ``scrub_store_race``, ``scrub_partial_race``
      - none
    * - a STREAM line as the next victim of its L1 set
      - ``l1_stream_victim``
