@@ -549,7 +549,7 @@ class rvm_tb_scrub_tests extends rvm_tb_suite;
                "records not matched to counted corrections, a request correction or a drop was counted" :
                $sformatf("%0d counted scrub corrections of a sector while a store to its line was in flight",
                          record_races));
-    $display("scrub-store races: %0d (%s stores)", partial ? count_races : record_races,
+    $display("scrub-store races: %0d (%0s stores)", partial ? count_races : record_races,
              partial ? "partial" : "whole-line");
     if ((partial ? count_races : record_races) == 0)
       env.fail("the scrubber never corrected a sector with a store to it in flight");
@@ -814,7 +814,7 @@ class rvm_tb_scrub_tests extends rvm_tb_suite;
         if (wrong != 0) begin
           if (uncontained && read_by_check == 4'hF) excused++;
           else
-            env.fail($sformatf("attempt %0d: %0d words of line %h wrong after the acknowledged stores, sectors read from memory before the check %b and by it %b, %s",
+            env.fail($sformatf("attempt %0d: %0d words of line %h wrong after the acknowledged stores, sectors read from memory before the check %b and by it %b, %0s",
                                attempt, wrong, line_addr, missed_early, read_by_check,
                                uncontained ? "the line was still partly valid" :
                                              "no UNCONTAINED tag record"));
@@ -825,7 +825,7 @@ class rvm_tb_scrub_tests extends rvm_tb_suite;
             if (stores[w].accept_cycle < first_accept) first_accept = stores[w].accept_cycle;
             if (stores[w].accept_cycle > last_accept) last_accept = stores[w].accept_cycle;
           end
-          env.note($sformatf("attempt %0d: stores accepted in cycles %0d to %0d, check in %0d to %0d, sectors stored %b, read from memory before the check %b and by it %b, %0d words wrong%s",
+          env.note($sformatf("attempt %0d: stores accepted in cycles %0d to %0d, check in %0d to %0d, sectors stored %b, read from memory before the check %b and by it %b, %0d words wrong%0s",
                              attempt, first_accept, last_accept, check.accept_cycle,
                              check.done_cycle, stored, missed_early, read_by_check, wrong,
                              uncontained ? {", UNCONTAINED tag records of entries", named} : ""));
@@ -852,7 +852,7 @@ class rvm_tb_scrub_tests extends rvm_tb_suite;
     end
     env.note($sformatf("attempts: %0d in all, %0d with a store that read the line from memory, %0d with the line kept whole, %0d with other sector reads, %0d stores lost later with an UNCONTAINED record",
                        attempts_total, missed, kept_whole, refetched_other, excused));
-    env.note($sformatf("line dropped under the lock of %0d stored sector%s in %0d of %0d rounds",
+    env.note($sformatf("line dropped under the lock of %0d stored sector%0s in %0d of %0d rounds",
                        locked_sectors, locked_sectors == 1 ? "" : "s", rounds_seen, rounds));
     if (rounds_seen != rounds)
       env.fail($sformatf("the line was dropped under a lock in %0d of %0d rounds", rounds_seen,
