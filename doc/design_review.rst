@@ -899,7 +899,7 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        WUSER and makes a ``POISON_WRITE`` record. The fault predates the
        change.
      - data corruption
-     - Fixed in part. A correction enters the wait list of ``rvm_l2_lock`` (R12-2),
+     - Fixed in part, then replaced (thirteenth group). A correction entered the wait list of ``rvm_l2_lock`` (R12-2),
        and an array write to its set, way and sector in the data stage drops
        it, in its result cycle (the store one pass ahead) or while it waits
        (the store one pass behind, which passed the update stage before the
@@ -913,10 +913,11 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        make no ``POISON_WRITE`` record. The phase failed on the tree before
        the fix. Assertion in ``rvm_l2_lock`` that a correction lock never
        passes after a write to its sector. The variant with a scrub read is
-       not in the test. That assertion stops the top-level test
-       ``scrub_saturated_ecc`` (two-SM, seed 169), so a write can still reach
-       the sector of a correction that has already become a lock. The case is
-       listed in the README's known issues and has not been traced.
+       not in the test. That assertion stopped the top-level test
+       ``scrub_saturated_ecc`` (two-SM, seed 169), so a write could still
+       reach the sector of a correction that had already become a lock. The
+       wait list has since been replaced by corrections without data
+       (R13-1 to R13-5), and the test passes.
    * - R12-2
      - A correction that the lock table cannot take is dropped, and nothing
        takes it later. ``correct_alloc`` needs no lock on the line, a free
@@ -1017,3 +1018,82 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        with a double flip on the first lock pass's tag read. A later load of
        both sectors must return the stores, and ``cov_lock_rebuild`` must be
        hit with two locks on the line.
+
+Thirteenth review
+-----------------
+
+The thirteenth group covers the change of the slice that puts the tag SECDED
+decoder beside the compare, registers the widely fanned-out decision outputs,
+and makes a correction a partial write without data. A correction now takes
+its sector's lock, reads the sector again under it and writes back only an
+error that is still there, which replaces the wait list of R12-1 and R12-2:
+the top-level test ``scrub_saturated_ecc``, which stopped on the lock table's
+assertion under that wait list, passes. The cases were worked through the
+changed specification. Each is a test of ``make test-l2``, and four of them
+are also faulty variants of the slice pipeline model (``make model``,
+``rvm_l2_pipe``), which catches each variant.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R13-1
+     - A dirty victim's write-back buffer command is registered in cycle n.
+       A read of the victim line in cycle n+1 finds it neither in the tags
+       nor in the buffer, reads memory and installs stale data. Two dirty
+       evictions in cycles n and n+1 take the one free buffer entry.
+     - data corruption
+     - A registered buffer command counts in the next pass's buffer lookup
+       and in its count of free entries, so a line whose eviction is
+       registered counts as in eviction.
+     - ``make test-l2`` (evict and read phase, eviction pair phase),
+       ``make model`` variant ``WBUF_CMD_FORWARD``
+   * - R13-2
+     - An atomic to a sector that a correction or a partial store has locked
+       is not ordered behind the lock, so one of the two writes is lost. A
+       load that waits behind a lock is overtaken by its own warp's later
+       partial store, which merges into the lock.
+     - data corruption
+     - The lock table joins the same-line order check. A partial store merges
+       into a lock only while no older request to its line waits.
+     - ``make test-l2`` (atomic behind lock phase, load behind lock phase),
+       ``make model`` variants ``LOCK_IN_ORDER`` and ``MERGE_IN_ORDER``
+   * - R13-3
+     - A correction's second read finds a double-bit error and writes the
+       wrong word back under fresh check bits, with no poison.
+     - silent corruption
+     - A correction whose second read finds a double-bit error applies the
+       double-bit rule (poison a dirty sector, invalidate a clean one) and
+       writes no data.
+     - ``make test-l2`` (second flip phase), ``make model`` variant
+       ``DED_WRITES_NOTHING``, assertion in ``rvm_l2_lock``
+   * - R13-4
+     - A stuck tag bit sends every pass of its set to the replay queue, which
+       fills, and the slice stops.
+     - hang
+     - A pass that finds a tag syndrome changes nothing and writes the
+       corrected set back. A one-set repair copy in ``rvm_l2_tag`` serves
+       later reads of a set with a lasting fault, so a stuck bit never stops
+       its set. The voided pass is retried through its own source (requests
+       through the replay queue, sweep steps through a rewind of the sweep),
+       instead of being decided again one cycle later under a hold, because
+       the atomic result slot and the entry issued behind the replay head are
+       timed by issue cycle.
+     - ``make test-l2`` (stuck tag bit phase: traffic to the set, a system
+       sweep, a maintenance sweep and scrub reads, each of whose pass kinds
+       must be voided at least once)
+   * - R13-5
+     - Partial stores keep the lock table full, the scrubber's corrections
+       are dropped, and a single-bit error stays until a second upset makes
+       it uncorrectable.
+     - lost correction
+     - The update stage takes a lock only while two are free, so one entry
+       is kept for corrections, and a scrub read whose correction found no
+       free lock reads its sector again once one is free.
+     - ``make test-l2`` (full lock table phase, scrub full table phase),
+       ``make model`` variant ``KEEP_CORRECTION_LOCK``
