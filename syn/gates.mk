@@ -82,7 +82,7 @@ GATES_SHELLS  := $(foreach block,$(GATES_IN_TOP),$(GATES_RUN)/shell/$(block).sv)
 GATES_TOP_SRC := $(filter-out $(foreach block,$(GATES_IN_TOP),rtl/$(call gates_unit,$(block)).sv),$(shell cat $(RTL_F))) \
   $(GATES_SHELLS) $(foreach block,$(GATES_IN_TOP),$(call gates_netlist,$(block))) $(GATES_TOP_CELL_MODELS)
 
-.PHONY: gates gates-top gates-reset gates-cells gates-missing pnr-gates
+.PHONY: gates gates-top gates-reset gates-cells gates-missing gates-probe pnr-gates
 
 gates: gates-cells gates-reset gates-top
 
@@ -183,3 +183,22 @@ pnr-gates: pnr-layout
 	    GATES_BLOCKS="$(PNR_BLOCKS)" || status=1; \
 	done; \
 	exit $$status
+
+# Deliberate faults on copies: the reset of one flop removed at a time in the mapping, each
+# netlist through the reset check. GATES_PROBE_ONLY keeps the flops whose names match, and
+# GATES_PROBE_SAMPLE spreads that many over them.
+GATES_PROBE_BLOCKS ?= rvm_err_log_block rvm_mem_port_block
+GATES_PROBE_ONLY   ?= .
+GATES_PROBE_SAMPLE ?= 0
+GATES_PROBE_DIR    ?= $(GATES_BUILD)/probe
+
+gates-probe: $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
+	@status=0; \
+	$(foreach block,$(GATES_PROBE_BLOCKS), \
+	  GATES_CELL_LIBS="$(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)" \
+	  GATES_DFF_LIB=$(ASAP7_LIB)/$(ASAP7_DFF).lib GATES_MACROS="$(ASAP7_MACROS)" GATES_PROBE_JOBS=$(GATES_JOBS) \
+	    python3 syn/gates/reset_probe.py $(block) $(GATES_PROBE_DIR)/$(block) \
+	      --only '$(GATES_PROBE_ONLY)' --sample $(GATES_PROBE_SAMPLE) \
+	      -- $(GATES_CELL_MODELS) $(GATES_MACRO_MODELS) || status=1;) \
+	exit $$status
+
