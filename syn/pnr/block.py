@@ -28,6 +28,11 @@ def read_table():
             if field == "reduced":
                 settings["reduced"] = True
                 continue
+            if field.startswith("fill:"):
+                if not field[5:].isdigit() or int(field[5:]) < 1:
+                    raise SystemExit(f"{TABLE}:{number}: '{field}' is not fill:N")
+                settings["fill:"] = int(field[5:])
+                continue
             name, _, value = field.partition("=")
             if not value:
                 raise SystemExit(f"{TABLE}:{number}: '{field}' is not name=value")
@@ -93,7 +98,7 @@ def block_values(unit, settings, parameters):
     names = {name for _, _, name, _ in parameters}
     values, fields = {}, {}
     for key, value in settings.items():
-        if key in ("data:", "valid:", "reduced"):
+        if key in ("data:", "valid:", "reduced", "fill:"):
             continue
         name, _, field = key.partition(".")
         if name not in names:
@@ -320,6 +325,70 @@ def data_checks(ports, data, named):
     return checks, unchecked
 
 
+SIZE_PARAMETER = re.compile(r"(DEPTH|ENTRIES|SLOTS|LOCKS|JOBS|SOURCES)")
+SIZE_FIELD = re.compile(r"\w+_(ids|mshrs|entries|depth|slots|waiters|credits|sets|ways)")
+FILL_LIMIT = 256
+
+
+def package_values():
+    """Integer constants and configuration records of rvm_pkg."""
+    text = re.sub(r"//[^\n]*", " ", (ROOT / "rtl" / "rvm_pkg.sv").read_text())
+    numbers = {name: int(value) for name, value in
+               re.findall(r"localparam\s+int\s+unsigned\s+(\w+)\s*=\s*(\d+)\s*;", text)}
+    records = {}
+    for name, body in re.findall(r"localparam\s+rvm_cfg_t\s+(\w+)\s*=\s*'\{(.*?)\};", text, re.DOTALL):
+        records[name] = {field: int(value) for field, value in re.findall(r"(\w+)\s*:\s*(\d+)", body)}
+    return numbers, records
+
+
+def evaluate(text, numbers, records, cfg):
+    """An integer expression of numbers, package constants and configuration fields."""
+    def field(found):
+        record = cfg if found.group(1) == "CFG" else records.get(found.group(1))
+        if record is None or found.group(2) not in record:
+            raise SystemExit(f"no value for {found.group(0)}")
+        return str(record[found.group(2)])
+    plain = re.sub(r"\b(\w+)\.(\w+)\b", field, text)
+    plain = re.sub(r"\b[A-Za-z_]\w*\b", lambda found: str(numbers[found.group(0)])
+                   if found.group(0) in numbers else found.group(0), plain)
+    if not re.fullmatch(r"[\d\s+\-*()]+", plain):
+        return None
+    return eval(plain)  # noqa: S307, digits and arithmetic only
+
+
+def table_size(unit, settings):
+    """Cycles of each part of the directed sequence's second round: fill:N of the block's line, or the
+    largest of the unit's size parameters (DEPTH, ENTRIES, SLOTS, ...) and of the entry counts of
+    the configuration that its source reads (rd_ids, l2_mshrs, l1_sets, ...), at most 256."""
+    if "fill:" in settings:
+        return settings["fill:"]
+    _, _, parameters, _ = read_header(unit)
+    values, fields = block_values(unit, settings, parameters)
+    numbers, records = package_values()
+    sizes = [8]
+    cfg = {}
+    for _, kind, name, default in parameters:
+        if kind == "rvm_cfg_t":
+            # the wrapper starts a record with changed fields from the parameter's default
+            base = default if name in fields else values.get(name, default)
+            cfg = dict(records.get(base.strip(), {}))
+            if not cfg:
+                raise SystemExit(f"{unit}: no configuration record {base}")
+            for field, value in fields.get(name, []):
+                cfg[field] = evaluate(value, numbers, records, cfg)
+    for _, kind, name, default in parameters:
+        if SIZE_PARAMETER.search(name) and "int" in kind:
+            value = evaluate(values.get(name, default), numbers, records, cfg)
+            if value is None:
+                raise SystemExit(f"{unit}: size parameter {name} = {values.get(name, default)} "
+                                 "is not a number, give fill:N in the block's line")
+            sizes.append(value)
+    source = (ROOT / "rtl" / f"{unit}.sv").read_text()
+    sizes += [cfg[field] for field in set(re.findall(r"\bCFG\.(\w+)", source))
+              if SIZE_FIELD.fullmatch(field) and field in cfg]
+    return min(max(sizes), FILL_LIMIT)
+
+
 def reset_bench(block, unit, settings, netlist):
     """Icarus bench of the netlist alone: reset from unknown state, idle, a directed sequence,
     idle, random traffic, idle."""
@@ -341,24 +410,30 @@ def reset_bench(block, unit, settings, netlist):
               if direction == "input" and name not in ("clk", reset[0])]
     controls = [name for _, name in inputs if name not in data]
     checks, unchecked = data_checks(ports, data, settings.get("valid:", {}))
-    # each control input all ones alone for 2 of 4 cycles, all of them for 8, then each low alone
-    # for 4 while the others are 1, so that a count or an interval can run out, then each low alone
-    # for 4 while the others are all ones, so that what the 8 cycles wrote is read back
     count = len(controls)
-    directed = 12 * count + 8
+    fill = table_size(unit, settings)
+    rounds = [(8, 4), (max(8, fill), max(4, fill))]
+    bits = max(3, (fill - 1).bit_length())
+    walk = 4 * count + sum(hold + 2 * low * count for hold, low in rounds)
+    directed = walk + (1 << bits)
     lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
-    lines += ["  logic clk;", "  logic rst_n;", "  logic checking;", "  logic directed;",
-              "  logic traffic;", "  int step;", f"  logic [{len(checks) + 1}:0] failed;",
-              "  int seed = 1;"]
+    lines += ["  logic clk;", "  logic rst_n;", "  logic sample;", "  logic checking;",
+              "  logic unknown;", "  logic directed;", "  logic traffic;", "  int step;",
+              f"  logic [{len(checks) + 1}:0] failed;", "  int seed = 1;"]
     if not inputs:
         lines.append("  logic reset_traffic;")
     lines += [f"  logic [{width - 1}:0] {name};" for direction, width, name in ports
               if name not in ("clk", reset[0])]
     lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK          ("{block}"),',
               f"      .DIRECTED_CYCLES({directed})", "  ) u_seq (", "      .clk     (clk),",
-              "      .rst_n   (rst_n),", "      .checking(checking),", "      .directed(directed),",
-              "      .step    (step),", "      .traffic (traffic),", "      .failed  (|failed)",
-              "  );", ""]
+              "      .rst_n   (rst_n),", "      .sample  (sample),", "      .checking(checking),",
+              "      .unknown (unknown),", "      .directed(directed),", "      .step    (step),",
+              "      .traffic (traffic),", "      .failed  (|failed)", "  );", ""]
+    idle = [f"      {name} = {chr(39) + 'x' if name in data else chr(39) + '0'};" for _, name in inputs]
+    if not inputs:
+        idle.append("      reset_traffic = 1'b1;")
+    lines += ["  // idle from time zero, as the clock is stopped at the start of reset",
+              "  initial begin"] + [line[2:] for line in idle] + ["  end", ""]
     lines += ["  // control inputs low and data unknown when idle, data zero in the directed sequence",
               "  always @(negedge clk) begin", "    if (traffic) begin"]
     for width, name in inputs:
@@ -368,25 +443,36 @@ def reset_bench(block, unit, settings, netlist):
     reset_source = "rst_n" if inputs else "rst_n & reset_traffic"
     if not inputs:
         lines.append("      reset_traffic = 1'($random(seed));")
+    lines += ["    end else if (unknown) begin"]
+    lines += [f"      {name} = 'x;" for _, name in inputs]
     lines += ["    end else if (directed) begin"]
+    # Each control all ones alone for 2 of 4 cycles. Then two rounds, the first short and the
+    # second as long as the block's largest table: all controls all ones, so that every entry is
+    # written, each low alone while the others are 1, so that a count or an interval can run out,
+    # and each low alone while the others are all ones, so that a queue whose pop is held fills
+    # up and what was written is read back. Last, a count as wide as the table's index repeated
+    # over every control, so that each field of up to that width takes every value.
     for width, name in inputs:
         if name in data:
             lines.append(f"      {name} = '0;")
             continue
-        first = 4 * controls.index(name)
-        lines.append(f"      if (step < {4 * count + 8}) {name} = (step >= {4 * count} || "
-                     f"(step >= {first} && step < {first + 2})) ? '1 : '0;")
-        lines.append(f"      else if (step < {8 * count + 8}) {name} = (step >= {4 * count + 8 + first} && "
-                     f"step < {4 * count + 12 + first}) ? '0 : {width}'(1);")
-        lines.append(f"      else {name} = (step >= {8 * count + 8 + first} && "
-                     f"step < {8 * count + 12 + first}) ? '0 : '1;")
+        index = controls.index(name)
+        lines.append(f"      if (step < {4 * count}) {name} = (step >= {4 * index} && "
+                     f"step < {4 * index + 2}) ? '1 : '0;")
+        start = 4 * count
+        for hold, low in rounds:
+            counts = start + hold
+            back = counts + low * count
+            lines.append(f"      else if (step < {counts}) {name} = '1;")
+            lines.append(f"      else if (step < {back}) {name} = (step >= {counts + low * index} && "
+                         f"step < {counts + low * (index + 1)}) ? '0 : {width}'(1);")
+            start = back + low * count
+            lines.append(f"      else if (step < {start}) {name} = (step >= {back + low * index} && "
+                         f"step < {back + low * (index + 1)}) ? '0 : '1;")
+        lines.append(f"      else {name} = {width}'({{{-(-width // bits)}{{{bits}'(step - {walk})}}}});")
     if not inputs:
         lines.append("      reset_traffic = !(step == 2 || step == 3);")
-    lines += ["    end else begin"]
-    lines += [f"      {name} = {chr(39) + 'x' if name in data else chr(39) + '0'};" for _, name in inputs]
-    if not inputs:
-        lines.append("      reset_traffic = 1'b1;")
-    lines += ["    end", "  end", ""]
+    lines += ["    end else begin"] + idle + ["    end", "  end", ""]
     lines += [f"  {block} u_block ("]
     connections = [f"      .{name}({reset_source if name == reset[0] else name})"
                    for _, _, name in ports]
@@ -412,10 +498,12 @@ def reset_bench(block, unit, settings, netlist):
     for index, (label, value, width, condition) in enumerate(checks, 2):
         lines += ["  rvm_gates_known #(", f'      .NAME ("{label}"),', f"      .WIDTH({width})",
                   f"  ) u_known_{index} (", "      .clk     (clk),", "      .rst_n   (rst_n),",
+                  "      .sample  (sample),",
                   f"      .checking({condition}),", f"      .value   ({value}),",
                   f"      .failed  (failed[{index}])", "  );", ""]
     lines.append("endmodule")
     return "\n".join(lines) + "\n"
+
 
 
 def children():

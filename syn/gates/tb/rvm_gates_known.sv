@@ -7,6 +7,7 @@ module rvm_gates_known #(
 ) (
     input  logic             clk,
     input  logic             rst_n,
+    input  logic             sample,
     input  logic             checking,
     input  logic [WIDTH-1:0] value,
     output logic             failed
@@ -14,7 +15,7 @@ module rvm_gates_known #(
 
   initial failed = 1'b0;
 
-  always @(negedge clk) begin
+  always @(negedge clk or posedge sample) begin
     if (checking && ($isunknown(value) || (LOW_IN_RESET && rst_n === 1'b0 && value !== '0))) begin
       if (!failed) $display("reset-x: %s is %b with rst_n %b at %0t", NAME, value, rst_n, $time);
       failed = 1'b1;
