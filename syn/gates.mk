@@ -82,7 +82,7 @@ GATES_SHELLS  := $(foreach block,$(GATES_IN_TOP),$(GATES_RUN)/shell/$(block).sv)
 GATES_TOP_SRC := $(filter-out $(foreach block,$(GATES_IN_TOP),rtl/$(call gates_unit,$(block)).sv),$(shell cat $(RTL_F))) \
   $(GATES_SHELLS) $(foreach block,$(GATES_IN_TOP),$(call gates_netlist,$(block))) $(GATES_TOP_CELL_MODELS)
 
-.PHONY: gates gates-top gates-reset gates-cells gates-missing gates-probe pnr-gates
+.PHONY: gates gates-top gates-reset gates-cells gates-missing gates-probe gates-unit pnr-gates
 
 gates: gates-cells gates-reset gates-top
 
@@ -202,3 +202,49 @@ gates-probe: $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
 	      -- $(GATES_CELL_MODELS) $(GATES_MACRO_MODELS) || status=1;) \
 	exit $$status
 
+# A reduced block runs the bench of the unit that holds it, built at the block's configuration,
+# once on the RTL and once with the netlist in its unit's place. The L1 pipeline's bench holds
+# the access unit, the MSHR unit and the sender. No bench holds the L1 response unit. The slice
+# sets the sizes of its atomic path and response unit itself, and its bench reads signals inside
+# the write-back buffer, so none of the slice's reduced blocks is listed here.
+GATES_UNIT_BENCH_rvm_l1_access_block := l1
+GATES_UNIT_BENCH_rvm_l1_mshr_block   := l1
+GATES_UNIT_BENCH_rvm_l1_sender_block := l1
+
+GATES_UNIT_l1_TOP   := tb_l1_core
+GATES_UNIT_l1_BENCH := dv/l1/tb_l1_core.sv
+GATES_UNIT_l1_SRC   := $(filter-out $(GATES_UNIT_l1_BENCH),$(L1_TB_SRC))
+GATES_UNIT_l1_FLAGS := -Idv/l1
+GATES_UNIT_l1_PASS  := ^1 passed, 0 failed
+
+GATES_UNIT_BLOCKS ?= $(foreach block,$(GATES_REDUCED),$(if $(GATES_UNIT_BENCH_$(block)),$(block)))
+GATES_UNIT_NONE   := $(foreach block,$(GATES_REDUCED),$(if $(GATES_UNIT_BENCH_$(block)),,$(block)))
+GATES_UNIT_TIMEOUT ?= 1800
+GATES_UNIT_VFLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-UNOPTFLAT \
+  -Wno-TIMESCALEMOD -O1 -j $(GATES_JOBS)
+
+# gates_unit_run(block, kind, sources): build and run one bench, leave PASS or FAIL in result
+define gates_unit_run
+dir=$(GATES_RUN)/unit/$(1)/$(2); mkdir -p $$dir; rm -f $$dir/result; \
+python3 syn/pnr/block.py bench $(1) $(GATES_UNIT_$(GATES_UNIT_BENCH_$(1))_BENCH) $$dir/bench.sv \
+  && $(if $(filter gates,$(2)),python3 syn/pnr/block.py shell $(1) $(call gates_netlist,$(1)) $$dir/shell.sv &&) \
+  verilator $(GATES_UNIT_VFLAGS) $(GATES_UNIT_$(GATES_UNIT_BENCH_$(1))_FLAGS) -CFLAGS $(GATES_CFLAGS) \
+    --top-module $(GATES_UNIT_$(GATES_UNIT_BENCH_$(1))_TOP) -Mdir $$dir/obj -o bench $(3) $$dir/bench.sv \
+    > $$dir/build.log 2>&1 \
+  && timeout $(GATES_UNIT_TIMEOUT) $$dir/obj/bench > $$dir/run.log 2>&1 \
+  && grep -q '$(GATES_UNIT_$(GATES_UNIT_BENCH_$(1))_PASS)' $$dir/run.log \
+  && echo PASS > $$dir/result || echo FAIL > $$dir/result
+endef
+
+gates-unit: $(foreach block,$(GATES_UNIT_BLOCKS),$(call gates_netlist,$(block)))
+	@status=0; \
+	$(MAKE) --no-print-directory gates-missing || status=1; \
+	$(foreach block,$(GATES_UNIT_NONE),echo "gates-unit: $(block) not run, no unit bench holds it at its sizes";) \
+	$(foreach block,$(filter $(GATES_UNIT_BLOCKS),$(GATES_PRESENT)), \
+	  $(call gates_unit_run,$(block),rtl,$(GATES_UNIT_$(GATES_UNIT_BENCH_$(block))_SRC)); \
+	  $(call gates_unit_run,$(block),gates,$(filter-out rtl/$(call gates_unit,$(block)).sv,$(GATES_UNIT_$(GATES_UNIT_BENCH_$(block))_SRC)) \
+	    $(GATES_RUN)/unit/$(block)/gates/shell.sv $(call gates_netlist,$(block)) $(GATES_TOP_CELL_MODELS) $(GATES_MACRO_MODELS)); \
+	  rtl=$$(cat $(GATES_RUN)/unit/$(block)/rtl/result); gates=$$(cat $(GATES_RUN)/unit/$(block)/gates/result); \
+	  [ $$gates = PASS ] || status=1; \
+	  echo "gates-unit: $(block) $$gates with the netlist, $$rtl on the RTL at the same sizes, in $(GATES_RUN)/unit/$(block)";) \
+	exit $$status

@@ -357,9 +357,10 @@ def evaluate(text, numbers, records, cfg):
 
 
 def table_size(unit, settings):
-    """Cycles of each part of the directed sequence's second round: fill:N of the block's line, or the
-    largest of the unit's size parameters (DEPTH, ENTRIES, SLOTS, ...) and of the entry counts of
-    the configuration that its source reads (rd_ids, l2_mshrs, l1_sets, ...), at most 256."""
+    """Cycles of each part of the directed sequence's second round: fill:N of the block's line,
+    or the largest of the unit's size parameters (DEPTH, ENTRIES, SLOTS, ...) and of the entry
+    counts of the configuration that its source reads (rd_ids, l2_mshrs, l1_sets, ...), at most
+    256."""
     if "fill:" in settings:
         return settings["fill:"]
     _, _, parameters, _ = read_header(unit)
@@ -505,6 +506,26 @@ def reset_bench(block, unit, settings, netlist):
     return "\n".join(lines) + "\n"
 
 
+def bench_copy(block, unit, settings, bench):
+    """A unit bench at the block's configuration: its CFG localparam replaced by the record that
+    the wrapper gives the unit."""
+    _, _, parameters, _ = read_header(unit)
+    values, fields = block_values(unit, settings, parameters)
+    text = Path(bench).read_text()
+    pattern = re.compile(r"^([ \t]*)localparam\s+rvm_cfg_t\s+CFG\s*=\s*[^;]+;", re.MULTILINE)
+    found = pattern.findall(text)
+    cfg = [name for _, kind, name, _ in parameters if kind == "rvm_cfg_t"]
+    if len(found) != 1 or len(cfg) != 1:
+        raise SystemExit(f"{bench}: needs one localparam rvm_cfg_t CFG, and {unit} one such parameter")
+    name = cfg[0]
+    indent = found[0]
+    lines = cfg_function(parameters, fields)
+    value = value_of(name, next(default for _, _, other, default in parameters if other == name),
+                     values, fields)
+    replacement = "\n".join(indent + line[2:] if line else "" for line in lines)
+    replacement += f"\n{indent}localparam rvm_cfg_t CFG = {value};"
+    return pattern.sub(lambda _: replacement, text, count=1)
+
 
 def children():
     """Modules that each module of the RTL instantiates, read from the source text."""
@@ -551,11 +572,11 @@ def cover(blocks, listed):
 
 
 def main():
-    kinds = {"wrapper": 4, "unit": 4, "shell": 5, "reset": 5}
+    kinds = {"wrapper": 4, "unit": 4, "shell": 5, "reset": 5, "bench": 5}
     if len(sys.argv) < 2 or kinds.get(sys.argv[1], len(sys.argv)) != len(sys.argv) or (
             sys.argv[1] not in kinds and sys.argv[1] != "cover"):
         print("usage: block.py cover BLOCK..., block.py wrapper|unit BLOCK OUTPUT, "
-              "block.py shell|reset BLOCK NETLIST OUTPUT", file=sys.stderr)
+              "block.py shell|reset BLOCK NETLIST OUTPUT, block.py bench BLOCK BENCH OUTPUT", file=sys.stderr)
         return 1
     blocks = read_table()
     if sys.argv[1] == "cover":
@@ -571,6 +592,8 @@ def main():
         text = reset_bench(block, unit, settings, sys.argv[3])
     elif kind == "shell":
         text = shell(block, unit, settings, sys.argv[3])
+    elif kind == "bench":
+        text = bench_copy(block, unit, settings, sys.argv[3])
     else:
         text = wrapper(block, unit, settings)
     Path(output).parent.mkdir(parents=True, exist_ok=True)
