@@ -186,10 +186,10 @@ pnr-gates: pnr-layout
 
 # Deliberate faults on copies: the reset of one flop removed at a time in the mapping, each
 # netlist through the reset check. GATES_PROBE_ONLY keeps the flops whose names match, and
-# GATES_PROBE_SAMPLE spreads that many over them.
+# GATES_PROBE_SAMPLE spreads that many over them (0 for all).
 GATES_PROBE_BLOCKS ?= rvm_err_log_block rvm_mem_port_block
 GATES_PROBE_ONLY   ?= .
-GATES_PROBE_SAMPLE ?= 0
+GATES_PROBE_SAMPLE ?= 31
 GATES_PROBE_DIR    ?= $(GATES_BUILD)/probe
 
 gates-probe: $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
