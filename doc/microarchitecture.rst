@@ -2034,12 +2034,25 @@ elaboration at any parameters other than those the netlist was mapped at. A
 block laid out at reduced sizes cannot stand in for its unit in the two-SM
 model, so ``make gates-top`` fails on it.
 
+A block laid out at reduced sizes runs the bench of the unit that holds it
+instead (``make gates-unit``), where such a bench exists. ``block.py bench``
+copies the bench with its ``CFG`` localparam replaced by the block's
+configuration record, and Verilator builds the copy twice, once on the RTL and
+once with the shell and the netlist in place of the unit, on the cell models of
+``make gates-top``. The check fails unless the bench passes with the netlist.
+The run on the RTL tells a bench that does not hold at the block's sizes apart
+from a fault of the netlist. The L1 pipeline's bench (``dv/l1``) holds the
+access unit, the MSHR unit and the sender. No bench holds ``rvm_l1_rsp``. The
+slice sets the sizes of its atomic path and response unit itself, and the
+slice's bench reads signals inside the write-back buffer, so the slice's
+reduced blocks have no simulation with their netlist in place.
+
 The reset check (``make gates-reset``) simulates each netlist alone in Icarus
 Verilog from unknown state. Its testbench is written from the netlist's ports,
 after ``block.py`` has checked that they are the unit's ports by name and
-direction. ``rst_n`` is unknown for the first half cycle, low for 8 rising
-edges of a 2,778 ps clock and then high. The inputs then go through five
-phases:
+direction. The clock period is 2,778 ps. ``rst_n`` is unknown for the first
+half period and then low, first with the clock stopped and then for 12 rising
+edges, and the inputs go through these phases:
 
 .. list-table:: Phases of the reset check
    :header-rows: 1
@@ -2047,45 +2060,154 @@ phases:
    * - Phase
      - Cycles
      - Inputs
+     - Outputs
+   * - reset, clock stopped
+     - none
+     - idle
+     - sampled once before the first clock edge
+   * - reset
+     - 8
+     - idle
+     - checked
+   * - reset
+     - 4
+     - every input unknown
+     - not checked
    * - idle
      - 32
      - every input low, those listed as data in ``blocks.txt`` unknown
+     - checked
    * - directed
-     - 12 per control input, and 8
-     - each input that is not data all ones alone for 2 cycles and low for 2,
-       in the order of the unit's ports, then all of them all ones for 8
-       cycles, then each of them low alone for 4 cycles while the others hold
-       the value 1 (so that
-       a count or an interval can run out), then each low alone for 4 cycles
-       while the others are all ones, data inputs zero
+     - see below
+     - the directed sequence, data inputs zero
+     - checked
    * - idle
      - 32
      - as before
+     - checked
    * - traffic
      - 64
      - random values from a fixed seed on every input
+     - checked
    * - idle
      - 32
      - as before
+     - checked
 
-An output that is unknown at any falling edge from the second cycle of reset
-to the end fails the check. A data output listed in ``blocks.txt`` is checked
-only while its valid output is high (the output named after ``@`` in the list,
-otherwise the output named like it with ``_valid`` or with its last word
-replaced by ``valid``, and none if ``@`` ends the name), element by element
-where the valid has one bit per element, and only until the random traffic
-starts, because that traffic pops empty queues and so validates entries that
-were never written. An entry ``name[high:low]`` checks only those bits of the
-output, so that the control fields of a beat are checked while the line words
-that it carries straight from a RAM read are not. A data output without such a
-valid, and the bits of an output that no entry names, are not checked, and the
-testbench prints them. The check also fails if no
-output changes in the directed phase or in the traffic. The directed sequence
-catches a flop without reset that matters from the first request on, before
-random traffic can overwrite it. Its last part reads back what the all-ones
-cycles wrote, so that a unit whose outputs all come from a RAM (``rvm_l2_data``)
-shows known data. Neither phase follows the port protocols, so a
-failure is read against them before it is taken as a fault of the block.
+The sample before the first clock edge shows an output driven by a flop
+without reset, which the first clock edge in reset would otherwise load from
+the idle inputs. The unknown inputs in the last cycles of reset reach a flop
+without reset that loads from an input in every cycle, so the block leaves
+reset with that flop unknown. A flop with reset ignores them. Outputs are not
+checked in those cycles, because an output may follow an input
+combinationally.
+
+The directed sequence works on the inputs that are not data, in the order of
+the unit's ports, and data inputs are zero throughout. It has a short round
+and a round as long as the block's largest table (``F`` below). ``F`` is the
+largest of the unit's size parameters (names containing ``DEPTH``,
+``ENTRIES``, ``SLOTS``, ``LOCKS``, ``JOBS`` or ``SOURCES``) and of the entry
+counts of the configuration record that the unit's source reads (fields ending
+in ``_ids``, ``_mshrs``, ``_entries``, ``_depth``, ``_slots``, ``_waiters``,
+``_credits``, ``_sets`` or ``_ways``), at least 8 and at most 256. ``fill:N``
+in the block's line sets it where these do not give the table.
+
+.. list-table:: Parts of the directed sequence
+   :header-rows: 1
+
+   * - Part
+     - Cycles
+     - Inputs
+   * - pulses
+     - 4 per input
+     - each input all ones alone for 2 cycles and low for 2
+   * - fill
+     - 8, then ``F``
+     - every input all ones, so that each entry of a table is written
+   * - counts
+     - 4 per input, then ``F`` per input
+     - each input low alone while the others hold the value 1, so that a
+       count or an interval can run out
+   * - read back
+     - 4 per input, then ``F`` per input
+     - each input low alone while the others are all ones, so that a queue
+       whose pop is held fills up and what was written is read back
+   * - index walk
+     - ``2**k``
+     - a count of ``k`` bits repeated over every input, where ``2**k`` is at
+       least ``F`` and ``k`` at least 3, so that each field of up to ``k``
+       bits takes every value
+
+Fill, counts and read back run once with the short lengths and then once with
+``F``. The short round comes first, so that a fault that shows after a short
+burst is seen before the long round overwrites the flop.
+
+An output that is unknown at any check fails the check. A data output listed
+in ``blocks.txt`` is checked only while its valid output is high (the output
+named after ``@`` in the list, otherwise the output named like it with
+``_valid`` or with its last word replaced by ``valid``, and none if ``@`` ends
+the name), element by element where the valid has one bit per element, and
+only until the random traffic starts, because that traffic pops empty queues
+and so validates entries that were never written. An entry ``name[high:low]``
+checks only those bits of the output, so that the control fields of a beat are
+checked while the line words that it carries straight from a RAM read are not.
+A data output without such a valid, and the bits of an output that no entry
+names, are not checked, and the testbench prints them. The check also fails if
+no output changes in the directed phase or in the traffic. The directed
+sequence comes before the traffic, because random traffic can overwrite a
+flop without reset before it is read. Its read-back part makes a unit whose
+outputs all come from a RAM (``rvm_l2_data``) show known data. Neither phase
+follows the port protocols, so a failure is read against them before it is
+taken as a fault of the block.
+
+The reset probe (``make gates-probe``, ``syn/gates/reset_probe.py``) measures
+what the reset check catches. It maps the block as ``make gates-reset`` does,
+once as it is and once for each probed flop, with the asynchronous reset of
+that one flop bit removed in Yosys after the generic synthesis, so that the
+flop is mapped as a flop without reset. These netlists are deliberate test
+faults and are written to the probe's build folder only. Each runs the
+block's reset testbench, and a fault counts as caught when the check fails.
+``GATES_PROBE_ONLY`` keeps the flops whose names match a regular expression,
+and ``GATES_PROBE_SAMPLE`` (31 by default, 0 for all) spreads that many over
+them in name order.
+
+The probe was run on the Yosys netlists of two blocks. In
+``rvm_err_log_block`` every flop with a reset was probed, and in
+``rvm_mem_port_block`` 31 of its 893 flops with a reset, spread evenly in name
+order (``make gates-probe``), and a second sample of 40
+spread over the 125 flops outside the read ID table
+(``GATES_PROBE_ONLY='^(?!u_unit\.read_table\[)' GATES_PROBE_SAMPLE=40``).
+
+.. list-table:: Results of the reset probe
+   :header-rows: 1
+   :widths: 25 15 60
+
+   * - Block, flops probed
+     - Caught
+     - Flops missed
+   * - ``rvm_err_log_block``, all 25
+     - 23
+     - ``granted`` (2 bits), which is written in the cycle that raises the
+       ``in_ready`` bit of the granted source, so it is never read before it
+       is written
+   * - ``rvm_mem_port_block``, 31 in name order
+     - 4
+     - 27 bits of ``read_table``. An entry is written when its read is issued
+       and is read only while its ID is busy, so no sequence reads it before
+       it is written.
+   * - ``rvm_mem_port_block``, 40 outside ``read_table``
+     - 37
+     - 3 bits of the B response register (``b_hold``, one of them named after
+       the ``wr_rsp`` output that it drives), which is loaded in the cycle
+       that sets its valid flop and is read only behind that flop
+
+Of the 23 flops of ``rvm_err_log_block``, 16 are caught only in reset. The
+``in_ready`` and ``lost`` flops drive an output and show at the sample
+before the first clock edge, and the ``dropped`` registers, which load
+``in_dropped`` in every cycle, show through ``lost`` after the unknown inputs
+of reset. On a copy of the testbench without the sample and the unknown
+inputs, the probe catches 7 of the 25, as many as with the short directed
+round alone.
 
 A layout netlist is checked only if the wrapper that the flow laid out
 (``GATES_PNR_WRAPPERS``, by default the ``wrappers`` folder beside the flow's
@@ -2142,6 +2264,23 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
      - ``make gates-top``
      - 5 of 5 pass: ``ecc_double``, ``scrub_single``, ``write_order``,
        ``maint_inv_range``, ``atomic_lock``
+   * - Yosys, every block of ``blocks.txt`` (30), with the sample before
+       the first clock edge, the unknown inputs in reset and the long
+       directed round
+     - ``make gates-reset``
+     - 29 of 30 pass. The simulation of ``rvm_l1_shared_block`` (121,211
+       cells, 8,904 directed cycles) had not finished when these figures were
+       taken.
+   * - Yosys, ``rvm_l1_access_block``, ``rvm_l1_mshr_block``,
+       ``rvm_l1_sender_block`` in the L1 pipeline's bench at their sizes
+     - ``make gates-unit``
+     - none passes, as no model with a netlist builds: the bench reads
+       ``merge_write`` and the bank RAMs inside the access unit, ``match``
+       inside the MSHR unit, and ``used``, ``head_valid`` and the queue
+       inside the sender. On the RTL at the same sizes the bench passes for the sender
+       and fails for the access unit at 64 sets (no data or tag parity error
+       is seen) and for the MSHR unit at 4 MSHRs (test 19 never fills the
+       sender up to the refetch entry).
 
 The top-level tests of ``rvm_l1_scope_block``, ``rvm_xbar_block``,
 ``rvm_l2_tag_block``, ``rvm_l2_data_block``, ``rvm_l2_atomic_block``,
