@@ -2268,9 +2268,7 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
        the first clock edge, the unknown inputs in reset and the long
        directed round
      - ``make gates-reset``
-     - 29 of 30 pass. The simulation of ``rvm_l1_shared_block`` (121,211
-       cells, 8,904 directed cycles) had not finished when these figures were
-       taken.
+     - 30 of 30 pass
    * - Yosys, ``rvm_l1_access_block``, ``rvm_l1_mshr_block``,
        ``rvm_l1_sender_block`` in the L1 pipeline's bench at their sizes
      - ``make gates-unit``
