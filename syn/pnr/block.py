@@ -110,13 +110,15 @@ def block_values(unit, settings, parameters):
     return values, fields
 
 
-def cfg_function(parameters, fields):
+def cfg_function(parameters, values, fields):
+    """A function per record parameter with changed fields, starting from the record that the
+    line names for it (CFG=RVM_CFG_SMALL) or else from the unit's default."""
     lines = []
     for _, kind, name, default in parameters:
         if name not in fields:
             continue
         lines.append(f"  function automatic {kind} block_{name.lower()}();")
-        lines.append(f"    {kind} value = {default};")
+        lines.append(f"    {kind} value = {values.get(name, default)};")
         lines += [f"    value.{field} = {value};" for field, value in fields[name]]
         lines.append("    return value;")
         lines.append("  endfunction")
@@ -143,8 +145,7 @@ def wrapper(block, unit, settings):
     """Layout top: the unit at the block's parameters, unpacked array ports as flat vectors."""
     _, imports, parameters, ports = read_header(unit)
     values, fields = block_values(unit, settings, parameters)
-    for name, _ in fields.items():
-        values.pop(name, None)
+    records = {name: values.pop(name) for name in fields if name in values}
     lines = [f"module {block}"]
     lines += [f"  import {item};" for item in imports]
     header_parameters = []
@@ -166,7 +167,7 @@ def wrapper(block, unit, settings):
     lines.append(",\n".join(header_ports))
     lines.append(");")
     lines.append("")
-    lines += cfg_function(parameters, fields)
+    lines += cfg_function(parameters, {**values, **records}, fields)
     for direction, kind, name, count in ports:
         if count is None:
             continue
@@ -200,7 +201,7 @@ def shell(block, unit, settings, netlist):
     widths = same_ports(block, ports, netlist)
     values, fields = block_values(unit, settings, parameters)
     lines = [header.rstrip("\n"), ""]
-    lines += cfg_function(parameters, fields)
+    lines += cfg_function(parameters, values, fields)
     checks = []
     for keyword, kind, name, default in parameters:
         if keyword != "parameter" or (name not in values and name not in fields):
@@ -519,7 +520,7 @@ def bench_copy(block, unit, settings, bench):
         raise SystemExit(f"{bench}: needs one localparam rvm_cfg_t CFG, and {unit} one such parameter")
     name = cfg[0]
     indent = found[0]
-    lines = cfg_function(parameters, fields)
+    lines = cfg_function(parameters, values, fields)
     value = value_of(name, next(default for _, _, other, default in parameters if other == name),
                      values, fields)
     replacement = "\n".join(indent + line[2:] if line else "" for line in lines)
