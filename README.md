@@ -69,18 +69,24 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
   flow with the pending grant subtracted, and a registered stall output for
   the counters.
 - L2 slice: 16-way sets with sector valid, dirty and poison bits, tree
-  pseudo-LRU, per-policy allocation, replay queue, SECDED on tags and data,
-  sector locks for partial stores, which later partial stores to the sector
-  join and stores to other sectors of the line take side by side,
-  corrections that wait in a six-entry list for a lock of their line and are
-  dropped by a newer write to their sector, a refill merged under a partial
+  pseudo-LRU written one cycle after its pass with forwarding to the next
+  pass of the set, per-policy allocation, replay queue, SECDED on tags and
+  data with the tag decoder beside the compare (a pass that reads a tag error
+  changes nothing, writes the corrected set back and is retried, and a
+  one-set repair copy keeps a stuck tag bit from stopping its set), a
+  decision split by pass kind, sector locks for partial stores, which later
+  partial stores to the sector join and stores to other sectors of the line
+  take side by side, corrections that carry no data, take a sector lock from
+  the result stage (one lock is kept for them), read the sector again and
+  write only an error that is still there, a refill merged under a partial
   store whose read finds a new double-bit error in a clean sector,
   32 MSHRs with line buffers, a miss-handler stager that acts only on
   registered install outcomes, and a three-stage responder, a tag set written
   only when a pass changes it, 16-entry write-back buffer that applies the
-  update stage's command a cycle later with a bypass into its lookups, keeps a
-  store's entry open to merges for 16 cycles (system-shared atomics merge
-  too), forwards by byte mask and retries failed writes, system-shared
+  update stage's registered command a cycle later and counts it in the next
+  pass's lookup and free count, keeps a store's entry open to merges for 16
+  cycles (system-shared atomics merge too), forwards by byte mask and retries
+  failed writes, system-shared
   write-through of stores and atomics, system-invalidate sweeps, maintenance
   sweeps of one set and way per pass, and a patrol scrubber that reads every
   sector and tag at the lowest priority, takes the next slot once a read has
