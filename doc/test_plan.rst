@@ -271,6 +271,23 @@ Tests
        DEV acquire and use four cache ways, and those of
        ``l1_victim_order_carve`` start with a carve-out change to three, two
        and one cache way
+   * - ``same_warp_load_store``
+     - 172
+     - a warp loads a sector of a line that is in neither the L1 nor the L2,
+       with memory reads taking 300 to 316 cycles, and writes the sector 0 to
+       252 cycles after the load without a fence. The five phases write the
+       whole sector, the 8-byte word the load reads, only the other words
+       (the control, in which the load reads that one word), an 8-byte atomic
+       add to that word, and, in the fifth, the sector from another warp of
+       the SM after a WG release of the loading warp and a WG acquire of the
+       writer. Each phase has 32 rounds over both SMs, both slices, the four
+       sectors, the four words and WG and DEV loads. The load must return
+       exactly the bytes from before the write, the atomic the old word, and
+       a later DEV load of the writer the written bytes. The window of the
+       reference model must not hold the written bytes for the load. Each
+       phase fails unless, in at least one round, the write was accepted
+       before the load returned and the line's memory read was still open 64
+       cycles after the write was accepted
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
      - L2-hit and streaming bandwidth in the full configuration
@@ -678,6 +695,10 @@ Corner cases
    * - the victim order of the L1 pseudo-LRU tree in a full set, with four
        cache ways and folded into three, two and one
      - ``l1_victim_order``, ``l1_victim_order_carve``
+     - none
+   * - a load and a later write of the same warp, or of a warp of its SM
+       after WG fences, that meet in one L2 miss
+     - ``same_warp_load_store``
      - none
    * - all 32 MSHRs of an L1 or a slice busy
      - ``carve_traffic``, ``random``

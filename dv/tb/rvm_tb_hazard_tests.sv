@@ -25,6 +25,7 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
       "l1_load_store": l1_load_store();
       "l1_waiters_ten": l1_waiters_ten();
       "l1_parity_stores": l1_parity_stores();
+      "same_warp_load_store": same_warp_load_store();
       default: found = 1'b0;
     endcase
   endtask
@@ -685,5 +686,183 @@ class rvm_tb_hazard_tests extends rvm_tb_suite;
   // them. Each load returns the value from before the stores.
   task l1_parity_stores();
     parity_rounds(40'h00_03C0_0000, 64'h10_0000, 1, 12, 16, 5, "the stores behind it");
+  endtask
+
+  // A load that misses in the L1 and the L2 is followed, 0 to 252 cycles later, by a write to its
+  // sector while memory reads take about 300 cycles. The load must return the bytes from before
+  // the write, because it is ordered before it. Phase 2 writes only bytes that the load does not
+  // read and is the control. +rvm_order_phase=N runs one phase alone.
+  task same_warp_load_store();
+    string names[5] = '{
+        "full sector store of the same warp",
+        "store of the loaded word by the same warp",
+        "store of the other words of the sector by the same warp",
+        "atomic of the same warp",
+        "store of another warp of the SM after a WG release and a WG acquire"
+    };
+    int only = -1;
+    int rounds = 32;
+    void'($value$plusargs("rvm_order_phase=%d", only));
+    env.set_backpressure(0, 100, 100);
+    foreach (env.axis[p]) begin
+      env.axis[p].latency = 300;
+      env.axis[p].latency_random = 16;
+    end
+    for (int phase = 0; phase < 5; phase++) begin
+      int port_met = 0;
+      int axi_met = 0;
+      if (only >= 0 && phase != only) continue;
+      for (int r = 0; r < rounds; r++) order_round(phase, r, port_met, axi_met);
+      env.note($sformatf(
+               "%s: write accepted before the load returned in %0d of %0d rounds, line read still open 64 cycles after the write in %0d",
+               names[phase], port_met, rounds, axi_met));
+      if (port_met == 0 || axi_met == 0)
+        env.fail($sformatf("%s: the write never met the pending miss of the load", names[phase]));
+    end
+  endtask
+
+  function bit line_read_open(longint unsigned line);
+    foreach (env.axis[p])
+    foreach (env.axis[p].reads[i])
+    if ((longint'(env.axis[p].reads[i].addr) & ~longint'(127)) == line) return 1;
+    return 0;
+  endfunction
+
+  function rvm_tb_op word_lanes(rvm_op_e op, longint unsigned sector, bit [3:0] words,
+                                logic [63:0] seed_value, rvm_scope_e scope);
+    rvm_tb_op o = make_req(op, RVM_SPACE_GLOBAL, 2'd3, scope, RVM_POL_NORMAL);
+    for (int i = 0; i < 4; i++) if (words[i]) set_lane(o, i, sector + 8 * i, seed_value + 64'(i));
+    return o;
+  endfunction
+
+  // every lane of a load against the bytes of its sector
+  function void check_sector_load(rvm_tb_op ld, longint unsigned sector, logic [7:0] want[32],
+                                  string what);
+    if (!ld.done) begin
+      env.fail($sformatf("%s: load not answered", what));
+      return;
+    end
+    for (int i = 0; i < RVM_LANES; i++) begin
+      logic [63:0] value = '0;
+      if (!ld.req.lane_mask[i]) continue;
+      for (int b = 0; b < 8; b++) value[8*b+:8] = want[longint'(ld.req.lane[i].addr) - sector + b];
+      if (ld.result_err[i] != RVM_ERR_NONE || ld.result[i] != value) begin
+        env.fail($sformatf("%s: lane %0d addr %h err %0d read %h, expected %h", what, i,
+                           ld.req.lane[i].addr, ld.result_err[i], ld.result[i], value));
+        return;
+      end
+    end
+  endfunction
+
+  // the reference model must not accept a write that the load is ordered before
+  function void check_window(rvm_tb_op ld, longint unsigned sector, logic [7:0] old_bytes[32],
+                             logic [7:0] new_bytes[32], string what);
+    for (int i = 0; i < RVM_LANES; i++) begin
+      if (!ld.req.lane_mask[i]) continue;
+      for (int b = 0; b < 8; b++) begin
+        longint unsigned key = longint'(ld.req.lane[i].addr) + b;
+        if (new_bytes[key-sector] == old_bytes[key-sector]) continue;
+        if (env.ref_model.byte_ok(key, ld, ld.done_cycle, new_bytes[key-sector])) begin
+          env.fail($sformatf(
+                   "%s: the reference window of the load accepts the later write at %h [%s]",
+                   what, key, env.ref_model.window_text(key, ld, ld.done_cycle)));
+          return;
+        end
+      end
+    end
+  endfunction
+
+  task order_round(int phase, int round, ref int port_met, ref int axi_met);
+    int sm = round % env.num_sms;
+    int slice = (round / 2) % env.num_slices;
+    int sector_index = (round / 4) % 4;
+    int word = (round + round / 8) % 4;
+    rvm_scope_e load_scope = (round / 16) % 2 ? RVM_SCOPE_DEV : RVM_SCOPE_WG;
+    longint unsigned line = line_in_slice(
+        40'h00_05C0_0000 + 40'h0010_0000 * phase, slice, 8 * round
+    );
+    longint unsigned sector = line + 32 * sector_index;
+    longint unsigned target = sector + 8 * word;
+    logic [63:0] seed_value = {8'hA5, 8'(phase), 16'(round), 32'h5A00_0000};
+    bit [3:0] load_words = (phase == 2) ? 4'(1 << word) : 4'hF;
+    bit [3:0] write_words = (phase == 1) ? 4'(1 << word) : (phase == 2) ? ~4'(1 << word) : 4'hF;
+    logic [7:0] old_bytes[32];
+    logic [7:0] new_bytes[32];
+    logic [63:0] old_word = '0;
+    int delay = (round % 8) * 36;
+    int flag = 9000 + 100 * phase + round;
+    int writer = (phase == 4) ? 2 : 1;
+    rvm_tb_op ld = word_lanes(RVM_OP_LOAD, sector, load_words, '0, load_scope);
+    rvm_tb_op wr;
+    rvm_tb_op after = word_lanes(RVM_OP_LOAD, sector, 4'hF, '0, RVM_SCOPE_DEV);
+    rvm_tb_prog pw = new();
+    rvm_tb_prog p2 = new();
+    string what;
+    string load_text = load_scope == RVM_SCOPE_DEV ? "DEV" : "WG";
+    string write_text = phase == 3 ? "atomic add" : "store";
+    longint unsigned start = env.cycle;
+    bit sampled = 0;
+    logic [31:0] byte_mask = '0;
+
+    for (int b = 0; b < 32; b++) old_bytes[b] = env.ref_model.current_value(sector + b);
+    for (int b = 0; b < 8; b++) old_word[8*b+:8] = old_bytes[8*word+b];
+    new_bytes = old_bytes;
+    if (phase == 3) begin
+      logic [63:0] sum;
+      wr = one_lane(RVM_OP_ATOMIC, target, 3, RVM_SCOPE_WG, RVM_POL_NORMAL, seed_value);
+      wr.req.amo = RVM_AMO_ADD;
+      sum = old_word + seed_value;
+      for (int b = 0; b < 8; b++) new_bytes[8*word+b] = sum[8*b+:8];
+    end else begin
+      wr = word_lanes(RVM_OP_STORE, sector, write_words, seed_value, RVM_SCOPE_WG);
+      for (int i = 0; i < 4; i++) if (write_words[i])
+        for (int b = 0; b < 8; b++) new_bytes[8*i+b] = wr.req.lane[i].data[8*b+:8];
+    end
+
+    pw.add(ld);
+    if (delay != 0) pw.add(make_item(ITEM_DELAY, delay));
+    if (phase == 4) begin
+      pw.add(make_fence(RVM_SEM_RELEASE, RVM_SCOPE_WG));
+      pw.add(make_item(ITEM_SET_FLAG, flag));
+      p2.add(make_item(ITEM_WAIT_FLAG, flag));
+      p2.add(make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_WG));
+      p2.add(wr);
+      p2.add(make_item(ITEM_DRAIN, 0));
+      p2.add(after);
+      env.start_prog(sm, 2, p2);
+    end else begin
+      pw.add(wr);
+      pw.add(make_item(ITEM_DRAIN, 0));
+      pw.add(after);
+    end
+    env.start_prog(sm, 1, pw);
+
+    // the write needs some cycles to cross the L1 and the crossbar, so the line read is
+    // sampled 64 cycles after the write was accepted
+    while (env.busy()) begin
+      if (!sampled && wr.accepted && env.cycle >= wr.accept_cycle + 64) begin
+        sampled = 1;
+        if (!ld.done && line_read_open(line)) axi_met++;
+      end
+      env.wait_cycles(1);
+      if (env.cycle - start > 20000) begin
+        env.fail($sformatf(
+                 "phase %0d round %0d: traffic not finished after 20000 cycles", phase, round));
+        return;
+      end
+    end
+    if (ld.done && wr.accepted && wr.accept_cycle < ld.done_cycle) port_met++;
+
+    for (int i = 0; i < 4; i++)
+    if (phase == 3 ? i == word : write_words[i]) byte_mask[8*i+:8] = 8'hFF;
+    what = $sformatf(
+        "phase %0d round %0d: sm%0d warp 1 %s load of sector %h accepted at %0d and answered at %0d, %s of warp %0d over bytes %h accepted at %0d",
+        phase, round, sm, load_text, sector, ld.accept_cycle, ld.done_cycle, write_text, writer,
+        byte_mask, wr.accept_cycle);
+    check_sector_load(ld, sector, old_bytes, {what, ", the load"});
+    check_window(ld, sector, old_bytes, new_bytes, what);
+    if (phase == 3) env.expect_lane(wr, 0, RVM_ERR_NONE, old_word, 1, {what, ", the atomic"});
+    else env.expect_lane(wr, first_lane(wr), RVM_ERR_NONE, '0, 0, {what, ", the store"});
+    check_sector_load(after, sector, new_bytes, {what, ", a DEV load of the writer after both"});
   endtask
 endclass

@@ -315,7 +315,8 @@ class rvm_tb_ref;
   endfunction
 
   // per-byte window check of a load lane
-  // a write is hidden when a write ordered before the load knew of it
+  // a write is hidden when a write ordered before the load knew of it, and a write that the load
+  // is ordered before, by program order or through fences, is never in the window
   function bit byte_ok(longint unsigned key, rvm_tb_op load, longint unsigned now,
                        logic [7:0] seen);
     rvm_tb_op ordered[$];
@@ -336,7 +337,7 @@ class rvm_tb_ref;
       rvm_tb_op w = writes[hist[key][i].op_id];
       int x = w.gwarp;
       if (w.accept_cycle >= now) continue;
-      if (w.gwarp == load.gwarp && w.seq > load.seq) continue;
+      if (ordered_before(load, w.gwarp, w.seq, w.vc)) continue;
       if (!hist[key][i].wild && hist[key][i].value != seen) continue;
       if (!known.exists(x)) begin
         int unsigned k = 0;
@@ -357,6 +358,9 @@ class rvm_tb_ref;
     if (!hist.exists(key)) return s;
     foreach (hist[key][i]) begin
       rvm_tb_op w = writes[hist[key][i].op_id];
+      string order = "";
+      if (ordered_before(w, load.gwarp, load.seq, load.vc)) order = " ordered";
+      else if (ordered_before(load, w.gwarp, w.seq, w.vc)) order = " after";
       s = {
         s,
         $sformatf(
@@ -367,9 +371,7 @@ class rvm_tb_ref;
             w.req.warp,
             w.seq,
             w.accept_cycle,
-            ordered_before(
-                w, load.gwarp, load.seq, load.vc
-            ) ? " ordered" : ""
+            order
         )
       };
     end
