@@ -48,6 +48,9 @@ else ifeq ($(PNR_BLOCK),rvm_xbar_block)
 export CORE_UTILIZATION  ?= 30
 export RTLMP_BOUNDARY_WT  = 0
 export MACRO_PLACE_HALO   = 4 4
+# The MSHR unit's detailed route at 40% still had 4,609 violations in its second iteration.
+else ifeq ($(PNR_BLOCK),rvm_l1_mshr_block)
+export CORE_UTILIZATION  ?= 30
 else
 export CORE_UTILIZATION  ?= 40
 endif
