@@ -127,10 +127,12 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
   endfunction
 
   // A dirty sector is loaded, and a full-sector store of the same warp follows 0 to 5 cycles
-  // behind it. When the load meets a double error the sector is poisoned, and the store must
-  // clear the poison. A later load of the sector must then return the store's data, or meet a
-  // new double error and make a new record. A write back all must write the store's data
-  // without WUSER unless its own read makes a new record.
+  // behind it. When the load meets a double error its correction reads the sector again and
+  // poisons it only if that read is flipped too. A store that reaches the array before the
+  // second read can be poisoned with it, a later store clears the poison. The load after the
+  // store settles the state: exact data means clean, DATA without a new ECC_DOUBLE record means
+  // poisoned, DATA with a new record leaves either. A write back all must then write each sector
+  // with the WUSER and records of a state it can be in.
   task store_over_double();
     int trials = 40;
     longint unsigned sectors[$];
@@ -143,12 +145,14 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
     int doubles_wb[longint unsigned];
     int poison_writes[longint unsigned];
     int singles;
+    bit settled[longint unsigned];
     bit poisoned[longint unsigned];
     int unsigned races = 0;
     int unsigned clean_after = 0;
     int unsigned kept_poison = 0;
+    int unsigned unsettled = 0;
     int unsigned wrong_writes = 0;
-    int unsigned poison_expected = 0;
+    int unsigned poison_written = 0;
     int unsigned errors;
     if (env.flip_width != 288 || env.flip_double_ppm == 0 || env.flip_single_ppm != 0)
       env.fail("store_over_double needs +rvm_flip_width=288 and double flips only");
@@ -206,43 +210,37 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
       bit later_data = all_data(later_loads[k], $sformatf("load of %h after the store", a));
       int seen = count_of(doubles_race, a);
       races += race_data;
-      if (race_data && !later_data) clean_after++;
-      poisoned[a] = later_data && seen == int'(race_data) + 1;
+      settled[a]  = !later_data || seen == int'(race_data);
+      poisoned[a] = later_data && seen == int'(race_data);
+      if (!later_data) clean_after++;
+      else if (!settled[a]) unsettled++;
       if (seen == int'(race_data) + int'(later_data)) continue;
-      kept_poison += race_data && later_data && seen == 1;
-      if (race_data && later_data && seen == 1 && kept_poison > 5) continue;
-      if (race_data && later_data && seen == 1)
-        env.fail($sformatf(
-                 "sector %h: the load after the full-sector store (accepted at cycle %0d, %0d cycles behind the load at %0d) answered DATA at cycle %0d without a new ECC_DOUBLE record, so the sector kept its poison",
-                 a,
-                 stores[k].accept_cycle,
-                 stores[k].accept_cycle - race_loads[k].accept_cycle,
-                 race_loads[k].accept_cycle,
-                 later_loads[k].done_cycle
-                 ));
-      else
-        env.fail($sformatf(
-                 "sector %h: %0d ECC_DOUBLE records, loads answered DATA %0d before and %0d after the store",
-                 a,
-                 seen,
-                 race_data,
-                 later_data
-                 ));
+
+      // only the second read of a correction started ahead of the store poisons without a record
+      if (race_data && later_data && seen == 1) begin
+        kept_poison++;
+        continue;
+      end
+      env.fail($sformatf(
+               "sector %h: %0d ECC_DOUBLE records, loads answered DATA %0d before and %0d after the store",
+               a,
+               seen,
+               race_data,
+               later_data
+               ));
     end
     foreach (doubles_race[a]) begin
       int hits[$] = sectors.find_index(x) with ((x & ~longint'(127)) == (a & ~longint'(127)));
       if (hits.size() == 0) env.fail($sformatf("ECC_DOUBLE record of sector %h outside the test lines", a));
     end
-    if (kept_poison > 5)
-      env.fail($sformatf("%0d sectors in all kept their poison through a full-sector store",
-                         kept_poison));
     if (singles != 0) env.fail($sformatf("%0d ECC_SINGLE records with double flips", singles));
     if (poison_writes.num() != 0) env.fail("POISON_WRITE record with no write-back running");
-    env.note($sformatf("%0d of %0d loads met a double error ahead of the store, %0d later loads clean",
-                       races, trials, clean_after));
+    env.note($sformatf(
+             "%0d of %0d loads met a double error ahead of the store, later loads: %0d clean, %0d poisoned, %0d met a new double error",
+             races, trials, clean_after, kept_poison, unsettled));
     if (races == 0) env.fail("no load ahead of a store met a double error");
 
-    // write back all: WUSER only for a sector poisoned by a read after the store
+    // write back all: WUSER for a poisoned sector or a new record of the write-back's read
     open_phase(0);
     write_back_all(errors);
     close_phase("write back all", 1, doubles_wb, poison_writes, singles);
@@ -250,31 +248,39 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
       longint unsigned a = sectors[k];
       longint unsigned line = a & ~longint'(127);
       int i = last_write(a, features.maint_start_cycle);
-      bit expect_user = poisoned[a] || count_of(doubles_wb, a) != 0;
-      if (poisoned[a] && count_of(doubles_wb, a) != 0)
-        env.fail($sformatf("write-back of poisoned sector %h made a new ECC_DOUBLE record", a));
-      poison_expected += expect_user;
+      int fresh = count_of(doubles_wb, a);
+      bit user;
+      string wrong = "";
       if (i < 0) begin
         env.fail($sformatf("dirty sector %h not written back", a));
         continue;
       end
-      if (env.written_user[i] != expect_user ||
-          count_of(poison_writes, line) != int'(expect_user)) begin
+      user = env.written_user[i];
+      poison_written += user;
+      if (settled[a] && poisoned[a] && fresh != 0)
+        env.fail($sformatf("write-back of poisoned sector %h made a new ECC_DOUBLE record", a));
+      if (settled[a] && poisoned[a] && !user) wrong = "poisoned";
+      else if (settled[a] && !poisoned[a] && user != (fresh != 0)) wrong = "clean";
+      else if (!settled[a] && !user && fresh != 0) wrong = "poisoned or clean";
+      else if (count_of(poison_writes, line) != int'(user)) wrong = "any";
+      if (wrong != "") begin
         wrong_writes++;
         if (wrong_writes > 5) continue;
         env.fail($sformatf(
-                 "sector %h written back at cycle %0d with WUSER %0d and %0d POISON_WRITE records, expected %0d (store accepted at cycle %0d, %0d ECC_DOUBLE records in the write-back)",
+                 "sector %h (%s) written back at cycle %0d with WUSER %0d and %0d POISON_WRITE records, %0d ECC_DOUBLE records in the write-back (store accepted at cycle %0d)",
                  a,
+                 wrong,
                  env.written_cycle[i],
-                 env.written_user[i],
+                 user,
                  count_of(poison_writes, line),
-                 expect_user,
-                 stores[k].accept_cycle,
-                 count_of(doubles_wb, a)
+                 fresh,
+                 stores[k].accept_cycle
                  ));
         continue;
       end
-      if (!expect_user) check_sector_memory(a, "write back all after full-sector stores");
+      if (!user) check_sector_memory(a, "write back all after full-sector stores");
+      else if (!env.mem.poisoned(a))
+        env.fail($sformatf("memory does not hold poison for sector %h written with WUSER", a));
     end
     foreach (doubles_wb[a]) begin
       int hits[$] = sectors.find_index(x) with ((x & ~longint'(127)) == (a & ~longint'(127)));
@@ -282,9 +288,9 @@ class rvm_tb_contain_tests extends rvm_tb_suite;
     end
     if (wrong_writes > 5)
       env.fail($sformatf("%0d sectors in all written back with the wrong poison mark", wrong_writes));
-    if (errors != poison_expected)
-      env.fail($sformatf("MAINT_STATUS.ERRORS %0d, %0d poisoned write-backs expected", errors,
-                         poison_expected));
+    if (errors != poison_written)
+      env.fail($sformatf("MAINT_STATUS.ERRORS %0d, %0d poisoned write-backs seen", errors,
+                         poison_written));
     env.check_data_lanes();
     env.check_slice_records();
   endtask

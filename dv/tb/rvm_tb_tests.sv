@@ -1373,23 +1373,33 @@ class rvm_tb_tests extends rvm_tb_suite;
                  ));
   endtask
 
-  // poison of a dirty sector: reads, write-back with WUSER, clear by a full-sector store
+  // Poison of a dirty sector: reads, write-back with WUSER, clear by a full-sector store. The
+  // flips are made per read, so after the first double error the sector is poisoned only when
+  // the correction's second read is flipped as well. Later loads settle which: DATA without a
+  // new ECC_DOUBLE record means poisoned, exact data means clean.
   task poison_sequence();
     longint unsigned line = 40'h00_0066_0000;
     longint unsigned sector;
+    logic [63:0] line_seed;
     bit [3:0] bad = '0;
     rvm_tb_op ld;
     int tries = 0;
     int k;
     longint unsigned mark;
     longint unsigned poisoned_at;
+    bit settled = 0;
+    bit poisoned = 0;
+    bit written_user;
+    int doubles;
+    int fresh;
     env.log_writes = 1;
     env.set_backpressure(0, 100, 100);
 
     // dirty a line, then read it until a double flip meets a sector
     while (bad == 0 && tries < 40) begin
       line = line + 40'h1000;
-      env.run_op(0, 41, line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, 64'h5A00 * (tries + 1)));
+      line_seed = 64'h5A00 * (tries + 1);
+      env.run_op(0, 41, line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, line_seed));
       for (int n = 0; n < 60 && bad == 0; n++) begin
         ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
         env.run_op(0, 41, ld);
@@ -1406,88 +1416,141 @@ class rvm_tb_tests extends rvm_tb_suite;
     while (!bad[k]) k++;
     sector = line + 32 * k;
     env.note($sformatf("sector %h met a double flip while dirty", sector));
+    env.settle_records();
+    doubles = env.count_records(RVM_EV_ECC_DOUBLE, sector, 0);
 
-    // poisoned: every later read answers DATA
-    for (int n = 0; n < 4; n++) begin
+    // later reads settle the poison, and a settled state must hold
+    for (int n = 0; n < 4 || (!settled && n < 16); n++) begin
       ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
       env.run_op(0, 41, ld);
-      if (!data_sectors(ld) [k])
-        env.fail($sformatf("read %0d of poisoned sector %h answered without DATA", n, sector));
+      env.settle_records();
+      fresh = env.count_records(RVM_EV_ECC_DOUBLE, sector, 0) - doubles;
+      doubles += fresh;
+      if (!data_sectors(ld) [k]) begin
+        if (settled && poisoned)
+          env.fail($sformatf("read %0d of poisoned sector %h answered without DATA", n, sector));
+        if (fresh != 0)
+          env.fail($sformatf("read %0d of sector %h answered data beside %0d new ECC_DOUBLE records",
+                             n, sector, fresh));
+        settled  = 1;
+        poisoned = 0;
+      end else if (fresh == 0) begin
+        if (settled && !poisoned)
+          env.fail($sformatf(
+                   "read %0d of sector %h answered DATA without a new ECC_DOUBLE record after a clean read",
+                   n, sector));
+        settled  = 1;
+        poisoned = 1;
+      end else begin
+        if (settled && poisoned)
+          env.fail($sformatf("read %0d of poisoned sector %h made a new ECC_DOUBLE record", n,
+                             sector));
+        settled = 0;
+      end
     end
+    env.note($sformatf("sector %h %s after its reads", sector,
+                       !settled ? "not settled" : poisoned ? "poisoned" : "clean"));
 
-    // every write of the sector from now on carries WUSER, and one leaves a POISON_WRITE record
+    // every write of the sector from now on carries the state it was seen in
     evict_line(line, 1);
+    env.settle_records();
+    fresh = env.count_records(RVM_EV_ECC_DOUBLE, sector, 0) - doubles;
+    doubles += fresh;
     begin
       int writes = 0;
+      int last = last_write(sector, poisoned_at);
+      written_user = last >= 0 && env.written_user[last];
       foreach (env.written_sector[i]) begin
         if (env.written_sector[i] != sector || env.written_cycle[i] < poisoned_at) continue;
         writes++;
-        if (!env.written_user[i])
-          env.fail($sformatf(
-                   "write of poisoned sector %h at cycle %0d without WUSER",
-                   sector,
-                   env.written_cycle[i]
-                   ));
+        if (env.written_user[i] != written_user)
+          env.fail($sformatf("writes of sector %h with and without WUSER", sector));
       end
-      if (writes == 0)
-        env.fail($sformatf("poisoned sector %h not written back after eviction", sector));
-      if (!env.mem.poisoned(sector))
-        env.fail($sformatf("memory does not hold poison for sector %h", sector));
+      if (writes == 0) env.fail($sformatf("dirty sector %h not written back after eviction", sector));
+      else if (settled && poisoned && !written_user)
+        env.fail($sformatf("write of poisoned sector %h at cycle %0d without WUSER", sector,
+                           env.written_cycle[last]));
+      else if (settled && poisoned && fresh != 0)
+        env.fail($sformatf("write-back of poisoned sector %h made a new ECC_DOUBLE record", sector));
+      else if (written_user && settled && !poisoned && fresh == 0)
+        env.fail($sformatf(
+                 "write of clean sector %h at cycle %0d with WUSER and no ECC_DOUBLE record",
+                 sector, env.written_cycle[last]));
+      else if (!written_user && fresh != 0)
+        env.fail($sformatf("write of sector %h without WUSER after %0d ECC_DOUBLE records of its read",
+                           sector, fresh));
+      if (env.mem.poisoned(sector) != written_user)
+        env.fail($sformatf("memory poison of sector %h is %0d after a write with WUSER %0d",
+                           sector, env.mem.poisoned(sector), written_user));
+      if (!written_user)
+        for (int i = 0; i < 32; i++) begin
+          logic [63:0] word = line_seed + 64'(8 * k + i / 4);
+          if (env.mem.read(sector + i) != word[8*(i%4)+:8]) begin
+            env.fail($sformatf("memory byte %h is %02x after the write-back of clean sector %h",
+                               sector + i, env.mem.read(sector + i), sector));
+            break;
+          end
+        end
     end
-    env.settle_records();
     if (env.count_records(RVM_EV_ECC_DOUBLE, sector, 0) == 0)
       env.fail($sformatf("no ECC_DOUBLE record for sector %h", sector));
-    if (env.count_records(
-            RVM_EV_POISON_WRITE, sector & ~longint'(127), 0
-        ) + env.count_records(
-            RVM_EV_POISON_WRITE, sector, 0
-        ) == 0) begin
+    begin
       bit any = 0;
       foreach (env.seen_records[i])
       if (env.seen_records[i].event_type == RVM_EV_POISON_WRITE &&
           longint'(env.seen_records[i].addr) >> 7 == sector >> 7)
         any = 1;
-      if (!any) env.fail($sformatf("no POISON_WRITE record for the line of sector %h", sector));
+      if (any != written_user)
+        env.fail($sformatf("%0s POISON_WRITE record for the line of sector %h after a write with WUSER %0d",
+                           any ? "a" : "no", sector, written_user));
     end
 
-    // a reload from memory answers DATA
+    // a reload from poisoned memory answers DATA, from clean memory a new record is needed
     ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
     env.run_op(0, 41, ld);
-    if (!data_sectors(ld) [k])
+    env.settle_records();
+    fresh = env.count_records(RVM_EV_ECC_DOUBLE, sector, 0) - doubles;
+    doubles += fresh;
+    if (written_user && !data_sectors(ld) [k])
       env.fail($sformatf("reload of poisoned sector %h answered without DATA", sector));
+    if (!written_user && data_sectors(ld) [k] && fresh == 0)
+      env.fail($sformatf("reload of clean sector %h answered DATA without a new ECC_DOUBLE record",
+                         sector));
 
     // a full-sector store clears the poison
-    begin
-      int doubles;
+    env.run_op(0, 41, sector_store(sector, 64'h7700_0000));
+    ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
+    env.run_op(0, 41, ld);
+    env.settle_records();
+    fresh = env.count_records(RVM_EV_ECC_DOUBLE, sector, 0) - doubles;
+    doubles += fresh;
+    if (data_sectors(ld) [k] && fresh == 0)
+      env.fail($sformatf("sector %h still answers DATA after a full-sector store", sector));
+    for (int i = 8 * k; i < 8 * k + 8; i++)
+    if (ld.result_err[i] == RVM_ERR_NONE && ld.result[i] != 64'h7700_0000 + 64'(i - 8 * k))
+      env.fail($sformatf("lane %0d read %h after the full-sector store", i, ld.result[i]));
+    if (data_sectors(ld) [k]) env.note("a new double flip met the sector after the store");
+    else begin
+      int w;
+      mark = env.cycle;
+      evict_line(line, 2);
       env.settle_records();
-      doubles = env.count_records(RVM_EV_ECC_DOUBLE, sector, 0);
-      env.run_op(0, 41, sector_store(sector, 64'h7700_0000));
-      ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
-      env.run_op(0, 41, ld);
-      env.settle_records();
-      if (data_sectors(ld) [k] && env.count_records(RVM_EV_ECC_DOUBLE, sector, 0) == doubles)
-        env.fail($sformatf("sector %h still answers DATA after a full-sector store", sector));
-      for (int i = 8 * k; i < 8 * k + 8; i++)
-      if (ld.result_err[i] == RVM_ERR_NONE && ld.result[i] != 64'h7700_0000 + 64'(i - 8 * k))
-        env.fail($sformatf("lane %0d read %h after the full-sector store", i, ld.result[i]));
-      if (data_sectors(ld) [k]) env.note("a new double flip met the sector after the store");
-      else begin
-        mark = env.cycle;
-        evict_line(line, 2);
-        begin
-          int w = last_write(sector, mark);
-          if (w < 0) env.fail($sformatf("sector %h not written back after its store", sector));
-          else if (env.written_user[w] || !env.written_full[w])
-            env.fail($sformatf(
-                     "write-back of cleared sector %h with WUSER %0d, full strobes %0d",
-                     sector,
-                     env.written_user[w],
-                     env.written_full[w]
-                     ));
-          else if (env.mem.poisoned(sector))
-            env.fail($sformatf("memory still holds poison for sector %h", sector));
-        end
-      end
+      fresh = env.count_records(RVM_EV_ECC_DOUBLE, sector, 0) - doubles;
+      w = last_write(sector, mark);
+
+      // the write-back's own read can meet a double flip, which WUSER then carries
+      if (w < 0) env.fail($sformatf("sector %h not written back after its store", sector));
+      else if (env.written_user[w] != (fresh != 0) || !env.written_full[w])
+        env.fail($sformatf(
+                 "write-back of cleared sector %h with WUSER %0d, full strobes %0d, %0d new ECC_DOUBLE records",
+                 sector,
+                 env.written_user[w],
+                 env.written_full[w],
+                 fresh
+                 ));
+      else if (env.mem.poisoned(sector) != env.written_user[w])
+        env.fail($sformatf("memory poison of sector %h is %0d after its write-back",
+                           sector, env.mem.poisoned(sector)));
     end
   endtask
 
