@@ -416,10 +416,15 @@ Tests
      - 40 dirty sectors, each loaded by a DEV load with a full-sector store
        of the same warp 0 to 5 cycles behind it, a double flip on half of
        the L2 data reads. A load after the store's acknowledgment must
-       return the store's data, or meet a new error with a new
-       ``ECC_DOUBLE`` record of its own. After a write back all a sector
-       carries WUSER and a ``POISON_WRITE`` record only when a read after
-       the store made a record, and memory holds the store's data otherwise
+       return the store's data, meet a new error with a new ``ECC_DOUBLE``
+       record of its own, or, when the load ahead of the store met an
+       error, answer ``RVM_ERR_DATA`` without a record, because that load's
+       correction can read the sector again after the store and poison it.
+       In a write back all a sector found poisoned must carry WUSER without
+       a new record, a sector that returned the store's data carries WUSER
+       only with a new record of the write-back's read, and a sector after a
+       new error can do either. WUSER comes with a ``POISON_WRITE`` record,
+       and memory holds the store's data otherwise
    * - ``partial_over_clean_double``
      - 322
      - 40 clean resident sectors, each hit by one partial store or by two

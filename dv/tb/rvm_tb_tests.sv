@@ -1448,7 +1448,7 @@ class rvm_tb_tests extends rvm_tb_suite;
         settled = 0;
       end
     end
-    env.note($sformatf("sector %h %s after its reads", sector,
+    env.note($sformatf("sector %h %0s after its reads", sector,
                        !settled ? "not settled" : poisoned ? "poisoned" : "clean"));
 
     // every write of the sector from now on carries the state it was seen in
