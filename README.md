@@ -325,50 +325,45 @@ Missed targets and tests that fail:
 
 Weaknesses found by reasoning or by probes:
 
-- `scrub_traffic` (small) passes, but narrowly: the test needs one scrub pass
-  within its fixed fault traffic, which ends about when the pass does (cycle
-  75,310 with the present slice, 75,628 before the correction wait list,
-  76,522 before the sector locks). A first version of the wait list that held
-  scrub reads while any correction waited ended the traffic at 75,412 and
-  failed. A tree with
-  merges into a pending lock but without side-by-side sector locks ended the
-  traffic at 75,148 and failed, as did an older tree at 76,174 with 7,941 and
-  8,067 of 8,192 scrub reads done. The specification bounds a pass under load only at
-  `292 * l2_sets * l2_ways` cycles and leaves out the pauses that this
-  traffic makes, so the test assumes more than the specification promises.
+- `scrub_traffic` (small) now runs its fault traffic until the scrub pass
+  counter, read over APB, shows a completed pass in every slice, and fails
+  past the bound of `doc/interface.rst` (`292 * l2_sets * l2_ways` cycles,
+  598,016 at two SMs). Because the counter adds the slices together, the test
+  checks every split of the counted passes between the two slices and works
+  at two slices only. `scrub_pass_load` measures one pass per slice under
+  load and single-bit corrections, and the measured pass includes re-reads
+  and record stalls that the bound leaves out.
 - Of the port assertions of `rvm_mss` (`doc/microarchitecture.rst`, Top
-  level), the two on what the block receives (SM request held until ready, no
-  EXOKAY on R) are shown to fire by `make test-port-assertions`, which is not
-  part of `make check` because it runs on the plain two-SM model. No run with
-  a planted fault has shown the assertions on what the block sends fire. The
-  memory's R and B rules other than EXOKAY and the APB input rules have no
-  port assertion. A stray B, PENABLE without PSEL and PADDR changed in the
-  access phase were caught by assertions of `rvm_mem_port` and `rvm_csr` in
-  probe runs. So was an R beat with an ID that has no read outstanding under
-  traffic (`rvm_mem_port: r beat for an id with no read outstanding`, at the
-  second rising edge after the beat). The same beat in the cycle in which
-  `rst_n` rises fires nothing and the test passes, since the block is still
-  in its synchronized reset then. The reset-output
-  assertions have run in the two-SM tests only, and of them only the check of
-  the ready outputs has been shown to fire, on a copy with `axi_b_ready` tied
-  high. A copy without the `l2_ready` term of `sm_req_ready` did not make
-  that output high in the cycle after reset. When the synchronized reset
-  starts low in simulation, they do not look at the outputs before the first
-  clock edge, because the flops have not taken their reset yet.
-- M35 is shown equivalent by a sequential proof from reset of a miter of the
-  design and the mutant with abc pdr (`prove.py --sequential`), not by eqy or
-  mcy, which cannot prove it; the proof finds M31 at step 2.
+  level), those on what the block receives (SM request held until ready, no
+  EXOKAY on R) and those on what it sends are shown to fire by
+  `make test-port-assertions`, which is not part of `make check`. Planted
+  output faults on copies of `rvm_mem_port`, `rvm_l1_rsp` and `rvm_csr`
+  cover AW, W and AR hold, RREADY and BREADY low, the burst rules, ARID and
+  AWID, early and late WLAST, ARVALID in reset, the SM response hold, empty
+  responses, fence errors, `sm_rsp_valid` in reset, and the APB outputs and
+  `irq` in reset. Not shown: the AR outstanding-sector budget, the rule that
+  AW and W stay within `wr_ids` of each other, and the `sm_req_ready` half of
+  the reset rule (driven in `rvm_l1`). The memory's R and B rules other than
+  EXOKAY and the APB input rules have no port assertion. A stray B, PENABLE
+  without PSEL and PADDR changed in the access phase were caught by
+  assertions of `rvm_mem_port` and `rvm_csr` in probe runs. So was an R beat
+  with an ID that has no read outstanding under traffic (`rvm_mem_port: r
+  beat for an id with no read outstanding`, at the second rising edge after
+  the beat). The same beat in the cycle in which `rst_n` rises fires nothing
+  and the test passes, since the block is still in its synchronized reset
+  then.
 - With the slice's late update commands, every L2 miss requests memory one
   cycle later, the cycle after an atomic drop admits fewer atomics, and a
   system invalidation in the cycle after a system-shared flag clears may sweep
   instead of answering at once.
-- No test drops a line by an uncorrectable tag error while partial stores to
-  two of its sectors hold locks. The pass of the second lock then writes its
-  sector into the entry that the first lock's pass rebuilt, which is reasoned
-  in `rvm_l2_decide` but has not been seen in a run. A lock pass held back
-  by an atomic bubble or a stopped pipeline reads the tag row without
-  forwarding, so such a test can be made (design review R12-4).
-- The sector locks have not been through a gate-level run. A maintenance
+- No run has dropped a line by an uncorrectable tag error while partial
+  stores to one or two of its sectors hold locks (`tag_merge_drop` and
+  `tag_merge_drop_two` aim at it and fail, see above). The pass of the second
+  lock then writes its sector into the entry that the first lock's pass
+  rebuilt, which is reasoned in `rvm_l2_decide_lock` but has not been seen in
+  a run (design review R12-4).
+- The sector locks have been through the reset check only (Yosys netlist of
+  `rvm_l2_lock_block`). A maintenance
   operation starts one cycle after its APB command, because the start leaves
   `rvm_csr` from a flop, and its hold rises in the second cycle after the
   command.
@@ -383,13 +378,19 @@ Weaknesses found by reasoning or by probes:
   that bounded proof and in simulation.
 - A partial store whose read finds a new double-bit error in a clean sector
   is acknowledged without an error and holds its line until the sector has
-  been refilled from memory under its bytes. A correction that a newer write
-  to its sector drops still counts in `SCRUB_CORRECTED` or `ECC_CORRECTED`,
-  because the record describes the read, which did find and correct the
-  error. No test makes an atomic result meet a waiting correction, the
-  race of a scrub read with a full-sector store is in neither `make test-l2`
-  nor a top-level test, and the full-table case of the wait list was reached
-  once, on seed 1 of `make test-l2`.
+  been refilled from memory under its bytes. A correction whose second read
+  finds no error, or that finds no free lock and is dropped, still counts in
+  `SCRUB_CORRECTED` or `ECC_CORRECTED`, because the record describes the read
+  that found the error. A scrub read whose correction found no free lock is
+  made again once a lock is free, and logs and counts the error a second
+  time.
+- The fault hooks invert bits of one read, not of the stored codeword. A
+  correction's second read that is flipped again therefore poisons a sector
+  that a full-sector store reached between the two reads, which a stored
+  error could not do, and `store_over_double` accepts a sector still poisoned
+  after such a store when the load ahead of it met the error. With the
+  listed flip rate `ecc_double` almost always leaves its sector clean, so its
+  poisoned write-back and reload are rarely reached.
 - The L1 meets the clock by 72.2 ps in `make synth`, on paths from the
   coalescer's line grouping, whose allocation signal leaves at about
   2,080 ps, into the response table's `in_use` flags. The hold queue's push
@@ -427,11 +428,9 @@ Weaknesses found by reasoning or by probes:
   compares against.
 - A system-invalidate sweep holds the slice input for about 128 cycles, and a
   maintenance sweep for about 2,048 passes plus its write-backs. An urgent
-  scrub read can take a cycle from a lock pass or an install. While a
-  correction waits for a lock, the issue stage holds new requests and
-  replays, and while more than two wait it also holds scrub reads, an urgent
-  one included. The scrub bound of `doc/interface.rst` does not leave these
-  cycles out, and no test measures a pass under corrections against it. At two SMs neither loads alone nor loads mixed with atomics keep
+  scrub read can take a cycle from a lock pass or an install. Corrections
+  never hold the issue stage. At two SMs neither loads alone nor loads mixed
+  with atomics keep
   the slice pipeline busy enough, so `scrub_saturated` does not show the
   starvation that the scrubber's 64-cycle rule removes; `make test-l2` does.
 - After a write-back-all a dirty sector that meets a new double-bit error
@@ -441,11 +440,22 @@ Weaknesses found by reasoning or by probes:
 - A second uncontained record that meets a full slice record queue while the
   first waits in the holding register is lost and counted in `ERR_OVERFLOW`.
   FATAL is raised when the first is delivered.
-- `tag_merge_drop`, the directed test of an acknowledged write under a tag
-  error, reaches the lock-pass rebuild in one of its 48 rounds, and
-  `scrub_store_race` checks data only, so it does not show a store meeting a
-  correction made by the scrubber. The scrub tests run on the two-SM model
-  only.
+- `scrub_store_race` and `scrub_partial_race` count a race only when a
+  scrub correction is counted while a store to its sector is in flight for
+  the whole window in which the count can have been made (16 and 8 races),
+  and the whole-line variant needs every line in slice 0. The scrub tests run
+  on the two-SM model only.
+- Tag double-error records of `tag_merge_drop` carry UNCONTAINED for two to
+  six ways of a set that holds at most one dirty line. A way whose tag has a
+  double-bit error is taken as dirty from the dirty bits as read, which the
+  error may have flipped, so the mark errs on the side of uncontained. The
+  interface's error records table asks for the mark only on a dirty way, and
+  no test checks it.
+- The split of `rvm_l2_mshr` into its table, written-byte and fill units has
+  no proof that it is cycle-exact: the check counts of `make test-l2` changed
+  from its stager phase on (its phases read MSHR internals by hierarchical
+  name), while eight two-SM top-level tests gave identical logs before and
+  after. A Yosys equivalence run ran out of memory.
 - `make elab` reads every unit at its product parameters, and the top-level
   glue only through the two-SM wrapper. Yosys with `read_slang` makes a copy
   of every one of the 16 L1s and slices, and an elaboration of the 16-SM top
