@@ -469,12 +469,16 @@ Weaknesses found by reasoning or by probes:
   macros have liberty files of one corner only.
 - The reset check of the gate-level netlists drives a directed sequence
   built from each block's port list, not from its protocol, and then random
-  traffic. Both break the port protocols, so the data outputs of five blocks
-  are checked only while their valid is high or not at all, after reading
-  the RTL. A missing reset on a storage flop whose entry the short sequence
-  never uses is not caught: a probe that removed one reset at a time caught 7
-  of 25 flops of `rvm_err_log_block` and 4 of 31 sampled flops of
-  `rvm_mem_port_block`. The cell models have no delays.
+  traffic, so data outputs are checked only while their valid is high or not
+  at all. It samples the outputs in reset before the first clock edge, drives
+  every input unknown in the last four cycles of reset, and adds a directed
+  round as long as the block's largest table. A probe that removed one reset
+  at a time (`make gates-probe`, Yosys netlists) caught 23 of 25 flops of
+  `rvm_err_log_block` (was 7; the two missed are written before they are
+  read) and 4 of 31 sampled flops of `rvm_mem_port_block` (unchanged), whose
+  other 27 are bits of the read-ID table written when a read is issued; of
+  40 flops sampled outside that table it caught 37. The cell models have no
+  delays.
 
 ## Layout
 
