@@ -505,12 +505,21 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
     end
   endtask
 
-  // a load of a line whose poisoned sector waits in the write-back buffer
+  // A load of a line whose poisoned dirty sector waits in the write-back buffer. Flips are made
+  // per read, so a double flip poisons a sector only when its correction's second read is
+  // flipped as well. The line is read until a load answers DATA without a new ECC_DOUBLE record,
+  // which shows the poison, and a load that answers data shows a clean sector.
   task wbuf_poison_forward();
     longint unsigned line = 40'h00_0200_0000;
-    bit [3:0] bad = '0;
-    int tries = 0;
-    int k = 0;
+    longint unsigned sector;
+    longint unsigned mark;
+    bit settled[4];
+    bit poisoned[4];
+    int doubles[4];
+    int k = -1;
+    int loads = 0;
+    int rounds = 0;
+    int forwarded = 0;
     rvm_tb_op ld;
     require_flips(288);
     env.defer_data = 1;
@@ -519,22 +528,58 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
     env.set_backpressure(0, 100, 100);
     env.start_collector();
 
-    while (bad == 0 && tries < 40) begin
+    // dirty a line and read it until a sector is seen poisoned
+    while (k < 0 && rounds < 60) begin
       line = line + 40'h1000;
-      env.run_op(0, 41, line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, 64'h3300 * (tries + 1)));
-      for (int n = 0; n < 60 && bad == 0; n++) begin
+      env.run_op(0, 41, line_op(RVM_OP_STORE, line, RVM_SCOPE_WG, 64'h3300 * (rounds + 1)));
+      foreach (settled[s]) begin
+        settled[s]  = 0;
+        poisoned[s] = 0;
+        doubles[s]  = 0;
+      end
+      for (int n = 0; n < 200 && k < 0; n++) begin
+        bit [3:0] bad;
         ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
         env.run_op(0, 41, ld);
+        loads++;
         bad = data_sectors(ld);
+        if (bad != 0) env.settle_records();
+        for (int s = 0; s < 4; s++) begin
+          longint unsigned a = line + 32 * s;
+          int fresh = env.count_records(RVM_EV_ECC_DOUBLE, a, 0) - doubles[s];
+          doubles[s] += fresh;
+          if (!bad[s]) begin
+            if (settled[s] && poisoned[s])
+              env.fail($sformatf("load of poisoned sector %h answered without DATA", a));
+            if (fresh != 0)
+              env.fail($sformatf("load of sector %h answered data beside %0d new ECC_DOUBLE records",
+                                 a, fresh));
+            settled[s]  = 1;
+            poisoned[s] = 0;
+          end else if (fresh == 0) begin
+            if (settled[s] && !poisoned[s])
+              env.fail($sformatf(
+                       "load of sector %h answered DATA without a new ECC_DOUBLE record after a clean load",
+                       a));
+            settled[s]  = 1;
+            poisoned[s] = 1;
+            if (k < 0) k = s;
+          end else begin
+            if (settled[s] && poisoned[s])
+              env.fail($sformatf("load of poisoned sector %h made a new ECC_DOUBLE record", a));
+            settled[s] = 0;
+          end
+        end
       end
-      tries++;
+      rounds++;
     end
-    if (bad == 0) begin
-      env.fail("no double flip met a dirty sector in 2400 line reads");
+    if (k < 0) begin
+      env.fail($sformatf("no dirty sector seen poisoned in %0d line loads", loads));
+      env.stop_collector();
       return;
     end
-    while (!bad[k]) k++;
-    env.note($sformatf("sector %h met a double flip while dirty", line + 32 * k));
+    sector = line + 32 * k;
+    env.note($sformatf("sector %h seen poisoned after %0d line loads", sector, loads));
 
     // writes held, so the victim stays in the write-back buffer while it is read again
     hold_axi(0, 1);
@@ -544,6 +589,7 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
       env.start_prog(0, 40, p);
       env.wait_idle();
     end
+    mark = env.cycle;
     for (int n = 0; n < 3; n++) begin
       ld = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
       env.run_op(0, 41, ld);
@@ -551,18 +597,62 @@ class rvm_tb_corner_tests extends rvm_tb_suite;
         env.fail($sformatf(
                  "read %0d of poisoned sector %h from the write-back buffer without DATA",
                  n,
-                 line + 32 * k
+                 sector
                  ));
+      else if (n == 0 && last_write(sector, 0) < 0) forwarded++;
     end
-    if (env.written_sector.size() != 0 && last_write(line + 32 * k, 0) >= 0)
-      env.note("the victim was written before the reads, so they may not have been forwarded");
     hold_axi(0, 0);
     env.wait_idle();
+    env.settle_records();
+
+    // the buffered victim leaves with the state each sector was seen in
+    for (int s = 0; s < 4; s++) begin
+      longint unsigned a = line + 32 * s;
+      int fresh = env.count_records(RVM_EV_ECC_DOUBLE, a, 0) - doubles[s];
+      int i = last_write(a, mark);
+      bit user;
+      if (i < 0) begin
+        env.fail($sformatf("dirty sector %h not written back after the reads", a));
+        if (s == k) forwarded = 0;
+        continue;
+      end
+      user = env.written_user[i];
+      if (settled[s] && poisoned[s] && fresh != 0)
+        env.fail($sformatf("poisoned sector %h made %0d new ECC_DOUBLE records", a, fresh));
+      if (settled[s] && poisoned[s] && !user)
+        env.fail($sformatf("write of poisoned sector %h at cycle %0d without WUSER", a,
+                           env.written_cycle[i]));
+      else if (settled[s] && !poisoned[s] && user && fresh == 0)
+        env.fail($sformatf("write of clean sector %h at cycle %0d with WUSER and no ECC_DOUBLE record",
+                           a, env.written_cycle[i]));
+      else if (!user && fresh != 0)
+        env.fail($sformatf("write of sector %h without WUSER after %0d new ECC_DOUBLE records", a,
+                           fresh));
+      if (env.mem.poisoned(a) != user)
+        env.fail($sformatf("memory poison of sector %h is %0d after a write with WUSER %0d", a,
+                           env.mem.poisoned(a), user));
+    end
+    begin
+      bit user = 0;
+      bit any = 0;
+      foreach (env.written_sector[i])
+      if (env.written_sector[i] >> 7 == line >> 7 && env.written_cycle[i] > mark &&
+          env.written_user[i])
+        user = 1;
+      foreach (env.seen_records[i])
+      if (env.seen_records[i].event_type == RVM_EV_POISON_WRITE &&
+          longint'(env.seen_records[i].addr) >> 7 == line >> 7)
+        any = 1;
+      if (any != user)
+        env.fail($sformatf("%0s POISON_WRITE record for line %h after writes with WUSER %0d",
+                           any ? "a" : "no", line, user));
+    end
+    if (forwarded == 0)
+      env.fail($sformatf("no read of poisoned sector %h was answered from the write-back buffer",
+                         sector));
+
     env.stop_collector();
     env.show_records();
-    foreach (env.seen_records[i])
-      if (env.seen_records[i].event_type == RVM_EV_ECC_DOUBLE)
-        env.note($sformatf("ECC_DOUBLE record of sector %h", env.seen_records[i].addr));
     env.check_data_lanes();
   endtask
 endclass
