@@ -163,7 +163,18 @@ Tests
    * - ``wbuf_poison_forward``
      - 148
      - a load of a line whose poisoned dirty sector waits in the write-back
-       buffer
+       buffer, with a double flip on 1% of the L2 data reads. Dirty lines are
+       loaded until a sector answers ``RVM_ERR_DATA`` without a new
+       ``ECC_DOUBLE`` record, which shows it poisoned, and the test fails if
+       none does in 60 lines of 200 loads. A sector that returns data is
+       clean and stays so until a new record. The line is then evicted while
+       AW is held and loaded three times, and every load must answer the
+       poisoned sector with ``RVM_ERR_DATA``. The first load must be served
+       from the write-back buffer, shown by no write of the sector before it
+       and one after AW is released. The write-back carries WUSER for a
+       poisoned sector, for a clean one only with a new record, and never
+       leaves out WUSER after a new record. WUSER comes with a
+       ``POISON_WRITE`` record and poison in memory
    * - ``wbuf_churn``
      - 160
      - sixteen warps store their own words, add to a counter in each line and
