@@ -176,10 +176,13 @@ crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,203 ps.
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
 build, and a larger one is laid out at a reduced size (marked reduced in
-`blocks.txt`). The L1, its pipeline, the slice and the L2 MSHR unit are
-covered by their units, and `block.py cover`, which `make pnr-layout` runs
-first, fails if a module of the two-SM build is in no block and not on that
-list.
+`blocks.txt`). `rvm_mss`, `rvm_l1`, `rvm_l1_pipe`, `rvm_l2_mshr`,
+`rvm_coalescer` and `rvm_l1_shared` only connect their units, and
+`block.py cover`, which `make pnr-layout` runs first, fails if a module of
+the two-SM build is in no block and not on that list, or if a module in no
+block holds a flop of its own. It names `rvm_l2_slice` on every run and does
+not fail on it (Known issues). Cell counts of the new units are from the
+flow's synthesis step alone (`doc/microarchitecture.rst`, Layout).
 
 | block | units covered | sizes |
 |---|---|---|
@@ -189,12 +192,20 @@ list.
 | `rvm_csr_block` | `rvm_csr`, `rvm_csr_counters`, `rvm_fifo` | two-SM |
 | `rvm_mem_port_block` | `rvm_mem_port`, `rvm_fifo` | two-SM |
 | `rvm_xbar_block` | `rvm_xbar`, `rvm_xbar_net`, `rvm_xbar_alloc`, `rvm_xbar_voq`, `rvm_age_arb`, `rvm_sram_1r1w` | 2 by 2, whole |
-| `rvm_coalescer_block` | `rvm_coalescer`, `rvm_fifo` | two-SM (past 40,000 cells, see Known issues) |
+| `rvm_coalescer_ctrl_block` | `rvm_coalescer_ctrl`, `rvm_fifo` | two-SM, 36,028 cells |
+| `rvm_coalescer_bytes_block` | `rvm_coalescer_bytes` | one of eight byte lanes, 18,168 cells |
 | `rvm_l1_tags_block` | `rvm_l1_tags`, `rvm_sram_1r1w` | two-SM |
 | `rvm_l1_decide_block` | `rvm_l1_decide` | two-SM |
 | `rvm_l1_hold_block` | `rvm_l1_hold`, `rvm_sram_1r1w` | two-SM, depth 9 |
 | `rvm_l1_access_block` | `rvm_l1_access`, `rvm_l1_banks`, `rvm_l1_queue`, `rvm_fifo`, `rvm_sram_1p`, `rvm_sram_1r1w` | 64 of 256 sets |
-| `rvm_l1_shared_block` | `rvm_l1_shared` | two-SM (past 40,000 cells, see Known issues) |
+| `rvm_l1_shared_ctrl_block` | `rvm_l1_shared_ctrl` | two-SM, 18,840 cells |
+| `rvm_l1_shared_plan_block` | `rvm_l1_shared_plan` | 8 of 32 banks, one of four slices, 22,493 cells |
+| `rvm_l1_shared_lanes_block` | `rvm_l1_shared_lanes` | 8 of 32 lanes, one of four slices, 25,989 cells |
+| `rvm_l1_admit_block` | `rvm_l1_admit`, `rvm_fifo` | two-SM, 9,346 cells |
+| `rvm_l1_pass_stage_block` | `rvm_l1_pass_stage` | two-SM (T, C and H stages), 12,042 cells |
+| `rvm_l1_bank_stage_block` | `rvm_l1_bank_stage` | two-SM (D and R stages), 22,872 cells |
+| `rvm_l1_ports_block` | `rvm_l1_ports`, `rvm_fifo` | two-SM, 2,456 cells |
+| `rvm_mss_status_block` | `rvm_mss_status` | two-SM, 3 cells |
 | `rvm_l1_mshr_block` | `rvm_l1_mshr`, `rvm_sram_1r1w` | 4 of 32 MSHRs |
 | `rvm_l1_sender_block` | `rvm_l1_sender`, `rvm_l1_queue`, `rvm_fifo`, `rvm_sram_1r1w` | depth 10, 8 of 32 atomic slots |
 | `rvm_l1_scope_block` | `rvm_l1_scope` | two-SM, 48 warps |
@@ -202,7 +213,7 @@ list.
 | `rvm_l2_tag_block` | `rvm_l2_tag`, `rvm_secded_enc`, `rvm_secded_dec`, `rvm_sram_1r1w` | two-SM |
 | `rvm_l2_data_block` | `rvm_l2_data`, `rvm_l2_ecc`, `rvm_secded_enc`, `rvm_secded_dec`, `rvm_sram_1p` | two-SM |
 | `rvm_l2_issue_block` | `rvm_l2_issue`, `rvm_fifo` | two-SM, 8 locks, 8 jobs |
-| `rvm_l2_decide_block` | `rvm_l2_decide` | two-SM, 8 locks |
+| `rvm_l2_decide_block` | `rvm_l2_decide`, `rvm_l2_decide_request`, `rvm_l2_decide_lock`, `rvm_l2_decide_install`, `rvm_l2_decide_sweep`, `rvm_l2_decide_scrub` | two-SM, 8 locks |
 | `rvm_l2_sweep_block` | `rvm_l2_sweep` | two-SM |
 | `rvm_l2_scrub_block` | `rvm_l2_scrub` | two-SM |
 | `rvm_l2_lock_block` | `rvm_l2_lock` | two-SM, 8 locks |
@@ -213,6 +224,9 @@ list.
 | `rvm_l2_wbuf_block` | `rvm_l2_wbuf`, `rvm_l2_line_buffer`, `rvm_sram_1r1w` | 2 of 16 entries |
 | `rvm_l2_rsp_block` | `rvm_l2_rsp`, `rvm_sram_1r1w` | 4 of 8 jobs |
 | `rvm_l2_errq_block` | `rvm_l2_errq`, `rvm_fifo` | seven sources, depth 8 |
+| `rvm_l2_mshr_table_block` | `rvm_l2_mshr_table` | two-SM, 32 MSHRs, 22,857 cells |
+| `rvm_l2_mshr_written_block` | `rvm_l2_mshr_written` | two-SM, 32 MSHRs, 36,134 cells |
+| `rvm_l2_mshr_fill_block` | `rvm_l2_mshr_fill`, `rvm_fifo`, `rvm_sram_1r1w` | two-SM, 32 MSHRs, 16,111 cells |
 
 The ports of a block are timed against the clock arrival at one flop of the
 block at the same corner, so the port timing follows the clock tree at both
