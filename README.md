@@ -238,9 +238,9 @@ their units in one two-SM model):
 
 | block | cells | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
 |---|---|---|---|---|---|---|---|---|
-| `rvm_err_log_block` | 1,572 | 0 | 1,637.9 ps | 17.3 ps | 1,878.0 ps | 4.7 ps | pass | `err_storm` pass |
-| `rvm_maint_block` | 705 | 0 | 1,651.3 ps | 16.6 ps | 1,881.5 ps | 4.0 ps | pass | `maint_wb_all` pass |
-| `rvm_reset_sync_block` | 13 | 0 | 1,939.2 ps | 19.1 ps | 2,018.4 ps | 6.0 ps | pass | `reset_mid` pass |
+| `rvm_err_log_block` | 1,589 | 0 | 1,638.6 ps | 43.5 ps | 1,876.9 ps | 16.1 ps | pass | `err_storm` pass (earlier layout) |
+| `rvm_maint_block` | 750 | 0 | 1,650.5 ps | 41.7 ps | 1,879.7 ps | 18.4 ps | pass | `maint_wb_all` pass (earlier layout) |
+| `rvm_reset_sync_block` | 14 | 0 | 1,939.2 ps | 41.5 ps | 2,018.4 ps | 17.1 ps | pass | `reset_mid` pass (earlier layout) |
 | `rvm_mem_port_block` | 14,370 | 0 | 1,141.8 ps | 5.3 ps | 1,253.4 ps | 6.9 ps | pass | `port_sector_limit` pass |
 | `rvm_csr_block` | 12,520 | 0 | 358.3 ps | 5.0 ps | 914.7 ps | 1.8 ps | pass | `csr_regs` pass |
 | `rvm_l1_scope_block` | 17,953 | 0 | 1,065.9 ps | 38.5 ps | 1,335.4 ps | 19.8 ps | pass | `release_latency` pass |
@@ -248,6 +248,12 @@ their units in one two-SM model):
 | `rvm_l2_errq_block` | 21,514 | 0 | 680.7 ps | 33.9 ps | 1,061.8 ps | 17.7 ps | pass | `ecc_double` pass |
 | `rvm_l2_rsp_block` (4 of 8 jobs) | 28,142 | 0 | 874.9 ps | 14.4 ps | 1,157.2 ps | 3.6 ps | pass | none, reduced size |
 
+The first three rows are layouts of this round, with the present flow
+configuration (20 ps hold margin, the buffer cap at the instance count), and
+their reset column is the present check with the sample in reset and unknown
+inputs in reset (`make gates-reset GATES_FROM=pnr`). Their top-level tests ran
+on the layouts of an earlier round of the same RTL. The other rows are from
+earlier rounds, and no RTL of their units has changed since.
 The first six routed netlists ran together in one two-SM model for their
 six top-level tests, on the project's own cell models. In a second model with
 all eight of two-SM size, `csr_regs` and `ecc_double` passed, and the rest
