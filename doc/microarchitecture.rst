@@ -2036,8 +2036,21 @@ bounded by the skew of the block, the spread between the earliest and the
 latest arrival at one corner, which the results give. The reset is timed like
 any other input, by its recovery and removal checks, and there is no timing
 exception. The resizer's cap on inserted buffers is raised from a fifth to
-three fifths of the instances, because hold repair at the slow corner must
-cover the difference between the slow and the fast tree on paths from inputs.
+the instance count, the most that ``repair_timing`` accepts, because hold
+repair at the slow corner must cover the difference between the slow and the
+fast tree on paths from inputs, and the register-file macros need 50 ps of
+hold on their write data. ``rvm_l1_hold_block``, which is mostly such macros,
+stopped at 4,913 buffers under a cap of three fifths.
+
+A few blocks take settings of their own in ``syn/pnr/config.mk``. The blocks
+whose ports outnumber the pin slots of one layer pair on a core sized from
+their cells (``rvm_l1_access_block``, ``rvm_l1_sender_block`` and
+``rvm_l1_rsp_block``, with 15,308, 6,411 and 7,209 pins) place their pins on
+M4 and M6 and on M5 and M7. The crossbar block runs at 30% utilization with
+the macro placer's boundary weight at zero and a 4 µm halo, so that its
+register files are not pushed against the core edge, where hold buffers at
+their write-data pins found no room. ``rvm_l1_mshr_block`` runs at 30%, after
+a detailed route at 40% still had 4,609 violations in its second iteration.
 
 A port delay that does not bind leaves its paths out of every slack without an
 error. After routing, OpenSTA's ``check_setup`` therefore lists inputs without
