@@ -2046,10 +2046,11 @@ A few blocks take settings of their own in ``syn/pnr/config.mk``. The blocks
 whose ports outnumber the pin slots of one layer pair on a core sized from
 their cells (``rvm_l1_access_block``, ``rvm_l1_sender_block`` and
 ``rvm_l1_rsp_block``, with 15,308, 6,411 and 7,209 pins) place their pins on
-M4 and M6 and on M5 and M7. The crossbar block runs at 30% utilization with
-the macro placer's boundary weight at zero and a 4 µm halo, so that its
-register files are not pushed against the core edge, where hold buffers at
-their write-data pins found no room. ``rvm_l1_mshr_block`` runs at 30%, after
+M4 and M6 and on M5 and M7. The crossbar block and ``rvm_l1_rsp_block`` run
+at 30% utilization with the macro placer's boundary weight at zero and a
+4 µm halo, so that their register files are not pushed against the core
+edge, where hold buffers (crossbar) and clock buffers (response unit) found
+no room beside them. ``rvm_l1_mshr_block`` runs at 30%, after
 a detailed route at 40% still had 4,609 violations in its second iteration.
 
 A port delay that does not bind leaves its paths out of every slack without an
