@@ -130,15 +130,16 @@ two-SM build (`small`).
 | back-to-back partial stores to one resident line of a slice | 64 to one sector in 92 cycles, 64 to the four sectors in turn in 134 cycles (385 cycles each with the same stimulus on the tree before the sector locks) | none (the test allows 2 cycles per store plus 16) | `test-l2` |
 | load and store pairs to one resident L1 line, two-SM | stores alone 1.16 cycles a request; load then store, store then load and two warps 1.00 | store alone plus 1.5 cycles a pair | `test-top` (`l1_load_store`, small) |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
-| top-level tests | 96 of 97 pass (83 two-SM, 14 full); `scrub_saturated_ecc` fails (Known issues) | all | `test-top` |
-| RTL line and branch coverage, two-SM tests | 99.3% line, 98.5% branch, 87 of 87 cover points, without the data of the failing test | 90%, every cover point | `coverage` |
+| top-level tests | 99 of 101 pass (87 two-SM, 14 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
+| RTL line and branch coverage, two-SM tests | 99.4% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 21 of 21 (18 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
+| protocol models | slice pipeline model: 3,589,959 states in 103 s with no error and every cover property reached; 15 of 15 faulty variants of the three models caught, six of them of the slice model (registered buffer command, lock order, merge order, double-bit second read, kept correction lock, no write without an error) | no error, each model within 300 s, every variant caught | `model` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
-| port assertions on what `rvm_mss` receives, planted protocol faults | 21 of 21 stop on their own assertion at the expected edge (19 SM request hold faults, 2 EXOKAY), 3 s on the two-SM model; not part of `make check` | every such assertion shown to fire | `test-port-assertions` |
-| mutants | 30 rows: 26 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by a sequential proof from reset), none waived; on the final tree all 26 joined rows are killed (`make mutants` run by itself on two cores, 7.2 minutes wall, 13.5 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| port assertions of `rvm_mss`, planted protocol faults | 42 of 42 stop on their own assertion at the expected edge: 21 on what the block receives (19 SM request hold faults, 2 EXOKAY) and 21 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_rsp` and `rvm_csr`; 7 s on the coverage model; not part of `make check` | every such assertion shown to fire | `test-port-assertions` |
+| mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the `.ci/run` below (135 s wall) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 645 s wall, 14.9 CPU-minutes, during the six-core `.ci/run` of this round beside layout runs | about ten minutes on 2 cores | `build-full` |
-| `.ci/run`, clean clone, empty HOME, `taskset -c 2-7` (6 cores) beside three layout runs, a slice synthesis, a gate-level model build and the two-core run | 4,912 s (81.9 minutes) wall, 124.3 CPU-minutes (lint and elaboration 11.6, proofs 1.8, SVA twins 0.9, tests 90.1, coverage report 0.1, mutants 19.8); failed on `scrub_saturated_ecc`, since listed as a known failure, and on M28, whose line had moved and which was then placed and killed | about 30 minutes, 120 CPU-minutes | `check` |
-| `.ci/run`, clean clone, empty HOME, `taskset -c 0,1` (2 cores to itself) | stopped in its mutant step after 3,484 s of steps (lint and elaboration 414 s, proofs 55 s, SVA twins 36 s, tests 2,975 s, coverage report 4 s) and 103.8 CPU-minutes; the mutant step of the final tree alone then took 432 s and 13.5 CPU-minutes on the same two cores, so about 66 minutes and 117 CPU-minutes in all, from two runs | 80 minutes on 2 cores | `check` |
+| `.ci/run`, clean clone, empty HOME, 8 cores beside two or three layout runs and a slice synthesis, on the tree before the `wbuf_poison_forward` checker change | 1,917 s (32.0 minutes) wall, 84.5 CPU-minutes (lint and elaboration 6.3, proofs 0.8, SVA twins 0.5, tests 64.3, coverage report 0.1, mutants 12.5); failed only on `wbuf_poison_forward`, whose checker still took a dirty sector as poisoned from the first double flip | about 30 minutes, 120 CPU-minutes | `check` |
+| `.ci/run` with two cores to itself | not run on this tree | 80 minutes on 2 cores | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
 `make synth` maps each unit once at full size, keeps the hierarchy below it,
@@ -286,65 +287,85 @@ the pipeline's D-to-R order rules out.
 
 Missed targets and tests that fail:
 
-- `scrub_saturated_ecc` (small, seed 169) fails on the slice's assertion that
-  a correction pass never follows a write to its sector after the read that
-  found the error (`rvm_l2_lock`, cycle 1,114,150, slice 1). Every correction
-  now waits in a list that a write to its sector empties, but here a write
-  reached the sector after its correction had become a lock, so without the
-  assertion the pass would have written the older corrected data over it.
-  Which write passes the lock has not been traced. The test is listed in
-  `dv/tests/known_failures.txt`, and the fault is open data corruption of the
-  same kind as design review R12-1 in a narrower window.
-- `rvm_l2_slice` misses the clock by 182.1 ps in `make synth` (total
-  negative slack 240,238.7 ps over 2,206 end points). The worst path runs
-  from a tag RAM macro through the tag SECDED decoder and the update
-  decision to the sweep's late system-shared flag. The tag unit's LRU bits
-  (1,920 end points, down to -151.8 ps) and the write-back buffer's queue
-  (down to -155.9 ps) take the same decision. The correction wait list, whose
-  entries join the lock lookups, and the refill branch of the lock pass
-  lengthened the decision: the tree before them measured -87.3 ps (total
-  -9,932.2 ps), and the tree before the sector locks for partial stores
-  -6.5 ps. The decision has not been split or retimed since.
-- `make synth` was not run once over every unit on the final tree. Each
-  unit's figure is from a run on its final RTL (Measured results).
-- `make pnr` fails. Of the 30 blocks of `syn/pnr/blocks.txt`, nine are
-  routed and pass every check at both corners (Measured results). The
-  others have not been laid out, or their layouts did not finish:
-  `rvm_l2_line_buffer_block` was in placement when these figures were taken,
-  and `rvm_l1_rsp_block`, `rvm_l1_sender_block` and `rvm_l1_mshr_block`
-  changed with the L1's timing fix after their unfinished attempts.
-- `rvm_xbar_block` failed twice: at 40% utilization global routing left 182
-  overflows, and at 30% clock-tree synthesis could not place 40 of the 6,095
-  hold buffers that the repair inserted for 1,263 end points, all at the
-  write-data pins of the VOQ register files, beside two macros placed against
-  the core's lower edge. Keeping the macros off the core edge or registering
-  the VOQ write data has not been tried.
-- `rvm_coalescer_block` (165,479 cells in the flow's synthesis even with the
-  lanes past 4 taken as inactive) and `rvm_l1_shared_block` (186,492 with the
-  same masking) are past the 40,000-cell rule at every size tried, and are
-  listed at their two-SM size. Their lane crossbars do not shrink with the
-  lane count, so they need to be split into units.
-- The own logic of `rvm_l1_pipe` (five stage registers of about 2,700 bits
-  and the stage control) and of `rvm_l2_mshr` is in no layout block, like that
-  of `rvm_mss`, `rvm_l1` and `rvm_l2_slice` (the `through-units` line of
-  `blocks.txt`). In the flow's synthesis `rvm_l2_mshr` maps to 85,742 cells
-  at its two-SM size with every array in macros, 78,459 at 17 MSHRs (the
-  fewest that keep its fill arrays in macros) and 58,042 at 2 MSHRs with
-  the arrays in flip-flops. It needs a split into an entry table and an
-  issue, install and fill unit, and `rvm_l1_pipe` a unit of its own for the
-  stage registers and their control.
+- `rvm_l2_slice` misses the clock by 431.8 ps in `make synth` on the final
+  tree (total negative slack 158,981.6 ps, 460,015 cells). The worst path
+  runs from the issue stage's pass kind through the MSHR table's line lookup
+  and the request decision to the scrubber's next set, and the scrubber's
+  walk and the lock table's allocation follow within 165 ps. The two attempts of this
+  round put the tag SECDED decoder beside the compare (the tag RAM and the
+  correction are off the worst paths, and the pseudo-LRU end points fell
+  from 1,920 to 15) and registered the tree write, the write-back buffer
+  command and the sweep's system-shared flag, at -427.1 ps and then
+  -377.1 ps (TNS -359,966.9 ps over 2,109 end points, 463,626 cells), the
+  best figure, with paths from `t_set` (one inverter drives 88 loads)
+  through the lock table's line lookup, the held ways and the victim choice
+  into the replay queue's fill count. Synthesis merged the copies of `t_set`
+  that were added. Corrections without data then made the scrubber's next
+  set depend on the decision. The tree before this change measured
+  -182.1 ps with the decoder on the path.
+- `make synth` was not run over every unit on the final tree. The figures of
+  `rvm_l1` (Measured results) predate the split of the coalescer, the
+  shared-memory unit, the L1 pipeline and the L1's own glue into units, and
+  the connection check has not been run over the new units.
+- `rvm_l2_slice` still holds pipeline registers and control of its own
+  (1,424 lines before this round) and is in no layout block. `block.py
+  cover` fails on any other module with flops of its own in no block, and
+  names the slice on every run without failing, which is in effect a
+  waiver.
+- `make pnr` fails. The split units bring `syn/pnr/blocks.txt` to 41 blocks.
+  Routed and passing every check at both corners: the nine of earlier rounds
+  (Measured results), of which the error log, maintenance and reset
+  synchronizer blocks were laid out again this round. The new blocks of the
+  split units have been synthesized by the flow (cells in the block table)
+  but not laid out, and `rvm_l2_slice`'s own logic is in no block. This
+  round's layouts of the L1 blocks stopped: `rvm_l1_access_block`,
+  `rvm_l1_sender_block` and `rvm_l1_rsp_block` had more pins than one layer
+  pair holds (now placed on two), `rvm_l1_hold_block` and
+  `rvm_l2_line_buffer_block` reached the hold repair's buffer cap (now the
+  instance count), `rvm_l1_rsp_block` then could not place two clock buffers
+  beside its macros at 40% (now at 30% with the crossbar's macro settings),
+  and `rvm_l1_mshr_block` was killed for lack of memory in its detailed route
+  at 40%, with 4,609 violations in the second iteration (now at 30%). The
+  sender block had also been laid out with the 16-SM configuration as its
+  base, because `block.py` started a changed record from the unit's default
+  instead of the record its line names, which is fixed.
+  `rvm_l1_tags_block`, `rvm_l1_hold_block` and `rvm_l2_line_buffer_block`
+  were in layout when these figures were taken, and the access, sender,
+  response and MSHR blocks of the L1 were queued behind them.
+- `rvm_xbar_block` has not been routed in three attempts: at 40% utilization
+  global routing left 182 overflows, at 30% clock-tree synthesis could not
+  place 40 of 6,095 hold buffers beside two macros at the core's lower edge,
+  and this round, with the macros kept off the edge (boundary weight zero, a
+  4 µm halo), the hold buffers were placed and global routing finished, but
+  the detailed route had 6,382 violations after its first iteration and was
+  killed for lack of memory (13.3 GB) in its second. Registering the VOQ
+  write data has not been tried.
+- `tag_merge_drop` and `tag_merge_drop_two` (small) fail: their stimulus
+  aims a tag double-bit error at a line while partial stores to one or two
+  of its sectors hold locks, and a run must see the line dropped under the
+  lock in every round. In the 24 attempts of round 0 the line stays whole in
+  21, although TAG_DOUBLE records name up to seven entries of its set, and in
+  3 the stored sector is read from memory during the stores. Listed in
+  `dv/tests/known_failures.txt`. The older version of `tag_merge_drop`
+  passed, but reached the case in one of 48 rounds.
+- Reset from X fails on `rvm_l2_mshr_fill_block` (flow netlist,
+  `make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys`). Its first unknown
+  output is `fill_valid`: the directed sequence makes the walker read waiter
+  records that were never written, which the protocol rules out (by
+  reasoning, not traced).
 - Blocks laid out at reduced sizes, and `rvm_l2_line_buffer_block`, whose
   unit is instantiated at two sizes, cannot replace their unit in the two-SM
   model, so they have no top-level test with their netlist in place.
-- `make check` is not within 120 CPU-minutes: the `.ci/run` of this round
-  took 124.3 CPU-minutes on six cores (Measured results). The mutant copies
-  now take their unchanged objects from the object cache, because the builds
-  run under a fixed locale (ccache hashes the locale, and Python set its own
-  under `env -i`), which took the mutant step from 65.1 to 19.8
-  CPU-minutes. The 14 full-size tests take about 35 CPU-minutes and the 16-SM
-  model build 14. Within 80 minutes on two cores is met only as a sum of two
-  runs (about 66 minutes), because the two-core run was stopped in its mutant
-  step.
+  `make gates-unit`, which builds a unit bench with the netlist in place,
+  fails on `rvm_l1_access_block`, `rvm_l1_mshr_block` and
+  `rvm_l1_sender_block`, because the L1 pipeline's bench reads signals inside
+  these units, and on the RTL at those sizes the bench fails for 64 sets and
+  for 4 MSHRs. `rvm_l1_rsp_block`, `rvm_l2_amo_path_block`,
+  `rvm_l2_wbuf_block` and `rvm_l2_rsp_block` have no simulation with their
+  netlist in place.
+- No `.ci/run` with two cores to itself was made on this tree, so the
+  80-minute bound on two cores is not measured this round (Measured results
+  gives the eight-core run).
 
 Weaknesses found by reasoning or by probes:
 
