@@ -1152,11 +1152,13 @@ annotated sources to ``build/coverage/annotated``.
 Results
 -------
 
-The figures below were measured by ``make coverage`` at 21:23 UTC on
-2026-12-21, within a ``.ci/run`` from a clean clone on six cores.
+The figures below were measured by ``make coverage`` at 01:39 UTC on
+2026-12-22, within a ``.ci/run`` from a clean clone on eight cores.
 
-Of the 83 small-configuration tests, 82 passed and were merged. The data of
-``scrub_saturated_ecc``, which failed, was left out.
+Of the 87 small-configuration tests, 84 passed and were merged. The data of
+``tag_merge_drop`` and ``tag_merge_drop_two``, which are known failures, and
+of ``wbuf_poison_forward``, whose checker was changed after the run, was left
+out.
 
 .. list-table::
    :header-rows: 1
@@ -1166,16 +1168,16 @@ Of the 83 small-configuration tests, 82 passed and were merged. The data of
      - measured
      - target
    * - line coverage of ``rtl/``
-     - 99.3% (930 of 937)
+     - 99.4% (963 of 969)
      - 90%
    * - branch coverage of ``rtl/``
-     - 98.5% (1531 of 1554)
+     - 98.9% (1561 of 1578)
      - 90%
    * - line points, copies per parameter set counted apart, no exclusions
-     - 96.7% (1159 of 1198)
+     - 96.9% (1192 of 1230)
      - none
    * - branch points, copies per parameter set counted apart, no exclusions
-     - 96.9% (1860 of 1920)
+     - 97.2% (1890 of 1944)
      - none
    * - cover points hit
      - 87 of 87
@@ -1187,7 +1189,7 @@ Of the 83 small-configuration tests, 82 passed and were merged. The data of
 Every cover point was hit. The sixteenth waiter on one L2 miss is reached by
 ``l2_waiters_all_sms``.
 
-The 21 points that no test reached are listed in
+The 23 points that no test reached are listed in
 ``build/coverage/uncovered.txt`` by the run.
 
 The exclusions applied in this run are:
