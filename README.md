@@ -562,7 +562,10 @@ protocol faults against the port assertions on the two-SM model, and `make pnr` 
 whole where they are under 40,000 cells, otherwise at reduced sizes, listed
 in `syn/pnr/blocks.txt`) through the OpenROAD flow from one
 configuration and one SDC and then runs the gate-level checks on their
-netlists (`make gates`); none of these is part of CI. The FP32 vectors are regenerated and
+netlists (`make gates`). `make gates-probe` removes the reset of one flop at a
+time in copies of a block's netlist and counts what the reset check catches,
+and `make gates-unit` builds a unit bench with a reduced block's netlist in
+place. None of these is part of CI. The FP32 vectors are regenerated and
 compared by `make check-fp32-vectors`, which needs the PyPI package
 `softfloatpy`.
 
