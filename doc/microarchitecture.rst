@@ -2044,14 +2044,16 @@ stopped at 4,913 buffers under a cap of three fifths.
 
 A few blocks take settings of their own in ``syn/pnr/config.mk``. The blocks
 whose ports outnumber the pin slots of one layer pair on a core sized from
-their cells (``rvm_l1_access_block``, ``rvm_l1_sender_block`` and
-``rvm_l1_rsp_block``, with 15,308, 6,411 and 7,209 pins) place their pins on
-M4 and M6 and on M5 and M7. The crossbar block and ``rvm_l1_rsp_block`` run
+their cells (``rvm_l1_access_block``, ``rvm_l1_sender_block``,
+``rvm_l1_rsp_block`` and ``rvm_l1_decide_block``, with 15,308, 6,411, 7,209
+and 12,326 pins) place their pins on M4 and M6 and on M5 and M7, and the
+decision unit, which has no macros, takes a fixed 170 µm die. The crossbar block and ``rvm_l1_rsp_block`` run
 at 30% utilization with the macro placer's boundary weight at zero and a
 4 µm halo, so that their register files are not pushed against the core
 edge, where hold buffers (crossbar) and clock buffers (response unit) found
-no room beside them. ``rvm_l1_mshr_block`` runs at 30%, after
-a detailed route at 40% still had 4,609 violations in its second iteration.
+no room beside them. ``rvm_l1_mshr_block`` and ``rvm_l1_tags_block`` run at
+30%, after detailed routes at 40% still had 4,609 violations in the second
+iteration and 7,088 after the first.
 
 A port delay that does not bind leaves its paths out of every slack without an
 error. After routing, OpenSTA's ``check_setup`` therefore lists inputs without

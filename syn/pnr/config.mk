@@ -49,15 +49,20 @@ else ifneq ($(filter $(PNR_BLOCK),rvm_xbar_block rvm_l1_rsp_block),)
 export CORE_UTILIZATION  ?= 30
 export RTLMP_BOUNDARY_WT  = 0
 export MACRO_PLACE_HALO   = 4 4
-# The MSHR unit's detailed route at 40% still had 4,609 violations in its second iteration.
-else ifeq ($(PNR_BLOCK),rvm_l1_mshr_block)
+# The L1 decision unit has 12,326 pins, which take two layer pairs on a core of this size.
+else ifeq ($(PNR_BLOCK),rvm_l1_decide_block)
+export DIE_AREA  = 0 0 170 170
+export CORE_AREA = 2 2 168 168
+# The MSHR unit's detailed route at 40% still had 4,609 violations in its second iteration, and
+# the tag unit's 7,088 after its first.
+else ifneq ($(filter $(PNR_BLOCK),rvm_l1_mshr_block rvm_l1_tags_block),)
 export CORE_UTILIZATION  ?= 30
 else
 export CORE_UTILIZATION  ?= 40
 endif
 # Blocks whose ports outnumber the pin slots of one layer pair on a core sized from their cells
 # take their pins on two layer pairs.
-RVM_PIN_HEAVY = rvm_l1_access_block rvm_l1_sender_block rvm_l1_rsp_block
+RVM_PIN_HEAVY = rvm_l1_access_block rvm_l1_sender_block rvm_l1_rsp_block rvm_l1_decide_block
 ifneq ($(filter $(PNR_BLOCK),$(RVM_PIN_HEAVY)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
