@@ -1152,13 +1152,12 @@ annotated sources to ``build/coverage/annotated``.
 Results
 -------
 
-The figures below were measured by ``make coverage`` at 01:39 UTC on
+The figures below were measured by ``make coverage`` at 02:08 UTC on
 2026-12-22, within a ``.ci/run`` from a clean clone on eight cores.
 
-Of the 87 small-configuration tests, 84 passed and were merged. The data of
-``tag_merge_drop`` and ``tag_merge_drop_two``, which are known failures, and
-of ``wbuf_poison_forward``, whose checker was changed after the run, was left
-out.
+Of the 87 small-configuration tests, 85 passed and were merged. The data of
+``tag_merge_drop`` and ``tag_merge_drop_two``, which are known failures, was
+left out.
 
 .. list-table::
    :header-rows: 1

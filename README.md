@@ -138,7 +138,7 @@ two-SM build (`small`).
 | port assertions of `rvm_mss`, planted protocol faults | 42 of 42 stop on their own assertion at the expected edge: 21 on what the block receives (19 SM request hold faults, 2 EXOKAY) and 21 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_rsp` and `rvm_csr`; 7 s on the coverage model; not part of `make check` | every such assertion shown to fire | `test-port-assertions` |
 | mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the `.ci/run` below (135 s wall) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 645 s wall, 14.9 CPU-minutes, during the six-core `.ci/run` of this round beside layout runs | about ten minutes on 2 cores | `build-full` |
-| `.ci/run`, clean clone, empty HOME, 8 cores beside two or three layout runs and a slice synthesis, on the tree before the `wbuf_poison_forward` checker change | 1,917 s (32.0 minutes) wall, 84.5 CPU-minutes (lint and elaboration 6.3, proofs 0.8, SVA twins 0.5, tests 64.3, coverage report 0.1, mutants 12.5); failed only on `wbuf_poison_forward`, whose checker still took a dirty sector as poisoned from the first double flip | about 30 minutes, 120 CPU-minutes | `check` |
+| `.ci/run`, clean clone, empty HOME, 8 cores beside three layout runs | passed: 1,534 s (25.6 minutes) wall, 83.8 CPU-minutes (lint and elaboration 5.5, proofs 0.8, SVA twins 0.5, tests 64.1, coverage report 0.1, mutants 12.9) | about 30 minutes, 120 CPU-minutes | `check` |
 | `.ci/run` with two cores to itself | not run on this tree | 80 minutes on 2 cores | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
