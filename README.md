@@ -329,9 +329,19 @@ Missed targets and tests that fail:
   sender block had also been laid out with the 16-SM configuration as its
   base, because `block.py` started a changed record from the unit's default
   instead of the record its line names, which is fixed.
-  `rvm_l1_tags_block`, `rvm_l1_hold_block` and `rvm_l2_line_buffer_block`
-  were in layout when these figures were taken, and the access, sender,
-  response and MSHR blocks of the L1 were queued behind them.
+  Of the later attempts, `rvm_l1_hold_block` reached the cap again at the
+  instance count (8,187 hold buffers, hold at +14.0 ps against the flow's
+  20 ps margin when the repair stopped), so it has failed twice.
+  `rvm_l1_tags_block` was killed for lack of memory in its detailed route
+  (7,088 violations after the first iteration; now at 30%), and
+  `rvm_l1_decide_block` had more pins (12,326) than its core's edge holds
+  (now a fixed die with two layer pairs). `rvm_l2_line_buffer_block` (8,165
+  violations after its first detailed-route iteration), `rvm_l1_sender_block`
+  and `rvm_l1_access_block` were in layout when these figures were taken.
+  Every detailed route of a block with register-file macros this round
+  began with thousands of violations (line buffer 8,165, tags 7,088,
+  crossbar 6,382, L1 MSHRs 4,250), where the hold buffers of the macros'
+  write-data pins crowd the routing.
 - `rvm_xbar_block` has not been routed in three attempts: at 40% utilization
   global routing left 182 overflows, at 30% clock-tree synthesis could not
   place 40 of 6,095 hold buffers beside two macros at the core's lower edge,
