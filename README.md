@@ -291,10 +291,10 @@ Missed targets and tests that fail:
   tree (total negative slack 158,981.6 ps, 460,015 cells). The worst path
   runs from the issue stage's pass kind through the MSHR table's line lookup
   and the request decision to the scrubber's next set, and the scrubber's
-  walk and the lock table's allocation follow within 165 ps. The two attempts of this
-  round put the tag SECDED decoder beside the compare (the tag RAM and the
-  correction are off the worst paths, and the pseudo-LRU end points fell
-  from 1,920 to 15) and registered the tree write, the write-back buffer
+  walk and the lock table's allocation follow within 165 ps. The two
+  attempts of this round put the tag SECDED decoder beside the compare (the
+  tag RAM and the correction are off the worst paths, and the pseudo-LRU end
+  points fell from 1,920 to 15) and registered the tree write, the write-back buffer
   command and the sweep's system-shared flag, at -427.1 ps and then
   -377.1 ps (TNS -359,966.9 ps over 2,109 end points, 463,626 cells), the
   best figure, with paths from `t_set` (one inverter drives 88 loads)
@@ -308,7 +308,7 @@ Missed targets and tests that fail:
   shared-memory unit, the L1 pipeline and the L1's own glue into units, and
   the connection check has not been run over the new units.
 - `rvm_l2_slice` still holds pipeline registers and control of its own
-  (1,424 lines before this round) and is in no layout block. `block.py
+  (1,498 lines) and is in no layout block. `block.py
   cover` fails on any other module with flops of its own in no block, and
   names the slice on every run without failing, which is in effect a
   waiver.
