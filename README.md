@@ -133,7 +133,7 @@ two-SM build (`small`).
 | top-level tests | 99 of 101 pass (87 two-SM, 14 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.4% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 21 of 21 (18 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
-| protocol models | slice pipeline model: 3,589,959 states in 103 s with no error and every cover property reached; 15 of 15 faulty variants of the three models caught, six of them of the slice model (registered buffer command, lock order, merge order, double-bit second read, kept correction lock, no write without an error) | no error, each model within 300 s, every variant caught | `model` |
+| protocol models | slice pipeline model: 3,589,959 states in 45 s with no error and every cover property reached; 15 of 15 faulty variants of the three models caught, six of them of the slice model (registered buffer command, lock order, merge order, double-bit second read, kept correction lock, no write without an error) | no error, each model within 300 s, every variant caught | `model` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | port assertions of `rvm_mss`, planted protocol faults | 42 of 42 stop on their own assertion at the expected edge: 21 on what the block receives (19 SM request hold faults, 2 EXOKAY) and 21 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_rsp` and `rvm_csr`; 7 s on the coverage model; not part of `make check` | every such assertion shown to fire | `test-port-assertions` |
 | mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the `.ci/run` below (135 s wall) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
