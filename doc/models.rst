@@ -234,17 +234,17 @@ Results
    * - message model
      - 18,739
      - 53,844
-     - 1 s
+     - 0 s
      - no error, no deadlock
    * - pipeline model
      - 10,652,902
      - 34,620,615
-     - 173 s
+     - 45 s
      - no error, no deadlock
    * - slice pipeline model
      - 3,589,959
      - 10,636,750
-     - 103 s
+     - 45 s
      - no error, no deadlock
 
 Times are those the verifiers report, on eight threads of a machine shared
