@@ -33,8 +33,9 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # floorplan
-# The synchronizer is a few cells, and a core sized from them holds no whole row of a flop.
-ifeq ($(PNR_BLOCK),rvm_reset_sync_block)
+# The synchronizer and the status glue are a few cells, and a core sized from them holds no whole
+# row of a flop.
+ifneq ($(filter $(PNR_BLOCK),rvm_reset_sync_block rvm_mss_status_block),)
 export DIE_AREA  = 0 0 20 20
 export CORE_AREA = 2 2 18 18
 # The decision unit has 5,521 pins, more than the edge of a core sized from its cells can hold.
