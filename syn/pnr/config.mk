@@ -63,7 +63,8 @@ export CORE_UTILIZATION  ?= 40
 endif
 # Blocks whose ports outnumber the pin slots of one layer pair on a core sized from their cells
 # take their pins on two layer pairs.
-RVM_PIN_HEAVY = rvm_l1_access_block rvm_l1_sender_block rvm_l1_rsp_block rvm_l1_decide_block
+RVM_PIN_HEAVY = rvm_l1_access_block rvm_l1_sender_block rvm_l1_rsp_block rvm_l1_decide_block \
+                rvm_l1_ports_block
 ifneq ($(filter $(PNR_BLOCK),$(RVM_PIN_HEAVY)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
