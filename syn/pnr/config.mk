@@ -33,15 +33,20 @@ export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # floorplan
-# The synchronizer and the status glue are a few cells, and a core sized from them holds no whole
-# row of a flop.
-ifneq ($(filter $(PNR_BLOCK),rvm_reset_sync_block rvm_mss_status_block),)
-export DIE_AREA  = 0 0 20 20
-export CORE_AREA = 2 2 18 18
-# The decision unit has 5,521 pins, more than the edge of a core sized from its cells can hold.
-else ifeq ($(PNR_BLOCK),rvm_l2_decide_block)
-export DIE_AREA  = 0 0 140 140
-export CORE_AREA = 2 2 138 138
+# Square dies, side in micrometres, for blocks whose pins need a longer edge than a core sized from
+# their cells has (a layer pair holds about ten pins a micrometre of edge), and for the synchronizer
+# and the status glue, whose cores sized from their cells hold no whole row of a flop.
+RVM_DIE_rvm_reset_sync_block  = 20
+RVM_DIE_rvm_mss_status_block  = 20
+RVM_DIE_rvm_l2_decide_block   = 140
+RVM_DIE_rvm_l1_decide_block   = 170
+RVM_DIE_rvm_l1_pass_stage_block = 90
+RVM_DIE_rvm_l1_bank_stage_block = 150
+RVM_DIE_rvm_l1_admit_block    = 320
+RVM_DIE := $(RVM_DIE_$(PNR_BLOCK))
+ifneq ($(RVM_DIE),)
+export DIE_AREA  = 0 0 $(RVM_DIE) $(RVM_DIE)
+export CORE_AREA = 2 2 $(shell expr $(RVM_DIE) - 2) $(shell expr $(RVM_DIE) - 2)
 # The crossbar's queues and output multiplexers left 182 global-route overflows at 40%. At 30%
 # the macro placer put two VOQ register files against the core's lower edge, and hold buffers at
 # their write-data pins found no room, so the macros are kept off the edge with a wider halo. The
@@ -50,10 +55,6 @@ else ifneq ($(filter $(PNR_BLOCK),rvm_xbar_block rvm_l1_rsp_block),)
 export CORE_UTILIZATION  ?= 30
 export RTLMP_BOUNDARY_WT  = 0
 export MACRO_PLACE_HALO   = 4 4
-# The L1 decision unit has 12,326 pins, which take two layer pairs on a core of this size.
-else ifeq ($(PNR_BLOCK),rvm_l1_decide_block)
-export DIE_AREA  = 0 0 170 170
-export CORE_AREA = 2 2 168 168
 # The MSHR unit's detailed route at 40% still had 4,609 violations in its second iteration, and
 # the tag unit's 7,088 after its first.
 else ifneq ($(filter $(PNR_BLOCK),rvm_l1_mshr_block rvm_l1_tags_block),)
@@ -61,10 +62,12 @@ export CORE_UTILIZATION  ?= 30
 else
 export CORE_UTILIZATION  ?= 40
 endif
-# Blocks whose ports outnumber the pin slots of one layer pair on a core sized from their cells
-# take their pins on two layer pairs.
+# Blocks whose ports outnumber the pin slots of one layer pair take their pins on two layer pairs
+# (port bits: admission 23,125, access 15,308, L1 decision 12,326, bank stage 10,836, sender 6,411,
+# pass stage 5,706, L2 decision 5,538, L2 MSHR fill 3,095, L1 port glue 1,623).
 RVM_PIN_HEAVY = rvm_l1_access_block rvm_l1_sender_block rvm_l1_rsp_block rvm_l1_decide_block \
-                rvm_l1_ports_block
+                rvm_l1_ports_block rvm_l1_admit_block rvm_l1_pass_stage_block \
+                rvm_l1_bank_stage_block rvm_l2_decide_block rvm_l2_mshr_fill_block
 ifneq ($(filter $(PNR_BLOCK),$(RVM_PIN_HEAVY)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
