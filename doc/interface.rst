@@ -826,7 +826,8 @@ Reads:
   its own beats stay within ``rd_sectors`` (160). A read is outstanding from
   its AR transfer until its RLAST beat.
 * R beats may arrive in any order across IDs and must be in order within a
-  burst.
+  burst. The memory sends R beats only for an ID with a read outstanding, and
+  RLAST is set on beat ARLEN + 1 of the burst and on no other.
 * RRESP SLVERR or DECERR, and RUSER 1, fail the sector of that beat only.
   The memory must not answer EXOKAY, because the subsystem issues no
   exclusive access.
@@ -837,6 +838,8 @@ Writes:
   order, and W may lead, match or follow its AW as AXI4 allows.
 * Two writes to one line are never outstanding together on the subsystem's
   ports. A write is outstanding from its AW transfer until its B transfer.
+* The memory sends a B only for an AWID with a write outstanding, and it
+  must not answer EXOKAY.
 * A write answered with SLVERR or DECERR is issued again with the
   same address, data, strobes and poison, up to two more times. The retry may
   reuse the AWID.
@@ -889,6 +892,13 @@ value the register held before that edge.
 
 ``apb_paddr[1:0]`` is ignored. ``apb_prdata`` is 0 for a transfer with
 ``apb_pslverr`` and for every write.
+
+The requester must follow the APB4 transfer sequence. ``apb_penable`` is high
+only in the cycle after a setup phase (``apb_psel`` high, ``apb_penable`` low)
+and in the cycles after an access phase that met ``apb_pready`` low.
+``apb_psel`` and ``apb_penable`` stay high until ``apb_pready``, and
+``apb_paddr``, ``apb_pwrite``, and for a write ``apb_pwdata`` and
+``apb_pstrb``, keep their setup-phase values to the end of the access phase.
 
 Register map
 ------------

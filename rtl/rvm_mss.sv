@@ -443,6 +443,7 @@ module rvm_mss
     logic                               b_take;
     logic        [     AxiIds-1:0]      read_busy;
     logic        [     AxiIds-1:0][1:0] read_len;
+    logic        [     AxiIds-1:0][1:0] read_beat;
     logic        [ReadSectorW-1:0]      read_sectors;
     logic        [ReadSectorW-1:0]      sectors_freed;
     logic        [     AxiIds-1:0]      write_busy;
@@ -477,6 +478,7 @@ module rvm_mss
         ar_held      <= 1'b0;
         read_busy    <= '0;
         read_len     <= '0;
+        read_beat    <= '0;
         read_sectors <= '0;
         write_busy   <= '0;
         aw_len       <= '0;
@@ -491,6 +493,9 @@ module rvm_mss
         ar_held <= axi_ar_valid[port] && !axi_ar_ready[port];
 
         if (r_done) read_busy[axi_r[port].id] <= 1'b0;
+        if (axi_r_valid[port] && axi_r_ready[port]) begin
+          read_beat[axi_r[port].id] <= axi_r[port].last ? '0 : read_beat[axi_r[port].id] + 1'b1;
+        end
         if (ar_take) begin
           read_busy[axi_ar[port].id] <= 1'b1;
           read_len[axi_ar[port].id]  <= axi_ar[port].len[1:0];
@@ -567,10 +572,23 @@ module rvm_mss
         w_count - matched <= (OrderW + 1)'(CFG.wr_ids))
     else $error("rvm_mss: port %0d aw and w bursts apart by more than wr_ids", port);
 
-    // the memory never answers exokay
+    // r and b only for outstanding ids, rlast on the last beat, never exokay
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_r_valid[port] |-> read_busy[axi_r[port].id])
+    else $error("rvm_mss: port %0d r beat for an id with no read outstanding", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_r_valid[port] && read_busy[axi_r[port].id] |->
+        axi_r[port].last == (read_beat[axi_r[port].id] == read_len[axi_r[port].id]))
+    else $error("rvm_mss: port %0d rlast not on the last beat of the burst", port);
     assert property (@(posedge clk) disable iff (!rst_n_sync)
         axi_r_valid[port] |-> axi_r[port].resp != AxiExokay)
     else $error("rvm_mss: port %0d memory answered a read with exokay", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_b_valid[port] |-> write_busy[axi_b[port].id])
+    else $error("rvm_mss: port %0d b for an id with no write outstanding", port);
+    assert property (@(posedge clk) disable iff (!rst_n_sync)
+        axi_b_valid[port] |-> axi_b[port].resp != AxiExokay)
+    else $error("rvm_mss: port %0d memory answered a write with exokay", port);
   end
 
   // outputs in reset and in the first cycle after
@@ -605,6 +623,39 @@ module rvm_mss
   assert property (@(posedge clk) reset_seen && !rst_n_sync |->
       axi_r_ready == '0 && axi_b_ready == '0 && !apb_pready && !apb_pslverr)
   else $error("rvm_mss: rready, bready, apb_pready or apb_pslverr high in reset");
+
+  // apb requester
+  //
+  // The copies of the previous cycle have no reset. A transfer whose access phase falls in the
+  // last cycle of the synchronized reset waits for apb_pready, and the hold rule must see that
+  // wait state at the first edge after reset.
+  logic                      apb_setup_last;
+  logic                      apb_wait_last;
+  logic                      apb_pwrite_last;
+  logic [RVM_APB_ADDR_W-1:0] apb_paddr_last;
+  logic [              31:0] apb_pwdata_last;
+  logic [               3:0] apb_pstrb_last;
+
+  always_ff @(posedge clk) begin
+    apb_setup_last  <= apb_psel && !apb_penable;
+    apb_wait_last   <= apb_psel && apb_penable && !apb_pready;
+    apb_pwrite_last <= apb_pwrite;
+    apb_paddr_last  <= apb_paddr;
+    apb_pwdata_last <= apb_pwdata;
+    apb_pstrb_last  <= apb_pstrb;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      apb_penable |-> apb_psel && (apb_setup_last || apb_wait_last))
+  else $error("rvm_mss: apb_penable without a setup phase");
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      apb_psel && apb_penable && (apb_setup_last || apb_wait_last) |->
+      apb_paddr == apb_paddr_last && apb_pwrite == apb_pwrite_last &&
+      (!apb_pwrite || apb_pwdata == apb_pwdata_last && apb_pstrb == apb_pstrb_last))
+  else $error("rvm_mss: apb address, direction or write data changed in the access phase");
+  assert property (@(posedge clk) disable iff (!rst_n_sync)
+      apb_wait_last |-> apb_psel && apb_penable)
+  else $error("rvm_mss: apb_psel or apb_penable dropped before apb_pready");
 
   // apb completer without wait states
   assert property (@(posedge clk) disable iff (!rst_n_sync) apb_pready)

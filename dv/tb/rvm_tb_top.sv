@@ -154,8 +154,6 @@ module rvm_tb_top;
         if (!axi_r_valid[i]) return;
         axi_r[i].resp = AXI_EXOKAY;
       end
-
-      // probes of rules that no port assertion covers
       "axi_r_id": begin
         if (axi_r_valid[i]) return;
         axi_r_valid[i] = 1'b1;
@@ -163,12 +161,25 @@ module rvm_tb_top;
         axi_r[i].id = 8'(free_read_id(i));
         axi_r[i].last = 1'b1;
       end
+      "axi_r_last_early": begin
+        if (!axi_r_valid[i] || axi_r[i].last) return;
+        axi_r[i].last = 1'b1;
+      end
+      "axi_r_last_missing": begin
+        if (!axi_r_valid[i] || !axi_r[i].last) return;
+        axi_r[i].last = 1'b0;
+      end
       "axi_b_id": begin
         if (axi_b_valid[i]) return;
         axi_b_valid[i] = 1'b1;
         axi_b[i] = '0;
         axi_b[i].id = 8'(free_write_id(i));
       end
+      "axi_b_exokay": begin
+        if (!axi_b_valid[i]) return;
+        axi_b[i].resp = AXI_EXOKAY;
+      end
+
       "apb_penable": begin
         if (apb_psel || apb_penable) return;
         apb_penable = 1'b1;
@@ -177,9 +188,37 @@ module rvm_tb_top;
         apb_pwdata = '1;
         apb_pstrb = 4'hF;
       end
+      "apb_setup_skipped": begin
+        if (apb_psel || apb_penable) return;
+        apb_psel = 1'b1;
+        apb_penable = 1'b1;
+        apb_pwrite = 1'b0;
+        apb_paddr = CSR_ID;
+      end
       "apb_paddr": begin
         if (!(apb_psel && apb_penable)) return;
         apb_paddr[2] = !apb_paddr[2];
+      end
+      "apb_pwrite": begin
+        if (!(apb_psel && apb_penable)) return;
+        apb_pwrite = !apb_pwrite;
+      end
+      "apb_pwdata": begin
+        if (!(apb_psel && apb_penable && apb_pwrite)) return;
+        apb_pwdata[0] = !apb_pwdata[0];
+      end
+
+      // A read is set up in the cycle in which rst_n rises, so its access phase meets the wait
+      // state of the last cycle of the synchronized reset, and is dropped in the next cycle.
+      "apb_psel_held": begin
+        if (env.since_reset > 2) return;
+        apb_psel = 1'b1;
+        apb_penable = env.since_reset == 1;
+        apb_pwrite = 1'b0;
+        apb_paddr = CSR_ID;
+        if (env.since_reset < 2) return;
+        apb_psel = 1'b0;
+        apb_penable = 1'b0;
       end
 
       default: $fatal(1, "unknown port fault %s", port_fault);

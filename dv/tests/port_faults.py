@@ -17,13 +17,18 @@ TESTBENCH_ERROR = re.compile(r"^ERROR cycle \d+: ")
 ASSERTION = re.compile(r"^\[(\d+)\] %Error: \S*rvm_mss\.sv:\d+: Assertion failed in (\S+): rvm_mss: (.*)$")
 # any line by which the testbench, the simulator or an assertion reports a failure or an end
 FAILURE = re.compile(r"%Error|%Fatal|%Warning|^ERROR|^test-top: |watchdog|cycle limit")
+# the message of a line whose fault falls where the rules do not apply, and whose run must pass
+QUIET = "none"
+QUIET_FAILURE = re.compile(r"%Error|%Fatal|%Warning|^ERROR|FAIL|watchdog|cycle limit")
 
 
-# the units that drive the outputs of rvm_mss, and the outputs that their planted faults change
+# the units that drive the outputs of rvm_mss, the outputs that their planted faults change, and
+# the inputs that a fault hides from the unit's own logic
 PLANTED_UNITS = {
     "rvm_mem_port": ["axi_aw_valid", "axi_aw", "axi_w_valid", "axi_w", "axi_b_ready", "axi_ar_valid",
-                     "axi_ar", "axi_r_ready"],
+                     "axi_ar", "axi_r_ready", "axi_aw_ready", "axi_w_ready"],
     "rvm_l1_rsp": ["rsp_valid", "rsp"],
+    "rvm_l1_ports": ["sm_req_ready"],
     "rvm_csr": ["pready", "prdata", "pslverr", "irq"],
 }
 SNIPPETS = pathlib.Path(__file__).resolve().parent / "port_faults"
@@ -31,7 +36,8 @@ SNIPPETS = pathlib.Path(__file__).resolve().parent / "port_faults"
 
 def plant(root):
     """Give each unit of PLANTED_UNITS in the copy at root the fault logic between its own logic
-    and its outputs: the body drives planted_<output>, and the inserted code drives the port."""
+    and its ports: the body drives planted_<output> and reads planted_<input>, and the inserted
+    code connects them to the ports."""
     common = (SNIPPETS / "planted.svh").read_text()
     for unit, outputs in PLANTED_UNITS.items():
         path = pathlib.Path(root) / "rtl" / f"{unit}.sv"
@@ -51,7 +57,7 @@ def plant(root):
                 renamed.append(line)
             body = "".join(renamed)
             if f"planted_{name}" not in body:
-                sys.exit(f"port faults: {unit} never drives {name}")
+                sys.exit(f"port faults: {unit} never uses {name}")
         snippet = common + "\n" + (SNIPPETS / f"{unit}.svh").read_text()
         path.write_text("".join(lines[:header_end + 1]) + "\n" + snippet + "\n" + body)
 
@@ -118,12 +124,15 @@ def judge(case, code, lines, log_path, seconds, planted=False):
     first_failure = None
     # The testbench checks the outputs too, half a cycle before the edge on which the assertions
     # sample them, so its error lines are counted but do not end the search for a planted fault.
+    # An input fault can change an output in its own cycle (the APB read data follows the address),
+    # so the error lines after it are treated the same way when the assertion is due at the first
+    # edge, where the run stops before the testbench samples another cycle.
     testbench_errors = 0
     for line in lines:
         match = (PLANTED if planted else INJECTED).match(line)
         if match and injected is None:
             injected = match
-        if planted and TESTBENCH_ERROR.match(line):
+        if TESTBENCH_ERROR.match(line) and (planted or (injected is not None and case["edges"] == 1)):
             testbench_errors += 1
             continue
         if FAILURE.search(line) and first_failure is None:
@@ -132,6 +141,13 @@ def judge(case, code, lines, log_path, seconds, planted=False):
         return failed("the fault was never applied")
     if (injected.group(1), int(injected.group(2))) != (case["fault"], case["index"]):
         return failed(f"applied {injected.group(1)} on {injected.group(2)} instead")
+    if case["message"] == QUIET:
+        failures = [line for line in lines if QUIET_FAILURE.search(line)]
+        if failures:
+            return failed(f"expected no failure, got '{failures[0]}'")
+        if code != 0 or f"test-top: {case['test']} PASS" not in lines:
+            return failed(f"expected the test to pass, exit {code}")
+        return True, f"no assertion fired and the test passed, {seconds:.1f} s"
     if first_failure is None:
         return failed(f"the run ended without a failure (exit {code})")
     if code == 0:
@@ -149,7 +165,7 @@ def judge(case, code, lines, log_path, seconds, planted=False):
     if edge != case["edges"]:
         return failed(f"'{match.group(3)}' fired at rising edge {edge:g} after the fault, "
                       f"expected {case['edges']}")
-    note = f", {testbench_errors} testbench errors" if planted else ""
+    note = f", {testbench_errors} testbench errors" if planted or testbench_errors else ""
     return True, (f"'{case['message']}' at rising edge {case['edges']} after cycle "
                   f"{injected.group(4)}{note}, {seconds:.1f} s")
 
@@ -191,6 +207,7 @@ def main():
                                 runs))
 
     passed = 0
+    quiet = 0
     cases = [run[0] for run in runs]
     for (case, _, planted), (ok, text) in zip(runs, results):
         kind = "planted " if planted else ""
@@ -198,7 +215,9 @@ def main():
                  f"seed {case['seed']})")
         print(f"{'PASS' if ok else 'FAIL'} {label}: {text}")
         passed += ok
-    print(f"test-port-assertions: {passed} of {len(cases)} faults caught by their own assertion, "
+        quiet += ok and case["message"] == QUIET
+    print(f"test-port-assertions: {passed} of {len(cases)} lines pass, {passed - quiet} faults caught "
+          f"by their own assertion and {quiet} runs without an assertion, "
           f"{time.monotonic() - start:.0f} s")
     return 0 if passed == len(cases) else 1
 
