@@ -8,6 +8,10 @@
   rvm_axi_ar_t planted_axi_ar;
   logic        planted_axi_r_ready;
 
+  // handshakes as the port logic sees them, held back by the w lead fault
+  logic        planted_axi_aw_ready;
+  logic        planted_axi_w_ready;
+
   bit fault_aw_held;
   bit fault_w_held;
   bit fault_ar_held;
@@ -20,6 +24,8 @@
   bit fault_w_last_early;
   bit fault_w_last_late;
   bit fault_ar_valid_reset;
+  bit fault_ar_budget;
+  bit fault_w_ahead;
 
   function automatic void planted_select();
     fault_aw_held        = planted_name == "axi_aw_held";
@@ -34,6 +40,8 @@
     fault_w_last_early   = planted_name == "axi_w_last_early";
     fault_w_last_late    = planted_name == "axi_w_last_late";
     fault_ar_valid_reset = planted_name == "axi_ar_valid_reset";
+    fault_ar_budget      = planted_name == "axi_ar_budget";
+    fault_w_ahead        = planted_name == "axi_w_ahead";
   endfunction
 
   // port handshakes as the memory sees them
@@ -65,6 +73,62 @@
     end
   end
 
+  // read ids and sectors outstanding as the memory sees them
+  localparam int unsigned SeenIds = 1 << RVM_AXI_ID_W;
+
+  logic [SeenIds-1:0]      seen_read_busy;
+  logic [SeenIds-1:0][1:0] seen_read_len;
+  int unsigned             seen_read_sectors;
+  int unsigned             seen_sectors_freed;
+  int                      spare_read_id;
+  logic                    ar_over_budget;
+
+  assign seen_sectors_freed = axi_r_valid && axi_r_ready && axi_r.last && seen_read_busy[axi_r.id] ?
+      int'(seen_read_len[axi_r.id]) + 1 : 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_read_busy    <= '0;
+      seen_read_len     <= '0;
+      seen_read_sectors <= 0;
+    end else begin
+      if (seen_sectors_freed != 0) seen_read_busy[axi_r.id] <= 1'b0;
+      if (axi_ar_valid && axi_ar_ready) begin
+        seen_read_busy[axi_ar.id] <= 1'b1;
+        seen_read_len[axi_ar.id]  <= axi_ar.len[1:0];
+      end
+      seen_read_sectors <= seen_read_sectors - seen_sectors_freed +
+          (axi_ar_valid && axi_ar_ready ? int'(axi_ar.len) + 1 : 0);
+    end
+  end
+
+  always_comb begin
+    spare_read_id = -1;
+    for (int id = int'(CFG.rd_ids) - 1; id >= 0; id--) begin
+      if (!seen_read_busy[id]) spare_read_id = id;
+    end
+  end
+
+  // A four-sector read is added while the port logic offers none and fewer than four sectors of
+  // the budget are left after this cycle's rlast.
+  assign ar_over_budget = rst_n && !planted_axi_ar_valid && spare_read_id >= 0 &&
+      seen_read_sectors - seen_sectors_freed + 4 > CFG.rd_sectors;
+
+  // The w lead fault starts between bursts, with every aw matched by its w burst and nothing held,
+  // then keeps aw and the port logic's w back and sends single-beat w bursts with no strobes
+  // until wr_ids + 1 of them lead.
+  bit          w_ahead_started = 1'b0;
+  int unsigned w_ahead_bursts = 0;
+  logic        w_ahead_on;
+
+  assign w_ahead_on = planted_armed && fault_w_ahead && rst_n && (w_ahead_started ||
+      (!seen_aw_held && !seen_w_held && seen_w_beat == '0 && seen_aw_count == seen_w_bursts));
+
+  always @(posedge clk) begin
+    if (w_ahead_on) w_ahead_started <= 1'b1;
+    if (w_ahead_on && axi_w_ready) w_ahead_bursts <= w_ahead_bursts + 1;
+  end
+
   // the first beat of a burst whose aw has been taken, and the last beat of a four-beat burst
   logic w_first_ready;
   logic w_fourth;
@@ -82,6 +146,8 @@
     axi_ar_valid = planted_axi_ar_valid;
     axi_ar       = planted_axi_ar;
     axi_r_ready  = planted_axi_r_ready;
+    planted_axi_aw_ready = axi_aw_ready && !w_ahead_on;
+    planted_axi_w_ready  = axi_w_ready && !w_ahead_on;
     if (planted_armed) begin
       if (fault_aw_held && seen_aw_held) axi_aw.addr[7] = !planted_axi_aw.addr[7];
       if (fault_w_held && seen_w_held) axi_w.data[0] = !planted_axi_w.data[0];
@@ -95,17 +161,33 @@
       if (fault_w_last_early && w_first_ready) axi_w.last = 1'b1;
       if (fault_w_last_late && w_fourth) axi_w.last = 1'b0;
       if (fault_ar_valid_reset && !rst_n) axi_ar_valid = 1'b1;
+      if (fault_ar_budget && ar_over_budget) begin
+        axi_ar_valid = 1'b1;
+        axi_ar       = '0;
+        axi_ar.id    = RVM_AXI_ID_W'(spare_read_id);
+        axi_ar.len   = 8'd3;
+        axi_ar.size  = RVM_AXI_SIZE_32B;
+        axi_ar.burst = RVM_AXI_INCR;
+      end
+      if (w_ahead_on) begin
+        axi_aw_valid = 1'b0;
+        axi_w_valid  = 1'b1;
+        axi_w        = '0;
+        axi_w.last   = 1'b1;
+      end
     end
   end
 
   // the output changed in this cycle, and for the w length faults the beat that ends the burst
-  // early is taken, or the fifth beat of the burst is offered
+  // early is taken, or the fifth beat of the burst is offered, or the w burst that leads by
+  // wr_ids + 1 is taken
   assign planted_change = (fault_aw_held && seen_aw_held) || (fault_w_held && seen_w_held) ||
       (fault_ar_held && seen_ar_held) || (fault_r_ready && rst_n) || (fault_b_ready && rst_n) ||
       (rst_n && planted_axi_ar_valid && (fault_ar_size || fault_ar_id)) ||
       (rst_n && planted_axi_aw_valid && (fault_aw_burst || fault_aw_id)) ||
       (fault_ar_valid_reset && !rst_n) || (fault_w_last_early && w_first_ready && axi_w_ready) ||
-      (w_long_pending && axi_w_valid);
+      (w_long_pending && axi_w_valid) || (fault_ar_budget && ar_over_budget) ||
+      (w_ahead_on && w_ahead_bursts == CFG.wr_ids && axi_w_ready);
 
   // A fault ends once the beat or request it changed has been taken, so that the port keeps its
   // own hold rules.
