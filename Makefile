@@ -41,7 +41,8 @@ all: check
 # The steps run one after the other and each fills the machine by itself, so the check never
 # runs more than JOBS processes at once. Lint and elaboration are single-threaded and share one
 # step. Every step reports before the check fails.
-CHECK_STEPS := "-j $(JOBS) -O lint elab" formal formal-sva test coverage mutants
+CHECK_STEPS := "-j $(JOBS) -O lint elab" formal formal-sva test coverage check-port-assertions \
+  mutants
 
 check:
 	@status=0; \

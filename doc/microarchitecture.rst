@@ -1369,9 +1369,17 @@ the top, so they hold for any unit behind them.
      - the beats of each W burst, in order, number AWLEN + 1 of the AW in the
        same position, whichever channel leads, at most four beats to a burst
    * - AXI R (input)
-     - no EXOKAY
+     - RID with a read outstanding, RLAST on beat ARLEN + 1 of the burst
+       (beats counted per ID) and on no other, no EXOKAY
+   * - AXI B (input)
+     - BID with a write outstanding, no EXOKAY
    * - AXI R, B ready
      - high in every cycle outside reset
+   * - APB (input)
+     - ``apb_penable`` only with ``apb_psel`` and after a setup phase or a
+       wait state, ``apb_paddr`` and ``apb_pwrite`` (and for a write
+       ``apb_pwdata`` and ``apb_pstrb``) unchanged from the cycle before in an
+       access phase, ``apb_psel`` and ``apb_penable`` held after a wait state
    * - APB
      - ``apb_pready`` high outside reset, ``apb_prdata`` 0 in the access phase
        of a write or of a transfer with ``apb_pslverr``
@@ -1391,8 +1399,20 @@ the beat count of every W burst in two queues of ``wr_ids`` entries with
 free-running counts, and compares them once both sides have an entry, so a W
 burst that leads its AW is compared when the AW arrives. A third assertion
 fails if either side runs more than ``wr_ids`` bursts ahead, where the queues
-would overflow. The memory-side rules of R and B other than EXOKAY are not
-asserted, because the specification does not state them for the memory.
+would overflow. Only its W side can fire before another check. AW cannot
+lead by more than ``wr_ids`` bursts without an AWID being reused, because no B
+comes before its W burst, and the AWID check fires at that AW.
+
+The R checks keep a beat count per ID next to the burst length, and the RLAST
+check applies only to an ID with a read outstanding, so a stray beat fires the
+ID check alone. RREADY and BREADY are high outside reset, so the R and B
+checks are written on valid. A beat or B in reset, also in the cycle in which
+``rst_n`` rises, is not checked, because the synchronized reset is still low
+then. The APB checks compare with flop copies of the previous cycle that have
+no reset. A transfer set up in the cycle in which ``rst_n`` rises has its
+access phase in the last cycle of the synchronized reset, with
+``apb_pready`` low, and the hold check must see that wait state at the first
+edge after reset.
 
 "In reset" means that the synchronized reset is low, and the first cycle after
 reset is marked by a flop that this reset sets. The reset checks start at the
@@ -1409,6 +1429,15 @@ check samples the random start values. They show on ``sm_rsp_valid``
 silicon the reset acts on the level, so the outputs are low from the
 assertion of ``rst_n``, and the design and the specification are not
 changed.
+
+``make test-port-assertions`` shows every assertion of the table firing. A
+fault of an input is applied at the port by the testbench, and a fault of an
+output is planted in a copy of the unit that drives it (``rvm_mem_port``,
+``rvm_l1_ports``, ``rvm_l1_rsp`` or ``rvm_csr``). Each run must stop on the
+broken rule's own assertion at the expected edge. One run sends a stray R beat
+in the cycle in which ``rst_n`` rises and must pass. ``make check`` runs the
+faults of the inputs alone (``make check-port-assertions``) on the coverage
+model, because the planted copy needs a build of its own.
 
 RAMs
 ----

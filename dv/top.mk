@@ -191,8 +191,11 @@ PLANTED_LIST := dv/tests/cases/port_faults_planted.txt
 PLANTED_DIR := $(TOP_BUILD)/port_faults/planted
 PLANTED_BIN := $(PLANTED_DIR)/obj/Vrvm_tb_top
 
-# The copy is built without coverage, at the optimization of the coverage model. Its planted code
-# adds variables to the model's class header, so it takes no objects of another model from ccache.
+# The copy is built without coverage or optimization, since its runs stop within a few hundred
+# cycles and the build is most of the target's time. Its planted code adds variables to the
+# model's class header, so it takes no objects of another model from ccache.
+PLANTED_CFLAGS ?= -O0
+
 $(PLANTED_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS) dv/tests/port_faults.py $(wildcard dv/tests/port_faults/*.svh)
 	@rm -rf $(PLANTED_DIR)
 	@mkdir -p $(PLANTED_DIR)/src $(PLANTED_DIR)/obj
@@ -200,16 +203,23 @@ $(PLANTED_BIN): $(TOP_RTL_SRC) $(TOP_TB_DEPS) dv/tests/port_faults.py $(wildcard
 	@python3 dv/tests/port_faults.py --plant $(PLANTED_DIR)/src
 	@echo "building $@"
 	@cd $(PLANTED_DIR)/src && $(TOP_VERILATOR) $(TOP_VFLAGS) \
-	  -MAKEFLAGS OPT_FAST=$(COV_CFLAGS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(COV_CFLAGS) \
+	  -MAKEFLAGS OPT_FAST=$(PLANTED_CFLAGS) -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=$(PLANTED_CFLAGS) \
 	  --Mdir $(abspath $(PLANTED_DIR))/obj -o Vrvm_tb_top $(TOP_RTL_SRC) $(TOP_TB_SRC) \
 	  > $(abspath $(PLANTED_DIR))/build.log 2>&1 \
 	  || (tail -n 40 $(abspath $(PLANTED_DIR))/build.log; exit 1)
 
-.PHONY: test-port-assertions build-planted
+.PHONY: test-port-assertions check-port-assertions build-planted
 
 build-planted: $(PLANTED_BIN)
 
 test-port-assertions: $(PORT_FAULT_BIN) $(PLANTED_BIN)
 	@python3 dv/tests/port_faults.py --list $(PORT_FAULT_LIST) --binary $(PORT_FAULT_BIN) \
 	  --planted-list $(PLANTED_LIST) --planted-binary $(PLANTED_BIN) \
+	  --logs $(TOP_BUILD)/port_faults --jobs $(TOP_JOBS)
+
+# The faults of the inputs alone, on the coverage model that test-top has built. This is the part
+# that make check runs, because the planted copy takes a build of its own.
+check-port-assertions:
+	@$(MAKE) --no-print-directory build-coverage
+	@python3 dv/tests/port_faults.py --list $(PORT_FAULT_LIST) --binary $(COV_BIN) \
 	  --logs $(TOP_BUILD)/port_faults --jobs $(TOP_JOBS)
