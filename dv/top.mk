@@ -183,8 +183,8 @@ perf-top:
 # Negative tests of the port assertions of rvm_mss. Every line of the first list breaks one rule
 # on one input port of the two-SM model, and every line of the second runs a copy of the RTL in
 # which the unit that drives an output breaks one rule there. A line passes only if the run stops
-# on that rule's own assertion. PORT_FAULT_BIN may name another two-SM model with assertions, such
-# as COV_BIN.
+# on that rule's own assertion, or for the message "none" only if the run passes. PORT_FAULT_BIN
+# may name another two-SM model with assertions, such as COV_BIN.
 PORT_FAULT_LIST := dv/tests/cases/port_faults.txt
 PORT_FAULT_BIN ?= $(TOP_SMALL_BIN)
 PLANTED_LIST := dv/tests/cases/port_faults_planted.txt

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
-"""Run each line of the port fault lists and check that it stops on the broken rule's assertion.
-With --plant, write the copies of the units that carry the planted faults of the outputs."""
+"""Run each line of the port fault lists and check that it stops on the broken rule's assertion,
+or passes where its message is "none". With --plant, write the copies of the units that carry the
+planted faults of the outputs."""
 
 import argparse
 import concurrent.futures
