@@ -92,6 +92,9 @@ module rvm_l2_slice
   logic                                           replay_woken;
   /* verilator lint_on UNUSEDSIGNAL */
   logic             [RVM_SECTORS+2:0]             record_room;
+  logic                                           pipe_ready;
+  logic                                           mshr_issue_hold;
+  logic                                           wb_issue_hold;
 
 
   // units
@@ -102,8 +105,6 @@ module rvm_l2_slice
   logic             [       Ways-1:0]             tag_double;
   logic             [       Ways-1:0][       7:0] tag_syndrome;
   logic             [       Ways-2:0]             tag_lru;
-  logic                                           tag_write;
-  logic             [       Ways-1:0][EntryW-1:0] tag_write_entry;
   logic             [       Ways-1:0][EntryW-1:0] tag_entry_late;
   logic                                           lru_write;
   logic             [       Ways-2:0]             lru_new;
@@ -112,33 +113,35 @@ module rvm_l2_slice
       .CFG    (CFG),
       .ENTRY_W(EntryW)
   ) u_tag (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .init_done      (init_done),
-      .read_valid     (tag_read),
-      .read_set       (tag_read_set),
-      .entry          (tag_entry_raw),
-      .single_error   (tag_single),
-      .double_error   (tag_double),
-      .syndrome       (tag_syndrome),
-      .lru            (tag_lru),
-      .write_valid    (tag_write),
-      .write_set      (t_set),
-      .write_entry    (tag_write_entry),
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .read_valid      (tag_read),
+      .read_set        (tag_read_set),
+      .entry           (tag_entry_raw),
+      .single_error    (tag_single),
+      .double_error    (tag_double),
+      .syndrome        (tag_syndrome),
+      .lru             (tag_lru),
+      .write_valid     (t_valid),
+      .write_set       (t_set),
+      .write_entry     (next_entry),
       .write_entry_late(tag_entry_late),
-      .lru_write_valid(lru_write),
-      .lru_write      (lru_new)
+      .lru_write_valid (lru_write),
+      .lru_write       (lru_new)
   );
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the slice reads the data stage in assertions only
   stage_t                                  d_stage;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                    d_valid;
-  rvm_sector_data_t [RVM_SECTORS-1:0]      d_write_data;
   rvm_sector_data_t [RVM_SECTORS-1:0]      array_read;
   logic             [RVM_SECTORS-1:0]      array_single;
   logic             [RVM_SECTORS-1:0]      array_double;
   logic             [RVM_SECTORS-1:0][7:0] array_syndrome;
 
   logic                                    array_valid;
+  logic                                    array_write_valid;
   logic                                    array_write;
   logic             [       SetW-1:0]      array_set;
   logic             [       WayW-1:0]      array_way;
@@ -185,7 +188,6 @@ module rvm_l2_slice
   logic                                        mshr_cmd_write;
   logic                                        mshr_close_sys;
   logic                                        install_valid;
-  logic                                        install_issue;
   logic                                        install_done;
   logic                                        install_retry;
   rvm_line_t                                   install_line;
@@ -338,48 +340,35 @@ module rvm_l2_slice
   logic                                        amo_idle;
 
   // maintenance sweep
-  localparam int unsigned MshrCountW = $clog2(CFG.l2_mshrs + 1);
   localparam int unsigned WbEntries = 1 << RVM_L2_WB_W;
-  logic                       maint_valid;
-  logic [      SetW-1:0]      maint_set;
-  logic [      WayW-1:0]      maint_pass_way;
-  logic                       maint_retry;
-  logic                       a_maint;
-  logic                       drained;
-  logic                       writes_done;
-  logic [MshrCountW-1:0]      mshr_count;
-  logic [ WbEntries-1:0]      wb_busy;
-  logic [ WbEntries-1:0][1:0] wb_errors;
-  logic [ WbEntries-1:0]      wb_held_done;
-  logic [ WbEntries-1:0]      wb_held_failed;
-  logic                       lookup_hit;
-
-  // events
-  logic [           2:0]      corrected_count;
-  logic [           2:0]      uncorrectable_count;
-  logic [           1:0]      maint_error_count;
-  logic                       maint_poisoned;
-  logic                       maint_lost;
-  logic                       tag_rec_double;
+  logic                 maint_valid;
+  logic [     SetW-1:0] maint_set;
+  logic [     WayW-1:0] maint_pass_way;
+  logic                 maint_retry;
+  logic                 a_maint;
+  logic                 drained;
+  logic                 writes_done;
+  logic [WbEntries-1:0] wb_held_done;
+  logic [WbEntries-1:0] wb_held_failed;
+  logic                 lookup_hit;
 
   // system invalidation sweep
-  logic                       sweep_issue_valid;
-  logic [      SetW-1:0]      sweep_issue_set;
-  logic                       sweep_active;
-  logic                       sys_present;
-  logic                       set_sys_late;
+  logic                 sweep_issue_valid;
+  logic [     SetW-1:0] sweep_issue_set;
+  logic                 sweep_active;
+  logic                 sys_present;
+  logic                 set_sys_late;
 
   // patrol scrubber
-  logic                       scrub_valid;
-  logic                       scrub_urgent;
-  logic [      SetW-1:0]      scrub_set;
-  logic                       a_scrub;
-  logic [      WayW-1:0]      scrub_way;
-  logic [           1:0]      scrub_sector;
-  logic                       scrub_retry;
-  logic                       scrub_walk_done;
-  logic [           2:0]      scrub_corrected_count;
-  logic [           2:0]      scrub_uncorrectable_count;
+  logic                 scrub_valid;
+  logic                 scrub_urgent;
+  logic [     SetW-1:0] scrub_set;
+  logic                 a_scrub;
+  logic [     WayW-1:0] scrub_way;
+  logic [          1:0] scrub_sector;
+  logic                 scrub_retry;
+  logic                 scrub_walk_done;
+  logic                 scrub_hold;
 
   rvm_l2_issue #(
       .CFG       (CFG),
@@ -387,90 +376,69 @@ module rvm_l2_slice
       .LOCK_W    (LockW),
       .JOBS      (Jobs)
   ) u_issue (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .init_done     (init_done),
-      .req_valid     (req_valid),
-      .req           (req),
-      .req_credit    (req_credit),
-      .pipe_ready    (record_room[RVM_SECTORS:0] == '1),
-      .lock_valid    (lock_pick_valid),
-      .lock_index    (lock_pick),
-      .lock_set      (lock_pick_set),
-      .lock_line     (lock_pick_line),
-      .lock_pass_line(lock_pass_line),
-      .install_valid (install_valid),
-      .install_set   (install_set),
-      .sweep_valid   (sweep_issue_valid),
-      .sweep_set     (sweep_issue_set),
-      .maint_valid   (maint_valid),
-      .maint_set     (maint_set),
-      .hold_new      (sweep_busy),
-      .replay_valid  (replay_head_valid),
-      .replay_flit   (replay_head),
-      .replay_count  (replay_count),
-      .replay_chain  (replay_chain),
-      .amo_admit_ok  (amo_admit_ok),
-      .amo_admit_sys_ok(amo_admit_sys_ok),
-      .amo_bubble    (amo_bubble),
-      .amo_bubble_line(amo_bubble_line),
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .req_valid        (req_valid),
+      .req              (req),
+      .req_credit       (req_credit),
+      .pipe_ready       (pipe_ready),
+      .lock_valid       (lock_pick_valid),
+      .lock_index       (lock_pick),
+      .lock_set         (lock_pick_set),
+      .lock_line        (lock_pick_line),
+      .lock_pass_line   (lock_pass_line),
+      .install_valid    (install_valid),
+      .install_set      (install_set),
+      .sweep_valid      (sweep_issue_valid),
+      .sweep_set        (sweep_issue_set),
+      .maint_valid      (maint_valid),
+      .maint_set        (maint_set),
+      .hold_new         (sweep_busy),
+      .replay_valid     (replay_head_valid),
+      .replay_flit      (replay_head),
+      .replay_count     (replay_count),
+      .replay_chain     (replay_chain),
+      .amo_admit_ok     (amo_admit_ok),
+      .amo_admit_sys_ok (amo_admit_sys_ok),
+      .amo_bubble       (amo_bubble),
+      .amo_bubble_line  (amo_bubble_line),
       .amo_bubble_sector(amo_bubble_sector),
-      .scrub_valid   (scrub_valid),
-      .scrub_urgent  (scrub_urgent),
-      .scrub_set     (scrub_set),
-      .job_count     (job_count),
-      .jobs_later    (2'(d_valid && d_stage.job) + 2'(r_valid && r_stage.job)),
-      .mshr_released (mshr_released),
-      .wb_released   (wb_released),
-      .lock_released (lock_released),
-      .install_done  (install_done),
-      .replay_popped (replay_pop),
-      .a_lock        (a_lock),
-      .a_install     (a_install),
-      .a_sweep       (a_sweep),
-      .a_maint       (a_maint),
-      .a_scrub       (a_scrub),
-      .a_replay      (replay_issue),
-      .amo_issue     (amo_issue),
-      .amo_issue_pair(amo_issue_pair),
-      .amo_issue_sys (amo_issue_sys),
-      .replay_woken  (replay_woken),
-      .tag_read      (tag_read),
-      .tag_read_set  (tag_read_set),
-      .t_valid       (t_valid),
-      .t_kind        (t_kind),
-      .t_replay      (t_replay),
-      .t_flit        (t_flit),
-      .t_set         (t_set),
-      .t_lock        (t_lock),
-      .t_lock_line   (t_lock_line)
+      .scrub_valid      (scrub_valid),
+      .scrub_urgent     (scrub_urgent),
+      .scrub_set        (scrub_set),
+      .job_count        (job_count),
+      .jobs_later       (jobs_later),
+      .mshr_released    (mshr_released),
+      .wb_released      (wb_released),
+      .lock_released    (lock_released),
+      .install_done     (install_done),
+      .replay_popped    (replay_pop),
+      .a_lock           (a_lock),
+      .a_install        (a_install),
+      .a_sweep          (a_sweep),
+      .a_maint          (a_maint),
+      .a_scrub          (a_scrub),
+      .a_replay         (replay_issue),
+      .amo_issue        (amo_issue),
+      .amo_issue_pair   (amo_issue_pair),
+      .amo_issue_sys    (amo_issue_sys),
+      .replay_woken     (replay_woken),
+      .tag_read         (tag_read),
+      .tag_read_set     (tag_read_set),
+      .t_valid          (t_valid),
+      .t_kind           (t_kind),
+      .t_replay         (t_replay),
+      .t_flit           (t_flit),
+      .t_set            (t_set),
+      .t_lock           (t_lock),
+      .t_lock_line      (t_lock_line)
   );
 
-  assign install_issue = a_install;
-
-  // The lock table, the atomic path and the decision compare the update stage's set with copies of
-  // their own, because t_set drives many units and reached those compares late. Every copy takes
-  // the issued set in every cycle, as t_set does.
-  logic [SetW-1:0] t_set_lock;
-  logic [SetW-1:0] t_set_amo;
-  logic [SetW-1:0] t_set_decide;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      t_set_lock   <= '0;
-      t_set_amo    <= '0;
-      t_set_decide <= '0;
-    end else begin
-      t_set_lock   <= tag_read_set;
-      t_set_amo    <= tag_read_set;
-      t_set_decide <= tag_read_set;
-    end
-  end
-
-  // the staged install is taken at issue, because the miss handler selects it by a wide index late
-  // in the cycle. it does not change while the install pass is in flight, except that a system
-  // invalidation in the issue cycle closes a system-shared entry to installing
-  rvm_line_t                             t_install_line;
+  // update stage
+  logic             [          SetW-1:0] t_set_lock;
+  logic             [          SetW-1:0] t_set_amo;
+  logic             [          SetW-1:0] t_set_decide;
   logic                                  t_install_enable;
   logic             [          WayW-1:0] t_install_way;
   logic                                  t_install_sys;
@@ -478,63 +446,143 @@ module rvm_l2_slice
   rvm_sector_mask_t                      t_install_dirty;
   rvm_sector_mask_t                      t_install_poison;
   logic             [RVM_LINE_BYTES-1:0] t_install_failed_bytes;
-
-  always_ff @(posedge clk) begin
-    if (a_install) begin
-      t_install_line         <= install_line;
-      t_install_enable       <= install_enable && !(mshr_close_sys && install_sys);
-      t_install_way          <= install_way;
-      t_install_sys          <= install_sys;
-      t_install_sectors      <= install_sectors;
-      t_install_dirty        <= install_dirty;
-      t_install_poison       <= install_poison;
-      t_install_failed_bytes <= install_failed_bytes;
-    end
-  end
-
-
-  // update stage
-  tag_entry_t [Ways-1:0] entry;
-  tag_entry_t [Ways-1:0] next_entry;
-  rvm_line_t             t_line;
-  logic                  tag_error;
-  logic                  do_replay;
-  logic                  do_park;
-  logic                  lock_retry;
-  logic                  lock_park;
+  logic                                  set_write;
+  logic                                  decide_valid;
+  logic             [          Ways-1:0] held_ways;
+  logic             [          Ways-1:0] scrub_held_ways;
+  logic                                  replay_head_issued;
+  logic                                  lock_pass_valid;
+  logic                                  lock_pass_write;
+  logic                                  lock_wake;
+  logic                                  lock_alloc_valid;
+  logic                                  lock_merge_valid;
+  logic                                  mshr_cmd_valid;
+  logic                                  mshr_cmd_sys;
+  logic             [               1:0] mshr_cmd_write_sector;
+  rvm_sector_be_t                        mshr_cmd_write_mask;
+  rvm_sector_data_t                      mshr_cmd_write_data;
+  logic                                  install_pass_done;
+  logic                                  install_pass_retry;
+  logic                                  wb_cmd_valid;
+  logic                                  amo_update_valid;
+  logic                                  maint_pass;
+  logic                                  scrub_pass;
+  logic                                  scrub_pass_read;
+  tag_entry_t       [          Ways-1:0] next_entry;
+  rvm_line_t                             t_line;
+  logic                                  tag_error;
+  logic                                  do_replay;
+  logic                                  do_park;
+  logic                                  lock_retry;
+  logic                                  lock_park;
   /* verilator lint_off UNUSEDSIGNAL */  // read by the coverage bind only
-  logic                  lock_rebuild;
+  logic                                  lock_rebuild;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                  lock_alloc;
-  logic                  lock_alloc_fix;
-  logic                  lock_alloc_clean;
-  logic                  lock_alloc_allocate;
-  logic                  lock_alloc_dirty;
-  logic                  lock_alloc_ready;
-  logic       [     1:0] lock_alloc_sector;
-  logic       [WayW-1:0] lock_alloc_way;
-  logic                  lock_merge;
-  logic                  lock_done;
-  logic                  sysinv_start;
-  logic                  sysinv_queue;
-  logic                  sysinv_now;
-  logic                  sweep_finish;
-  logic                  sweep_retry;
+  logic                                  lock_alloc;
+  logic                                  lock_alloc_fix;
+  logic                                  lock_alloc_clean;
+  logic                                  lock_alloc_allocate;
+  logic                                  lock_alloc_dirty;
+  logic                                  lock_alloc_ready;
+  logic             [               1:0] lock_alloc_sector;
+  logic             [          WayW-1:0] lock_alloc_way;
+  logic                                  lock_merge;
+  logic                                  lock_done;
+  logic                                  sysinv_start;
+  logic                                  sysinv_queue;
+  logic                                  sysinv_now;
+  logic                                  sweep_finish;
+  logic                                  sweep_retry;
 
-  always_comb begin
-    t_line = t_flit.line;
-    unique case (t_kind)
-      PASS_LOCK:    t_line = t_lock_line;
-      PASS_INSTALL: t_line = t_install_line;
-      default:      t_line = t_flit.line;
-    endcase
-  end
-
-  // the decision takes the entries as read, and the syndromes only void a failing pass
-  always_comb begin
-    for (int w = 0; w < Ways; w++) entry[w] = tag_entry_t'(tag_entry_raw[w]);
-    tag_error = (tag_single | tag_double) != '0;
-  end
+  rvm_l2_update #(
+      .CFG       (CFG),
+      .req_flit_t(req_flit_t),
+      .LOCK_W    (LockW),
+      .ENTRY_W   (EntryW)
+  ) u_update (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .issue_set             (tag_read_set),
+      .issue_install         (a_install),
+      .t_valid               (t_valid),
+      .t_kind                (t_kind),
+      .t_replay              (t_replay),
+      .t_flit                (t_flit),
+      .t_lock_line           (t_lock_line),
+      .t_set_lock            (t_set_lock),
+      .t_set_amo             (t_set_amo),
+      .t_set_decide          (t_set_decide),
+      .t_line                (t_line),
+      .install_line          (install_line),
+      .install_enable        (install_enable),
+      .install_way           (install_way),
+      .install_sys           (install_sys),
+      .install_sectors       (install_sectors),
+      .install_dirty         (install_dirty),
+      .install_poison        (install_poison),
+      .install_failed_bytes  (install_failed_bytes),
+      .close_sys             (mshr_close_sys),
+      .t_install_enable      (t_install_enable),
+      .t_install_way         (t_install_way),
+      .t_install_sys         (t_install_sys),
+      .t_install_sectors     (t_install_sectors),
+      .t_install_dirty       (t_install_dirty),
+      .t_install_poison      (t_install_poison),
+      .t_install_failed_bytes(t_install_failed_bytes),
+      .tag_single            (tag_single),
+      .tag_double            (tag_double),
+      .tag_entry_late        (tag_entry_late),
+      .tag_error             (tag_error),
+      .set_write             (set_write),
+      .set_sys_late          (set_sys_late),
+      .do_replay             (do_replay),
+      .do_park               (do_park),
+      .t_next_valid          (t_next_valid),
+      .t_next_op             (t_next.op),
+      .t_next_write          (t_next.write),
+      .lock_alloc            (lock_alloc),
+      .lock_merge            (lock_merge),
+      .mshr_cmd              (mshr_cmd),
+      .wb_cmd                (wb_cmd),
+      .install_done          (install_done),
+      .install_retry         (install_retry),
+      .mshr_reserved         (mshr_reserved),
+      .lock_ways             (lock_ways),
+      .amo_ways              (amo_ways),
+      .decide_valid          (decide_valid),
+      .held_ways             (held_ways),
+      .scrub_held_ways       (scrub_held_ways),
+      .replay_squash         (replay_squash),
+      .replay_behind         (replay_behind),
+      .replay_head           (replay_head),
+      .replay_push           (replay_push),
+      .replay_pop            (replay_pop),
+      .replay_chain          (replay_chain),
+      .replay_head_issued    (replay_head_issued),
+      .mshr_released         (mshr_released),
+      .wb_released           (wb_released),
+      .lock_pass_sector      (lock_pass_sector),
+      .lock_pass_mask        (lock_pass_mask),
+      .lock_pass_data        (lock_pass_data),
+      .lock_pass_valid       (lock_pass_valid),
+      .lock_pass_write       (lock_pass_write),
+      .lock_wake             (lock_wake),
+      .lock_alloc_valid      (lock_alloc_valid),
+      .lock_merge_valid      (lock_merge_valid),
+      .mshr_cmd_valid        (mshr_cmd_valid),
+      .mshr_cmd_sys          (mshr_cmd_sys),
+      .mshr_cmd_write_sector (mshr_cmd_write_sector),
+      .mshr_cmd_write_mask   (mshr_cmd_write_mask),
+      .mshr_cmd_write_data   (mshr_cmd_write_data),
+      .install_pass_done     (install_pass_done),
+      .install_pass_retry    (install_pass_retry),
+      .wb_cmd_valid          (wb_cmd_valid),
+      .amo_dropped           (amo_dropped),
+      .amo_update_valid      (amo_update_valid),
+      .maint_pass            (maint_pass),
+      .scrub_pass            (scrub_pass),
+      .scrub_pass_read       (scrub_pass_read)
+  );
 
   // decisions of the update stage
   rvm_l2_decide #(
@@ -544,14 +592,14 @@ module rvm_l2_slice
   ) u_decide (
       .clk                    (clk),
       .rst_n                  (rst_n),
-      .t_valid                (t_valid && !replay_squash),
+      .t_valid                (decide_valid),
       .t_kind                 (t_kind),
       .t_replay               (t_replay),
       .t_flit                 (t_flit),
       .t_set                  (t_set_decide),
       .t_line                 (t_line),
       .t_lock                 (t_lock),
-      .entry                  (entry),
+      .entry                  (tag_entry_raw),
       .tag_error              (tag_error),
       .lru                    (tag_lru),
       .lock_line_hit          (lock_line_hit),
@@ -563,8 +611,8 @@ module rvm_l2_slice
       .amo_line_hit           (amo_line_hit),
       .amo_follow_ways        (amo_follow_ways),
       .replay_hit             (replay_hit),
-      .held_ways              (mshr_reserved | lock_ways | amo_ways),
-      .scrub_held_ways        (lock_ways | amo_ways),
+      .held_ways              (held_ways),
+      .scrub_held_ways        (scrub_held_ways),
       .scrub_way              (scrub_way),
       .scrub_sector           (scrub_sector),
       .mshr_match             (mshr_match),
@@ -665,30 +713,6 @@ module rvm_l2_slice
       .sweep_retry            (sweep_retry)
   );
 
-  // every pass hands its set to the tag unit, which writes it only when an entry has changed
-  assign tag_write = t_valid;
-  always_comb begin
-    for (int w = 0; w < Ways; w++) tag_write_entry[w] = next_entry[w];
-  end
-
-  assign replay_push = t_valid && t_kind == PASS_REQ && (do_replay || do_park) && !t_replay;
-  assign replay_pop  = t_valid && t_kind == PASS_REQ && !(do_replay || do_park) && t_replay
-                     && !replay_squash;
-
-
-  // the system-shared flag of a set comes from the entries that the tag unit holds for its write,
-  // a cycle after the decision
-  always_comb begin
-    /* verilator lint_off UNUSEDSIGNAL */  // only the system-shared and valid bits matter
-    tag_entry_t written;
-    /* verilator lint_on UNUSEDSIGNAL */
-    set_sys_late = 1'b0;
-    for (int w = 0; w < Ways; w++) begin
-      written      = tag_entry_t'(tag_entry_late[w]);
-      set_sys_late = set_sys_late || (written.sys && written.valid != '0);
-    end
-  end
-
   rvm_l2_sweep #(
       .CFG(CFG)
   ) u_sweep (
@@ -707,7 +731,7 @@ module rvm_l2_slice
       .retry         (sweep_retry),
       .active        (sweep_active),
       .close_sys     (mshr_close_sys),
-      .set_write     (tag_write && !tag_error),
+      .set_write     (set_write),
       .set_sys_late  (set_sys_late),
       .sys_present   (sys_present),
       .sysinv_pending(sysinv_pending),
@@ -719,150 +743,158 @@ module rvm_l2_slice
       .maint_valid   (maint_valid),
       .maint_set     (maint_set),
       .maint_issue   (a_maint),
-      .maint_pass    (t_valid && t_kind == PASS_MAINT),
+      .maint_pass    (maint_pass),
       .maint_retry   (maint_retry),
       .maint_pass_way(maint_pass_way)
   );
 
-  // the sweep starts once every request taken before it has left the slice, and it ends when every
-  // write-back has its final response. an entry is given up after its third error response
-  // An allocation is counted a cycle after the decision, and the drain check covers that cycle.
-  logic mshr_alloc_late;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mshr_alloc_late <= 1'b0;
-      mshr_count      <= '0;
-      wb_busy         <= '0;
-      wb_errors       <= '0;
-    end else begin
-      mshr_alloc_late <= t_valid && mshr_cmd && mshr_cmd_alloc;
-      mshr_count      <= mshr_count + MshrCountW'(mshr_alloc_late) - MshrCountW'(mshr_released);
-      // the error count is cleared by the final response, not by the allocation, to keep the
-      // update decision off its flops
-      if (wr_rsp_valid) begin
-        if (!wr_rsp.error || wb_errors[wr_rsp.entry] == 2'd2) begin
-          wb_busy[wr_rsp.entry]   <= 1'b0;
-          wb_errors[wr_rsp.entry] <= '0;
-        end else begin
-          wb_errors[wr_rsp.entry] <= wb_errors[wr_rsp.entry] + 1'b1;
-        end
-      end
-      // an entry counts as busy once the buffer applies its allocation, a cycle after the decision
-      if (wb_alloc_applied) wb_busy[wb_alloc_applied_index] <= 1'b1;
-    end
-  end
+  rvm_l2_drain #(
+      .CFG(CFG)
+  ) u_drain (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .mshr_cmd_valid        (mshr_cmd_valid),
+      .mshr_cmd_alloc        (mshr_cmd_alloc),
+      .mshr_released         (mshr_released),
+      .wb_alloc_applied      (wb_alloc_applied),
+      .wb_alloc_applied_index(wb_alloc_applied_index),
+      .wr_rsp_valid          (wr_rsp_valid),
+      .wr_rsp                (wr_rsp),
+      .replay_count          (replay_count),
+      .lock_idle             (lock_idle),
+      .amo_idle              (amo_idle),
+      .install_valid         (install_valid),
+      .sweep_active          (sweep_active),
+      .sweep_busy            (sweep_busy),
+      .t_valid               (t_valid),
+      .d_valid               (d_valid),
+      .r_valid               (r_valid),
+      .drained               (drained),
+      .writes_done           (writes_done),
+      .scrub_hold            (scrub_hold)
+  );
 
   rvm_l2_scrub #(
       .CFG(CFG)
   ) u_scrub (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .init_done  (init_done),
-      .interval   (scrub_interval),
-      .hold       (sweep_busy || sweep_active),
-      .issue_valid(scrub_valid),
-      .issue_set  (scrub_set),
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (init_done),
+      .interval    (scrub_interval),
+      .hold        (scrub_hold),
+      .issue_valid (scrub_valid),
+      .issue_set   (scrub_set),
       .issue_urgent(scrub_urgent),
-      .issue      (a_scrub),
-      .way        (scrub_way),
-      .sector     (scrub_sector),
-      .pass_valid (t_valid && t_kind == PASS_SCRUB),
-      .pass_retry (scrub_retry),
-      .pass_read  (t_next_valid && t_next.op == DOP_SCRUB),
-      .result_valid(r_valid && r_stage.op == DOP_SCRUB),
-      .result_redo(lock_correct_dropped),
-      .lock_free  (lock_correct_room),
-      .walk_done  (scrub_walk_done)
+      .issue       (a_scrub),
+      .way         (scrub_way),
+      .sector      (scrub_sector),
+      .pass_valid  (scrub_pass),
+      .pass_retry  (scrub_retry),
+      .pass_read   (scrub_pass_read),
+      .result_valid(scrub_result),
+      .result_redo (lock_correct_dropped),
+      .lock_free   (lock_correct_room),
+      .walk_done   (scrub_walk_done)
   );
 
-  assign drained = replay_count == '0 && mshr_count == '0 && !mshr_alloc_late && lock_idle && amo_idle
-                 && !install_valid
-                 && !sweep_active && !t_valid && !d_valid && !r_valid;
-  assign writes_done = wb_busy == '0 && !wb_alloc_applied && !t_valid && !d_valid && !r_valid;
-
-
-
-  // data stage
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      d_valid <= 1'b0;
-      r_valid <= 1'b0;
-    end else begin
-      d_valid <= t_next_valid;
-      r_valid <= d_valid;
-    end
-  end
-
-  // the data stage takes every pass without an enable, because the valid is decided late and
-  // the write data is wide. Its fields are used only with d_valid
-  always_ff @(posedge clk) begin
-    d_stage      <= t_next;
-    d_write_data <= t_write_data;
-    if (d_valid) r_stage <= d_stage;
-  end
-
-  // result stage
+  // data and result stages
   rvm_sector_data_t       r_write_data;
   rvm_sector_data_t       merged;
   rvm_sector_mask_t       checked;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the coverage bind only
   logic                   read_single;
   logic                   read_double;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rvm_sector_data_t       result_read;
+  logic                   result_single;
+  logic                   result_double;
+  logic                   result_poison;
+  logic                   lock_result_rmw;
+  logic                   lock_result_fix_read;
+  logic                   lock_result_merge;
+  logic                   correct_valid;
   logic             [1:0] error_sector;
-  logic                   fresh_double;
+  logic                   correct_poison;
+  logic                   correct_double;
+  logic                   correct_scrub;
+  logic                   amo_op_valid;
+  logic                   wb_forward_read;
+  logic                   mshr_forward_valid;
+  rvm_sector_mask_t       job_sectors;
+  rvm_err_e               amo_rsp_status;
+  logic             [1:0] jobs_later;
+  logic                   scrub_result;
 
-  always_comb begin
-    for (int b = 0; b < RVM_SECTOR_BYTES; b++) begin
-      merged[8*b+:8] = r_stage.byte_mask[b] ? r_write_data[8*b+:8] : array_read[r_stage.sector][8*b+:8];
-    end
-    // a victim is read whole, but only its dirty sectors count
-    checked      = r_stage.op == DOP_EVICT ? r_stage.wb_sectors : r_stage.sectors;
-    read_single  = 1'b0;
-    read_double  = 1'b0;
-    error_sector = '0;
-    for (int s = RVM_SECTORS - 1; s >= 0; s--) begin
-      if (checked[s] && (array_single[s] || array_double[s])) error_sector = 2'(s);
-      if (checked[s] && array_single[s]) read_single = 1'b1;
-      if (checked[s] && array_double[s]) read_double = 1'b1;
-    end
-    fresh_double = read_double && !r_stage.poison[error_sector];
-  end
-
-  always_ff @(posedge clk) begin
-    if (d_valid) r_write_data <= d_write_data[d_stage.sector];
-  end
-
-  assign job_valid = r_valid && r_stage.job;
-
-  always_comb begin
-    for (int s = 0; s < RVM_SECTORS; s++) begin
-      job_status[s] = r_stage.job_status[s];
-      if (r_stage.op == DOP_READ && array_double[s]) job_status[s] = RVM_ERR_DATA;
-    end
-    if (r_stage.op == DOP_RMW && (r_stage.poison[r_stage.sector]
-        || (array_double[r_stage.sector] && !lock_result_clean))) begin
-      job_status[0] = RVM_ERR_WRITE;
-    end
-    if (r_stage.lock_merge && lock_result_poison) job_status[0] = RVM_ERR_WRITE;
-  end
-
-  // the result of a system-shared atomic arrives when the result stage is empty
-  always_comb begin
-    wb_line_valid = r_valid && r_stage.wb_line;
-    wb_line_index = r_stage.wb_index;
-    wb_line_sectors = '1;
-    wb_line_data = r_stage.wb_from_install ? install_data : array_read;
-    wb_line_poison = r_stage.wb_from_install ? '0
-                   : (r_stage.poison | array_double) & r_stage.wb_sectors;
-    if (through_valid) begin
-      wb_line_valid  = 1'b1;
-      wb_line_index  = through_index;
-      wb_line_sectors = RVM_SECTORS'(1) << through_sector;
-      wb_line_poison = RVM_SECTORS'(through_poison) << through_sector;
-      for (int s = 0; s < RVM_SECTORS; s++) wb_line_data[s] = through_data;
-    end
-  end
-
+  rvm_l2_result #(
+      .CFG   (CFG),
+      .LOCK_W(LockW)
+  ) u_result (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .t_next_valid        (t_next_valid),
+      .t_next              (t_next),
+      .t_write_data        (t_write_data),
+      .d_valid             (d_valid),
+      .d_stage             (d_stage),
+      .r_valid             (r_valid),
+      .r_stage             (r_stage),
+      .array_read          (array_read),
+      .array_single        (array_single),
+      .array_double        (array_double),
+      .array_valid         (array_valid),
+      .array_write         (array_write),
+      .array_set           (array_set),
+      .array_way           (array_way),
+      .array_sectors       (array_sectors),
+      .array_write_data    (array_write_data),
+      .array_write_valid   (array_write_valid),
+      .checked             (checked),
+      .read_single         (read_single),
+      .read_double         (read_double),
+      .result_read         (result_read),
+      .result_single       (result_single),
+      .result_double       (result_double),
+      .result_poison       (result_poison),
+      .result_write_data   (r_write_data),
+      .merged              (merged),
+      .lock_result_clean   (lock_result_clean),
+      .lock_result_poison  (lock_result_poison),
+      .lock_result_rmw     (lock_result_rmw),
+      .lock_result_fix_read(lock_result_fix_read),
+      .lock_result_merge   (lock_result_merge),
+      .correct_valid       (correct_valid),
+      .correct_sector      (error_sector),
+      .correct_poison      (correct_poison),
+      .correct_double      (correct_double),
+      .correct_scrub       (correct_scrub),
+      .amo_result_valid    (amo_result_valid),
+      .amo_result_set      (amo_result_set),
+      .amo_result_way      (amo_result_way),
+      .amo_result_sector   (amo_result_sector),
+      .amo_result_data     (amo_result_data),
+      .through_valid       (through_valid),
+      .through_index       (through_index),
+      .through_sector      (through_sector),
+      .through_data        (through_data),
+      .through_poison      (through_poison),
+      .amo_op_valid        (amo_op_valid),
+      .install_data        (install_data),
+      .wb_line_valid       (wb_line_valid),
+      .wb_line_index       (wb_line_index),
+      .wb_line_sectors     (wb_line_sectors),
+      .wb_line_data        (wb_line_data),
+      .wb_line_poison      (wb_line_poison),
+      .wb_forward_read     (wb_forward_read),
+      .mshr_forward_valid  (mshr_forward_valid),
+      .amo_rsp_poison      (amo_rsp_poison),
+      .amo_rsp_write_error (amo_rsp_write_error),
+      .job_valid           (job_valid),
+      .job_sectors         (job_sectors),
+      .job_status          (job_status),
+      .amo_rsp_status      (amo_rsp_status),
+      .jobs_later          (jobs_later),
+      .scrub_result        (scrub_result)
+  );
 
   rvm_l2_lock #(
       .CFG  (CFG),
@@ -887,13 +919,13 @@ module rvm_l2_slice
       .pick_set(lock_pick_set),
       .pick_line(lock_pick_line),
       .pick_take(a_lock),
-      .pass_valid(t_valid && t_kind == PASS_LOCK),
+      .pass_valid(lock_pass_valid),
       .pass_index(t_lock),
       .pass_done(lock_done),
       .pass_retry(lock_retry),
       .pass_park(lock_park),
-      .pass_write(t_next_valid && t_next.write),
-      .wake(mshr_released || wb_released || (t_valid && t_kind == PASS_INSTALL && install_done)),
+      .pass_write(lock_pass_write),
+      .wake(lock_wake),
       .pass_line(lock_pass_line),
       .pass_reading(lock_pass_reading),
       .pass_way(lock_pass_way),
@@ -905,7 +937,7 @@ module rvm_l2_slice
       .pass_refill(lock_pass_refill),
       .pass_mask(lock_pass_mask),
       .pass_data(lock_pass_data),
-      .alloc_valid(t_valid && lock_alloc),
+      .alloc_valid(lock_alloc_valid),
       .alloc_ready(lock_alloc_ready),
       .alloc_line(t_line),
       .alloc_set(t_set),
@@ -916,45 +948,39 @@ module rvm_l2_slice
       .alloc_fix(lock_alloc_fix),
       .alloc_clean(lock_alloc_clean),
       .alloc_data(t_flit.data),
-      .merge_valid(t_valid && lock_merge),
+      .merge_valid(lock_merge_valid),
       .merge_mask(t_flit.byte_mask),
-      .result_rmw(r_valid && r_stage.op == DOP_RMW),
-      .result_fix_read(r_valid && r_stage.op == DOP_FIX_READ),
+      .result_rmw(lock_result_rmw),
+      .result_fix_read(lock_result_fix_read),
       .result_index(r_stage.lock),
-      .result_single(array_single[r_stage.sector]),
-      .result_double(array_double[r_stage.sector]),
-      .result_poison(r_stage.poison[r_stage.sector]),
+      .result_single(result_single),
+      .result_double(result_double),
+      .result_poison(result_poison),
       .result_merged(merged),
-      .result_read(array_read[r_stage.sector]),
-      .correct_valid  (r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_ATOMIC
-                                   || r_stage.op == DOP_SCRUB)
-                       && (read_single || fresh_double)),
+      .result_read(result_read),
+      .correct_valid(correct_valid),
       .correct_line(r_stage.line),
       .correct_set(r_stage.set),
       .correct_way(r_stage.way),
       .correct_sector(error_sector),
-      .correct_poison(r_stage.poison[error_sector]),
-      .correct_double(array_double[error_sector]),
-      .correct_scrub(r_stage.op == DOP_SCRUB),
+      .correct_poison(correct_poison),
+      .correct_double(correct_double),
+      .correct_scrub(correct_scrub),
       .correct_dropped(lock_correct_dropped),
       .correct_room(lock_correct_room),
-      .result_merge(r_valid && r_stage.lock_merge),
+      .result_merge(lock_result_merge),
       .result_line(r_stage.line),
       .result_lock_poison(lock_result_poison),
       .result_lock_clean(lock_result_clean),
       .result_lock_double(lock_result_double),
       .result_lock_scrub(lock_result_scrub),
-      .write_valid(array_valid && array_write),
+      .write_valid(array_write_valid),
       .write_set(array_set),
       .write_way(array_way),
       .write_sectors(array_sectors),
       .released(lock_released),
       .idle(lock_idle)
   );
-
-  // atomics
-  assign amo_dropped = t_valid && t_kind == PASS_REQ && t_flit.kind == RVM_REQ_ATOMIC
-                     && !(t_next_valid && t_next.op == DOP_ATOMIC);
 
   rvm_l2_amo_path #(
       .CFG(CFG)
@@ -974,12 +1000,12 @@ module rvm_l2_slice
       .lookup_line          (t_line),
       .lookup_set           (t_set_amo),
       .lookup_sector        (t_flit.sector),
-      .update_valid         (t_next_valid && t_next.op == DOP_ATOMIC),
+      .update_valid         (amo_update_valid),
       .update_way           (t_next.way),
       .line_hit             (amo_line_hit),
       .held_ways            (amo_ways),
       .follow_ways          (amo_follow_ways),
-      .op_valid             (r_valid && r_stage.op == DOP_ATOMIC),
+      .op_valid             (amo_op_valid),
       .op_set               (r_stage.set),
       .op_way               (r_stage.way),
       .op_sector            (r_stage.sector),
@@ -988,10 +1014,10 @@ module rvm_l2_slice
       .op_lanes             (r_stage.amo_valid),
       .op_word              (r_stage.amo_word),
       .op_operands          (r_write_data),
-      .op_sector_data       (array_read[r_stage.sector]),
+      .op_sector_data       (result_read),
       .op_read              (r_stage.access),
-      .op_poison            (r_stage.poison[r_stage.sector]),
-      .op_read_double       (array_double[r_stage.sector]),
+      .op_poison            (result_poison),
+      .op_read_double       (result_double),
       .op_src               (r_stage.job_dst),
       .op_id                (r_stage.job_id),
       .op_warp              (r_stage.job_warp),
@@ -1024,31 +1050,6 @@ module rvm_l2_slice
       .idle                 (amo_idle)
   );
 
-
-  // results are written in the data stage slot left empty for them
-  always_comb begin
-    array_valid      = d_valid && d_stage.access;
-    array_write      = d_stage.write;
-    array_set        = d_stage.set;
-    array_way        = d_stage.way;
-    array_sectors    = d_stage.sectors;
-    array_write_data = d_write_data;
-    if (amo_result_valid) begin
-      array_valid   = 1'b1;
-      array_write   = 1'b1;
-      array_set     = amo_result_set;
-      array_way     = amo_result_way;
-      array_sectors = RVM_SECTORS'(1) << amo_result_sector;
-      for (int s = 0; s < RVM_SECTORS; s++) array_write_data[s] = amo_result_data;
-    end
-  end
-
-
-  // an atomic behind the head issues right behind it when both are atomics of one line
-  assign replay_chain = replay_behind && t_flit.kind == RVM_REQ_ATOMIC
-                      && replay_head.kind == RVM_REQ_ATOMIC && !replay_head.sys_shared
-                      && replay_head.line == t_flit.line;
-
   rvm_l2_replay #(
       .CFG       (CFG),
       .req_flit_t(req_flit_t)
@@ -1062,7 +1063,7 @@ module rvm_l2_slice
       .head_flit  (replay_head),
       .count      (replay_count),
       .issue      (replay_issue),
-      .head_issued(t_valid && t_kind == PASS_REQ && t_replay),
+      .head_issued(replay_head_issued),
       .head_behind(replay_behind),
       .squash     (replay_squash),
       .lookup_line(t_flit.line),
@@ -1089,40 +1090,40 @@ module rvm_l2_slice
       .free_index          (mshr_free_index),
       .way_reserved        (mshr_reserved),
       .sys_pending         (mshr_sys_pending),
-      .cmd_valid           (t_valid && mshr_cmd),
+      .cmd_valid           (mshr_cmd_valid),
       .cmd_alloc           (mshr_cmd_alloc),
       .cmd_index           (mshr_cmd_index),
       .cmd_line            (t_line),
       .cmd_set             (t_set),
       .cmd_way             (mshr_cmd_way),
       .cmd_install         (mshr_cmd_install),
-      .cmd_sys             (t_kind != PASS_LOCK && t_flit.sys_shared),
+      .cmd_sys             (mshr_cmd_sys),
       .cmd_need            (mshr_cmd_need),
       .cmd_waiter_valid    (mshr_cmd_waiter),
       .cmd_waiter_src      (t_flit.src),
       .cmd_waiter_id       (t_flit.id),
       .cmd_waiter_sectors  (mshr_cmd_waiter_sectors),
       .cmd_write_valid     (mshr_cmd_write),
-      .cmd_write_sector    (t_kind == PASS_LOCK ? lock_pass_sector : t_flit.sector),
-      .cmd_write_mask      (t_kind == PASS_LOCK ? lock_pass_mask : t_flit.byte_mask),
-      .cmd_write_data      (t_kind == PASS_LOCK ? lock_pass_data : t_flit.data),
+      .cmd_write_sector    (mshr_cmd_write_sector),
+      .cmd_write_mask      (mshr_cmd_write_mask),
+      .cmd_write_data      (mshr_cmd_write_data),
       .cmd_forward         (mshr_cmd_forward),
       .cmd_forward_mask    (mshr_cmd_forward_mask),
       .cmd_forward_poison  (mshr_cmd_forward_poison),
-      .forward_valid       (r_valid && r_stage.forward),
+      .forward_valid       (mshr_forward_valid),
       .forward_index       (r_stage.forward_mshr),
       .forward_data        (wb_forward_data),
       .close_sys           (mshr_close_sys),
-      .issue_hold          (!record_room[RVM_SECTORS+1]),
+      .issue_hold          (mshr_issue_hold),
       .rd_req_valid        (rd_req_valid),
       .rd_req_ready        (rd_req_ready),
       .rd_req              (rd_req),
       .rd_rsp_valid        (rd_rsp_valid),
       .rd_rsp              (rd_rsp),
       .install_valid       (install_valid),
-      .install_issue       (install_issue),
-      .install_done        (t_valid && t_kind == PASS_INSTALL && install_done),
-      .install_retry       (t_valid && t_kind == PASS_INSTALL && install_retry),
+      .install_issue       (a_install),
+      .install_done        (install_pass_done),
+      .install_retry       (install_pass_retry),
       .install_line        (install_line),
       .install_set         (install_set),
       .install_way         (install_way),
@@ -1162,7 +1163,7 @@ module rvm_l2_slice
       .match_awaiting    (wb_match_awaiting),
       .free_valid        (wb_free),
       .free_index        (wb_free_index),
-      .cmd_valid         (t_valid && wb_cmd),
+      .cmd_valid         (wb_cmd_valid),
       .cmd_applied_alloc (wb_alloc_applied),
       .cmd_applied_index (wb_alloc_applied_index),
       .cmd_alloc         (wb_cmd_alloc),
@@ -1179,10 +1180,10 @@ module rvm_l2_slice
       .cmd_ack_warp      (t_flit.warp),
       .cmd_ack_error     (wb_cmd_ack_error),
       .cmd_atomic        (wb_cmd_atomic),
-      .forward_read      (d_valid && d_stage.forward),
+      .forward_read      (wb_forward_read),
       .forward_index     (d_stage.forward_wb),
       .forward_data      (wb_forward_data),
-      .issue_hold        (!record_room[RVM_SECTORS+2]),
+      .issue_hold        (wb_issue_hold),
       .line_valid        (wb_line_valid),
       .line_index        (wb_line_index),
       .line_written      (wb_line_sectors),
@@ -1222,7 +1223,7 @@ module rvm_l2_slice
       .job_dst(r_stage.job_dst),
       .job_id(r_stage.job_id),
       .job_warp(r_stage.job_warp),
-      .job_sectors(r_stage.job_kind == RVM_RSP_FILL ? r_stage.job_sectors : '0),
+      .job_sectors(job_sectors),
       .job_status(job_status),
       .job_data(array_read),
       .job_count(job_count),
@@ -1243,7 +1244,7 @@ module rvm_l2_slice
       .amo_dst(amo_rsp_src),
       .amo_id(amo_rsp_id),
       .amo_warp(amo_rsp_warp),
-      .amo_status    (amo_rsp_poison ? RVM_ERR_DATA : amo_rsp_write_error ? RVM_ERR_WRITE : RVM_ERR_NONE),
+      .amo_status(amo_rsp_status),
       .amo_data(RVM_SECTOR_BITS'(amo_rsp_old)),
       .sysinv_pending(sysinv_pending),
       .sysinv_sent(sysinv_sent),
@@ -1252,63 +1253,57 @@ module rvm_l2_slice
       .rsp_credit(rsp_credit)
   );
 
-  // error records
+  // error records and events
   rvm_err_rec_t                   tag_rec;
   logic                           tag_rec_valid;
   rvm_err_rec_t [RVM_SECTORS-1:0] data_rec;
   logic         [RVM_SECTORS-1:0] data_rec_valid;
-  logic         [RVM_SECTORS-1:0] data_rec_double;
 
-  always_comb begin
-    logic       [WayW-1:0] way;
-    logic       [Ways-1:0] failing;
-    logic       [Ways-1:0] first;
-    logic       [Ways-1:0] lost_dirty;
-    /* verilator lint_off UNUSEDSIGNAL */  // only the dirty bits of a failed entry matter
-    tag_entry_t            raw;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    // The lowest failing way is found as a one-hot vector, and its uncontained bit is an AND-OR
-    // over the ways, because that bit decides a drop at the record queue late in the cycle.
-    failing = tag_single | tag_double;
-    way     = '0;
-    for (int w = 0; w < Ways; w++) begin
-      first[w]      = failing[w] && (failing & ((Ways'(1) << w) - Ways'(1))) == '0;
-      raw           = tag_entry_t'(tag_entry_raw[w]);
-      lost_dirty[w] = tag_double[w] && raw.dirty != '0;
-      if (first[w]) way = way | WayW'(w);
-    end
-    tag_rec_valid = t_valid && tag_error;
-    tag_rec = '0;
-    tag_rec.event_type = tag_double[way] ? RVM_EV_TAG_DOUBLE : RVM_EV_TAG_SINGLE;
-    tag_rec.unit = RVM_UNIT_SLICE;
-    tag_rec.index = slice_id;
-    tag_rec.addr = RVM_ADDR_W'({t_set, way});
-    tag_rec.syndrome = tag_syndrome[way];
-    tag_rec.uncontained = (first & lost_dirty) != '0;
-
-    // one record per failing sector. the correction read repeats an error that its first read has
-    // logged, unless it finds a double-bit error where that read found a single one, and a
-    // poisoned sector is not logged again
-    for (int sector = 0; sector < RVM_SECTORS; sector++) begin
-      data_rec_valid[sector] = r_valid && (r_stage.op == DOP_READ || r_stage.op == DOP_RMW
-                                           || r_stage.op == DOP_ATOMIC || r_stage.op == DOP_EVICT
-                                           || r_stage.op == DOP_SCRUB)
-          && checked[sector]
-          && (array_single[sector] || (array_double[sector] && !r_stage.poison[sector]));
-      if (r_valid && r_stage.op == DOP_FIX_READ && checked[sector] && array_double[sector]
-          && !r_stage.poison[sector] && !lock_result_double) begin
-        data_rec_valid[sector] = 1'b1;
-      end
-      data_rec_double[sector] = array_double[sector];
-      data_rec[sector] = '0;
-      data_rec[sector].event_type = array_double[sector] ? RVM_EV_ECC_DOUBLE : RVM_EV_ECC_SINGLE;
-      data_rec[sector].unit = RVM_UNIT_SLICE;
-      data_rec[sector].index = slice_id;
-      data_rec[sector].addr = {r_stage.line, 2'(sector), 5'b0};
-      data_rec[sector].syndrome = array_syndrome[sector];
-    end
-  end
+  rvm_l2_events #(
+      .CFG    (CFG),
+      .LOCK_W (LockW),
+      .ENTRY_W(EntryW)
+  ) u_events (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .slice_id          (slice_id),
+      .t_valid           (t_valid),
+      .t_kind            (t_kind),
+      .t_replay          (t_replay),
+      .t_flit_kind       (t_flit.kind),
+      .t_set             (t_set),
+      .lookup_hit        (lookup_hit),
+      .replay_push       (replay_push),
+      .tag_error         (tag_error),
+      .tag_single        (tag_single),
+      .tag_double        (tag_double),
+      .tag_syndrome      (tag_syndrome),
+      .tag_entry_raw     (tag_entry_raw),
+      .r_valid           (r_valid),
+      .r_op              (r_stage.op),
+      .r_poison          (r_stage.poison),
+      .r_line            (r_stage.line),
+      .checked           (checked),
+      .array_single      (array_single),
+      .array_double      (array_double),
+      .array_syndrome    (array_syndrome),
+      .lock_result_double(lock_result_double),
+      .lock_result_scrub (lock_result_scrub),
+      .sweep_busy        (sweep_busy),
+      .wb_line_poison    (wb_line_poison),
+      .wb_err_valid      (wb_err_valid),
+      .wb_err_type       (wb_err.event_type),
+      .scrub_walk_done   (scrub_walk_done),
+      .record_room       (record_room),
+      .tag_rec_valid     (tag_rec_valid),
+      .tag_rec           (tag_rec),
+      .data_rec_valid    (data_rec_valid),
+      .data_rec          (data_rec),
+      .pipe_ready        (pipe_ready),
+      .mshr_issue_hold   (mshr_issue_hold),
+      .wb_issue_hold     (wb_issue_hold),
+      .events            (events)
+  );
 
   rvm_l2_errq #(
       .SOURCES(3 + RVM_SECTORS),
@@ -1325,90 +1320,7 @@ module rvm_l2_slice
       .dropped  (err_dropped)
   );
 
-  // events, one increment per cycle each. two records of a kind in one cycle are counted over two
-  // cycles
-  logic tag_rec_scrub;
-  logic data_rec_scrub;
-
-  assign tag_rec_scrub  = t_kind == PASS_SCRUB;
-  assign data_rec_scrub = r_stage.op == DOP_SCRUB
-                        || (r_stage.op == DOP_FIX_READ && lock_result_scrub);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      corrected_count           <= '0;
-      uncorrectable_count       <= '0;
-      scrub_corrected_count     <= '0;
-      scrub_uncorrectable_count <= '0;
-      maint_error_count         <= '0;
-    end else begin
-      corrected_count <= corrected_count + 3'(tag_rec_valid && !tag_rec_scrub && !tag_rec_double)
-                       + 3'($countones(
-          data_rec_valid & ~data_rec_double & {RVM_SECTORS{!data_rec_scrub}}
-      )) - 3'(corrected_count != '0);
-      uncorrectable_count <= uncorrectable_count
-                           + 3'(tag_rec_valid && !tag_rec_scrub && tag_rec_double)
-                           + 3'($countones(
-          data_rec_valid & data_rec_double & {RVM_SECTORS{!data_rec_scrub}}
-      )) - 3'(uncorrectable_count != '0);
-      scrub_corrected_count <= scrub_corrected_count
-                             + 3'(tag_rec_valid && tag_rec_scrub && !tag_rec_double)
-                             + 3'($countones(
-          data_rec_valid & ~data_rec_double & {RVM_SECTORS{data_rec_scrub}}
-      )) - 3'(scrub_corrected_count != '0);
-      scrub_uncorrectable_count <= scrub_uncorrectable_count
-                                 + 3'(tag_rec_valid && tag_rec_scrub && tag_rec_double)
-                                 + 3'($countones(
-          data_rec_valid & data_rec_double & {RVM_SECTORS{data_rec_scrub}}
-      )) - 3'(scrub_uncorrectable_count != '0);
-      maint_error_count <= maint_error_count + 2'(sweep_busy && maint_poisoned)
-                         + 2'(sweep_busy && maint_lost) - 2'(maint_error_count != '0);
-    end
-  end
-
-  assign maint_poisoned = r_valid && r_stage.op == DOP_EVICT && wb_line_poison != '0;
-  assign maint_lost     = wb_err_valid && wb_err.event_type == RVM_EV_LOST_WRITE;
-  assign tag_rec_double = tag_rec.event_type == RVM_EV_TAG_DOUBLE;
-
-  // the lookup events leave through a register, because they are decided late in the update stage.
-  // the others already come from counters
-  logic lookup_event_hit;
-  logic lookup_event_miss;
-  logic lookup_event_replay;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_event_hit    <= 1'b0;
-      lookup_event_miss   <= 1'b0;
-      lookup_event_replay <= 1'b0;
-    end else begin
-      lookup_event_hit    <= t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
-                           && !t_replay && lookup_hit;
-      lookup_event_miss   <= t_valid && t_kind == PASS_REQ && t_flit.kind != RVM_REQ_SYSINV
-                           && !t_replay && !lookup_hit;
-      lookup_event_replay <= replay_push;
-    end
-  end
-
-  always_comb begin
-    events = '0;
-    // a request counts once, at its first lookup, so an atomic that waits for a fill is one miss
-    events.hit = lookup_event_hit;
-    events.miss = lookup_event_miss;
-    events.ecc_corrected = corrected_count != '0;
-    events.ecc_uncorrectable = uncorrectable_count != '0;
-    events.replay = lookup_event_replay;
-    events.maint_error = maint_error_count != '0;
-    events.scrub_pass = scrub_walk_done;
-    events.scrub_corrected = scrub_corrected_count != '0;
-    events.scrub_uncorrectable = scrub_uncorrectable_count != '0;
-  end
-
-
 `ifndef SYNTHESIS
-  initial assert ($bits(tag_entry_t) == EntryW)
-    else $fatal(1, "rvm_l2_slice: tag entry width differs from the tag unit's");
-
   assert property (@(posedge clk) disable iff (!rst_n)
       t_set_lock == t_set && t_set_amo == t_set && t_set_decide == t_set)
   else $error("rvm_l2_slice: a copy of the update stage's set differs from it");
@@ -1419,7 +1331,7 @@ module rvm_l2_slice
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       set_has_sys_now <= '0;
-    end else if (tag_write && !tag_error) begin
+    end else if (set_write) begin
       set_has_sys_now[t_set] <= 1'b0;
       for (int w = 0; w < Ways; w++) begin
         if (next_entry[w].sys && next_entry[w].valid != '0) set_has_sys_now[t_set] <= 1'b1;
@@ -1450,8 +1362,6 @@ module rvm_l2_slice
   assert property (@(posedge clk) disable iff (!rst_n)
       t_valid && t_kind == PASS_REQ && t_flit.kind == RVM_REQ_ATOMIC |-> !amo_idle)
   else $error("rvm_l2_slice: atomic unit idle with an atomic in the update stage");
-  assert property (@(posedge clk) disable iff (!rst_n) amo_result_valid |-> !(d_valid && d_stage.access))
-  else $error("rvm_l2_slice: atomic result met a data stage access");
   assert property (@(posedge clk) disable iff (!rst_n)
       amo_bubble_pass && t_valid |-> t_kind == PASS_REQ && t_flit.kind == RVM_REQ_ATOMIC
       && !(t_next_valid && t_next.access))
@@ -1473,26 +1383,12 @@ module rvm_l2_slice
         |-> !d_stage.sectors[amo_busy_key[i].sector])
     else $error("rvm_l2_slice: array access to a sector with an atomic in flight");
   end
-  assert property (@(posedge clk) disable iff (!rst_n)
-      t_valid && t_kind == PASS_INSTALL |-> install_line == t_install_line
-      && install_enable == t_install_enable && install_way == t_install_way
-      && install_sys == t_install_sys && install_sectors == t_install_sectors
-      && install_dirty == t_install_dirty && install_poison == t_install_poison
-      && install_failed_bytes == t_install_failed_bytes)
-  else $error("rvm_l2_slice: staged install changed between its issue and its update stage");
-  assert property (@(posedge clk) disable iff (!rst_n) through_valid |-> !(r_valid && r_stage.wb_line))
-  else $error("rvm_l2_slice: atomic write-through met a buffer line write");
   assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job_count < JobCountW'(Jobs))
   else $error("rvm_l2_slice: response job queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !rd_req_ready |=> rd_req_valid);
   assert property (@(posedge clk) disable iff (!rst_n) err_valid && !err_ready |=> err_valid);
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && mshr_cmd && mshr_cmd_alloc |-> mshr_free);
   assert property (@(posedge clk) disable iff (!rst_n) t_valid && wb_cmd && wb_cmd_alloc |-> wb_free);
-  assert property (@(posedge clk) disable iff (!rst_n)
-      mshr_released |-> mshr_count != '0 || mshr_alloc_late)
-  else $error("rvm_l2_slice: miss handler count underflow");
-  assert property (@(posedge clk) disable iff (!rst_n) wr_rsp_valid |-> wb_busy[wr_rsp.entry])
-  else $error("rvm_l2_slice: write response for an entry not counted busy");
 `endif
 
 endmodule

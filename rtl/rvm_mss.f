@@ -42,8 +42,10 @@ rtl/rvm_l2_decide_lock.sv
 rtl/rvm_l2_decide_request.sv
 rtl/rvm_l2_decide_scrub.sv
 rtl/rvm_l2_decide_sweep.sv
+rtl/rvm_l2_drain.sv
 rtl/rvm_l2_ecc.sv
 rtl/rvm_l2_errq.sv
+rtl/rvm_l2_events.sv
 rtl/rvm_l2_issue.sv
 rtl/rvm_l2_lock.sv
 rtl/rvm_l2_line_buffer.sv
@@ -52,11 +54,13 @@ rtl/rvm_l2_mshr_fill.sv
 rtl/rvm_l2_mshr_table.sv
 rtl/rvm_l2_mshr_written.sv
 rtl/rvm_l2_replay.sv
+rtl/rvm_l2_result.sv
 rtl/rvm_l2_rsp.sv
 rtl/rvm_l2_slice.sv
 rtl/rvm_l2_sweep.sv
 rtl/rvm_l2_scrub.sv
 rtl/rvm_l2_tag.sv
+rtl/rvm_l2_update.sv
 rtl/rvm_l2_wbuf.sv
 rtl/rvm_maint.sv
 rtl/rvm_mem_port.sv

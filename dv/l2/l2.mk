@@ -3,7 +3,8 @@ L2_TOP   := rvm_l2_tb
 L2_SRCS  := rtl/rvm_pkg.sv rtl/rvm_l2_pkg.sv rtl/rvm_l2_decide_request.sv rtl/rvm_l2_decide_lock.sv rtl/rvm_l2_decide_install.sv rtl/rvm_l2_decide_sweep.sv rtl/rvm_l2_decide_scrub.sv rtl/rvm_l2_decide.sv rtl/rvm_fifo.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1p.sv rtl/rvm_sram_1r1w.sv \
             rtl/rvm_secded_enc.sv rtl/rvm_secded_dec.sv rtl/rvm_l2_ecc.sv rtl/rvm_l2_tag.sv \
             rtl/rvm_l2_data.sv rtl/rvm_l2_line_buffer.sv rtl/rvm_l2_mshr_table.sv rtl/rvm_l2_mshr_fill.sv rtl/rvm_l2_mshr_written.sv rtl/rvm_l2_mshr.sv rtl/rvm_l2_wbuf.sv rtl/rvm_l2_replay.sv \
-            rtl/rvm_l2_rsp.sv rtl/rvm_l2_errq.sv rtl/rvm_l2_atomic_fp_pkg.sv rtl/rvm_l2_atomic_fadd.sv rtl/rvm_l2_atomic.sv rtl/rvm_l2_issue.sv rtl/rvm_l2_lock.sv rtl/rvm_l2_amo_path.sv rtl/rvm_l2_sweep.sv rtl/rvm_l2_scrub.sv rtl/rvm_l2_slice.sv \
+            rtl/rvm_l2_rsp.sv rtl/rvm_l2_errq.sv rtl/rvm_l2_atomic_fp_pkg.sv rtl/rvm_l2_atomic_fadd.sv rtl/rvm_l2_atomic.sv rtl/rvm_l2_issue.sv rtl/rvm_l2_lock.sv rtl/rvm_l2_amo_path.sv rtl/rvm_l2_sweep.sv rtl/rvm_l2_scrub.sv \
+            rtl/rvm_l2_update.sv rtl/rvm_l2_result.sv rtl/rvm_l2_events.sv rtl/rvm_l2_drain.sv rtl/rvm_l2_slice.sv \
             dv/l2/rvm_l2_tb_pkg.sv dv/l2/rvm_l2_tb.sv
 L2_SEEDS := 1 2 3
 L2_BIN   := $(L2_BUILD)/obj/$(L2_TOP)

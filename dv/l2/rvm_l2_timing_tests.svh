@@ -113,7 +113,7 @@
 
     hits_start = wb_last_entry_hits;
     for (int round = 0; round < 4 && wb_last_entry_hits == hits_start; round++) begin
-      while (dut.wb_busy != '0) @(posedge clk);
+      while (dut.u_drain.wb_busy != '0) @(posedge clk);
       fill_dirty(25 + round, 1, resident, tree);
       first  = model_victim(tree);
       tree   = model_touch(tree, first, 1'b0);
@@ -126,9 +126,9 @@
       end
       repeat (30) @(posedge clk);
       checks++;
-      if ($countones(dut.wb_busy) != (1 << RVM_L2_WB_W) - 1) begin
+      if ($countones(dut.u_drain.wb_busy) != (1 << RVM_L2_WB_W) - 1) begin
         $display("error: evict pair: %0d buffer entries busy before the evictions",
-                 $countones(dut.wb_busy));
+                 $countones(dut.u_drain.wb_busy));
         errors++;
       end
       issue_read(line_in_set(25 + round, 30), 4'hf, RVM_POL_NORMAL);
