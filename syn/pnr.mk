@@ -15,6 +15,8 @@ PNR_ALL    := rvm_err_log_block rvm_reset_sync_block rvm_maint_block rvm_csr_blo
 PNR_ALL    += rvm_l2_mshr_table_block rvm_l2_mshr_written_block rvm_l2_mshr_fill_block \
               rvm_l1_admit_block rvm_l1_pass_stage_block rvm_l1_bank_stage_block \
               rvm_l1_ports_block rvm_mss_status_block
+# the slice's own stages
+PNR_ALL    += rvm_l2_update_block rvm_l2_result_block rvm_l2_events_block rvm_l2_drain_block
 PNR_BLOCKS ?= $(PNR_ALL)
 PNR_CORES  ?= 4
 

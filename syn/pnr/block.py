@@ -579,18 +579,15 @@ def cover(blocks, listed):
         for found in re.finditer(r"^module\s+(\w+)(.*?)^endmodule", text, re.MULTILINE | re.DOTALL):
             if re.search(r"\balways_ff\b", found.group(2)):
                 with_flops.add(found.group(1))
-    # The slice still holds flops of its own. It is named on every run and stops nothing, and any
-    # other module with flops that is in no block fails the check.
     breaking = sorted(outside & with_flops)
     for module in breaking:
         print(f"block.py: {module} holds flops of its own and is in no block of {TABLE}",
               file=sys.stderr)
-    failing = set(breaking) - {"rvm_l2_slice"}
 
     unlisted = sorted(set(blocks) ^ set(listed))
     for block in unlisted:
         print(f"block.py: {block} is in only one of {TABLE} and the list of blocks", file=sys.stderr)
-    return 1 if missing or failing or unlisted else 0
+    return 1 if missing or breaking or unlisted else 0
 
 
 def main():
