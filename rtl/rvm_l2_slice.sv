@@ -68,46 +68,133 @@ module rvm_l2_slice
 
 
   // update stage registers and pass issue
-  logic                                           t_valid;
-  rvm_l2_pass_e                                   t_kind;
-  logic                                           t_replay;
-  req_flit_t                                      t_flit;
-  logic             [       SetW-1:0]             t_set;
-  logic             [      LockW-1:0]             t_lock;
-  rvm_line_t                                      t_lock_line;
-  stage_t                                         t_next;
-  logic                                           t_next_valid;
-  rvm_sector_data_t [RVM_SECTORS-1:0]             t_write_data;
+  logic                                              t_valid;
+  rvm_l2_pass_e                                      t_kind;
+  logic                                              t_replay;
+  req_flit_t                                         t_flit;
+  logic             [          SetW-1:0]             t_set;
+  logic             [         LockW-1:0]             t_lock;
+  rvm_line_t                                         t_lock_line;
+  stage_t                                            t_next;
+  logic                                              t_next_valid;
+  rvm_sector_data_t [   RVM_SECTORS-1:0]             t_write_data;
   /* verilator lint_off UNUSEDSIGNAL */  // the array access fields are used one stage earlier
-  stage_t                                         r_stage;
+  stage_t                                            r_stage;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                           r_valid;
-  logic                                           a_lock;
-  logic                                           a_install;
-  logic                                           a_sweep;
-  logic                                           amo_issue;
-  logic                                           amo_issue_pair;
-  logic                                           amo_issue_sys;
+  logic                                              r_valid;
+  logic                                              a_lock;
+  logic                                              a_install;
+  logic                                              a_sweep;
+  logic                                              amo_issue;
+  logic                                              amo_issue_pair;
+  logic                                              amo_issue_sys;
   /* verilator lint_off UNUSEDSIGNAL */  // read by an assertion only
-  logic                                           replay_woken;
+  logic                                              replay_woken;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             [RVM_SECTORS+2:0]             record_room;
-  logic                                           pipe_ready;
-  logic                                           mshr_issue_hold;
-  logic                                           wb_issue_hold;
+  logic             [   RVM_SECTORS+2:0]             record_room;
+  logic                                              pipe_ready;
+  logic                                              mshr_issue_hold;
+  logic                                              wb_issue_hold;
 
+
+  // update stage
+  logic             [          SetW-1:0]             t_set_lock;
+  logic             [          SetW-1:0]             t_set_amo;
+  logic             [          SetW-1:0]             t_set_decide;
+  logic                                              t_install_enable;
+  logic             [          WayW-1:0]             t_install_way;
+  logic                                              t_install_sys;
+  rvm_sector_mask_t                                  t_install_sectors;
+  rvm_sector_mask_t                                  t_install_dirty;
+  rvm_sector_mask_t                                  t_install_poison;
+  logic             [RVM_LINE_BYTES-1:0]             t_install_failed_bytes;
+  logic                                              set_write;
+  logic                                              decide_valid;
+  logic             [          Ways-1:0]             held_ways;
+  logic             [          Ways-1:0]             scrub_held_ways;
+  logic                                              replay_head_issued;
+  logic                                              lock_pass_valid;
+  logic                                              lock_pass_write;
+  logic                                              lock_wake;
+  logic                                              lock_alloc_valid;
+  logic                                              lock_merge_valid;
+  logic                                              mshr_cmd_valid;
+  logic                                              mshr_cmd_sys;
+  logic             [               1:0]             mshr_cmd_write_sector;
+  rvm_sector_be_t                                    mshr_cmd_write_mask;
+  rvm_sector_data_t                                  mshr_cmd_write_data;
+  logic                                              install_pass_done;
+  logic                                              install_pass_retry;
+  logic                                              wb_cmd_valid;
+  logic                                              amo_update_valid;
+  logic                                              maint_pass;
+  logic                                              scrub_pass;
+  logic                                              scrub_pass_read;
+  tag_entry_t       [          Ways-1:0]             next_entry;
+  rvm_line_t                                         t_line;
+  logic                                              tag_error;
+  logic                                              do_replay;
+  logic                                              do_park;
+  logic                                              lock_retry;
+  logic                                              lock_park;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the coverage bind only
+  logic                                              lock_rebuild;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                              lock_alloc;
+  logic                                              lock_alloc_fix;
+  logic                                              lock_alloc_clean;
+  logic                                              lock_alloc_allocate;
+  logic                                              lock_alloc_dirty;
+  logic                                              lock_alloc_ready;
+  logic             [               1:0]             lock_alloc_sector;
+  logic             [          WayW-1:0]             lock_alloc_way;
+  logic                                              lock_merge;
+  logic                                              lock_done;
+  logic                                              sysinv_start;
+  logic                                              sysinv_queue;
+  logic                                              sysinv_now;
+  logic                                              sweep_finish;
+  logic                                              sweep_retry;
+
+  // data and result stages
+  rvm_sector_data_t                                  r_write_data;
+  rvm_sector_data_t                                  merged;
+  rvm_sector_mask_t                                  checked;
+  /* verilator lint_off UNUSEDSIGNAL */  // read by the coverage bind only
+  logic                                              read_single;
+  logic                                              read_double;
+  /* verilator lint_on UNUSEDSIGNAL */
+  rvm_sector_data_t                                  result_read;
+  logic                                              result_single;
+  logic                                              result_double;
+  logic                                              result_poison;
+  logic                                              lock_result_rmw;
+  logic                                              lock_result_fix_read;
+  logic                                              lock_result_merge;
+  logic                                              correct_valid;
+  logic             [               1:0]             error_sector;
+  logic                                              correct_poison;
+  logic                                              correct_double;
+  logic                                              correct_scrub;
+  logic                                              amo_op_valid;
+  logic                                              wb_forward_read;
+  logic                                              mshr_forward_valid;
+  rvm_sector_mask_t                                  job_sectors;
+  rvm_err_e                                          amo_rsp_status;
+  logic             [               1:0]             jobs_later;
+  logic                                              scrub_result;
 
   // units
-  logic                                           tag_read;
-  logic             [       SetW-1:0]             tag_read_set;
-  logic             [       Ways-1:0][EntryW-1:0] tag_entry_raw;
-  logic             [       Ways-1:0]             tag_single;
-  logic             [       Ways-1:0]             tag_double;
-  logic             [       Ways-1:0][       7:0] tag_syndrome;
-  logic             [       Ways-2:0]             tag_lru;
-  logic             [       Ways-1:0][EntryW-1:0] tag_entry_late;
-  logic                                           lru_write;
-  logic             [       Ways-2:0]             lru_new;
+  logic                                              tag_read;
+  logic             [          SetW-1:0]             tag_read_set;
+  logic             [          Ways-1:0][EntryW-1:0] tag_entry_raw;
+  logic             [          Ways-1:0]             tag_single;
+  logic             [          Ways-1:0]             tag_double;
+  logic             [          Ways-1:0][       7:0] tag_syndrome;
+  logic             [          Ways-2:0]             tag_lru;
+  logic             [          Ways-1:0][EntryW-1:0] tag_entry_late;
+  logic                                              lru_write;
+  logic             [          Ways-2:0]             lru_new;
 
   rvm_l2_tag #(
       .CFG    (CFG),
@@ -436,64 +523,6 @@ module rvm_l2_slice
   );
 
   // update stage
-  logic             [          SetW-1:0] t_set_lock;
-  logic             [          SetW-1:0] t_set_amo;
-  logic             [          SetW-1:0] t_set_decide;
-  logic                                  t_install_enable;
-  logic             [          WayW-1:0] t_install_way;
-  logic                                  t_install_sys;
-  rvm_sector_mask_t                      t_install_sectors;
-  rvm_sector_mask_t                      t_install_dirty;
-  rvm_sector_mask_t                      t_install_poison;
-  logic             [RVM_LINE_BYTES-1:0] t_install_failed_bytes;
-  logic                                  set_write;
-  logic                                  decide_valid;
-  logic             [          Ways-1:0] held_ways;
-  logic             [          Ways-1:0] scrub_held_ways;
-  logic                                  replay_head_issued;
-  logic                                  lock_pass_valid;
-  logic                                  lock_pass_write;
-  logic                                  lock_wake;
-  logic                                  lock_alloc_valid;
-  logic                                  lock_merge_valid;
-  logic                                  mshr_cmd_valid;
-  logic                                  mshr_cmd_sys;
-  logic             [               1:0] mshr_cmd_write_sector;
-  rvm_sector_be_t                        mshr_cmd_write_mask;
-  rvm_sector_data_t                      mshr_cmd_write_data;
-  logic                                  install_pass_done;
-  logic                                  install_pass_retry;
-  logic                                  wb_cmd_valid;
-  logic                                  amo_update_valid;
-  logic                                  maint_pass;
-  logic                                  scrub_pass;
-  logic                                  scrub_pass_read;
-  tag_entry_t       [          Ways-1:0] next_entry;
-  rvm_line_t                             t_line;
-  logic                                  tag_error;
-  logic                                  do_replay;
-  logic                                  do_park;
-  logic                                  lock_retry;
-  logic                                  lock_park;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the coverage bind only
-  logic                                  lock_rebuild;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                                  lock_alloc;
-  logic                                  lock_alloc_fix;
-  logic                                  lock_alloc_clean;
-  logic                                  lock_alloc_allocate;
-  logic                                  lock_alloc_dirty;
-  logic                                  lock_alloc_ready;
-  logic             [               1:0] lock_alloc_sector;
-  logic             [          WayW-1:0] lock_alloc_way;
-  logic                                  lock_merge;
-  logic                                  lock_done;
-  logic                                  sysinv_start;
-  logic                                  sysinv_queue;
-  logic                                  sysinv_now;
-  logic                                  sweep_finish;
-  logic                                  sweep_retry;
-
   rvm_l2_update #(
       .CFG       (CFG),
       .req_flit_t(req_flit_t),
@@ -798,33 +827,6 @@ module rvm_l2_slice
   );
 
   // data and result stages
-  rvm_sector_data_t       r_write_data;
-  rvm_sector_data_t       merged;
-  rvm_sector_mask_t       checked;
-  /* verilator lint_off UNUSEDSIGNAL */  // read by the coverage bind only
-  logic                   read_single;
-  logic                   read_double;
-  /* verilator lint_on UNUSEDSIGNAL */
-  rvm_sector_data_t       result_read;
-  logic                   result_single;
-  logic                   result_double;
-  logic                   result_poison;
-  logic                   lock_result_rmw;
-  logic                   lock_result_fix_read;
-  logic                   lock_result_merge;
-  logic                   correct_valid;
-  logic             [1:0] error_sector;
-  logic                   correct_poison;
-  logic                   correct_double;
-  logic                   correct_scrub;
-  logic                   amo_op_valid;
-  logic                   wb_forward_read;
-  logic                   mshr_forward_valid;
-  rvm_sector_mask_t       job_sectors;
-  rvm_err_e               amo_rsp_status;
-  logic             [1:0] jobs_later;
-  logic                   scrub_result;
-
   rvm_l2_result #(
       .CFG   (CFG),
       .LOCK_W(LockW)
