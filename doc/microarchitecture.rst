@@ -908,8 +908,9 @@ Update stage timing
      buffer match are selected by AND-OR, because the held ways arrive late.
      A maintenance pass takes its way, line and buffer match from its way
      register and not from the victim choice.
-   * The slice counts a write-back buffer entry as busy when the buffer
-     applies its allocation, and a new MSHR one cycle after its allocation.
+   * ``rvm_l2_drain`` counts a write-back buffer entry as busy when the
+     buffer applies its allocation, and a new MSHR one cycle after its
+     allocation.
      The drain and write checks of the maintenance sweep include that
      cycle.
    * The write-back buffer registers the command of the update stage and
@@ -925,7 +926,7 @@ Update stage timing
      the merge registers of both line buffers.
    * Each of the 32 data array banks gates the row and the write flag with
      its own enable. A shared row would reach the 64 macro address pins from
-     one gate of the slice's result multiplexer, which synthesis does not
+     one gate of the result multiplexer in ``rvm_l2_result``, which synthesis does not
      buffer because the pins lie in other modules.
    * The line of every way is looked up in the write-back buffer while the
      victim is chosen, and the victim's result is then selected by the victim,
@@ -962,6 +963,44 @@ Decision modules
         - maintenance passes and system invalidation sweep passes
       * - ``rvm_l2_decide_scrub``
         - scrub reads
+
+Slice units
+   ``rvm_l2_slice`` only connects its units. Besides the arrays, the issue
+   arbiter, the decision, the lock table, the atomic path, the replay queue,
+   the miss handler, the write-back buffer, the responder, the error record
+   queue, the sweeps and the scrubber, four units hold the registers and the
+   glue between them. The cut adds no register and moves none, so every
+   signal keeps the cycle it had when this logic was part of the slice. The
+   wide buses that cross it are the pass of the update stage (``t_next`` and
+   its write data) into the result unit, the data array's read and write
+   data, the staged install data for the write-back buffer's line write, and
+   the tag entries as read for the error records.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 25 75
+
+      * - module
+        - holds
+      * - ``rvm_l2_update``
+        - the copies of the update stage's set, the staged install, the line
+          of the pass, the tag error and the valid of every command, push
+          and pop that the update stage gives another unit
+      * - ``rvm_l2_result``
+        - the data and result stage registers, the array access with the
+          atomic result slot, the merge and check of a read, the correction
+          request, the job status and the write-back buffer's line write
+      * - ``rvm_l2_events``
+        - the error records of the tag and data reads, the event counters
+          and the issue holds from the record queue's room
+      * - ``rvm_l2_drain``
+        - the miss handler count and the write-back buffer's busy and error
+          bits, from which the maintenance sweep's drain and write checks
+          are formed
+
+   Assertions that read signals of more than one unit stay in the slice,
+   under ``ifndef SYNTHESIS``. An assertion on the signals of one unit is
+   in that unit.
 
 Write-back buffer command
    A command from the update stage (an allocation, a write merge, an
@@ -2006,17 +2045,14 @@ with each unpacked array port turned into a flat vector in which element ``i``
 sits at ``[i*$bits(T) +: $bits(T)]``. The gate-level shell is written by the
 same script from the same line, so the two cannot diverge, and a port that the
 script cannot parse stops the build. ``rvm_mss``, ``rvm_l1``, ``rvm_l1_pipe``,
-``rvm_l2_mshr``, ``rvm_coalescer`` and ``rvm_l1_shared`` hold no logic of their
-own and only connect their units, so they have no block and are named on the
-``through-units`` line of ``blocks.txt``. ``rvm_l2_slice``, which is far past
-40,000 cells, is on that line too, but still holds registers of its own that
-no block lays out. Before the first layout, ``block.py cover`` reads the
-instances in the RTL and fails if a module below ``rvm_mss_small`` is neither
-inside a block nor on that line, if a module in no block has an ``always_ff``
-of its own outside its simulation checks (the code under ``ifndef
-SYNTHESIS``), or if ``PNR_ALL`` in ``syn/pnr.mk`` and ``blocks.txt`` list
-different blocks. The check names ``rvm_l2_slice`` on every run as a module
-with registers of its own in no block, and does not fail on it.
+``rvm_l2_slice``, ``rvm_l2_mshr``, ``rvm_coalescer`` and ``rvm_l1_shared`` hold
+no logic of their own and only connect their units, so they have no block and
+are named on the ``through-units`` line of ``blocks.txt``. Before the first
+layout, ``block.py cover`` reads the instances in the RTL and fails if a module
+below ``rvm_mss_small`` is neither inside a block nor on that line, if a module
+in no block has an ``always_ff`` of its own outside its simulation checks (the
+code under ``ifndef SYNTHESIS``), or if ``PNR_ALL`` in ``syn/pnr.mk`` and
+``blocks.txt`` list different blocks.
 
 After routing, ``syn/pnr/report.tcl`` reads the final database with the
 parasitics extracted by OpenRCX and writes the figures of each block, and
@@ -2258,6 +2294,18 @@ units of their own. The atomic path takes 8 of its 16 slots through its
    * - ``rvm_mss_status_block``
      - ``rvm_mss_status``
      - two-SM
+   * - ``rvm_l2_update_block``
+     - ``rvm_l2_update``
+     - two-SM, 8 locks
+   * - ``rvm_l2_result_block``
+     - ``rvm_l2_result``
+     - two-SM, 8 locks
+   * - ``rvm_l2_events_block``
+     - ``rvm_l2_events``
+     - two-SM
+   * - ``rvm_l2_drain_block``
+     - ``rvm_l2_drain``
+     - two-SM
 
 ``rvm_mss`` has no block. It is the whole design, and its own logic (the
 reset synchronizer instance, the gathering of ``l2_ready``, error sources and
@@ -2324,6 +2372,35 @@ every cell, the RAM macros included.
    * - ``rvm_mss_status_block``
      - 3
      - 0
+     - 0
+
+The four units that took the slice's own logic have not been through the
+flow's synthesis yet. The Yosys mapping of ``make gates-reset`` (the same
+wrapper, ``syn/gates/synth.tcl``, flattened) gives these counts, the RAM
+macros included.
+
+.. list-table:: Mapped size of the slice's own units in ``make gates-reset``
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Flip-flops
+     - Macros
+   * - ``rvm_l2_update_block``
+     - 1,383
+     - 186
+     - 0
+   * - ``rvm_l2_result_block``
+     - 9,852
+     - 1,618
+     - 0
+   * - ``rvm_l2_events_block``
+     - 522
+     - 17
+     - 0
+   * - ``rvm_l2_drain_block``
+     - 299
+     - 55
      - 0
 
 .. list-table:: Timing constraints of ``make pnr``
