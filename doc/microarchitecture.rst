@@ -926,8 +926,8 @@ Update stage timing
      the merge registers of both line buffers.
    * Each of the 32 data array banks gates the row and the write flag with
      its own enable. A shared row would reach the 64 macro address pins from
-     one gate of the result multiplexer in ``rvm_l2_result``, which synthesis does not
-     buffer because the pins lie in other modules.
+     one gate of the result multiplexer in ``rvm_l2_result``, which synthesis
+     does not buffer because the pins lie in other modules.
    * The line of every way is looked up in the write-back buffer while the
      victim is chosen, and the victim's result is then selected by the victim,
      so the buffer compare does not follow the victim choice.
@@ -969,9 +969,9 @@ Slice units
    arbiter, the decision, the lock table, the atomic path, the replay queue,
    the miss handler, the write-back buffer, the responder, the error record
    queue, the sweeps and the scrubber, four units hold the registers and the
-   glue between them. The cut adds no register and moves none, so every
-   signal keeps the cycle it had when this logic was part of the slice. The
-   wide buses that cross it are the pass of the update stage (``t_next`` and
+   glue between them. No register lies between these units, so every signal
+   has the timing that it would have in one module. The wide buses between
+   them are the pass of the update stage (``t_next`` and
    its write data) into the result unit, the data array's read and write
    data, the staged install data for the write-back buffer's line write, and
    the tag entries as read for the error records.
@@ -2374,10 +2374,10 @@ every cell, the RAM macros included.
      - 0
      - 0
 
-The four units that took the slice's own logic have not been through the
-flow's synthesis yet. The Yosys mapping of ``make gates-reset`` (the same
-wrapper, ``syn/gates/synth.tcl``, flattened) gives these counts, the RAM
-macros included.
+The flow's synthesis has not been run on the four units of the slice's own
+logic. The Yosys mapping of ``make gates-reset`` (the same wrapper,
+``syn/gates/synth.tcl``, flattened) gives these counts, the RAM macros
+included.
 
 .. list-table:: Mapped size of the slice's own units in ``make gates-reset``
    :header-rows: 1
