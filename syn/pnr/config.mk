@@ -43,6 +43,9 @@ RVM_DIE_rvm_l1_decide_block   = 170
 RVM_DIE_rvm_l1_pass_stage_block = 90
 RVM_DIE_rvm_l1_bank_stage_block = 150
 RVM_DIE_rvm_l1_admit_block    = 320
+RVM_DIE_rvm_l2_update_block   = 70
+RVM_DIE_rvm_l2_result_block   = 110
+RVM_DIE_rvm_l2_events_block   = 40
 RVM_DIE := $(RVM_DIE_$(PNR_BLOCK))
 ifneq ($(RVM_DIE),)
 export DIE_AREA  = 0 0 $(RVM_DIE) $(RVM_DIE)
@@ -64,10 +67,12 @@ export CORE_UTILIZATION  ?= 40
 endif
 # Blocks whose ports outnumber the pin slots of one layer pair take their pins on two layer pairs
 # (port bits: admission 23,125, access 15,308, L1 decision 12,326, bank stage 10,836, sender 6,411,
-# pass stage 5,706, L2 decision 5,538, L2 MSHR fill 3,095, L1 port glue 1,623).
+# result stage 7,023, pass stage 5,706, L2 decision 5,538, L2 MSHR fill 3,095, update stage 2,518,
+# L1 port glue 1,623, L2 events 1,259).
 RVM_PIN_HEAVY = rvm_l1_access_block rvm_l1_sender_block rvm_l1_rsp_block rvm_l1_decide_block \
                 rvm_l1_ports_block rvm_l1_admit_block rvm_l1_pass_stage_block \
-                rvm_l1_bank_stage_block rvm_l2_decide_block rvm_l2_mshr_fill_block
+                rvm_l1_bank_stage_block rvm_l2_decide_block rvm_l2_mshr_fill_block \
+                rvm_l2_update_block rvm_l2_result_block rvm_l2_events_block
 ifneq ($(filter $(PNR_BLOCK),$(RVM_PIN_HEAVY)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
