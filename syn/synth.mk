@@ -1,5 +1,6 @@
 SYNTH_BUILD  := $(BUILD)/synth
-SYNTH_UNITS  ?= rvm_l1 rvm_xbar rvm_l2_slice rvm_l2_atomic rvm_mem_port rvm_maint rvm_csr rvm_err_log
+SYNTH_UNITS  ?= rvm_l1 rvm_xbar rvm_l2_slice rvm_l2_atomic rvm_mem_port rvm_maint rvm_csr rvm_err_log \
+                rvm_mss_status
 SYNTH_PERIOD := 2778
 SYNTH_SCRIPT ?= syn/synth.tcl
 ASAP7_LIB    := $(FLOW_HOME)/platforms/asap7/lib/NLDM
