@@ -53,8 +53,9 @@ export CORE_AREA = 2 2 $(shell expr $(RVM_DIE) - 2) $(shell expr $(RVM_DIE) - 2)
 # The crossbar's queues and output multiplexers left 182 global-route overflows at 40%. At 30%
 # the macro placer put two VOQ register files against the core's lower edge, and hold buffers at
 # their write-data pins found no room, so the macros are kept off the edge with a wider halo. The
-# response unit's clock buffers found no room beside its macros at 40% in the same way.
-else ifneq ($(filter $(PNR_BLOCK),rvm_xbar_block rvm_l1_rsp_block),)
+# response unit's clock buffers found no room beside its macros at 40% in the same way, and the
+# hold queue's global route left 133 overflows at 40% between its 28 macros.
+else ifneq ($(filter $(PNR_BLOCK),rvm_xbar_block rvm_l1_rsp_block rvm_l1_hold_block),)
 export CORE_UTILIZATION  ?= 30
 export RTLMP_BOUNDARY_WT  = 0
 export MACRO_PLACE_HALO   = 4 4
