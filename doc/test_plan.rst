@@ -535,6 +535,10 @@ that evict dirty lines in consecutive passes, write-throughs in a row to one
 line, and uncached stores in a row at a write latency of two cycles. Each case
 fails unless its pass met a command still waiting in the buffer.
 
+Its ECC phase also puts a double-bit error into the tag of a dirty line. The
+next read of the line must miss and make a ``TAG_DOUBLE`` record marked
+``UNCONTAINED``, and no eviction from the set may write anything.
+
 Its merge phase watches every write burst and fails on an AW to a line whose
 previous write has no B yet. A second system-shared store reaches the update
 stage 14 to 18 cycles after the first, so on both sides of the end of the

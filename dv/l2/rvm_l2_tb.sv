@@ -929,6 +929,37 @@ module rvm_l2_tb;
     issue_read(tag_line, 4'hf, RVM_POL_NORMAL);
     drain();
     check_records();
+
+    // an uncorrectable tag of a dirty line drops the way with an uncontained record, and no
+    // eviction of the set writes anything, because the address of the dirty data is not known
+    begin
+      automatic rvm_line_t lost_line = line_in_set(16, 1);
+      automatic rvm_line_t none[$];
+      automatic int unsigned reads_before;
+      issue_write(lost_line, 2'd1, '1, random_data(), RVM_POL_NORMAL);
+      drain();
+      way = way_of(lost_line);
+      writeback_set = 16;
+      writebacks.delete();
+      flip_tag(lost_line, way, 20);
+      flip_tag(lost_line, way, 30);
+      expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(16 * CFG.l2_ways) + rvm_addr_t'(way), 1'b1);
+      reference.set(lost_line, memory_line(lost_line));
+      reads_before = memory_reads;
+      issue_read(lost_line, 4'hf, RVM_POL_NORMAL);
+      drain();
+      check_records();
+      if (memory_reads == reads_before) begin
+        $display("error: dirty line with an uncorrectable tag still served from its way");
+        errors++;
+      end
+      for (int t = 2; t <= CFG.l2_ways + 1; t++) begin
+        issue_read(line_in_set(16, t), 4'hf, RVM_POL_NORMAL);
+      end
+      drain();
+      expect_writebacks(none, "set of a dirty line dropped for its tag");
+      writeback_set = -1;
+    end
   endtask
 
   // patrol scrubber: one pass finds and handles every error with no request, the next finds none
