@@ -25,7 +25,7 @@ names the test or run that covers the case.
      - A load joins only a miss that is open and carries the current L1 epoch.
        A store or atomic closes the line's miss and stops its installation,
        so one line can have one open and several closed misses.
-     - ``make model`` variants ``STORE_CLOSES_MSHR`` and ``EPOCH_CHECK``, top-level tests ``fill_race`` and ``fill_race_atomic``, ``make test-l1``
+     - ``make model`` variants ``STORE_CLOSES_MSHR`` and ``EPOCH_CHECK``, top-level tests ``fill_race`` and ``fill_race_atomic``, ``make test-l1`` test 12
    * - DR-2
      - The L2 atomic unit kept a modified sector outside its pipeline. A plain
        store to another word of the sector, or a lock release, was lost when
@@ -66,7 +66,7 @@ names the test or run that covers the case.
      - data corruption
      - The sweep closes pending system-shared misses to joining and
        installing, and the early acknowledgment counts them.
-     - ``make model`` variant ``SWEEP_CLOSES_MSHRS``, top-level test ``sys_acquire_fill``, ``make test-l2``
+     - ``make model`` variant ``SWEEP_CLOSES_MSHRS``, top-level test ``sys_acquire_fill``, ``make test-l2`` (system phase)
    * - DR-7
      - A dirty sector with a double-bit error is later written in part. The
        read-modify-write computes fresh ECC, the error is lost, and bad data is
@@ -74,14 +74,23 @@ names the test or run that covers the case.
      - silent corruption
      - A poison bit per sector, kept by partial writes and atomics, cleared
        only by a full-sector write, and sent as WUSER.
-     - top-level test ``ecc_double`` (poison, WUSER, clearing store), ECC cases of ``make test-l2``
+     - ``make test-l2`` (ECC phase and same-line store phase: partial stores to a
+       dirty sector with a stored double-bit error are answered with
+       ``RVM_ERR_WRITE`` and leave it poisoned until a full-sector store),
+       top-level tests ``scrub_dirty_double`` (WUSER on every beat of the
+       write-back of poisoned sectors) and ``ecc_double``, which reaches a
+       poisoned sector only rarely at its flip rate
    * - DR-8
      - A double-bit error in the tag of a dirty line leads to a write-back to
        an address that cannot be trusted.
      - data corruption
      - The way is invalidated, the record is marked uncontained and the
        interrupt is raised.
-     - tag-error cases of ``make test-l2``
+     - ``make test-l2`` (ECC phase): a double-bit error in the tag of a dirty
+       line must make an uncontained ``TAG_DOUBLE`` record, the next read
+       must miss, and no eviction from the set may write anything. No test
+       checks ``FATAL`` for this record, and ``irq_sources`` checks it with
+       uncontained ``LOST_WRITE`` records only
    * - DR-9
      - A parity error in shared memory has no copy to refetch, yet the warp got
        no error.
@@ -102,14 +111,15 @@ names the test or run that covers the case.
      - Two response ports per L1 (a 16-by-32 network), 16-entry shared input
        buffers, and a 0.9 flit per input per cycle requirement measured by the
        crossbar testbench, with a second allocation pass if needed.
-     - ``make test-xbar`` (0.982 flit per input per cycle), top-level ``perf_l2_hit`` not yet run
+     - ``make test-xbar`` (1.000 flit per input per cycle on the 16-by-32
+       response network), top-level test ``perf_l2_hit`` (full)
    * - DR-12
      - Each fill sector took its own L1 pipeline slot, so a line cost five
        slots and the L1 reached only 80% of its port.
      - target missed
      - Sectors collect in the fill buffer and one pass installs the line and
        frees the miss.
-     - top-level ``perf_l2_hit``, not yet run
+     - top-level test ``perf_l2_hit`` (full)
    * - DR-13
      - The FP32 add forwarding loop is estimated at 2.85 to 4.25 ns against a
        2.78 ns period.
@@ -118,6 +128,7 @@ names the test or run that covers the case.
        early, and a dual-path adder rounds by selection, within a 2.5 ns
        budget. Open until synthesis shows the path.
      - ``make synth`` (before placement, slow corner) times the loop at 2,259 ps including setup, within the 2.5 ns budget, after the integer results were unpacked from the integer lane instead of the adder sum and the far path built its three sums in separate adders; ``make test-atomic``
+       checks the function only. ``make synth`` is not part of ``make check``
    * - DR-14
      - The AXI write of a write-back fails and the data is only logged, so a
        later reader gets old memory data without an error.
@@ -133,7 +144,9 @@ names the test or run that covers the case.
      - The configuration struct sizes lanes, L1 capacity and ways, L2 sets,
        misses and buffers, so ``make pnr`` builds reduced sizes stated in the
        README. ``make synth`` keeps the hierarchy at full size.
-     - not built: ``make synth`` and ``make pnr`` do not exist yet
+     - ``make pnr`` lays out the blocks of ``syn/pnr/blocks.txt`` at the
+       sizes stated there and does not yet pass, and ``make synth`` maps
+       every unit at full size. Neither is part of ``make check``
    * - DR-16
      - Malformed requests were answered but left no record.
      - minor
@@ -167,7 +180,8 @@ names the test or run that covers the case.
      - The write-back buffer and the miss line buffer keep a poison bit per
        sector. Forwarding copies it, waiters get a data error, installation
        restores it, and only a full-sector store from an SM clears it.
-     - forwarding cases of ``make test-l2``, top-level test ``wbuf_poison_forward``
+     - top-level test ``wbuf_poison_forward``. The forwarding cases of
+       ``make test-l2`` carry no poison
    * - R2-5
      - An ECC correction is written back after a newer acknowledged store to
        the same sector and overwrites it.
@@ -175,7 +189,8 @@ names the test or run that covers the case.
      - Pending corrections and partial-write merges are part of the line
        hazard check, and younger accesses to the sector wait until the array
        write is done.
-     - top-level test ``ecc_single`` with stores under single-bit errors, lock cases of ``make test-l2``
+     - top-level test ``ecc_single`` with stores under single-bit errors,
+       ``make test-l2`` (scrub store race phase and atomic correction phase)
    * - R2-6
      - A maintenance operation completes before earlier stores have reached
        the L2.
@@ -262,7 +277,7 @@ design, and the fix is in the RTL and in the specification.
      - data corruption
      - The acknowledged write waiting in the sector lock is performed when the
        tag entry is dropped.
-     - ``make test-l2`` tag-flip case
+     - ``make test-l2`` (read-modify-write tag phase)
    * - R3-7
      - A read miss into a present line copies buffered write-back bytes for
        sectors that are already valid, and the install writes them over newer
@@ -270,7 +285,8 @@ design, and the fix is in the RTL and in the specification.
      - data corruption
      - Forwarding from the write-back buffer fills only the sectors that the
        miss reads.
-     - ``make test-l2`` (found by its seed 2)
+     - none directed. Seed 2 of ``make test-l2`` found the fault, and no
+       phase is shown to reach the case again
    * - R3-8
      - Error records are lost without a count when a source's buffer is full,
        when more than eight slice read errors wait, and when a POISON_WRITE
@@ -286,7 +302,8 @@ design, and the fix is in the RTL and in the specification.
        record.
      - lost record
      - One record per failing sector.
-     - top-level test ``wbuf_poison_forward``
+     - ``make test-l2`` (ECC phase, a read with double-bit errors in two
+       sectors), top-level test ``wbuf_poison_forward``
    * - R3-10
      - A ninth waiter on one sector of an L1 miss cannot wait, because H does
        not stall.
@@ -376,7 +393,8 @@ built, and by the new top-level tests at 16 SMs.
      - stale data
      - The captured install is dropped when its entry is closed in the issue
        cycle.
-     - ``make test-l2`` (assertion on the staged install)
+     - ``make test-l2`` (stager phase, a system invalidation in the issue
+       cycle of an install), assertion on the staged install
    * - R4-9
      - With a tag compare stage between the tag read and the hit decision, the
        read misses the tag writes of the two passes ahead of it, and a line
@@ -427,7 +445,8 @@ crossbar allocator was split into two stages.
      - A ninth waiter seals the open MSHR, which takes no more waiters but
        still installs, and allocates a new one.
      - ``make test-l1`` case 15, top-level test ``l1_waiters_ten``,
-       ``make model``
+       ``make model`` (``rvm_l1_pipe``, whose cover property of a sealed MSHR
+       beside a newer one must be reached)
    * - R5-4
      - With the write-back buffer applying the update stage's command a cycle
        later, the next pass can miss an entry that the pass ahead allocated,
@@ -461,14 +480,17 @@ crossbar allocator was split into two stages.
      - data corruption
      - An entry owned by the stager takes no merge after its pick cycle, and
        arrivals only clear the check.
-     - ``make test-l2``, the two-SM top-level list
+     - none directed. ``make test-l2`` and the two-SM top-level tests do not
+       count a merge in the pick cycle of its entry
    * - R5-8
      - In the two-stage crossbar allocator a ranked head can leave its queue
        or lose its credit between the ranking and the grant.
      - lost or duplicated flit
      - The grant stage drops ranked heads that have left or lost their credit
        and adds the one head that is new since the ranking.
-     - ``make test-xbar``, crossbar proofs of ``make formal``
+     - ``make test-xbar``, proofs ``rvm_xbar_net:req_2x2_d2_order``,
+       ``req_2x2_d2_credit``, ``rsp_2x4_d2_order``, ``rsp_2x4_d2_credit`` and
+       ``rsp_2x4_d2_bound`` in ``make formal``
    * - R5-9
      - A second write to a line in the write-back buffer never merges into
        its entry before the AW, because every update command marks the entry
@@ -661,8 +683,8 @@ RAMs.
      - throughput
      - Loads between T and H count against three entries of their own above
        the six, and stores and atomics do not count them.
-     - top-level test ``l1_load_store`` (one warp; its two-warp rate still
-       misses the bound and is a known failure), ``make test-l1`` test 18
+     - top-level test ``l1_load_store`` (one warp and two warps), ``make
+       test-l1`` test 18
    * - R8-2
      - Stores no longer count the loads between T and H, so three such loads
        can all miss after stores have taken the six entries, and their flits
@@ -689,7 +711,10 @@ RAMs.
        pushed in the cycle of that read from a bypass register. The hold
        queue never pops an entry in the cycle after its push. Both assert
        that the popped entry equals a copy of the entry pushed.
-     - ``make test-l1``, the two-SM top-level list
+     - proofs ``rvm_l1_queue:staged4``, ``staged3`` and ``direct4`` in ``make
+       formal`` (the tracked entry reaches the head with its data, also when
+       pushed into an empty queue), ``make test-l1`` tests 18 and 19 for the
+       hold queue
 
 Ninth review
 ------------
@@ -912,12 +937,14 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        error, and a write-back of every line must send no poisoned beat and
        make no ``POISON_WRITE`` record. The phase failed on the tree before
        the fix. Assertion in ``rvm_l2_lock`` that a correction lock never
-       passes after a write to its sector. The variant with a scrub read is
-       not in the test. That assertion stopped the top-level test
-       ``scrub_saturated_ecc`` (two-SM, seed 169), so a write could still
-       reach the sector of a correction that had already become a lock. The
-       wait list has since been replaced by corrections without data
-       (R13-1 to R13-5), and the test passes.
+       passes after a write to its sector. That assertion stopped the
+       top-level test ``scrub_saturated_ecc`` (two-SM, seed 169), so a write
+       could still reach the sector of a correction that had already become
+       a lock. The wait list has since been replaced by corrections without
+       data (R13-1 to R13-5), and the test passes. The variant with a scrub
+       read is the scrub store race phase of ``make test-l2``, whose last 16
+       rounds put a double flip in a dirty sector and a full-sector store in
+       the data or update stage of the scrub correction.
    * - R12-2
      - A correction that the lock table cannot take is dropped, and nothing
        takes it later. ``correct_alloc`` needs no lock on the line, a free
@@ -957,7 +984,9 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        unless the correction passes equal the corrected records and the next
        read of each sector finds no error. It failed on the tree before the
        fix. Assertion in ``rvm_l2_lock`` that no correction meets a full
-       wait list. The phase uses load reads, not scrub reads.
+       wait list. The phase uses load reads. A scrub read's correction
+       beside partial stores that hold every lock they may take is the scrub
+       full table phase (R13-5).
    * - R12-3
      - Sector X of a resident line is clean, and its stored codeword has a
        double-bit error. A partial store takes a lock in cycle 0 and reads X
