@@ -58,7 +58,9 @@ names the test or run that covers the case.
      - data corruption
      - Forwarding copies bytes under the byte mask into the miss line buffer.
        A partial sector is read from memory and merged under them.
-     - top-level test ``partial_uncached``, forwarding cases of ``make test-l2``
+     - top-level test ``partial_uncached``, ``make test-l2`` (order phase and
+       memory fault phase, a load miss while a partial uncached store waits
+       in the write-back buffer)
    * - DR-6
      - A system-shared fill is in flight in an L2 miss when a system acquire
        arrives. The sweep finds no valid line and acknowledges, then the old
@@ -90,7 +92,7 @@ names the test or run that covers the case.
        line must make an uncontained ``TAG_DOUBLE`` record, the next read
        must miss, and no eviction from the set may write anything. No test
        checks ``FATAL`` for this record, and ``irq_sources`` checks it with
-       uncontained ``LOST_WRITE`` records only
+       uncontained ``LOST_WRITE`` records only.
    * - DR-9
      - A parity error in shared memory has no copy to refetch, yet the warp got
        no error.
@@ -128,7 +130,7 @@ names the test or run that covers the case.
        early, and a dual-path adder rounds by selection, within a 2.5 ns
        budget. Open until synthesis shows the path.
      - ``make synth`` (before placement, slow corner) times the loop at 2,259 ps including setup, within the 2.5 ns budget, after the integer results were unpacked from the integer lane instead of the adder sum and the far path built its three sums in separate adders; ``make test-atomic``
-       checks the function only. ``make synth`` is not part of ``make check``
+       checks the function only. ``make synth`` is not part of ``make check``.
    * - DR-14
      - The AXI write of a write-back fails and the data is only logged, so a
        later reader gets old memory data without an error.
@@ -136,7 +138,8 @@ names the test or run that covers the case.
      - A failed write is issued again from its buffer entry up to two more
        times, with forwarding meanwhile. After the third error a lost-data
        record with the address and the interrupt are raised.
-     - top-level test ``write_error``, retry cases of ``make test-l2``
+     - top-level test ``write_error``, ``make test-l2`` (memory fault phase,
+       write-backs that fail once and three times)
    * - DR-15
      - Two SMs and two slices at full size need about 410 macros and well over
        40,000 cells, so the planned layout run cannot finish.
@@ -146,7 +149,7 @@ names the test or run that covers the case.
        README. ``make synth`` keeps the hierarchy at full size.
      - ``make pnr`` lays out the blocks of ``syn/pnr/blocks.txt`` at the
        sizes stated there and does not yet pass, and ``make synth`` maps
-       every unit at full size. Neither is part of ``make check``
+       every unit at full size. Neither is part of ``make check``.
    * - DR-16
      - Malformed requests were answered but left no record.
      - minor
@@ -181,7 +184,7 @@ names the test or run that covers the case.
        sector. Forwarding copies it, waiters get a data error, installation
        restores it, and only a full-sector store from an SM clears it.
      - top-level test ``wbuf_poison_forward``. The forwarding cases of
-       ``make test-l2`` carry no poison
+       ``make test-l2`` carry no poison.
    * - R2-5
      - An ECC correction is written back after a newer acknowledged store to
        the same sector and overwrites it.
@@ -286,7 +289,7 @@ design, and the fix is in the RTL and in the specification.
      - Forwarding from the write-back buffer fills only the sectors that the
        miss reads.
      - none directed. Seed 2 of ``make test-l2`` found the fault, and no
-       phase is shown to reach the case again
+       phase is shown to reach the case again.
    * - R3-8
      - Error records are lost without a count when a source's buffer is full,
        when more than eight slice read errors wait, and when a POISON_WRITE
@@ -481,7 +484,7 @@ crossbar allocator was split into two stages.
      - An entry owned by the stager takes no merge after its pick cycle, and
        arrivals only clear the check.
      - none directed. ``make test-l2`` and the two-SM top-level tests do not
-       count a merge in the pick cycle of its entry
+       count a merge in the pick cycle of its entry.
    * - R5-8
      - In the two-stage crossbar allocator a ranked head can leave its queue
        or lose its credit between the ranking and the grant.
