@@ -969,6 +969,7 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        invert one read only, so no data check in simulation can see a
        dropped single-bit correction. The drop predates the change, but
        sector locks let two hot lines fill the table.
+     - lost correction
      - Fixed with a wait list of six entries instead of one register.
        Every correction enters it and becomes a lock when its line has no
        lock, the update stage takes none and a lock is free. The entries are
@@ -1003,6 +1004,7 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        of X from any warp gets ``RVM_ERR_DATA`` until a full-sector store,
        and memory holds poison. Joined stores widen the case but do not
        cause it.
+     - false poison
      - Fixed by the first choice. The lock keeps the OR of the byte masks of
        its store and the joined stores and takes from the tag at allocation
        whether the sector is clean. A fresh double-bit error in a clean
@@ -1040,6 +1042,7 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        the lock passes wait behind an atomic bubble or a stopped pipeline,
        and a double flip on that read then drops the way in the lock pass
        itself. (5) The text on corrections, as in R12-2.
+     - documentation
      - The interface row reads "the way then holds only the sectors of such
        stores". The microarchitecture gives the conditions of a lock beside
        others, and says that the pass sets its sector valid and dirty. The
