@@ -1474,9 +1474,10 @@ fault of an input is applied at the port by the testbench, and a fault of an
 output is planted in a copy of the unit that drives it (``rvm_mem_port``,
 ``rvm_l1_ports``, ``rvm_l1_rsp`` or ``rvm_csr``). Each run must stop on the
 broken rule's own assertion at the expected edge. One run sends a stray R beat
-in the cycle in which ``rst_n`` rises and must pass. ``make check`` runs the
-faults of the inputs alone (``make check-port-assertions``) on the coverage
-model, because the planted copy needs a build of its own.
+in the cycle in which ``rst_n`` rises and must pass. ``make check`` runs every
+fault (``make check-port-assertions``), those of the inputs on the coverage
+model and the planted ones on their own copy, built without optimization
+because its runs are short.
 
 RAMs
 ----
