@@ -135,7 +135,7 @@ two-SM build (`small`).
 | proofs | 21 of 21 (18 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
 | protocol models | slice pipeline model: 3,589,959 states in 45 s with no error and every cover property reached; 15 of 15 faulty variants of the three models caught, six of them of the slice model (registered buffer command, lock order, merge order, double-bit second read, kept correction lock, no write without an error) | no error, each model within 300 s, every variant caught | `model` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
-| port assertions of `rvm_mss`, planted protocol faults | 42 of 42 stop on their own assertion at the expected edge: 21 on what the block receives (19 SM request hold faults, 2 EXOKAY) and 21 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_rsp` and `rvm_csr`; 7 s on the coverage model; not part of `make check` | every such assertion shown to fire | `test-port-assertions` |
+| port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 7 min 24 s of CPU with the planted copy's build, 23 s of runs | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
 | mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the `.ci/run` below (135 s wall) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 645 s wall, 14.9 CPU-minutes, during the six-core `.ci/run` of this round beside layout runs | about ten minutes on 2 cores | `build-full` |
 | `.ci/run`, clean clone, empty HOME, 8 cores beside three layout runs | passed: 1,534 s (25.6 minutes) wall, 83.8 CPU-minutes (lint and elaboration 5.5, proofs 0.8, SVA twins 0.5, tests 64.1, coverage report 0.1, mutants 12.9) | about 30 minutes, 120 CPU-minutes | `check` |
@@ -180,13 +180,13 @@ crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,203 ps.
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
 build, and a larger one is laid out at a reduced size (marked reduced in
-`blocks.txt`). `rvm_mss`, `rvm_l1`, `rvm_l1_pipe`, `rvm_l2_mshr`,
-`rvm_coalescer` and `rvm_l1_shared` only connect their units, and
-`block.py cover`, which `make pnr-layout` runs first, fails if a module of
+`blocks.txt`). `rvm_mss`, `rvm_l1`, `rvm_l1_pipe`, `rvm_l2_slice`,
+`rvm_l2_mshr`, `rvm_coalescer` and `rvm_l1_shared` only connect their units,
+and `block.py cover`, which `make pnr-layout` runs first, fails if a module of
 the two-SM build is in no block and not on that list, or if a module in no
-block holds a flop of its own. It names `rvm_l2_slice` on every run and does
-not fail on it (Known issues). Cell counts of the new units are from the
-flow's synthesis step alone (`doc/microarchitecture.rst`, Layout).
+block holds a flop of its own. Cell counts of units not yet laid out are from
+the flow's synthesis step (`doc/microarchitecture.rst`, Layout), and those of
+the slice's own units from the Yosys mapping of `make gates-reset`.
 
 | block | units covered | sizes |
 |---|---|---|
@@ -307,11 +307,6 @@ Missed targets and tests that fail:
   `rvm_l1` (Measured results) predate the split of the coalescer, the
   shared-memory unit, the L1 pipeline and the L1's own glue into units, and
   the connection check has not been run over the new units.
-- `rvm_l2_slice` still holds pipeline registers and control of its own
-  (1,498 lines) and is in no layout block. `block.py
-  cover` fails on any other module with flops of its own in no block, and
-  names the slice on every run without failing, which is in effect a
-  waiver.
 - `make pnr` fails. The split units bring `syn/pnr/blocks.txt` to 41 blocks.
   Routed and passing every check at both corners: the nine of earlier rounds
   (Measured results), of which the error log, maintenance and reset
@@ -387,25 +382,16 @@ Weaknesses found by reasoning or by probes:
   at two slices only. `scrub_pass_load` measures one pass per slice under
   load and single-bit corrections, and the measured pass includes re-reads
   and record stalls that the bound leaves out.
-- Of the port assertions of `rvm_mss` (`doc/microarchitecture.rst`, Top
-  level), those on what the block receives (SM request held until ready, no
-  EXOKAY on R) and those on what it sends are shown to fire by
-  `make test-port-assertions`, which is not part of `make check`. Planted
-  output faults on copies of `rvm_mem_port`, `rvm_l1_rsp` and `rvm_csr`
-  cover AW, W and AR hold, RREADY and BREADY low, the burst rules, ARID and
-  AWID, early and late WLAST, ARVALID in reset, the SM response hold, empty
-  responses, fence errors, `sm_rsp_valid` in reset, and the APB outputs and
-  `irq` in reset. Not shown: the AR outstanding-sector budget, the rule that
-  AW and W stay within `wr_ids` of each other, and the `sm_req_ready` half of
-  the reset rule (driven in `rvm_l1`). The memory's R and B rules other than
-  EXOKAY and the APB input rules have no port assertion. A stray B, PENABLE
-  without PSEL and PADDR changed in the access phase were caught by
-  assertions of `rvm_mem_port` and `rvm_csr` in probe runs. So was an R beat
-  with an ID that has no read outstanding under traffic (`rvm_mem_port: r
-  beat for an id with no read outstanding`, at the second rising edge after
-  the beat). The same beat in the cycle in which `rst_n` rises fires nothing
-  and the test passes, since the block is still in its synchronized reset
-  then.
+- Every port assertion of `rvm_mss` is shown to fire by
+  `make check-port-assertions` (`doc/microarchitecture.rst`, Top level). The
+  rule that AW and W stay within `wr_ids` bursts of each other is shown on its
+  W side only, because AW cannot lead by more than `wr_ids` bursts without
+  reusing an AWID, which the AWID assertion catches first. The PSEL hold rule
+  can only be met at reset release, because the CSR block answers without
+  wait states. No assertion checks that a B comes after the last beat of its
+  W burst. For PADDR, PWRITE and PWDATA changed in the access phase,
+  `rvm_csr`'s own assertion fails at the same edge, and the test relies on
+  Verilator printing the assertion of `rvm_mss` first.
 - With the slice's late update commands, every L2 miss requests memory one
   cycle later, the cycle after an atomic drop admits fewer atomics, and a
   system invalidation in the cycle after a system-shared flag clears may sweep
@@ -562,13 +548,13 @@ make check
 It runs `lint` (Verilator `-Wall` and slang on the full and the two-SM
 builds), `test` (unit testbenches, and the top-level tests on both the 16-SM
 and the two-SM models, including the throughput and release measurements),
-`elab` (Yosys), `coverage`, `formal` and `mutants`, with parallelism taken
-from `nproc`. One test runs alone with `make run-top TEST=name CFG=full` (or
+`elab` (Yosys), `coverage`, `formal`, `check-port-assertions` (planted
+protocol faults against the port assertions, on the two-SM model) and
+`mutants`, with parallelism taken from `nproc`. One test runs alone with `make run-top TEST=name CFG=full` (or
 `small`). `make model` runs the Murphi models (it installs `rumur` with apt),
 `make synth` maps and times every unit with the ASAP7 libraries of the
 OpenROAD flow (one target per unit, so `make -j3 synth` maps three side by
-side where memory allows), `make test-port-assertions` runs the planted
-protocol faults against the port assertions on the two-SM model, and `make pnr` takes the blocks of the two-SM build (units
+side where memory allows), and `make pnr` takes the blocks of the two-SM build (units
 whole where they are under 40,000 cells, otherwise at reduced sizes, listed
 in `syn/pnr/blocks.txt`) through the OpenROAD flow from one
 configuration and one SDC and then runs the gate-level checks on their
