@@ -133,6 +133,7 @@ module rvm_l2_tb;
 `include "rvm_l2_store_tests.svh"
 `include "rvm_l2_correct_tests.svh"
 `include "rvm_l2_lock_tests.svh"
+`include "rvm_l2_drop_tests.svh"
 
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -2125,6 +2126,8 @@ module rvm_l2_tb;
     $display("second flip phase done: %0d checks, %0d errors", checks, errors);
     scrub_full_table_phase();
     $display("scrub full table phase done: %0d checks, %0d errors", checks, errors);
+    lock_drop_phase();
+    $display("lock drop phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
