@@ -116,7 +116,7 @@
     check_records();
     drop_armed = 1'b0;
 
-    // the case itself: a held lock pass, its flipped read, one rebuild beside the other lock
+    // held lock pass, flipped read and one rebuild beside the other lock
     checks++;
     if (drop_held == held || drop_flips != flips + 1 || drop_voided != voided + 1
         || drop_rebuilds != rebuilds + 1 || drop_rebuild_locks != locks) begin
@@ -126,7 +126,7 @@
       errors++;
     end
 
-    // the stored sectors are held, the others come from memory
+    // stored sectors held, the others read from memory
     memory_sectors = drop_memory_sectors;
     issue_read(line, stored, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
     drain();
