@@ -1047,12 +1047,14 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        stores". The microarchitecture gives the conditions of a lock beside
        others, and says that the pass sets its sector valid and dirty. The
        sentence about the test is replaced by the test below.
-     - none yet, and the case is listed in the README's known issues.
-       Planned: ``make test-l2`` case with partial stores to two sectors of a
-       resident line whose lock passes are held back by an atomic bubble,
-       with a double flip on the first lock pass's tag read. A later load of
-       both sectors must return the stores, and ``cov_lock_rebuild`` must be
-       hit with two locks on the line.
+     - ``make test-l2`` (lock drop phase): partial stores to two sectors,
+       and to one, of a resident clean line, held back by atomic bubbles,
+       with a double flip on the first lock pass's tag read of the line's
+       way, eight rounds each. Every round must reach the rebuild (the
+       signal of ``cov_lock_rebuild``) with every lock of the line held, and
+       a load must return the stores and read only the other sectors from
+       memory. ``tag_merge_drop`` and ``tag_merge_drop_two`` do not reach the
+       case (README, Known issues).
 
 Thirteenth review
 -----------------

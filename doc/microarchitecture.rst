@@ -661,8 +661,11 @@ Partial stores to one line
    read of a partial store find a fresh double-bit error in a clean sector,
    with two stores joining its lock, and fails unless every store is
    acknowledged without an error, a later load returns memory's bytes merged
-   with the stores and a write-back of every line sends no poisoned beat. No test yet drops a line by a tag
-   error while two of its sectors are locked. Assertions in ``rvm_l2_lock`` and
+   with the stores and a write-back of every line sends no poisoned beat. The
+   lock drop phase holds the lock passes of one or two partial stores behind
+   atomic bubbles, so that the first lock pass reads the tag row unforwarded,
+   and drops the line with a double flip on that read; the rebuilt entry must
+   hold every locked sector. Assertions in ``rvm_l2_lock`` and
    ``rvm_l2_decide`` check that a merge lands only on the pending write of a
    store lock of its own way and sector, before that lock's pass has read its
    data or through the bypass, that the acknowledgment reads the poison after

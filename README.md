@@ -345,14 +345,16 @@ Missed targets and tests that fail:
   the detailed route had 6,382 violations after its first iteration and was
   killed for lack of memory (13.3 GB) in its second. Registering the VOQ
   write data has not been tried.
-- `tag_merge_drop` and `tag_merge_drop_two` (small) fail: their stimulus
-  aims a tag double-bit error at a line while partial stores to one or two
-  of its sectors hold locks, and a run must see the line dropped under the
-  lock in every round. In the 24 attempts of round 0 the line stays whole in
-  21, although TAG_DOUBLE records name up to seven entries of its set, and in
-  3 the stored sector is read from memory during the stores. Listed in
-  `dv/tests/known_failures.txt`. The older version of `tag_merge_drop`
-  passed, but reached the case in one of 48 rounds.
+- `tag_merge_drop` and `tag_merge_drop_two` (small) fail. The fault hook
+  flips a random way on every tag read, and once a read of a set has failed,
+  the tag unit's repair copy serves every later read of that set until a read
+  of another set fails. Nothing else in the slice reads another set during an
+  attempt, so in round 0 no lock pass reads the row (0 of 48 and 0 of 96) and
+  the line stays whole in all 24 attempts. With loads of other sets after each
+  store the case was reached in 3 of 16 rounds, but drops outside a lock then
+  lost acknowledged stores in 7 of 35 attempts, which the test does not
+  excuse. The case is tested by `make test-l2` (lock drop phase). Listed in
+  `dv/tests/known_failures.txt`.
 - Reset from X fails on `rvm_l2_mshr_fill_block` (flow netlist,
   `make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys`). Its first unknown
   output is `fill_valid`: the directed sequence makes the walker read waiter
@@ -396,12 +398,9 @@ Weaknesses found by reasoning or by probes:
   cycle later, the cycle after an atomic drop admits fewer atomics, and a
   system invalidation in the cycle after a system-shared flag clears may sweep
   instead of answering at once.
-- No run has dropped a line by an uncorrectable tag error while partial
-  stores to one or two of its sectors hold locks (`tag_merge_drop` and
-  `tag_merge_drop_two` aim at it and fail, see above). The pass of the second
-  lock then writes its sector into the entry that the first lock's pass
-  rebuilt, which is reasoned in `rvm_l2_decide_lock` but has not been seen in
-  a run (design review R12-4).
+- No top-level test drops a line by an uncorrectable tag error while
+  partial stores hold locks on it. `make test-l2` (lock drop phase) does so
+  with one and with two locks.
 - The sector locks have been through the reset check only (Yosys netlist of
   `rvm_l2_lock_block`). A maintenance
   operation starts one cycle after its APB command, because the start leaves
