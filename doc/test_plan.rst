@@ -593,6 +593,11 @@ finds no error. In the refill phase the read of a partial store to a clean
 sector finds a double-bit error and two stores join its lock. Every store must
 be answered without an error, a later load must return memory's bytes merged
 with the stores, and a write-back of every line must send them without poison.
+In the lock drop phase partial stores to one or two sectors of a resident clean
+line are held back by the bubbles of atomics to another set, so that the first
+lock pass reads the tag row unforwarded, and a double flip on that read drops
+the line. Every round must rebuild the entry with every lock of the line held,
+and a load must return the stores and read only the other sectors from memory.
 Each phase fails unless its stimulus met the case it is written for (a store
 in the data stage and in the update stage, an allocation, a lock of the line,
 a full table, a joined store).
