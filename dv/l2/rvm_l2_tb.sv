@@ -2051,6 +2051,7 @@ module rvm_l2_tb;
   endtask
 
 `include "rvm_l2_timing_tests.svh"
+`include "rvm_l2_gap_tests.svh"
 
   task automatic check_all_lines();
     rvm_line_t lines[$];
@@ -2156,6 +2157,8 @@ module rvm_l2_tb;
     $display("second flip phase done: %0d checks, %0d errors", checks, errors);
     scrub_full_table_phase();
     $display("scrub full table phase done: %0d checks, %0d errors", checks, errors);
+    fill_pick_phase();
+    $display("present fill and pick merge phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
