@@ -144,10 +144,13 @@
   endtask
 
   task automatic fill_pick_phase();
+    int unsigned start_cycle;
+    start_cycle          = cycle;
     present_forward_hits = 0;
     pick_merge_hits      = 0;
     pick_merge_adds      = 0;
     pick_give_backs      = 0;
     present_forward_case(8);
     pick_merge_case(48, 6);
+    $display("present fill and pick merge: %0d cycles", cycle - start_cycle);
   endtask
