@@ -2052,6 +2052,7 @@ module rvm_l2_tb;
   endtask
 
 `include "rvm_l2_timing_tests.svh"
+`include "rvm_l2_gap_tests.svh"
 
   task automatic check_all_lines();
     rvm_line_t lines[$];
@@ -2159,6 +2160,8 @@ module rvm_l2_tb;
     $display("scrub full table phase done: %0d checks, %0d errors", checks, errors);
     lock_drop_phase();
     $display("lock drop phase done: %0d checks, %0d errors", checks, errors);
+    fill_pick_phase();
+    $display("present fill and pick merge phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
