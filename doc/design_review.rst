@@ -288,8 +288,12 @@ design, and the fix is in the RTL and in the specification.
      - data corruption
      - Forwarding from the write-back buffer fills only the sectors that the
        miss reads.
-     - none directed. Seed 2 of ``make test-l2`` found the fault, and no
-       phase is shown to reach the case again.
+     - ``make test-l2`` (present fill and pick merge phase): a load misses
+       into a present line while a full uncached store of one of its
+       sectors, which a newer store has since replaced in the array, waits
+       in the write-back buffer, eight rounds. Exact loads must return the
+       newer store, and every round must forward from an entry with bytes in
+       a valid sector. Seed 2 of ``make test-l2`` first found the fault.
    * - R3-8
      - Error records are lost without a count when a source's buffer is full,
        when more than eight slice read errors wait, and when a POISON_WRITE
@@ -483,8 +487,11 @@ crossbar allocator was split into two stages.
      - data corruption
      - An entry owned by the stager takes no merge after its pick cycle, and
        arrivals only clear the check.
-     - none directed. ``make test-l2`` and the two-SM top-level tests do not
-       count a merge in the pick cycle of its entry.
+     - ``make test-l2`` (present fill and pick merge phase): a second load
+       sent from four cycles before the fill beat's due cycle to one after,
+       48 rounds. Exact loads must return memory's bytes, and every pass of
+       six offsets must merge a sector that has not arrived in the cycle of
+       the pick.
    * - R5-8
      - In the two-stage crossbar allocator a ranked head can leave its queue
        or lose its credit between the ranking and the grant.

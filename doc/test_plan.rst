@@ -602,6 +602,24 @@ Each phase fails unless its stimulus met the case it is written for (a store
 in the data stage and in the update stage, an allocation, a lock of the line,
 a full table, a joined store).
 
+Its present fill and pick merge phase covers two races of the miss path. In
+eight rounds a full uncached store places a sector of a new line in the
+write-back buffer, a load installs the line from that entry, and a full or
+partial store makes the sector newer in the array. A load of another sector
+then misses into the present line while the entry still waits for its write
+response (the write latency is raised to 1,000 cycles), and exact loads of the
+line must return the newer store. In 48 rounds a load misses on one sector, and
+a load of another sector is sent from four cycles before the memory model's due
+cycle of the fill beat to one cycle after it, six offsets in turn. Exact loads
+must return memory's bytes. The phase fails unless every round of the first
+case forwarded from an entry with bytes in a sector valid in the hit way, and
+unless every pass of six offsets merged a sector that had not arrived into its
+entry in the cycle of the pick. On a copy of the RTL in which forwarding fills
+every sector, the phase reported eight fill errors in each seed, and on a copy
+in which the missing check is taken in the pick cycle, the first reaching round
+returned a sector that had not arrived. These copies were deliberate test bugs
+and are not part of the product.
+
 The atomic unit bench under ``dv/atomic`` (``test-atomic``) runs at the unit's
 default forwarding window and at the slice's window of one cycle. Its
 ``unread_followers`` case, and one run of the mixed single-lane FP32 chains,
