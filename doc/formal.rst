@@ -482,6 +482,68 @@ mode compares the reset values themselves and cannot prove it. All nine
 partitions of ``rvm_maint`` pass in about 11 s. The killed rows M31 and M34 of
 the same unit fail the same run in the partition of ``errors``, M31 at step 2.
 
+Equivalence of split units
+--------------------------
+
+``make formal-equiv`` proves that a unit split into smaller units behaves in
+every cycle as the unit did before the split. A reference copy of the unit as
+it was before the split is kept in ``dv/formal`` under a name of its own
+(``rvm_l2_mshr_before``), and a wrapper (``rvm_l2_mshr_equiv``) instantiates
+either the copy or the present unit at a reduced size. eqy reads both sides
+with ``read_slang`` and ``SYNTHESIS`` defined, flattens them and maps the RAM
+models to registers.
+
+Every register of the reference copy is paired with the register of the same
+name in the unit that now holds it, and the wrapper's ports are paired with
+each other. No other internal net is paired, because eqy cuts a net that has
+two paired names on one side into two free inputs. One partition is made per
+paired register or port, and each is proved with an ``sby`` strategy by
+k-induction of depth 2. The pairs cover every register of both sides (checked
+against the register list of each netlist), so the partitions together show
+that every register and every output is computed alike from the same state,
+and each register's reset value is part of its partition. Registers without
+reset (RAM rows, data registers) are unknown on the reference side until they
+are written, and with eqy's ``xprop`` an output bit is compared in every cycle
+in which it does not depend on such an unknown value. The outputs are
+therefore equal in every cycle after reset wherever the reference copy
+defines them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 22 18 16 24
+
+   * - unit
+     - reference copy
+     - size
+     - partitions
+     - run
+   * - ``rvm_l2_mshr`` (``rvm_l2_mshr_table``, ``rvm_l2_mshr_written``,
+       ``rvm_l2_mshr_fill``)
+     - ``rvm_l2_mshr_before``, from commit ``9b2afd9``
+     - 2 MSHRs, 2 waiters, 2 sets, 2 ways
+     - 147 of 147 proved
+     - 261 s wall, 437 cpu-seconds, 2.2 GB in its largest process
+
+The slice never names an entry past the last one, so the wrapper drives
+``cmd_index``, ``forward_index`` and ``rd_rsp.mshr`` with as many bits as
+name an entry. A wider index would read past the entry arrays, where both
+sides return unknown values. The two staged line slots (``line_data``) are
+proved with bitwuzla, because yices did not finish them in 120 s. Every other
+partition takes yices with a limit of 120 s. A partition that fails, times
+out or ends undecided fails the target.
+
+The run in the table is one ``make JOBS=2 formal-equiv`` on a machine shared
+with layout runs and a synthesis (load average 12 to 18). About 70 s of it
+is spent reading, combining and partitioning the two sides, and the slowest
+partitions are ``line_data`` (about 120 s, most of it in the ``xprop`` step)
+and the line buffer's ``last_data`` (about 70 s). At about four minutes the
+run is too long for ``make formal``, so ``make formal-equiv`` is a target of
+its own and not a step of ``make check``.
+
+On a scratch copy of ``rvm_l2_mshr_fill`` whose picker waited three cycles
+instead of two before its take (``DrainCycles``), the run failed in 13
+partitions, those of the picker, the stager's registers and ``owned``.
+
 Limits
 ------
 
@@ -519,3 +581,5 @@ Limits
 * The sequential equivalence proof of a mutant starts from the register
   values that one cycle of reset leaves in Yosys. A unit whose reset takes
   more than one cycle to settle would need a longer reset sequence there.
+* The split of the L2 MSHR unit is proved at two MSHRs and two waiters. A
+  difference that shows only with more entries or waiters is not covered.

@@ -42,7 +42,10 @@ FORMAL_SVA_VFLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-UNU
 	-Wno-UNUSEDSIGNAL -Wno-CMPCONST \
 	--x-assign unique --x-initial unique --top-module rvm_formal_tb -CFLAGS -O1 -j $(FORMAL_JOBS)
 
-.PHONY: formal formal-sva
+# equivalence proofs of split units: eqy file under dv/formal, run from the repository root
+FORMAL_EQUIV ?= rvm_l2_mshr_split
+
+.PHONY: formal formal-sva formal-equiv
 
 # Each proof runs in its own sby directory and leaves one result line with its wall and cpu
 # time. A timeout, an error or any status other than PASS counts as failed.
@@ -82,3 +85,21 @@ formal-sva: $(FORMAL_BUILD)/sva/Vrvm_formal_tb
 	  $(FORMAL_BUILD)/sva/Vrvm_formal_tb +seed=$$seed +verilator+seed+$$seed +verilator+rand+reset+2 \
 	    || exit 1; \
 	done
+
+# Each eqy run leaves one result line with its wall time and its partition counts. Anything but
+# DONE (PASS) with no failed partition counts as failed.
+formal-equiv:
+	@mkdir -p $(FORMAL_BUILD)
+	@pass=0; fail=0; \
+	for proof in $(FORMAL_EQUIV); do \
+	  dir=$(FORMAL_BUILD)/$$proof; start=$$(date +%s); \
+	  TMPDIR=/tmp eqy -f -d $$dir -j $(FORMAL_JOBS) dv/formal/$$proof.eqy > $$dir.log 2>&1; \
+	  end=$$(date +%s); \
+	  proved=$$(grep -c "Successfully proved equivalence of partition" $$dir.log); \
+	  failed=$$(grep -c "Failed to prove equivalence of partition" $$dir.log); \
+	  if grep -q "DONE (PASS" $$dir.log && [ $$failed = 0 ] && [ $$proved -gt 0 ]; then \
+	    status=PASS; pass=$$((pass + 1)); else status=FAIL; fail=$$((fail + 1)); fi; \
+	  echo "$$status $$proof ($$proved partitions proved, $$failed failed) $$((end - start)) s"; \
+	done; \
+	echo "formal-equiv: $$pass passed, $$fail failed"; \
+	test $$fail = 0
