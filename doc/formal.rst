@@ -498,8 +498,8 @@ name in the unit that now holds it, and the wrapper's ports are paired with
 each other. No other internal net is paired, because eqy cuts a net that has
 two paired names on one side into two free inputs. One partition is made per
 paired register or port, and each is proved with an ``sby`` strategy by
-k-induction of depth 2. The pairs cover every register of both sides (checked
-against the register list of each netlist), so the partitions together show
+k-induction of depth 2. The pairs cover every register of both sides (compared
+with the register lists of both netlists at both sizes), so the partitions together show
 that every register and every output is computed alike from the same state,
 and each register's reset value is part of its partition. Registers without
 reset (RAM rows, data registers) are unknown on the reference side until they
@@ -520,9 +520,14 @@ defines them.
    * - ``rvm_l2_mshr`` (``rvm_l2_mshr_table``, ``rvm_l2_mshr_written``,
        ``rvm_l2_mshr_fill``)
      - ``rvm_l2_mshr_before``, from commit ``9b2afd9``
-     - 2 MSHRs, 2 waiters, 2 sets, 2 ways
+     - 2 MSHRs, 2 waiters, 2 sets, 2 ways (``rvm_l2_mshr_split``)
      - 147 of 147 proved
      - 261 s wall, 437 cpu-seconds, 2.2 GB in its largest process
+   * - ``rvm_l2_mshr``, as above
+     - as above
+     - 4 MSHRs, 4 waiters, 2 sets, 2 ways (``rvm_l2_mshr_split4``)
+     - 175 of 175 proved
+     - 351 s wall, 543 cpu-seconds, 2.2 GB in its largest process
 
 The slice never names an entry past the last one, so the wrapper drives
 ``cmd_index``, ``forward_index`` and ``rd_rsp.mshr`` with as many bits as
@@ -532,17 +537,19 @@ proved with bitwuzla, because yices did not finish them in 120 s. Every other
 partition takes yices with a limit of 120 s. A partition that fails, times
 out or ends undecided fails the target.
 
-The run in the table is one ``make JOBS=2 formal-equiv`` on a machine shared
-with layout runs and a synthesis (load average 12 to 18). About 70 s of it
-is spent reading, combining and partitioning the two sides, and the slowest
-partitions are ``line_data`` (about 120 s, most of it in the ``xprop`` step)
-and the line buffer's ``last_data`` (about 70 s). At about four minutes the
-run is too long for ``make formal``, so ``make formal-equiv`` is a target of
-its own and not a step of ``make check``.
+Each row is one ``make JOBS=2 formal-equiv FORMAL_EQUIV=<name>`` on a
+machine shared with layout runs and a synthesis (load average 12 to 18).
+``make formal-equiv`` runs both. About 70 s of the smaller run is spent
+reading, combining and partitioning the two sides, and its slowest partitions
+are ``line_data`` (about 120 s, most of it in the ``xprop`` step) and the line
+buffer's ``last_data`` (about 70 s). At four to six minutes each run is too
+long for ``make formal``, so ``make formal-equiv`` is a target of its own and
+not a step of ``make check``.
 
 On a scratch copy of ``rvm_l2_mshr_fill`` whose picker waited three cycles
-instead of two before its take (``DrainCycles``), the run failed in 13
-partitions, those of the picker, the stager's registers and ``owned``.
+instead of two before its take (``DrainCycles``), the run at two MSHRs failed
+in 13 of its 147 partitions, those of the picker, the stager's registers and
+``owned``.
 
 Limits
 ------
@@ -581,5 +588,6 @@ Limits
 * The sequential equivalence proof of a mutant starts from the register
   values that one cycle of reset leaves in Yosys. A unit whose reset takes
   more than one cycle to settle would need a longer reset sequence there.
-* The split of the L2 MSHR unit is proved at two MSHRs and two waiters. A
-  difference that shows only with more entries or waiters is not covered.
+* The split of the L2 MSHR unit is proved at two and at four MSHRs and
+  waiters, with two sets and two ways. A difference that shows only with more
+  entries, waiters, sets or ways is not covered.

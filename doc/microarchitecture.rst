@@ -1196,8 +1196,8 @@ fill unit the finished entries and, for the indices that the fill unit
 holds in registers, the fields of the entry it works on. The fill unit
 returns the pick, the installed mark and the freeing of an entry. These
 connections add no register, so every cycle is as it was in one unit.
-``make formal-equiv`` proves this at two MSHRs against a copy of the unit
-before the split (Formal checks, Equivalence of split units).
+``make formal-equiv`` proves this at two and at four MSHRs against a copy of
+the unit before the split (Formal checks, Equivalence of split units).
 
 Allocation
    A miss always takes the first free entry. That entry takes the line, set

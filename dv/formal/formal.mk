@@ -43,7 +43,7 @@ FORMAL_SVA_VFLAGS := --binary --timing --assert -Wall -Wno-SYNCASYNCNET -Wno-UNU
 	--x-assign unique --x-initial unique --top-module rvm_formal_tb -CFLAGS -O1 -j $(FORMAL_JOBS)
 
 # equivalence proofs of split units: eqy file under dv/formal, run from the repository root
-FORMAL_EQUIV ?= rvm_l2_mshr_split
+FORMAL_EQUIV ?= rvm_l2_mshr_split rvm_l2_mshr_split4
 
 .PHONY: formal formal-sva formal-equiv
 
