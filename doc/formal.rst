@@ -539,9 +539,10 @@ out or ends undecided fails the target.
 
 Each row is one ``make JOBS=2 formal-equiv FORMAL_EQUIV=<name>`` on a
 machine shared with layout runs and a synthesis (load average 12 to 18).
-``make formal-equiv`` runs both. About 70 s of the smaller run is spent
-reading, combining and partitioning the two sides, and its slowest partitions
-are ``line_data`` (about 120 s, most of it in the ``xprop`` step) and the line
+``make JOBS=2 formal-equiv`` runs both, which took 617 s of wall time in one
+run (282 s and 335 s). About 70 s of the smaller run is spent reading,
+combining and partitioning the two sides, and its slowest partitions are
+``line_data`` (about 120 s, most of it in the ``xprop`` step) and the line
 buffer's ``last_data`` (about 70 s). At four to six minutes each run is too
 long for ``make formal``, so ``make formal-equiv`` is a target of its own and
 not a step of ``make check``.
