@@ -134,6 +134,7 @@ two-SM build (`small`).
 | RTL line and branch coverage, two-SM tests | 99.4% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 21 of 21 (18 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
 | protocol models | slice pipeline model: 3,589,959 states in 45 s with no error and every cover property reached; 15 of 15 faulty variants of the three models caught, six of them of the slice model (registered buffer command, lock order, merge order, double-bit second read, kept correction lock, no write without an error) | no error, each model within 300 s, every variant caught | `model` |
+| equivalence of the L2 MSHR split with the unit before it | 147 of 147 eqy partitions proved at 2 MSHRs and 2 waiters (282 s), 175 of 175 at 4 MSHRs and 4 waiters (335 s), 617 s wall on 2 jobs beside layout runs, 2.2 GB in the largest process; not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 7 min 24 s of CPU with the planted copy's build, 23 s of runs | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
 | mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the `.ci/run` below (135 s wall) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
@@ -490,11 +491,6 @@ Weaknesses found by reasoning or by probes:
   error may have flipped, so the mark errs on the side of uncontained. The
   interface's error records table asks for the mark only on a dirty way, and
   no test checks it.
-- The split of `rvm_l2_mshr` into its table, written-byte and fill units has
-  no proof that it is cycle-exact: the check counts of `make test-l2` changed
-  from its stager phase on (its phases read MSHR internals by hierarchical
-  name), while eight two-SM top-level tests gave identical logs before and
-  after. A Yosys equivalence run ran out of memory.
 - `make elab` reads every unit at its product parameters, and the top-level
   glue only through the two-SM wrapper. Yosys with `read_slang` makes a copy
   of every one of the 16 L1s and slices, and an elaboration of the 16-SM top
