@@ -1621,8 +1621,7 @@ records have ``UNIT`` ``RVM_UNIT_SLICE``, the slice number in ``INDEX`` and
      - set * ``l2_ways`` + way
      - nonzero
    * - ``TAG_DOUBLE`` 6
-     - each uncorrectable tag entry, ``UNCONTAINED`` when the way held dirty
-       data
+     - each uncorrectable tag entry, ``UNCONTAINED``
      - set * ``l2_ways`` + way
      - nonzero
    * - ``AXI_READ`` 7
@@ -1707,11 +1706,13 @@ another warp reads without an error, except where the record is marked
      - corrected, record
    * - double-bit tag ECC error
      - none, the access proceeds as a miss
-     - way invalidated, record, ``UNCONTAINED`` and ``FATAL`` if it was dirty.
-       A store already acknowledged and waiting to be written into that way
-       (a partial store merging into a valid sector, or a full-sector store
-       whose new way still holds the victim) is still performed, and the way
-       then holds only the sectors of such stores.
+     - way invalidated, record, ``UNCONTAINED`` and ``FATAL``, because the
+       dirty bits are part of the damaged entry and the way must be taken as
+       having held written data. A store already acknowledged and waiting to
+       be written into that way (a partial store merging into a valid
+       sector, or a full-sector store whose new way still holds the victim)
+       is still performed, and the way then holds only the sectors of such
+       stores.
    * - first or second AXI write error
      - none
      - write issued again, record

@@ -816,8 +816,9 @@ Tag ECC
    in any way of its set changes nothing: no entry, tree, command or data
    stage access. It logs its tag record, and its tag write carries the
    corrected set instead of its own, with every way that has a double-bit
-   error invalidated. The record of a double-bit error in a dirty way is
-   marked uncontained and raises the interrupt.
+   error invalidated. The record of a double-bit error is always marked
+   uncontained and raises the interrupt, because the dirty bits read from the
+   damaged entry cannot tell a dirty way from a clean one.
 
    The voided pass is decided again on the corrected set. The pass right
    behind it on the same set already takes the corrected entries through the

@@ -2,11 +2,8 @@ module rvm_l2_events
   import rvm_pkg::*;
   import rvm_l2_pkg::*;
 #(
-    parameter  rvm_cfg_t    CFG     = RVM_CFG_DEFAULT,
-    parameter  int unsigned LOCK_W  = 3,
-    parameter  int unsigned ENTRY_W = 39,
-    localparam int unsigned SetW    = $clog2(CFG.l2_sets),
-    localparam type         entry_t = rvm_l2_slice_types#(CFG, LOCK_W)::entry_t
+    parameter  rvm_cfg_t    CFG  = RVM_CFG_DEFAULT,
+    localparam int unsigned SetW = $clog2(CFG.l2_sets)
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -24,7 +21,6 @@ module rvm_l2_events
     input logic          [CFG.l2_ways-1:0]              tag_single,
     input logic          [CFG.l2_ways-1:0]              tag_double,
     input logic          [CFG.l2_ways-1:0][        7:0] tag_syndrome,
-    input logic          [CFG.l2_ways-1:0][ENTRY_W-1:0] tag_entry_raw,
 
     // result stage
     input logic                                    r_valid,
@@ -83,22 +79,18 @@ module rvm_l2_events
 
   // error records
   always_comb begin
-    logic   [WayW-1:0] way;
-    logic   [Ways-1:0] failing;
-    logic   [Ways-1:0] first;
-    logic   [Ways-1:0] lost_dirty;
-    /* verilator lint_off UNUSEDSIGNAL */  // only the dirty bits of a failed entry matter
-    entry_t            raw;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [WayW-1:0] way;
+    logic [Ways-1:0] failing;
+    logic [Ways-1:0] first;
 
     // The lowest failing way is found as a one-hot vector, and its uncontained bit is an AND-OR
     // over the ways, because that bit decides a drop at the record queue late in the cycle.
+    // A double-bit tag error is always uncontained, because the dirty bits are part of the damaged
+    // codeword and cannot be trusted.
     failing = tag_single | tag_double;
     way     = '0;
     for (int w = 0; w < Ways; w++) begin
-      first[w]      = failing[w] && (failing & ((Ways'(1) << w) - Ways'(1))) == '0;
-      raw           = entry_t'(tag_entry_raw[w]);
-      lost_dirty[w] = tag_double[w] && raw.dirty != '0;
+      first[w] = failing[w] && (failing & ((Ways'(1) << w) - Ways'(1))) == '0;
       if (first[w]) way = way | WayW'(w);
     end
     tag_rec_valid = t_valid && tag_error;
@@ -108,7 +100,7 @@ module rvm_l2_events
     tag_rec.index = slice_id;
     tag_rec.addr = RVM_ADDR_W'({t_set, way});
     tag_rec.syndrome = tag_syndrome[way];
-    tag_rec.uncontained = (first & lost_dirty) != '0;
+    tag_rec.uncontained = (first & tag_double) != '0;
 
     // one record per failing sector. the correction read repeats an error that its first read has
     // logged, unless it finds a double-bit error where that read found a single one, and a

@@ -1262,9 +1262,7 @@ module rvm_l2_slice
   logic         [RVM_SECTORS-1:0] data_rec_valid;
 
   rvm_l2_events #(
-      .CFG    (CFG),
-      .LOCK_W (LockW),
-      .ENTRY_W(EntryW)
+      .CFG(CFG)
   ) u_events (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -1280,7 +1278,6 @@ module rvm_l2_slice
       .tag_single        (tag_single),
       .tag_double        (tag_double),
       .tag_syndrome      (tag_syndrome),
-      .tag_entry_raw     (tag_entry_raw),
       .r_valid           (r_valid),
       .r_op              (r_stage.op),
       .r_poison          (r_stage.poison),
