@@ -10,17 +10,17 @@ module rvm_l2_events
     input logic [RVM_SLICE_W-1:0] slice_id,
 
     // update stage
-    input logic                                         t_valid,
-    input rvm_l2_pass_e                                 t_kind,
-    input logic                                         t_replay,
-    input rvm_req_kind_e                                t_flit_kind,
-    input logic          [       SetW-1:0]              t_set,
-    input logic                                         lookup_hit,
-    input logic                                         replay_push,
-    input logic                                         tag_error,
-    input logic          [CFG.l2_ways-1:0]              tag_single,
-    input logic          [CFG.l2_ways-1:0]              tag_double,
-    input logic          [CFG.l2_ways-1:0][        7:0] tag_syndrome,
+    input logic                                 t_valid,
+    input rvm_l2_pass_e                         t_kind,
+    input logic                                 t_replay,
+    input rvm_req_kind_e                        t_flit_kind,
+    input logic          [       SetW-1:0]      t_set,
+    input logic                                 lookup_hit,
+    input logic                                 replay_push,
+    input logic                                 tag_error,
+    input logic          [CFG.l2_ways-1:0]      tag_single,
+    input logic          [CFG.l2_ways-1:0]      tag_double,
+    input logic          [CFG.l2_ways-1:0][7:0] tag_syndrome,
 
     // result stage
     input logic                                    r_valid,
@@ -83,10 +83,9 @@ module rvm_l2_events
     logic [Ways-1:0] failing;
     logic [Ways-1:0] first;
 
-    // The lowest failing way is found as a one-hot vector, and its uncontained bit is an AND-OR
-    // over the ways, because that bit decides a drop at the record queue late in the cycle.
-    // A double-bit tag error is always uncontained, because the dirty bits are part of the damaged
-    // codeword and cannot be trusted.
+    // every double-bit tag error is uncontained, because the dirty bits are part of the damaged
+    // entry. the bit is an AND-OR of the one-hot lowest failing way with the double-bit errors, not
+    // a select by the way number, because it decides a drop at the record queue late in the cycle
     failing = tag_single | tag_double;
     way     = '0;
     for (int w = 0; w < Ways; w++) begin

@@ -41,7 +41,7 @@
       end else begin
         flip_tag(drop_line, way, 20);
         flip_tag(drop_line, way, 30);
-        expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(set * CFG.l2_ways + way), 1'b0);
+        expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(set * CFG.l2_ways + way), 1'b1);
         drop_flips++;
       end
     end

@@ -924,9 +924,11 @@ module rvm_l2_tb;
     issue_read(tag_line, 4'hf, RVM_POL_NORMAL);
     drain();
     check_records();
+    // the line is clean, but its record is uncontained all the same, because the dirty bits are
+    // part of the damaged entry
     flip_tag(tag_line, way, 20);
     flip_tag(tag_line, way, 30);
-    expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(12 * 16) + rvm_addr_t'(way), 1'b0);
+    expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(12 * 16) + rvm_addr_t'(way), 1'b1);
     issue_read(tag_line, 4'hf, RVM_POL_NORMAL);
     drain();
     check_records();
@@ -1071,7 +1073,7 @@ module rvm_l2_tb;
         flip_tag(line_in_set(window_set, 0), int'(window_way), 20);
         flip_tag(line_in_set(window_set, 0), int'(window_way), 30);
         if (window_record) begin
-          expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(window_set * 16 + window_way), 1'b0);
+          expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(window_set * 16 + window_way), 1'b1);
         end
         window_flips++;
       end

@@ -48,6 +48,12 @@ class rvm_tb_env;
   int unsigned release_after_read;
   string release_worst;
 
+  // L2 entries (set * l2_ways + way) in which each line was looked up and found, while
+  // entry_watch is set
+  bit entry_probe;
+  bit entry_watch;
+  bit line_entries[longint unsigned][int unsigned];
+
   // error records drained during traffic
   rvm_err_rec_t seen_records[$];
   bit collecting;

@@ -1266,12 +1266,13 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
     stop_scrub(later);
     env.show_records();
 
-    // every record is a tag record of a slice, with a set and way inside the array
+    // every record is a tag record of a slice, with a set and way inside the array, and
+    // uncontained exactly when it is a double-bit error
     foreach (env.seen_records[i]) begin
       rvm_err_rec_t r = env.seen_records[i];
       if (r.event_type != want || r.unit != RVM_UNIT_SLICE || r.warp_valid || r.syndrome == 0 ||
           int'(r.index) >= env.num_slices || r.addr >= (longint'(16) << env.set_bits) ||
-          r.uncontained)
+          r.uncontained != (r.event_type == RVM_EV_TAG_DOUBLE))
         env.fail($sformatf(
                  "scrub record event %0d unit %0d index %0d addr %h syndrome %0d uncontained %0d",
                  r.event_type,
@@ -1298,7 +1299,10 @@ class rvm_tb_feature_tests extends rvm_tb_suite;
         later[COUNT_ECC_UNCORRECTABLE] != earlier[COUNT_ECC_UNCORRECTABLE])
       env.fail("request ECC counters moved with no requests running");
     env.csr_read(CSR_IRQ_STATUS, v);
-    if (v[IRQ_FATAL]) env.fail($sformatf("IRQ_STATUS %h has FATAL with no dirty way dropped", v));
+    if (double_flips && !v[IRQ_FATAL])
+      env.fail($sformatf("IRQ_STATUS %h without FATAL after tag double errors", v));
+    if (!double_flips && v[IRQ_FATAL])
+      env.fail($sformatf("IRQ_STATUS %h has FATAL after corrected tag errors only", v));
     if (double_flips && !v[IRQ_UNCORRECTABLE])
       env.fail($sformatf("IRQ_STATUS %h without UNCORRECTABLE after tag double errors", v));
 

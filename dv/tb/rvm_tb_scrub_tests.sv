@@ -717,6 +717,7 @@ class rvm_tb_scrub_tests extends rvm_tb_suite;
     env.set_backpressure(0, 100, 100);
     features.start_watch();
     env.ref_model.sticky_possible = 1;
+    env.entry_watch = 1;
     for (int r = 0; r < rounds; r++) begin
       bit seen = 0;
       for (int a = 0; a < attempts_max && !seen; a++) begin
@@ -747,6 +748,7 @@ class rvm_tb_scrub_tests extends rvm_tb_suite;
         env.seen_records.delete();
         env.overflow_count = 0;
         env.start_collector();
+        env.line_entries.delete(line_addr >> 7);
 
         // the stores, each with a DEV release, then the check load once all are acknowledged
         for (int w = 0; w < writers; w++) begin
@@ -779,9 +781,15 @@ class rvm_tb_scrub_tests extends rvm_tb_suite;
         end
         env.wait_idle();
         env.stop_collector();
+
+        // Every TAG_DOUBLE record is uncontained, so a record excuses a loss only when it names
+        // an entry in which the line was found after its load.
+        if (!env.entry_probe) env.fail("tag_merge_drop needs the probe of the L2 lookups");
         foreach (env.seen_records[i])
           if (env.seen_records[i].event_type == RVM_EV_TAG_DOUBLE &&
-              env.seen_records[i].uncontained && int'(env.seen_records[i].index) == slice) begin
+              env.seen_records[i].uncontained && int'(env.seen_records[i].index) == slice &&
+              env.line_entries.exists(line_addr >> 7) &&
+              env.line_entries[line_addr >> 7].exists(int'(env.seen_records[i].addr))) begin
             uncontained = 1;
             named = {named, $sformatf(" %0d", env.seen_records[i].addr)};
           end
@@ -817,7 +825,7 @@ class rvm_tb_scrub_tests extends rvm_tb_suite;
             env.fail($sformatf("attempt %0d: %0d words of line %h wrong after the acknowledged stores, sectors read from memory before the check %b and by it %b, %0s",
                                attempt, wrong, line_addr, missed_early, read_by_check,
                                uncontained ? "the line was still partly valid" :
-                                             "no UNCONTAINED tag record"));
+                                             "no UNCONTAINED tag record of its entry"));
         end
         begin
           longint unsigned first_accept = stores[0].accept_cycle, last_accept = 0;
@@ -828,7 +836,7 @@ class rvm_tb_scrub_tests extends rvm_tb_suite;
           env.note($sformatf("attempt %0d: stores accepted in cycles %0d to %0d, check in %0d to %0d, sectors stored %b, read from memory before the check %b and by it %b, %0d words wrong%0s",
                              attempt, first_accept, last_accept, check.accept_cycle,
                              check.done_cycle, stored, missed_early, read_by_check, wrong,
-                             uncontained ? {", UNCONTAINED tag records of entries", named} : ""));
+                             uncontained ? {", UNCONTAINED tag records of its entries", named} : ""));
         end
         if (missed_early != 0) missed++;
         else if (read_by_check == 0) kept_whole++;

@@ -98,6 +98,20 @@ module rvm_tb_top;
   rvm_tb_contain_tests contain;
   rvm_tb_scrub_tests scrub;
 
+`ifndef RVM_TB_NO_PROBE
+  // L2 entries in which each line is found, so that a test can tie a tag record to its line
+  for (genvar slice = 0; slice < CFG.num_slices; slice++) begin : g_entry_probe
+    always @(posedge clk) begin
+      if (env != null && env.entry_watch && dut.g_slice[slice].u_slice.u_decide.t_valid
+          && dut.g_slice[slice].u_slice.u_decide.hit) begin
+        env.line_entries[longint'(dut.g_slice[slice].u_slice.u_decide.t_line)][
+            int'(dut.g_slice[slice].u_slice.u_decide.t_set) * CFG.l2_ways
+            + int'(dut.g_slice[slice].u_slice.u_decide.hit_way)] = 1;
+      end
+    end
+  end
+`endif
+
   // one broken port rule, selected by +port_fault
   string port_fault = "";
   int port_fault_index;
@@ -325,6 +339,9 @@ module rvm_tb_top;
         seed
     );
     env.test_name = name;
+`ifndef RVM_TB_NO_PROBE
+    env.entry_probe = 1;
+`endif
     env.reset_request = 10;
     env.port_fault_pending = port_fault != "";
     tests = new(env);
