@@ -420,9 +420,11 @@ Tests
    * - ``scrub_tag_single``, ``scrub_tag_double``
      - 317, 318
      - flips on L2 tag reads found by the scrubber alone, with clean and (for
-       single flips) dirty lines resident. Tag records of a slice, the scrub
-       counters against the records, no ``FATAL``, then every line read back
-       and compared in memory after a write back all
+       single flips) dirty lines resident. Tag records of a slice, marked
+       ``UNCONTAINED`` exactly when they are ``TAG_DOUBLE``, the scrub
+       counters against the records, ``FATAL`` after double flips and none
+       after single ones, then every line read back and compared in memory
+       after a write back all
    * - ``tag_merge_drop``, ``tag_merge_drop_two``
      - 319, 326
      - 16 rounds, a double flip on every tag read. An attempt of a round
@@ -437,8 +439,9 @@ Tests
        word. A round repeats its attempt up to 24 times, and the test fails,
        at the first round that does not see the drop, unless every round
        sees it. A stored word may read back wrong
-       only with an ``UNCONTAINED`` tag record of the slice and the whole
-       line read from memory by the check load
+       only with an ``UNCONTAINED`` tag record that names an entry in which
+       the line was found after its load (a probe of the slices' lookups)
+       and the whole line read from memory by the check load
    * - ``store_over_double``
      - 321
      - 40 dirty sectors, each loaded by a DEV load with a full-sector store
@@ -535,9 +538,10 @@ that evict dirty lines in consecutive passes, write-throughs in a row to one
 line, and uncached stores in a row at a write latency of two cycles. Each case
 fails unless its pass met a command still waiting in the buffer.
 
-Its ECC phase also puts a double-bit error into the tag of a dirty line. The
-next read of the line must miss and make a ``TAG_DOUBLE`` record marked
-``UNCONTAINED``, and no eviction from the set may write anything.
+Its ECC phase also puts a double-bit error into the tag of a clean line and
+of a dirty line. The next read of either line must miss and make a
+``TAG_DOUBLE`` record marked ``UNCONTAINED``, and no eviction from the set of
+the dirty line may write anything.
 
 Its merge phase watches every write burst and fails on an AW to a line whose
 previous write has no B yet. A second system-shared store reaches the update
