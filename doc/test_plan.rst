@@ -539,9 +539,9 @@ line, and uncached stores in a row at a write latency of two cycles. Each case
 fails unless its pass met a command still waiting in the buffer.
 
 Its ECC phase also puts a double-bit error into the tag of a clean line and
-of a dirty line. The next read of either line must miss and make a
-``TAG_DOUBLE`` record marked ``UNCONTAINED``, and no eviction from the set of
-the dirty line may write anything.
+of a dirty line, and the next read of each must make a ``TAG_DOUBLE`` record
+marked ``UNCONTAINED``. The read of the dirty line must miss, and no eviction
+from its set may write anything.
 
 Its merge phase watches every write burst and fails on an AW to a line whose
 previous write has no B yet. A second system-shared store reaches the update
