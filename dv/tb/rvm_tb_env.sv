@@ -48,8 +48,8 @@ class rvm_tb_env;
   int unsigned release_after_read;
   string release_worst;
 
-  // L2 entries (set * l2_ways + way) in which each line was looked up and found, while
-  // entry_watch is set
+  // L2 entries (set * l2_ways + way) whose tag names a line when a lookup of the line hits,
+  // while entry_watch is set
   bit entry_probe;
   bit entry_watch;
   bit line_entries[longint unsigned][int unsigned];

@@ -99,14 +99,18 @@ module rvm_tb_top;
   rvm_tb_scrub_tests scrub;
 
 `ifndef RVM_TB_NO_PROBE
-  // L2 entries in which each line is found, so that a test can tie a tag record to its line
+  // L2 entries in which each line is found, so that a test can tie a tag record to its line. The
+  // probe reads nets of the slice only, which stay in place when its units are netlists.
   for (genvar slice = 0; slice < CFG.num_slices; slice++) begin : g_entry_probe
     always @(posedge clk) begin
-      if (env != null && env.entry_watch && dut.g_slice[slice].u_slice.u_decide.t_valid
-          && dut.g_slice[slice].u_slice.u_decide.hit) begin
-        env.line_entries[longint'(dut.g_slice[slice].u_slice.u_decide.t_line)][
-            int'(dut.g_slice[slice].u_slice.u_decide.t_set) * CFG.l2_ways
-            + int'(dut.g_slice[slice].u_slice.u_decide.hit_way)] = 1;
+      if (env != null && env.entry_watch && dut.g_slice[slice].u_slice.decide_valid
+          && dut.g_slice[slice].u_slice.lookup_hit) begin
+        for (int way = 0; way < CFG.l2_ways; way++) begin
+          if (dut.g_slice[slice].u_slice.way_line[way] == dut.g_slice[slice].u_slice.t_line) begin
+            env.line_entries[longint'(dut.g_slice[slice].u_slice.t_line)][
+                int'(dut.g_slice[slice].u_slice.t_set_decide) * CFG.l2_ways + way] = 1;
+          end
+        end
       end
     end
   end
