@@ -1617,11 +1617,13 @@ records have ``UNIT`` ``RVM_UNIT_SLICE``, the slice number in ``INDEX`` and
      - sector address
      - nonzero
    * - ``TAG_SINGLE`` 5
-     - each corrected tag entry
+     - each tag read with a corrected entry and no uncorrectable one (the
+       lowest such way)
      - set * ``l2_ways`` + way
      - nonzero
    * - ``TAG_DOUBLE`` 6
-     - each uncorrectable tag entry, ``UNCONTAINED``
+     - each tag read with an uncorrectable entry (the lowest such way),
+       ``UNCONTAINED``
      - set * ``l2_ways`` + way
      - nonzero
    * - ``AXI_READ`` 7

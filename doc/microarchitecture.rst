@@ -817,11 +817,13 @@ Tag ECC
    the RAM. The SECDED syndromes of the 16 ways are computed beside them and
    are never corrected into the decision. A pass that reads a nonzero syndrome
    in any way of its set changes nothing: no entry, tree, command or data
-   stage access. It logs its tag record, and its tag write carries the
-   corrected set instead of its own, with every way that has a double-bit
-   error invalidated. The record of a double-bit error is always marked
-   uncontained and raises the interrupt, because the dirty bits read from the
-   damaged entry cannot tell a dirty way from a clean one.
+   stage access. It logs one tag record, for the lowest way with a
+   double-bit error or, if there is none, the lowest way with a single-bit
+   error, and its tag write carries the corrected set instead of its own, with
+   every way that has a double-bit error invalidated. The record of a
+   double-bit error is always marked uncontained and raises the interrupt,
+   because the dirty bits read from the damaged entry cannot tell a dirty way
+   from a clean one.
 
    The voided pass is decided again on the corrected set. The pass right
    behind it on the same set already takes the corrected entries through the

@@ -84,9 +84,8 @@ module rvm_l2_events
     logic [Ways-1:0] first;
 
     // every double-bit tag error is uncontained, because the dirty bits are part of the damaged
-    // entry. the bit is an AND-OR of the one-hot lowest failing way with the double-bit errors, not
-    // a select by the way number, because it decides a drop at the record queue late in the cycle
-    failing = tag_single | tag_double;
+    // entry. a pass logs one way, so a double-bit way is logged ahead of a single-bit one
+    failing = tag_double != '0 ? tag_double : tag_single;
     way     = '0;
     for (int w = 0; w < Ways; w++) begin
       first[w] = failing[w] && (failing & ((Ways'(1) << w) - Ways'(1))) == '0;
@@ -99,7 +98,7 @@ module rvm_l2_events
     tag_rec.index = slice_id;
     tag_rec.addr = RVM_ADDR_W'({t_set, way});
     tag_rec.syndrome = tag_syndrome[way];
-    tag_rec.uncontained = (first & tag_double) != '0;
+    tag_rec.uncontained = tag_double != '0;
 
     // one record per failing sector. the correction read repeats an error that its first read has
     // logged, unless it finds a double-bit error where that read found a single one, and a

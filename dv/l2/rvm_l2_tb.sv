@@ -963,6 +963,37 @@ module rvm_l2_tb;
       expect_writebacks(none, "set of a dirty line dropped for its tag");
       writeback_set = -1;
     end
+
+    // a single-bit error in a lower way does not hide a double-bit error in a higher one
+    begin
+      automatic rvm_line_t low_line = line_in_set(17, 1);
+      automatic rvm_line_t high_line = line_in_set(17, 2);
+      automatic int low_way, high_way;
+      issue_write(low_line, 2'd0, '1, random_data(), RVM_POL_NORMAL);
+      issue_write(high_line, 2'd2, '1, random_data(), RVM_POL_NORMAL);
+      drain();
+      low_way  = way_of(low_line);
+      high_way = way_of(high_line);
+      if (low_way > high_way) begin
+        automatic rvm_line_t swap_line = low_line;
+        automatic int swap_way = low_way;
+        low_line  = high_line;
+        low_way   = high_way;
+        high_line = swap_line;
+        high_way  = swap_way;
+      end
+      reference.set(high_line, memory_line(high_line));
+      flip_tag(low_line, low_way, 20);
+      flip_tag(high_line, high_way, 20);
+      flip_tag(high_line, high_way, 30);
+      expect_record(RVM_EV_TAG_DOUBLE, rvm_addr_t'(17 * CFG.l2_ways) + rvm_addr_t'(high_way), 1'b1);
+      issue_read(low_line, 4'hf, RVM_POL_NORMAL);
+      drain();
+      check_records();
+      issue_read(low_line, 4'hf, RVM_POL_NORMAL);
+      drain();
+      check_records();
+    end
   endtask
 
   // patrol scrubber: one pass finds and handles every error with no request, the next finds none
