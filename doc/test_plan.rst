@@ -541,7 +541,10 @@ fails unless its pass met a command still waiting in the buffer.
 Its ECC phase also puts a double-bit error into the tag of a clean line and
 of a dirty line, and the next read of each must make a ``TAG_DOUBLE`` record
 marked ``UNCONTAINED``. The read of the dirty line must miss, and no eviction
-from its set may write anything.
+from its set may write anything. A read that finds a single-bit error in a lower
+way and a double-bit error in a higher way of its set must log the
+``TAG_DOUBLE`` record of the higher way, marked ``UNCONTAINED`` (the tree
+before this rule logged a ``TAG_SINGLE`` record and failed the phase).
 
 Its merge phase watches every write burst and fails on an AW to a line whose
 previous write has no B yet. A second system-shared store reaches the update
