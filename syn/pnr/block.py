@@ -28,6 +28,14 @@ def read_table():
             if field == "reduced":
                 settings["reduced"] = True
                 continue
+            if field.startswith("write:"):
+                # an address of several inputs is written high+low
+                parts = field[6:].split(",")
+                if len(parts) != 3 or not re.fullmatch(r"\w+,\w+(\+\w+)*,\w+", field[6:]):
+                    raise SystemExit(f"{TABLE}:{number}: '{field}' is not write:enable,address,data")
+                settings.setdefault("write:", []).append(
+                    (parts[0], parts[1].split("+"), parts[2]))
+                continue
             if field.startswith("fill:"):
                 if not field[5:].isdigit() or int(field[5:]) < 1:
                     raise SystemExit(f"{TABLE}:{number}: '{field}' is not fill:N")
@@ -98,7 +106,7 @@ def block_values(unit, settings, parameters):
     names = {name for _, _, name, _ in parameters}
     values, fields = {}, {}
     for key, value in settings.items():
-        if key in ("data:", "valid:", "reduced", "fill:"):
+        if key in ("data:", "valid:", "reduced", "fill:", "write:"):
             continue
         name, _, field = key.partition(".")
         if name not in names:
@@ -329,6 +337,7 @@ def data_checks(ports, data, named):
 SIZE_PARAMETER = re.compile(r"(DEPTH|ENTRIES|SLOTS|LOCKS|JOBS|SOURCES)")
 SIZE_FIELD = re.compile(r"\w+_(ids|mshrs|entries|depth|slots|waiters|credits|sets|ways)")
 FILL_LIMIT = 256
+WRITE_ADDRESS_LIMIT = 12
 
 
 def package_values():
@@ -417,6 +426,17 @@ def reset_bench(block, unit, settings, netlist):
     rounds = [(8, 4), (max(8, fill), max(4, fill))]
     bits = max(3, (fill - 1).bit_length())
     walk = 4 * count + sum(hold + 2 * low * count for hold, low in rounds)
+    widths = {name: width for width, name in inputs}
+    writes = []
+    for enable, address, value in settings.get("write:", []):
+        for name in (enable, *address, value):
+            if name not in widths or name in data:
+                raise SystemExit(f"{block}: {name} of a write: hint is not a control input")
+        address_width = sum(widths[name] for name in address)
+        if address_width > WRITE_ADDRESS_LIMIT:
+            raise SystemExit(f"{block}: a write: address is wider than {WRITE_ADDRESS_LIMIT} bits")
+        writes.append((enable, "{" + ", ".join(address) + "}", value, address_width))
+    preload = sum(1 << address_width for *_, address_width in writes)
     directed = walk + (1 << bits)
     lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
     lines += ["  logic clk;", "  logic rst_n;", "  logic sample;", "  logic checking;",
@@ -426,8 +446,10 @@ def reset_bench(block, unit, settings, netlist):
         lines.append("  logic reset_traffic;")
     lines += [f"  logic [{width - 1}:0] {name};" for direction, width, name in ports
               if name not in ("clk", reset[0])]
-    lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK          ("{block}"),',
-              f"      .DIRECTED_CYCLES({directed})", "  ) u_seq (", "      .clk     (clk),",
+    lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK          ("{block}"),']
+    if writes:
+        lines.append(f"      .WRITE_CYCLES   ({preload}),")
+    lines += [f"      .DIRECTED_CYCLES({directed})", "  ) u_seq (", "      .clk     (clk),",
               "      .rst_n   (rst_n),", "      .sample  (sample),", "      .checking(checking),",
               "      .unknown (unknown),", "      .directed(directed),", "      .step    (step),",
               "      .traffic (traffic),", "      .failed  (|failed)", "  );", ""]
@@ -447,6 +469,18 @@ def reset_bench(block, unit, settings, netlist):
         lines.append("      reset_traffic = 1'($random(seed));")
     lines += ["    end else if (unknown) begin"]
     lines += [f"      {name} = 'x;" for _, name in inputs]
+    if writes:
+        # every address of each RAM that the unit reads without a reset, written once with the
+        # other inputs low, before the parts below can make the unit read it
+        lines += ["    end else if (directed && step < 0) begin"]
+        lines += [f"      {name} = '0;" for _, name in inputs]
+        start = -preload
+        for enable, address, value, address_width in writes:
+            lines += [f"      if (step >= {start} && step < {start + (1 << address_width)}) begin",
+                      f"        {enable} = '1;",
+                      f"        {address} = {address_width}'(step - ({start}));",
+                      f"        {value} = '1;", "      end"]
+            start += 1 << address_width
     lines += ["    end else if (directed) begin"]
     # Each control all ones alone for 2 of 4 cycles. Then two rounds, the first short and the
     # second as long as the block's largest table: all controls all ones, so that every entry is

@@ -5,6 +5,7 @@ module rvm_gates_reset_seq #(
     parameter int unsigned RESET_CYCLES = 8,
     parameter int unsigned UNKNOWN_CYCLES = 4,
     parameter int unsigned IDLE_CYCLES = 32,
+    parameter int unsigned WRITE_CYCLES = 0,
     parameter int unsigned DIRECTED_CYCLES = 8,
     parameter int unsigned TRAFFIC_CYCLES = 64
 ) (
@@ -67,13 +68,19 @@ module rvm_gates_reset_seq #(
     @(posedge clk);
     checking = 1'b1;
 
+    // The step and the phase flags change at rising edges too. The bench reads them at falling
+    // edges, and a change at the same falling edge would be seen before or after it, so that
+    // steps are repeated and skipped.
     repeat (IDLE_CYCLES) @(negedge clk);
+    @(posedge clk);
     directed = 1'b1;
-    for (step = 0; step < DIRECTED_CYCLES; step++) @(negedge clk);
+    // the RAM writes of the block's line take the steps below zero
+    for (step = -int'(WRITE_CYCLES); step < int'(DIRECTED_CYCLES); step++) @(posedge clk);
     directed = 1'b0;
     repeat (IDLE_CYCLES) @(negedge clk);
+    @(posedge clk);
     traffic = 1'b1;
-    repeat (TRAFFIC_CYCLES) @(negedge clk);
+    repeat (TRAFFIC_CYCLES) @(posedge clk);
     traffic = 1'b0;
     repeat (IDLE_CYCLES) @(negedge clk);
     if (failed) begin
@@ -81,8 +88,8 @@ module rvm_gates_reset_seq #(
       $fatal(1);
     end
     $display("reset-x: %s PASS (%0d cycles in reset and %0d more with unknown inputs, %0d idle, %0d directed, %0d idle, %0d of traffic, %0d idle)",
-             BLOCK, RESET_CYCLES, UNKNOWN_CYCLES, IDLE_CYCLES, DIRECTED_CYCLES, IDLE_CYCLES,
-             TRAFFIC_CYCLES, IDLE_CYCLES);
+             BLOCK, RESET_CYCLES, UNKNOWN_CYCLES, IDLE_CYCLES, WRITE_CYCLES + DIRECTED_CYCLES,
+             IDLE_CYCLES, TRAFFIC_CYCLES, IDLE_CYCLES);
     $finish;
   end
 
