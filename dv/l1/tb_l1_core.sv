@@ -9,6 +9,11 @@ module tb_l1_core;
   localparam int unsigned SendDepth = 6;
   localparam int unsigned LoadSpare = 3;
   localparam int unsigned SendFreeW = $clog2(SendDepth + LoadSpare + 2);
+  localparam int unsigned WayBytes = CFG.l1_sets * RVM_LINE_BYTES;
+  localparam int unsigned Rows = CFG.l1_sets * CFG.l1_ways;
+  // With fewer than eight MSHRs the misses of test 19 cannot fill the sender up to the refetch
+  // entry, so more stores stay in it instead.
+  localparam int unsigned FewMshrStores = CFG.l1_mshrs < 8 ? 8 - CFG.l1_mshrs : 0;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -461,7 +466,7 @@ module tb_l1_core;
     outstanding_t o;
     int window;
     int n;
-    window = (4 - int'(carve_ways)) * 32768;
+    window = (4 - int'(carve_ways)) * WayBytes;
     n = 1 << size;
     r = base_req();
     r.space = RVM_SPACE_SHARED;
@@ -723,7 +728,7 @@ module tb_l1_core;
     $display("test 10: parity errors");
     for (int i = 0; i < 300; i++) do_load(pick_line(6));
     wait_idle();
-    for (int row = 0; row < 1024; row++) u_pipe.u_access.u_banks.g_bank[3].u_ram.memory[row][0] ^= 1'b1;
+    for (int row = 0; row < Rows; row++) u_pipe.u_access.u_banks.g_bank[3].u_ram.memory[row][0] ^= 1'b1;
     for (int i = 0; i < 600; i++) do_load(pick_line(6));
     wait_idle();
     if (retries == 0 || l1_parity_records == 0) begin
@@ -732,7 +737,7 @@ module tb_l1_core;
     end
     begin
       automatic int records_before = l1_parity_records;
-      for (int set = 0; set < 256; set++) u_pipe.u_tags.u_ram.memory[set][0] ^= 1'b1;
+      for (int set = 0; set < CFG.l1_sets; set++) u_pipe.u_tags.u_ram.memory[set][0] ^= 1'b1;
       for (int i = 0; i < 600; i++) do_load(pick_line(6));
       wait_idle();
       if (l1_parity_records == records_before) begin
@@ -744,7 +749,7 @@ module tb_l1_core;
     for (int i = 0; i < 20; i++) do_shared(1, RVM_SIZE_4, 64);
     do_shared(1, RVM_SIZE_4, 0);
     wait_idle();
-    for (int row = 512; row < 1024; row++) u_pipe.u_access.u_banks.g_bank[3].u_ram.memory[row][17] ^= 1'b1;
+    for (int row = Rows / 2; row < Rows; row++) u_pipe.u_access.u_banks.g_bank[3].u_ram.memory[row][17] ^= 1'b1;
     shm_bad_bank = 3;
     for (int i = 0; i < 40; i++) do_shared(0, rvm_size_e'($urandom_range(0, 3)), 64);
     wait_idle();
@@ -977,9 +982,9 @@ module tb_l1_core;
       set_carve(3'd2);
       for (int i = 0; i < 300; i++) do_load(pick_line(6));
       for (int word = 0; word < 8; word++) begin
-        for (int b = 0; b < 4; b++) do_shared_one(1, RVM_SIZE_1, b, 4096 * word + 4 * word + b, 64'(8'h30 + word * 4 + b));
+        for (int b = 0; b < 4; b++) do_shared_one(1, RVM_SIZE_1, b, WayBytes / 8 * word + 4 * word + b, 64'(8'h30 + word * 4 + b));
       end
-      for (int word = 0; word < 8; word++) do_shared_one(0, RVM_SIZE_4, word, 4096 * word + 4 * word, 0);
+      for (int word = 0; word < 8; word++) do_shared_one(0, RVM_SIZE_4, word, WayBytes / 8 * word + 4 * word, 0);
       wait_idle();
       $display("%0d line requests admitted during %0d cycles of zeroing", admitted_in_sweep - admitted_before,
                sweep_cycles - sweep_before);
@@ -1048,7 +1053,7 @@ module tb_l1_core;
         // to fresh lines then take the loads' own entries, before the failing load and behind its
         // held stores, until the flits fill the sender up to the entry kept for the refetch.
         credit_delay = 60;
-        for (int i = 0; i < 4 + round % 2; i++) begin
+        for (int i = 0; i < 4 + round % 2 + FewMshrStores; i++) begin
           do_store_mask(line + 33'h40, {4{32'h0000_000f << (4 * (i % 4))}}, table_[last_prt].req.warp);
         end
         repeat (20) @(posedge clk);
@@ -1161,7 +1166,7 @@ module tb_l1_core;
   // flip one parity bit of word 5 in every way of the line's set, so the next hit on it fails
   task automatic flip_line_word(logic [32:0] line);
     for (int way = 0; way < CFG.l1_ways; way++) begin
-      u_pipe.u_access.u_banks.g_bank[5].u_ram.memory[way*CFG.l1_sets+int'(line[7:0])][32] ^= 1'b1;
+      u_pipe.u_access.u_banks.g_bank[5].u_ram.memory[way*CFG.l1_sets+int'(line[SetW-1:0])][32] ^= 1'b1;
     end
   endtask
 
