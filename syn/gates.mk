@@ -48,6 +48,7 @@ GATES_TEST_rvm_mem_port_block    := port_sector_limit
 GATES_TEST_rvm_maint_block       := maint_wb_all
 GATES_TEST_rvm_reset_sync_block  := reset_mid
 GATES_TEST_rvm_xbar_block        := random
+GATES_TEST_rvm_mss_status_block  := event_counters
 GATES_TEST_rvm_coalescer_ctrl_block  := checker_errors
 GATES_TEST_rvm_coalescer_bytes_block := byte_mask
 GATES_TEST_rvm_l1_tags_block     := l1_victim_order
@@ -214,6 +215,13 @@ GATES_UNIT_BENCH_rvm_l1_access_block := l1
 GATES_UNIT_BENCH_rvm_l1_mshr_block   := l1
 GATES_UNIT_BENCH_rvm_l1_sender_block := l1
 
+# The bench reads some signals inside these units. With a netlist in place it leaves out the
+# counts that need them, and it flips the access unit's bank bits in the netlist's macros.
+GATES_UNIT_DEFINE_rvm_l1_access_block := RVM_GATES_L1_ACCESS
+GATES_UNIT_DEFINE_rvm_l1_mshr_block   := RVM_GATES_L1_MSHR
+GATES_UNIT_DEFINE_rvm_l1_sender_block := RVM_GATES_L1_SENDER
+GATES_UNIT_EXTRA_rvm_l1_access_block  := dv/l1/tb_l1_bank_flip.sv
+
 GATES_UNIT_l1_TOP   := tb_l1_core
 GATES_UNIT_l1_BENCH := dv/l1/tb_l1_core.sv
 GATES_UNIT_l1_SRC   := $(filter-out $(GATES_UNIT_l1_BENCH),$(L1_TB_SRC))
@@ -232,7 +240,9 @@ dir=$(GATES_RUN)/unit/$(1)/$(2); mkdir -p $$dir; rm -f $$dir/result; \
 python3 syn/pnr/block.py bench $(1) $(GATES_UNIT_$(GATES_UNIT_BENCH_$(1))_BENCH) $$dir/bench.sv \
   && $(if $(filter gates,$(2)),python3 syn/pnr/block.py shell $(1) $(call gates_netlist,$(1)) $$dir/shell.sv &&) \
   verilator $(GATES_UNIT_VFLAGS) $(GATES_UNIT_$(GATES_UNIT_BENCH_$(1))_FLAGS) -CFLAGS $(GATES_CFLAGS) \
+    $(if $(filter gates,$(2)),$(addprefix +define+,$(GATES_UNIT_DEFINE_$(1)))) \
     --top-module $(GATES_UNIT_$(GATES_UNIT_BENCH_$(1))_TOP) -Mdir $$dir/obj -o bench $(3) $$dir/bench.sv \
+    $(if $(filter gates,$(2)),$(GATES_UNIT_EXTRA_$(1))) \
     > $$dir/build.log 2>&1 \
   && timeout $(GATES_UNIT_TIMEOUT) $$dir/obj/bench > $$dir/run.log 2>&1 \
   && grep -q '$(GATES_UNIT_$(GATES_UNIT_BENCH_$(1))_PASS)' $$dir/run.log \

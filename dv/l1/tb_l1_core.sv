@@ -499,21 +499,28 @@ module tb_l1_core;
       hits += int'(u_pipe.hit);
       merges += int'(u_pipe.mshr_merge);
       allocs += int'(u_pipe.mshr_alloc);
+`ifndef RVM_GATES_L1_MSHR
       closes += int'(u_pipe.mshr_close_line && u_mshr.match != 0);
+`endif
+`ifndef RVM_GATES_L1_ACCESS
       rmw_writes += int'(u_pipe.u_access.merge_write);
+`endif
       shared_passes += int'(u_pipe.admit_shared);
       retries += int'(u_pipe.retry_push);
       installs += int'(u_pipe.u_decide.install);
     end
   end
   int held_flits, refetches_past_held, hold_full_owed, spare_cycles, owed_most;
+  // the sender's fill from its free count, which a netlist of the sender also has
+  int sender_used;
+  assign sender_used = int'(SendDepth + LoadSpare + 1) - int'(send_free);
   always @(posedge clk) begin
     if (rst_n) begin
-      if (u_pipe.refetch_owed && int'(u_pipe.u_hold.fill) + int'(u_sender.used) > owed_most)
-        owed_most = int'(u_pipe.u_hold.fill) + int'(u_sender.used);
-      hold_full_owed += int'(int'(u_pipe.u_hold.fill) + int'(u_sender.used) >= SendDepth + LoadSpare
+      if (u_pipe.refetch_owed && int'(u_pipe.u_hold.fill) + sender_used > owed_most)
+        owed_most = int'(u_pipe.u_hold.fill) + sender_used;
+      hold_full_owed += int'(int'(u_pipe.u_hold.fill) + sender_used >= SendDepth + LoadSpare
                              && u_pipe.refetch_owed);
-      spare_cycles += int'(int'(u_pipe.u_hold.fill) + int'(u_sender.used) > SendDepth);
+      spare_cycles += int'(int'(u_pipe.u_hold.fill) + sender_used > SendDepth);
       held_flits += int'(u_pipe.u_hold.push);
       refetches_past_held += int'(u_pipe.u_hold.refetch && u_pipe.u_hold.fill != 0);
     end
@@ -523,6 +530,9 @@ module tb_l1_core;
 
   // bad parity in every row of ways 2 and 3, which carve-out 2 gives to shared memory
   event break_shared_parity;
+`ifdef RVM_GATES_L1_ACCESS
+  always @(break_shared_parity) flip_banks(-1, CFG.l1_sets * 2, 1, 32, 1'b1);
+`else
   for (genvar bank = 0; bank < CFG.l1_banks; bank++) begin : g_break
     always @(break_shared_parity) begin
       for (int row = CFG.l1_sets * 2; row < CFG.l1_sets * CFG.l1_ways; row++) begin
@@ -530,6 +540,7 @@ module tb_l1_core;
       end
     end
   end
+`endif
   always @(posedge clk) begin
     if (rst_n && u_pipe.sweeping) begin
       sweep_cycles++;
@@ -564,10 +575,12 @@ module tb_l1_core;
   // sender heads taken from its staged RAM write, in the cycle after the push and the one after that
   int push_bypasses, stage_bypasses;
   always @(posedge clk) begin
+`ifndef RVM_GATES_L1_SENDER
     if (rst_n && u_sender.head_valid) begin
       if (u_sender.u_queue.late) push_bypasses++;
       if (u_sender.u_queue.g_staged.stage_late) stage_bypasses++;
     end
+`endif
   end
   int hits_before, misses_before;
   int hit_events, miss_events, parity_events, dropped_records;
@@ -728,7 +741,11 @@ module tb_l1_core;
     $display("test 10: parity errors");
     for (int i = 0; i < 300; i++) do_load(pick_line(6));
     wait_idle();
+`ifdef RVM_GATES_L1_ACCESS
+    flip_banks(3, 0, 1, 0, 1'b0);
+`else
     for (int row = 0; row < Rows; row++) u_pipe.u_access.u_banks.g_bank[3].u_ram.memory[row][0] ^= 1'b1;
+`endif
     for (int i = 0; i < 600; i++) do_load(pick_line(6));
     wait_idle();
     if (retries == 0 || l1_parity_records == 0) begin
@@ -749,7 +766,11 @@ module tb_l1_core;
     for (int i = 0; i < 20; i++) do_shared(1, RVM_SIZE_4, 64);
     do_shared(1, RVM_SIZE_4, 0);
     wait_idle();
+`ifdef RVM_GATES_L1_ACCESS
+    flip_banks(3, Rows / 2, 1, 17, 1'b0);
+`else
     for (int row = Rows / 2; row < Rows; row++) u_pipe.u_access.u_banks.g_bank[3].u_ram.memory[row][17] ^= 1'b1;
+`endif
     shm_bad_bank = 3;
     for (int i = 0; i < 40; i++) do_shared(0, rvm_size_e'($urandom_range(0, 3)), 64);
     wait_idle();
@@ -1114,12 +1135,22 @@ module tb_l1_core;
       $display("ERROR the valid bits read in C never took a write or a clear of the same cycle");
       errors++;
     end
+`ifdef RVM_GATES_L1_SENDER
+    $display("sender bypasses not counted, as the sender is a netlist");
+`else
     $display("sender heads bypassed from the push %0d times, from the staged write %0d times",
              push_bypasses, stage_bypasses);
     if (push_bypasses == 0 || stage_bypasses == 0) begin
       $display("ERROR the sender head never came from one of the two bypass registers");
       errors++;
     end
+`endif
+`ifdef RVM_GATES_L1_MSHR
+    $display("closes not counted, as the MSHR unit is a netlist");
+`endif
+`ifdef RVM_GATES_L1_ACCESS
+    $display("merge writes not counted, as the access unit is a netlist");
+`endif
     $display("events: hits %0d merges %0d allocations %0d closes %0d merge writes %0d shared passes %0d retries %0d installs %0d",
              hits, merges, allocs, closes, rmw_writes, shared_passes, retries, installs);
     $display("done: %0d requests, %0d beats, %0d checked, %0d reads, %0d writes, %0d errors",
@@ -1165,10 +1196,36 @@ module tb_l1_core;
 
   // flip one parity bit of word 5 in every way of the line's set, so the next hit on it fails
   task automatic flip_line_word(logic [32:0] line);
+`ifdef RVM_GATES_L1_ACCESS
+    flip_banks(5, int'(line[SetW-1:0]), CFG.l1_sets, 32, 1'b0);
+`else
     for (int way = 0; way < CFG.l1_ways; way++) begin
       u_pipe.u_access.u_banks.g_bank[5].u_ram.memory[way*CFG.l1_sets+int'(line[SetW-1:0])][32] ^= 1'b1;
     end
+`endif
   endtask
+
+`ifdef RVM_GATES_L1_ACCESS
+  // The banks of the access unit's netlist are macros, whose names hold the bank number, so the
+  // flips are queued for tb_l1_bank_flip, which is bound into each macro. A request flips one
+  // bit (bit_index, or bit_index + row % 2 for a parity pair) in every stride-th row from first
+  // to the last row, in one bank or in every bank (-1).
+  int flip_bank[$];
+  int flip_first[$];
+  int flip_stride[$];
+  int flip_bit[$];
+  bit flip_pair[$];
+  event bank_flip;
+
+  task automatic flip_banks(int bank, int first, int stride, int bit_index, bit pair);
+    flip_bank.push_back(bank);
+    flip_first.push_back(first);
+    flip_stride.push_back(stride);
+    flip_bit.push_back(bit_index);
+    flip_pair.push_back(pair);
+    -> bank_flip;
+  endtask
+`endif
 
   // a carve-out change clears the valid bits, as the scope engine's apply does
   task automatic set_carve(logic [2:0] ways);

@@ -1,0 +1,31 @@
+module tb_l1_bank_flip;
+
+  int bank = -1;
+  int done = 0;
+
+  // bank number from the macro's instance name
+  initial begin
+    automatic string path = $sformatf("%m");
+    for (int i = 0; i + 7 < path.len(); i++) begin
+      if (path.substr(i, i + 6) == "g_bank[") begin
+        bank = path.substr(i + 7, path.len() - 1).atoi();
+        break;
+      end
+    end
+    if (bank >= 0 && tb_l1_core.Rows != 256)
+      $fatal(1, "tb_l1_bank_flip: %0d rows per bank, not one macro of 256", tb_l1_core.Rows);
+  end
+
+  always @(tb_l1_core.bank_flip) begin
+    for (; done < tb_l1_core.flip_bank.size(); done++) begin
+      if (bank >= 0 && (tb_l1_core.flip_bank[done] < 0 || tb_l1_core.flip_bank[done] == bank)) begin
+        for (int row = tb_l1_core.flip_first[done]; row < 256; row += tb_l1_core.flip_stride[done]) begin
+          fakeram7_256x34.memory[row][tb_l1_core.flip_bit[done]+(tb_l1_core.flip_pair[done]?row%2:0)] ^= 1'b1;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind fakeram7_256x34 tb_l1_bank_flip u_flip ();
