@@ -2478,7 +2478,19 @@ once with the shell and the netlist in place of the unit, on the cell models of
 ``make gates-top``. The check fails unless the bench passes with the netlist.
 The run on the RTL tells a bench that does not hold at the block's sizes apart
 from a fault of the netlist. The L1 pipeline's bench (``dv/l1``) holds the
-access unit, the MSHR unit and the sender. No bench holds ``rvm_l1_rsp``. The
+access unit, the MSHR unit and the sender. It takes the bank rows, the tag sets
+and the shared-memory window from its configuration. Below eight MSHRs, test
+19 sends more stores ahead of its failing load (eight less the MSHR count),
+because its misses alone cannot then fill the sender up to the entry kept for
+the refetch. With a netlist in place, the build defines
+``RVM_GATES_L1_ACCESS``, ``RVM_GATES_L1_MSHR`` or ``RVM_GATES_L1_SENDER``, and
+the bench leaves out the counts that read signals inside that unit (merge
+writes, closes, and the sender's bypasses with their check) and prints that it
+did so. The sender's fill is taken from its free count in every build. The
+parity faults that the bench plants in the access unit's bank RAMs are flipped
+in the netlist's macros by ``dv/l1/tb_l1_bank_flip.sv``, which is bound into
+every ``fakeram7_256x34`` and stops the run unless one macro holds a whole
+bank, as at 64 sets. No bench holds ``rvm_l1_rsp``. The
 slice sets the sizes of its atomic path and response unit itself, and the
 slice's bench reads signals inside the write-back buffer, so the slice's
 reduced blocks have no simulation with their netlist in place.
@@ -2554,6 +2566,10 @@ in the block's line sets it where these do not give the table.
    * - Part
      - Cycles
      - Inputs
+   * - write, only for a block with ``write:`` in its line
+     - ``2**w`` per named RAM with a ``w``-bit address
+     - the RAM's write enable and data all ones, its address counting
+       through every value, every other input low
    * - pulses
      - 4 per input
      - each input all ones alone for 2 cycles and low for 2
@@ -2576,7 +2592,29 @@ in the block's line sets it where these do not give the table.
 
 Fill, counts and read back run once with the short lengths and then once with
 ``F``. The short round comes first, so that a fault that shows after a short
-burst is seen before the long round overwrites the flop.
+burst is seen before the long round overwrites the flop. The inputs change at
+falling edges, while the step of the sequence and the phase flags change at
+rising edges, so that the testbench never reads a step in the cycle in which
+it changes. Before that was so, Icarus ran the testbench and the step counter
+at the same falling edge in alternating order, which repeated every other step
+and skipped the next, so that the index walk took only every other value.
+
+Some units read a RAM without reset only where their protocol has written it
+first. The fill unit of the L2 MSHRs (``rvm_l2_mshr_fill``) reads the waiter
+records of an entry up to the count that the table keeps for it, and sends a
+waiter only sectors that have arrived from memory or were written in full by
+merges. The directed sequence breaks both rules. In the counts part of its
+short round, entry 3 is handed to the walker with a waiter count of 1, while
+the only waiter writes so far have gone to addresses 511 and 1, so the walker
+reads record 48 unwritten and ``fill_valid`` and ``walk_finish`` are unknown
+(traced on the Yosys netlist). With the waiter records written,
+``fill_data`` is next unknown while ``fill_valid`` is high, from fill buffer
+entries that no read response has written. Such a RAM is named in the block's
+line as ``write:enable,address,data``, with an address of several inputs
+given from high to low and joined by ``+``, and the directed sequence then
+starts with the write part above, which writes every address with known data
+before any other part runs. The ports are driven as the unit's protocol
+allows, and no output is taken as data.
 
 An output that is unknown at any check fails the check. A data output listed
 in ``blocks.txt`` is checked only while its valid output is high (the output

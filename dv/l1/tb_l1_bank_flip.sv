@@ -18,10 +18,13 @@ module tb_l1_bank_flip;
 
   always @(tb_l1_core.bank_flip) begin
     for (; done < tb_l1_core.flip_bank.size(); done++) begin
-      if (bank >= 0 && (tb_l1_core.flip_bank[done] < 0 || tb_l1_core.flip_bank[done] == bank)) begin
-        for (int row = tb_l1_core.flip_first[done]; row < 256; row += tb_l1_core.flip_stride[done]) begin
-          fakeram7_256x34.memory[row][tb_l1_core.flip_bit[done]+(tb_l1_core.flip_pair[done]?row%2:0)] ^= 1'b1;
-        end
+      automatic int target = tb_l1_core.flip_bank[done];
+      automatic int stride = tb_l1_core.flip_stride[done];
+      automatic int bit_index = tb_l1_core.flip_bit[done];
+      automatic bit pair = tb_l1_core.flip_pair[done];
+      if (bank < 0 || (target >= 0 && target != bank)) continue;
+      for (int row = tb_l1_core.flip_first[done]; row < 256; row += stride) begin
+        fakeram7_256x34.memory[row][bit_index+(pair?row%2 : 0)] ^= 1'b1;
       end
     end
   end
