@@ -238,11 +238,13 @@ def shell(block, unit, settings, netlist):
         lines.append("")
     # A type that changed since the layout changes a width but no port name. The model is built
     # with -Wno-fatal, which turns an elaboration error into a warning, so both checks stop the
-    # simulation instead.
-    sizes = " ||\n      ".join(f"$bits({name if count is None else name + '_bits'}) != {widths[name]}"
-                              for _, _, name, count in ports)
-    lines.append(f"  if ({sizes}) begin : g_port_check")
-    lines.append(f'    initial $fatal(1, "{unit}: a port width differs from the netlist of {block}");')
+    # simulation instead. The widths are compared in an initial block, because Verilator 5.052
+    # rejects $bits of a port whose type comes from a parameterized class in a generate condition.
+    sizes = " ||\n        ".join(f"$bits({name if count is None else name + '_bits'}) != {widths[name]}"
+                                for _, _, name, count in ports)
+    lines.append("  initial begin")
+    lines.append(f"    if ({sizes})")
+    lines.append(f'      $fatal(1, "{unit}: a port width differs from the netlist of {block}");')
     lines.append("  end")
     lines.append("")
     lines.append(f"  {block} u_block (")
