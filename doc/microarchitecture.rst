@@ -2489,8 +2489,9 @@ writes, closes, and the sender's bypasses with their check) and prints that it
 did so. The sender's fill is taken from its free count in every build. The
 parity faults that the bench plants in the access unit's bank RAMs are flipped
 in the netlist's macros by ``dv/l1/tb_l1_bank_flip.sv``, which is bound into
-every ``fakeram7_256x34`` and stops the run unless one macro holds a whole
-bank, as at 64 sets. No bench holds ``rvm_l1_rsp``. The
+the bench, names the ``fakeram7_256x34`` macro of each bank and stops the run
+unless one macro holds a whole bank, as at 64 sets. No bench holds
+``rvm_l1_rsp``. The
 slice sets the sizes of its atomic path and response unit itself, and the
 slice's bench reads signals inside the write-back buffer, so the slice's
 reduced blocks have no simulation with their netlist in place.

@@ -1206,10 +1206,10 @@ module tb_l1_core;
   endtask
 
 `ifdef RVM_GATES_L1_ACCESS
-  // The banks of the access unit's netlist are macros, whose names hold the bank number, so the
-  // flips are queued for tb_l1_bank_flip, which is bound into each macro. A request flips one
-  // bit (bit_index, or bit_index + row % 2 for a parity pair) in every stride-th row from first
-  // to the last row, in one bank or in every bank (-1).
+  // The banks of the access unit's netlist are macros with escaped names, so the flips are
+  // queued for tb_l1_bank_flip, which names each of them. A request flips one bit (bit_index, or
+  // bit_index + row % 2 for a parity pair) in every stride-th row from first to the last row, in
+  // one bank or in every bank (-1).
   int flip_bank[$];
   int flip_first[$];
   int flip_stride[$];
