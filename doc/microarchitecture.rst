@@ -2596,9 +2596,9 @@ Fill, counts and read back run once with the short lengths and then once with
 burst is seen before the long round overwrites the flop. The inputs change at
 falling edges, while the step of the sequence and the phase flags change at
 rising edges, so that the testbench never reads a step in the cycle in which
-it changes. Before that was so, Icarus ran the testbench and the step counter
-at the same falling edge in alternating order, which repeated every other step
-and skipped the next, so that the index walk took only every other value.
+it changes. A step that changes at the falling edge itself is read before or
+after the change in no set order, and Icarus then repeats every other step and
+skips the next.
 
 Some units read a RAM without reset only where their protocol has written it
 first. The fill unit of the L2 MSHRs (``rvm_l2_mshr_fill``) reads the waiter
@@ -2652,6 +2652,11 @@ The probe was run on the Yosys netlists of two blocks. In
 order (``make gates-probe``), and a second sample of 40
 spread over the 125 flops outside the read ID table
 (``GATES_PROBE_ONLY='^(?!u_unit\.read_table\[)' GATES_PROBE_SAMPLE=40``).
+These runs were made while the steps of the directed sequence still changed at
+falling edges. With steps at rising edges, ``make gates-probe
+GATES_PROBE_BLOCKS=rvm_err_log_block GATES_PROBE_SAMPLE=0`` again catches 23
+of 25, and misses the same two bits of ``granted``. The samples of
+``rvm_mem_port_block`` have not been run again.
 
 .. list-table:: Results of the reset probe
    :header-rows: 1
@@ -2702,7 +2707,8 @@ reset behaviour, not timing.
 
 The results below were measured on the layout runs of the two-SM blocks
 (routed netlists ``6_final.v``) and, for the blocks whose layout had not
-finished, on netlists mapped by ``make gates`` with Yosys. Each top-level model
+finished, on the flow's synthesized netlists (``1_2_yosys.v``) or on netlists
+mapped by ``make gates`` with Yosys. Each top-level model
 was built once with the netlists of a group of blocks in place, at ``-O0``
 (``GATES_CFLAGS``), and its tests were run on that model.
 
@@ -2719,14 +2725,10 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
        which 5,575 to 5,752 move the clock and ``RESETN`` or ``SETN``
        together
    * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
-       ``rvm_maint_block``
-     - ``make gates-reset GATES_FROM=pnr``
-     - 3 of 3 pass
-   * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
        ``rvm_maint_block`` in one model
      - ``make gates-top GATES_FROM=pnr``
-     - 3 of 3 pass: ``err_storm`` (240 s of simulation), ``reset_mid``
-       (349 s), ``maint_wb_all`` (22 s)
+     - 3 of 3 pass: ``err_storm`` (82 s of simulation), ``reset_mid``
+       (85 s), ``maint_wb_all`` (9 s)
    * - Yosys, ``rvm_err_log_block``, ``rvm_reset_sync_block``,
        ``rvm_csr_block``, ``rvm_maint_block``, ``rvm_mem_port_block`` in one
        model
@@ -2741,19 +2743,40 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
        ``maint_inv_range``, ``atomic_lock``
    * - Yosys, every block of ``blocks.txt`` (30), with the sample before
        the first clock edge, the unknown inputs in reset and the long
-       directed round
+       directed round, and with steps that changed at falling edges
      - ``make gates-reset``
      - 30 of 30 pass
-   * - Yosys, ``rvm_l1_access_block``, ``rvm_l1_mshr_block``,
-       ``rvm_l1_sender_block`` in the L1 pipeline's bench at their sizes
+   * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
+       ``rvm_maint_block``, ``rvm_l2_scrub_block``, ``rvm_l2_sweep_block``,
+       ``rvm_mss_status_block``, with steps at rising edges
+     - ``make gates-reset GATES_FROM=pnr``
+     - 6 of 6 pass
+   * - ``6_final.v`` of ``rvm_l2_scrub_block``, ``rvm_l2_sweep_block``,
+       ``rvm_mss_status_block`` in one model
+     - ``make gates-top GATES_FROM=pnr``
+     - 3 of 3 pass: ``scrub_single`` (55 s of simulation),
+       ``maint_inv_range`` (19 s), ``event_counters`` (20 s), after a model
+       build of 2 minutes
+   * - ``1_2_yosys.v`` of the 14 blocks whose layout had passed synthesis
+       (``rvm_err_log_block``, ``rvm_l1_access_block``, ``rvm_l1_admit_block``,
+       ``rvm_l1_hold_block``, ``rvm_l1_ports_block``, ``rvm_l1_sender_block``,
+       ``rvm_l2_line_buffer_block``, ``rvm_l2_lock_block``,
+       ``rvm_l2_scrub_block``, ``rvm_l2_sweep_block``, ``rvm_maint_block``,
+       ``rvm_mss_status_block``, ``rvm_reset_sync_block``, ``rvm_xbar_block``)
+     - ``make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys``
+     - 14 of 14 pass
+   * - Yosys, ``rvm_l2_mshr_fill_block`` with its two ``write:`` RAMs
+     - ``make gates-reset``
+     - passes (8,140 directed cycles, of which 640 write the two RAMs)
+   * - ``rvm_l1_access_block`` (flow's ``1_2_yosys.v``), ``rvm_l1_mshr_block``
+       (Yosys) and ``rvm_l1_sender_block`` (flow's ``1_2_yosys.v``), each in
+       the L1 pipeline's bench at its sizes
      - ``make gates-unit``
-     - none passes, as no model with a netlist builds: the bench reads
-       ``merge_write`` and the bank RAMs inside the access unit, ``match``
-       inside the MSHR unit, and ``used``, ``head_valid`` and the queue
-       inside the sender. On the RTL at the same sizes the bench passes for the sender
-       and fails for the access unit at 64 sets (no data or tag parity error
-       is seen) and for the MSHR unit at 4 MSHRs (test 19 never fills the
-       sender up to the refetch entry).
+     - 3 of 3 pass with the netlist and on the RTL at the same sizes. The
+       access unit's netlist saw 14 L1 and 22 shared-memory parity records
+       and 45 retries, and at 4 MSHRs test 19 held the sender full for 133
+       cycles while a refetch was owed. With the netlist, builds took 54 to
+       79 s and runs 15 to 37 s.
 
 The top-level tests of ``rvm_l1_scope_block``, ``rvm_xbar_block``,
 ``rvm_l2_tag_block``, ``rvm_l2_data_block``, ``rvm_l2_atomic_block``,
