@@ -2656,7 +2656,11 @@ These runs were made while the steps of the directed sequence still changed at
 falling edges. With steps at rising edges, ``make gates-probe
 GATES_PROBE_BLOCKS=rvm_err_log_block GATES_PROBE_SAMPLE=0`` again catches 23
 of 25, and misses the same two bits of ``granted``. The samples of
-``rvm_mem_port_block`` have not been run again.
+``rvm_mem_port_block`` have not been run again. The sample of
+``rvm_l2_mshr_fill_block`` (``GATES_PROBE_SAMPLE=8``) was run with steps at
+rising edges. Five of its flops drive an output and show in reset, and the
+walker's ``head_sent``, the record queue's write pointer and the picker's
+``pick_rotate`` show in the directed sequence after the write part.
 
 .. list-table:: Results of the reset probe
    :header-rows: 1
@@ -2680,6 +2684,10 @@ of 25, and misses the same two bits of ``granted``. The samples of
      - 3 bits of the B response register (``b_hold``, one of them named after
        the ``wr_rsp`` output that it drives), which is loaded in the cycle
        that sets its valid flop and is read only behind that flop
+   * - ``rvm_l2_mshr_fill_block``, 8 of 98 in name order, with its
+       ``write:`` RAMs
+     - 8
+     - none
 
 Of the 23 flops of ``rvm_err_log_block``, 16 are caught only in reset. The
 ``in_ready`` and ``lost`` flops drive an output and show at the sample
