@@ -2773,9 +2773,18 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
        ``rvm_mss_status_block``, ``rvm_reset_sync_block``, ``rvm_xbar_block``)
      - ``make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys``
      - 14 of 14 pass
-   * - Yosys, ``rvm_l2_mshr_fill_block`` with its two ``write:`` RAMs
+   * - Yosys, the 27 blocks without a netlist from the flow this round, with
+       steps at rising edges
      - ``make gates-reset``
-     - passes (8,140 directed cycles, of which 640 write the two RAMs)
+     - 27 of 27 pass, ``rvm_l2_mshr_fill_block`` with its two ``write:``
+       RAMs (8,140 directed cycles, of which 640 write the two RAMs). Two
+       outputs that came with the slice's late update commands were unknown
+       at the sample in reset until they were listed as data:
+       ``cmd_applied_index`` of ``rvm_l2_wbuf_block``, under
+       ``cmd_applied_alloc``, and ``write_entry_late`` of
+       ``rvm_l2_tag_block``, which has no valid among the unit's outputs
+       (the slice reads it only in the cycle after a write) and is not
+       checked.
    * - ``rvm_l1_access_block`` (flow's ``1_2_yosys.v``), ``rvm_l1_mshr_block``
        (Yosys) and ``rvm_l1_sender_block`` (flow's ``1_2_yosys.v``), each in
        the L1 pipeline's bench at its sizes
