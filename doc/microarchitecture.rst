@@ -2756,9 +2756,10 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
      - 30 of 30 pass
    * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
        ``rvm_maint_block``, ``rvm_l2_scrub_block``, ``rvm_l2_sweep_block``,
-       ``rvm_mss_status_block``, with steps at rising edges
+       ``rvm_mss_status_block``, ``rvm_l2_atomic_block``, with steps at
+       rising edges
      - ``make gates-reset GATES_FROM=pnr``
-     - 6 of 6 pass
+     - 7 of 7 pass
    * - ``6_final.v`` of ``rvm_l2_scrub_block``, ``rvm_l2_sweep_block``,
        ``rvm_mss_status_block`` in one model
      - ``make gates-top GATES_FROM=pnr``
