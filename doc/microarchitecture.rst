@@ -2766,6 +2766,10 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
      - 3 of 3 pass: ``scrub_single`` (55 s of simulation),
        ``maint_inv_range`` (19 s), ``event_counters`` (20 s), after a model
        build of 2 minutes
+   * - ``6_final.v`` of ``rvm_l2_atomic_block``
+     - ``make gates-top GATES_FROM=pnr``
+     - ``random_atomics`` passes (about 3 minutes of simulation, after a
+       model build of 3 minutes)
    * - ``1_2_yosys.v`` of the 14 blocks whose layout had passed synthesis
        (``rvm_err_log_block``, ``rvm_l1_access_block``, ``rvm_l1_admit_block``,
        ``rvm_l1_hold_block``, ``rvm_l1_ports_block``, ``rvm_l1_sender_block``,
