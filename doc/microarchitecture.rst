@@ -2593,7 +2593,20 @@ once with the shell and the netlist in place of the unit, on the cell models of
 ``make gates-top``. The check fails unless the bench passes with the netlist.
 The run on the RTL tells a bench that does not hold at the block's sizes apart
 from a fault of the netlist. The L1 pipeline's bench (``dv/l1``) holds the
-access unit, the MSHR unit and the sender. No bench holds ``rvm_l1_rsp``. The
+access unit, the MSHR unit and the sender. It takes the bank rows, the tag sets
+and the shared-memory window from its configuration. Below eight MSHRs, test
+19 sends more stores ahead of its failing load (eight less the MSHR count),
+because its misses alone cannot then fill the sender up to the entry kept for
+the refetch. With a netlist in place, the build defines
+``RVM_GATES_L1_ACCESS``, ``RVM_GATES_L1_MSHR`` or ``RVM_GATES_L1_SENDER``, and
+the bench leaves out the counts that read signals inside that unit (merge
+writes, closes, and the sender's bypasses with their check) and prints that it
+did so. The sender's fill is taken from its free count in every build. The
+parity faults that the bench plants in the access unit's bank RAMs are flipped
+in the netlist's macros by ``dv/l1/tb_l1_bank_flip.sv``, which is bound into
+the bench, names the ``fakeram7_256x34`` macro of each bank and stops the run
+unless one macro holds a whole bank, as at 64 sets. No bench holds
+``rvm_l1_rsp``. The
 slice sets the sizes of its atomic path and response unit itself, and the
 slice's bench reads signals inside the write-back buffer, so the slice's
 reduced blocks have no simulation with their netlist in place.
@@ -2669,6 +2682,10 @@ in the block's line sets it where these do not give the table.
    * - Part
      - Cycles
      - Inputs
+   * - write, only for a block with ``write:`` in its line
+     - ``2**w`` per named RAM with a ``w``-bit address
+     - the RAM's write enable and data all ones, its address counting
+       through every value, every other input low
    * - pulses
      - 4 per input
      - each input all ones alone for 2 cycles and low for 2
@@ -2691,7 +2708,29 @@ in the block's line sets it where these do not give the table.
 
 Fill, counts and read back run once with the short lengths and then once with
 ``F``. The short round comes first, so that a fault that shows after a short
-burst is seen before the long round overwrites the flop.
+burst is seen before the long round overwrites the flop. The inputs change at
+falling edges, while the step of the sequence and the phase flags change at
+rising edges, so that the testbench never reads a step in the cycle in which
+it changes. A step that changes at the falling edge itself is read before or
+after the change in no set order, and Icarus then repeats every other step and
+skips the next.
+
+Some units read a RAM without reset only where their protocol has written it
+first. The fill unit of the L2 MSHRs (``rvm_l2_mshr_fill``) reads the waiter
+records of an entry up to the count that the table keeps for it, and sends a
+waiter only sectors that have arrived from memory or were written in full by
+merges. The directed sequence breaks both rules. In the counts part of its
+short round, entry 3 is handed to the walker with a waiter count of 1, while
+the only waiter writes so far have gone to addresses 511 and 1, so the walker
+reads record 48 unwritten and ``fill_valid`` and ``walk_finish`` are unknown
+(traced on the Yosys netlist). With the waiter records written,
+``fill_data`` is next unknown while ``fill_valid`` is high, from fill buffer
+entries that no read response has written. Such a RAM is named in the block's
+line as ``write:enable,address,data``, with an address of several inputs
+given from high to low and joined by ``+``, and the directed sequence then
+starts with the write part above, which writes every address with known data
+before any other part runs. The ports are driven as the unit's protocol
+allows, and no output is taken as data.
 
 An output that is unknown at any check fails the check. A data output listed
 in ``blocks.txt`` is checked only while its valid output is high (the output
@@ -2728,6 +2767,15 @@ The probe was run on the Yosys netlists of two blocks. In
 order (``make gates-probe``), and a second sample of 40
 spread over the 125 flops outside the read ID table
 (``GATES_PROBE_ONLY='^(?!u_unit\.read_table\[)' GATES_PROBE_SAMPLE=40``).
+These runs were made while the steps of the directed sequence still changed at
+falling edges. With steps at rising edges, ``make gates-probe
+GATES_PROBE_BLOCKS=rvm_err_log_block GATES_PROBE_SAMPLE=0`` again catches 23
+of 25, and misses the same two bits of ``granted``. The samples of
+``rvm_mem_port_block`` have not been run again. The sample of
+``rvm_l2_mshr_fill_block`` (``GATES_PROBE_SAMPLE=8``) was run with steps at
+rising edges. Five of its flops drive an output and show in reset, and the
+walker's ``head_sent``, the record queue's write pointer and the picker's
+``pick_rotate`` show in the directed sequence after the write part.
 
 .. list-table:: Results of the reset probe
    :header-rows: 1
@@ -2751,6 +2799,10 @@ spread over the 125 flops outside the read ID table
      - 3 bits of the B response register (``b_hold``, one of them named after
        the ``wr_rsp`` output that it drives), which is loaded in the cycle
        that sets its valid flop and is read only behind that flop
+   * - ``rvm_l2_mshr_fill_block``, 8 of 98 in name order, with its
+       ``write:`` RAMs
+     - 8
+     - none
 
 Of the 23 flops of ``rvm_err_log_block``, 16 are caught only in reset. The
 ``in_ready`` and ``lost`` flops drive an output and show at the sample
@@ -2778,7 +2830,8 @@ reset behaviour, not timing.
 
 The results below were measured on the layout runs of the two-SM blocks
 (routed netlists ``6_final.v``) and, for the blocks whose layout had not
-finished, on netlists mapped by ``make gates`` with Yosys. Each top-level model
+finished, on the flow's synthesized netlists (``1_2_yosys.v``) or on netlists
+mapped by ``make gates`` with Yosys. Each top-level model
 was built once with the netlists of a group of blocks in place, at ``-O0``
 (``GATES_CFLAGS``), and its tests were run on that model.
 
@@ -2795,14 +2848,10 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
        which 5,575 to 5,752 move the clock and ``RESETN`` or ``SETN``
        together
    * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
-       ``rvm_maint_block``
-     - ``make gates-reset GATES_FROM=pnr``
-     - 3 of 3 pass
-   * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
        ``rvm_maint_block`` in one model
      - ``make gates-top GATES_FROM=pnr``
-     - 3 of 3 pass: ``err_storm`` (240 s of simulation), ``reset_mid``
-       (349 s), ``maint_wb_all`` (22 s)
+     - 3 of 3 pass: ``err_storm`` (82 s of simulation), ``reset_mid``
+       (85 s), ``maint_wb_all`` (9 s)
    * - Yosys, ``rvm_err_log_block``, ``rvm_reset_sync_block``,
        ``rvm_csr_block``, ``rvm_maint_block``, ``rvm_mem_port_block`` in one
        model
@@ -2817,19 +2866,54 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
        ``maint_inv_range``, ``atomic_lock``
    * - Yosys, every block of ``blocks.txt`` (30), with the sample before
        the first clock edge, the unknown inputs in reset and the long
-       directed round
+       directed round, and with steps that changed at falling edges
      - ``make gates-reset``
      - 30 of 30 pass
-   * - Yosys, ``rvm_l1_access_block``, ``rvm_l1_mshr_block``,
-       ``rvm_l1_sender_block`` in the L1 pipeline's bench at their sizes
+   * - ``6_final.v`` of ``rvm_err_log_block``, ``rvm_reset_sync_block``,
+       ``rvm_maint_block``, ``rvm_l2_scrub_block``, ``rvm_l2_sweep_block``,
+       ``rvm_mss_status_block``, ``rvm_l2_atomic_block``, with steps at
+       rising edges
+     - ``make gates-reset GATES_FROM=pnr``
+     - 7 of 7 pass
+   * - ``6_final.v`` of ``rvm_l2_scrub_block``, ``rvm_l2_sweep_block``,
+       ``rvm_mss_status_block`` in one model
+     - ``make gates-top GATES_FROM=pnr``
+     - 3 of 3 pass: ``scrub_single`` (55 s of simulation),
+       ``maint_inv_range`` (19 s), ``event_counters`` (20 s), after a model
+       build of 2 minutes
+   * - ``6_final.v`` of ``rvm_l2_atomic_block``
+     - ``make gates-top GATES_FROM=pnr``
+     - ``random_atomics`` passes (about 3 minutes of simulation, after a
+       model build of 3 minutes)
+   * - ``1_2_yosys.v`` of the 14 blocks whose layout had passed synthesis
+       (``rvm_err_log_block``, ``rvm_l1_access_block``, ``rvm_l1_admit_block``,
+       ``rvm_l1_hold_block``, ``rvm_l1_ports_block``, ``rvm_l1_sender_block``,
+       ``rvm_l2_line_buffer_block``, ``rvm_l2_lock_block``,
+       ``rvm_l2_scrub_block``, ``rvm_l2_sweep_block``, ``rvm_maint_block``,
+       ``rvm_mss_status_block``, ``rvm_reset_sync_block``, ``rvm_xbar_block``)
+     - ``make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys``
+     - 14 of 14 pass
+   * - Yosys, the 27 blocks without a netlist from the flow this round, with
+       steps at rising edges
+     - ``make gates-reset``
+     - 27 of 27 pass, ``rvm_l2_mshr_fill_block`` with its two ``write:``
+       RAMs (8,140 directed cycles, of which 640 write the two RAMs). Two
+       outputs that came with the slice's late update commands were unknown
+       at the sample in reset until they were listed as data:
+       ``cmd_applied_index`` of ``rvm_l2_wbuf_block``, under
+       ``cmd_applied_alloc``, and ``write_entry_late`` of
+       ``rvm_l2_tag_block``, which has no valid among the unit's outputs
+       (the slice reads it only in the cycle after a write) and is not
+       checked.
+   * - ``rvm_l1_access_block`` (flow's ``1_2_yosys.v``), ``rvm_l1_mshr_block``
+       (Yosys) and ``rvm_l1_sender_block`` (flow's ``1_2_yosys.v``), each in
+       the L1 pipeline's bench at its sizes
      - ``make gates-unit``
-     - none passes, as no model with a netlist builds: the bench reads
-       ``merge_write`` and the bank RAMs inside the access unit, ``match``
-       inside the MSHR unit, and ``used``, ``head_valid`` and the queue
-       inside the sender. On the RTL at the same sizes the bench passes for the sender
-       and fails for the access unit at 64 sets (no data or tag parity error
-       is seen) and for the MSHR unit at 4 MSHRs (test 19 never fills the
-       sender up to the refetch entry).
+     - 3 of 3 pass with the netlist and on the RTL at the same sizes. The
+       access unit's netlist saw 14 L1 and 22 shared-memory parity records
+       and 45 retries, and at 4 MSHRs test 19 held the sender full for 133
+       cycles while a refetch was owed. With the netlist, builds took 54 to
+       79 s and runs 15 to 37 s.
 
 The top-level tests of ``rvm_l1_scope_block``, ``rvm_xbar_block``,
 ``rvm_l2_tag_block``, ``rvm_l2_data_block``, ``rvm_l2_atomic_block``,
