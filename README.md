@@ -351,26 +351,28 @@ Missed targets and tests that fail:
   the tag unit's repair copy serves every later read of that set until a read
   of another set fails. Nothing else in the slice reads another set during an
   attempt, so in round 0 no lock pass reads the row (0 of 48 and 0 of 96) and
-  the line stays whole in all 24 attempts. With loads of other sets after each
+  the line stays whole in all 24 attempts (seed 319). A lost store is excused
+  only by a `TAG_DOUBLE` record that names an entry in which the line was
+  found during the attempt. With loads of other sets after each
   store the case was reached in 3 of 16 rounds, but drops outside a lock then
   lost acknowledged stores in 7 of 35 attempts, which the test does not
   excuse. The case is tested by `make test-l2` (lock drop phase). Listed in
   `dv/tests/known_failures.txt`.
-- Reset from X fails on `rvm_l2_mshr_fill_block` (flow netlist,
-  `make gates-reset GATES_FROM=pnr GATES_STAGE=1_2_yosys`). Its first unknown
-  output is `fill_valid`: the directed sequence makes the walker read waiter
-  records that were never written, which the protocol rules out (by
-  reasoning, not traced).
 - Blocks laid out at reduced sizes, and `rvm_l2_line_buffer_block`, whose
   unit is instantiated at two sizes, cannot replace their unit in the two-SM
   model, so they have no top-level test with their netlist in place.
   `make gates-unit`, which builds a unit bench with the netlist in place,
-  fails on `rvm_l1_access_block`, `rvm_l1_mshr_block` and
-  `rvm_l1_sender_block`, because the L1 pipeline's bench reads signals inside
-  these units, and on the RTL at those sizes the bench fails for 64 sets and
-  for 4 MSHRs. `rvm_l1_rsp_block`, `rvm_l2_amo_path_block`,
-  `rvm_l2_wbuf_block` and `rvm_l2_rsp_block` have no simulation with their
-  netlist in place.
+  passes for `rvm_l1_access_block` and `rvm_l1_sender_block` (the flow's
+  synthesized netlists) and `rvm_l1_mshr_block` (Yosys netlist), not yet on
+  routed netlists. With a netlist in place the L1 bench leaves out its counts
+  of closes, merge writes and sender bypasses, and the bypass check, because
+  they read signals inside these units. `rvm_l1_rsp_block`,
+  `rvm_l2_amo_path_block`, `rvm_l2_wbuf_block` and `rvm_l2_rsp_block` have
+  no simulation with their netlist in place.
+- `rvm_l2_mshr_fill_block` passes reset from X on its Yosys netlist
+  (`make gates-reset`) with its waiter and fill RAMs written first (`write:`
+  in `syn/pnr/blocks.txt`). The flow's netlists of the block have not been
+  checked.
 - No `.ci/run` with two cores to itself was made on this tree, so the
   80-minute bound on two cores is not measured this round (Measured results
   gives the eight-core run).
@@ -402,6 +404,15 @@ Weaknesses found by reasoning or by probes:
 - No top-level test drops a line by an uncorrectable tag error while
   partial stores hold locks on it. `make test-l2` (lock drop phase) does so
   with one and with two locks.
+- Every double-bit tag error makes an `UNCONTAINED` `TAG_DOUBLE` record and
+  raises FATAL, also when the way was clean or invalid, because the dirty bits
+  are part of the damaged entry and cannot tell a dirty way from a clean one
+  (two random flips in a 46-bit entry make a way with one dirty sector read
+  as clean in 42 of 1,035 cases, and a clean way read as dirty in 174). A tag
+  error in a clean way therefore raises FATAL although no written data was
+  lost. A tag read logs one record, for the lowest way with a double-bit error
+  or else the lowest with a single-bit error, so a further single-bit error
+  in the same read is corrected without a record of its own.
 - The sector locks have been through the reset check only (Yosys netlist of
   `rvm_l2_lock_block`). A maintenance
   operation starts one cycle after its APB command, because the start leaves
@@ -485,12 +496,6 @@ Weaknesses found by reasoning or by probes:
   the whole window in which the count can have been made (16 and 8 races),
   and the whole-line variant needs every line in slice 0. The scrub tests run
   on the two-SM model only.
-- Tag double-error records of `tag_merge_drop` carry UNCONTAINED for two to
-  six ways of a set that holds at most one dirty line. A way whose tag has a
-  double-bit error is taken as dirty from the dirty bits as read, which the
-  error may have flipped, so the mark errs on the side of uncontained. The
-  interface's error records table asks for the mark only on a dirty way, and
-  no test checks it.
 - `make elab` reads every unit at its product parameters, and the top-level
   glue only through the two-SM wrapper. Yosys with `read_slang` makes a copy
   of every one of the 16 L1s and slices, and an elaboration of the 16-SM top
@@ -513,7 +518,14 @@ Weaknesses found by reasoning or by probes:
   read) and 4 of 31 sampled flops of `rvm_mem_port_block` (unchanged), whose
   other 27 are bits of the read-ID table written when a read is issued; of
   40 flops sampled outside that table it caught 37. The cell models have no
-  delays.
+  delays. Until this round the sequence's step changed at the falling edge at
+  which the testbench read it, so every other step was repeated and the next
+  skipped. Steps now change at rising edges, every block passed again, and
+  the probe of `rvm_err_log_block` again caught 23 of 25; the samples of
+  `rvm_mem_port_block` predate the fix. `write_entry_late` of
+  `rvm_l2_tag_block` has no valid among the unit's outputs and is not
+  checked, and `cmd_applied_index` of `rvm_l2_wbuf_block` is checked only
+  with `cmd_applied_alloc`.
 
 ## Layout
 
