@@ -75,6 +75,17 @@ GATES_TEST_rvm_l2_replay_block   := write_order
 GATES_TEST_rvm_l2_wbuf_block     := wbuf_forward
 GATES_TEST_rvm_l2_rsp_block      := random
 GATES_TEST_rvm_l2_errq_block     := ecc_double
+GATES_TEST_rvm_l1_admit_block    := l1_load_store
+GATES_TEST_rvm_l1_pass_stage_block := l1_load_store
+GATES_TEST_rvm_l1_bank_stage_block := l1_parity
+GATES_TEST_rvm_l1_ports_block    := coalescing
+GATES_TEST_rvm_l2_mshr_table_block   := fill_race
+GATES_TEST_rvm_l2_mshr_written_block := partial_uncached
+GATES_TEST_rvm_l2_mshr_fill_block    := fill_error
+GATES_TEST_rvm_l2_update_block   := write_order
+GATES_TEST_rvm_l2_result_block   := ecc_double
+GATES_TEST_rvm_l2_events_block   := scrub_tag_double
+GATES_TEST_rvm_l2_drain_block    := maint_wb_all
 # A unit instantiated at two sizes (the L2 line buffer, in the MSHR unit and the write-back buffer)
 # has no test, because one shell cannot stand in for both, and gates-top fails on it too.
 GATES_UNTESTED := $(foreach block,$(filter-out $(GATES_REDUCED),$(GATES_PRESENT)),$(if $(GATES_TEST_$(block)),,$(block)))
