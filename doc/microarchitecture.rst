@@ -2433,7 +2433,7 @@ included.
      - 1,618
      - 0
    * - ``rvm_l2_events_block``
-     - 472
+     - 478
      - 17
      - 0
    * - ``rvm_l2_drain_block``

@@ -234,7 +234,7 @@ the slice's own units from the Yosys mapping of `make gates-reset`.
 | `rvm_l2_mshr_fill_block` | `rvm_l2_mshr_fill`, `rvm_fifo`, `rvm_sram_1r1w` | two-SM, 32 MSHRs, 16,111 cells |
 | `rvm_l2_update_block` | `rvm_l2_update` | two-SM, 8 locks, 1,383 cells |
 | `rvm_l2_result_block` | `rvm_l2_result` | two-SM, 8 locks, 9,852 cells |
-| `rvm_l2_events_block` | `rvm_l2_events` | two-SM, 472 cells |
+| `rvm_l2_events_block` | `rvm_l2_events` | two-SM, 478 cells |
 | `rvm_l2_drain_block` | `rvm_l2_drain` | two-SM, 299 cells |
 
 The ports of a block are timed against the clock arrival at one flop of the
