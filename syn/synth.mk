@@ -32,6 +32,10 @@ synth-%: $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
 	SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_DFF_LIB=$(ASAP7_LIB)/$(ASAP7_DFF).lib \
 	SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" SYNTH_PARAMS="$(SYNTH_PARAMS)" \
 	  yosys -q -l $(SYNTH_BUILD)/$*/yosys.log -c $(SYNTH_SCRIPT) > /dev/null
+	@$(MAKE) --no-print-directory synth-timing-$*
+
+# the timing of a unit already mapped, again
+synth-timing-%: $(foreach lib,$(ASAP7_CELLS),$(SYNTH_BUILD)/lib/$(lib).lib)
 	SYNTH_UNIT=$* SYNTH_OUT=$(SYNTH_BUILD)/$* SYNTH_PERIOD=$(SYNTH_PERIOD) \
 	SYNTH_CELL_LIBS="$(SYNTH_CELL_LIBS)" SYNTH_MACRO_LIBS="$(SYNTH_MACRO_LIBS)" \
 	  sta -no_init -no_splash -exit syn/timing.tcl > $(SYNTH_BUILD)/$*/sta.log 2>&1

@@ -42,11 +42,18 @@ foreach port [concat $data_inputs [all_outputs]] {
       set constant 0
     }
   }
+  # An input bit that reaches only the pin of a submodule that does not use it has a net with a
+  # pin, but no path, and STA then gives it the input delay as a negative slack.
+  set slack [get_property $port slack_max]
+  if { !$constant && [get_property $port direction] eq "input" && $slack <= -$period / 4.0
+       && [llength [find_timing_paths -from $port -unconstrained -group_path_count 1]] == 0 } {
+    set constant 1
+  }
   if { $constant } {
     # a port bit that no cell or other port uses, or that a tie cell drives, has no path
     puts $ports_out "unused [get_full_name $port]"
   } else {
-    puts $ports_out "[get_property $port direction] [get_full_name $port] [get_property $port slack_max]"
+    puts $ports_out "[get_property $port direction] [get_full_name $port] $slack"
   }
 }
 set input_buses {}

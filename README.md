@@ -148,27 +148,22 @@ takes the RAM macros as black boxes with their liberty timing, and times it
 with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
 of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
-(`doc/microarchitecture.rst`, Synthesis). Every figure below but the L1's is
-of the unit's RTL as it stands. They come from four runs of `make synth` (one target per
-unit), because a unit was mapped again after its last change: the crossbar,
-the atomic unit, the memory port, the maintenance sequencer and the error
-log in one run, `rvm_csr`, `rvm_l2_slice` and `rvm_l1` each in a run of its
-own. The slice's row is of this round's final tree (commit `db240cb`, whose
-slice RTL is that of the release candidate), and the L1's row predates this
-round's split of its units (Known issues). The atomic path of the slice was
-given a slot count as a parameter after the atomic unit's run, which
-elaborates to the same logic at the product configuration.
+(`doc/microarchitecture.rst`, Synthesis). Every figure below is of the
+released RTL. `rvm_l2_slice` and `rvm_mss_status` were mapped at commit
+`fda2224`, and the other seven units in one run at commit `7640511`, whose
+files of those units `git diff` shows unchanged at `fda2224`.
 
 | unit | cells (macros apart) | macros | worst setup slack | total negative slack | worst path |
 |---|---|---|---|---|---|
-| `rvm_l1` | 802,729 | 300 | 72.2 ps | 0 | `u_coalescer/b_remaining[4]` through the coalescer's line grouping to `u_rsp/in_use[49]` |
+| `rvm_l1` | 891,632 | 300 | 184.1 ps | 0 | a bank macro's read data through the bank read's parity check to `u_pipe/u_access/u_beats/late` |
 | `rvm_xbar` | 660,518 | 240 | 15.9 ps | 0 | `u_rsp_net/u_alloc/grant_in[81]` to `grant_in[133]` |
-| `rvm_l2_slice` | 460,015 | 136 | -431.8 ps | -158,981.6 ps | `u_issue/t_kind[2]` through the MSHR table's line lookup and the request decision to the scrubber's `issue_set[6]` |
+| `rvm_l2_slice` | 460,142 | 136 | -433.6 ps | -159,710.5 ps | `u_update/t_set_amo[5]` through the lock table's line lookup and the request decision to the scrubber's `issue_set[6]` |
 | `rvm_l2_atomic` | 19,501 | 0 | 213.5 ps | 0 | `u_fadd.b[32]` to `r_result[236]` |
 | `rvm_csr` | 12,063 | 0 | 237.3 ps | 0 | `paddr[6]` to `u_counters/value[382]` |
 | `rvm_mem_port` | 11,982 | 0 | 1,147.3 ps | 0 | `rd_id_busy[61]` to `read_table[376]` |
 | `rvm_err_log` | 5,114 | 0 | 919.6 ps | 0 | `in_valid[22]` to `last_grant[3]` |
 | `rvm_maint` | 523 | 0 | 1,459.3 ps | 0 | `errors[0]` to `errors[1]` |
+| `rvm_mss_status` | 21 | 0 | 963.5 ps | 0 | `slice_init_done[9]` to `l2_ready` |
 
 The connection check over the eight units' reports of the round before
 (`syn/report.py`, as `make synth` runs it, over the four runs' results in one
