@@ -165,13 +165,17 @@ files of those units `git diff` shows unchanged at `fda2224`.
 | `rvm_maint` | 523 | 0 | 1,459.3 ps | 0 | `errors[0]` to `errors[1]` |
 | `rvm_mss_status` | 21 | 0 | 963.5 ps | 0 | `slice_init_done[9]` to `l2_ready` |
 
-The connection check over the eight units' reports of the round before
-(`syn/report.py`, as `make synth` runs it, over the four runs' results in one
-folder, with the slice's and the L1's reports of that round) times 66
+The connection check over the nine units' reports (`syn/report.py`, as
+`make synth` runs it, over both runs' results in one folder) times 74
 connections between units, and none is negative. The tightest is
-`rvm_l1.events` to `rvm_csr` at 756 ps, then the error-drop counts of the L1
-and the slice to `rvm_err_log` at 771 and 778 ps. The first through the
-crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,203 ps.
+`rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready` at 760 ps,
+then the error-drop count of the slice to `rvm_err_log` at 776 ps. The first
+through the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,070 ps.
+The port reports were timed again on the same netlists
+(`make synth-timing-<unit>`) after the check had met twelve bits of
+`rvm_l1.net_rsp` that reach only an unused input of `rvm_l1_ports`; they had
+no path, and STA gave them the input delay as a negative slack
+(-103 ps on that connection). Such a bit now counts as unused.
 
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
@@ -287,12 +291,14 @@ the pipeline's D-to-R order rules out.
 
 Missed targets and tests that fail:
 
-- `rvm_l2_slice` misses the clock by 431.8 ps in `make synth` on the final
-  tree (total negative slack 158,981.6 ps, 460,015 cells). The worst path
-  runs from the issue stage's pass kind through the MSHR table's line lookup
-  and the request decision to the scrubber's next set, and the scrubber's
-  walk and the lock table's allocation follow within 165 ps. The two
-  attempts of this round put the tag SECDED decoder beside the compare (the
+- `rvm_l2_slice` misses the clock by 433.6 ps in `make synth` on the
+  released RTL (commit `fda2224`, total negative slack 159,710.5 ps, 460,142
+  cells). The worst path runs from the update unit's copy of the set for the
+  atomic path (`t_set_amo`, one inverter driving the lock table's compares)
+  through the lock table's line lookup and the request decision to the
+  scrubber's next set. On the tree before the slice's own logic moved into
+  units it was -431.8 ps, from the issue stage's pass kind through the MSHR
+  table's line lookup. The two attempts of the slice's timing change put the tag SECDED decoder beside the compare (the
   tag RAM and the correction are off the worst paths, and the pseudo-LRU end
   points fell from 1,920 to 15) and registered the tree write, the write-back buffer
   command and the sweep's system-shared flag, at -427.1 ps and then
@@ -303,10 +309,6 @@ Missed targets and tests that fail:
   that were added. Corrections without data then made the scrubber's next
   set depend on the decision. The tree before this change measured
   -182.1 ps with the decoder on the path.
-- `make synth` was not run over every unit on the final tree. The figures of
-  `rvm_l1` (Measured results) predate the split of the coalescer, the
-  shared-memory unit, the L1 pipeline and the L1's own glue into units, and
-  the connection check has not been run over the new units.
 - `make pnr` fails. The split units bring `syn/pnr/blocks.txt` to 41 blocks.
   Routed and passing every check at both corners: the nine of earlier rounds
   (Measured results), of which the error log, maintenance and reset
