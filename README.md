@@ -133,14 +133,13 @@ two-SM build (`small`).
 | top-level tests | 99 of 101 pass (87 two-SM, 14 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.4% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 21 of 21 (18 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
-| protocol models | slice pipeline model: 3,589,959 states in 45 s with no error and every cover property reached; 15 of 15 faulty variants of the three models caught, six of them of the slice model (registered buffer command, lock order, merge order, double-bit second read, kept correction lock, no write without an error) | no error, each model within 300 s, every variant caught | `model` |
+| protocol models | slice pipeline model: 3,589,959 states in 46 s with no error (commit `a664339`, 16 min for the whole target beside layout runs) and every cover property reached; 15 of 15 faulty variants of the three models caught, six of them of the slice model (registered buffer command, lock order, merge order, double-bit second read, kept correction lock, no write without an error) | no error, each model within 300 s, every variant caught | `model` |
 | equivalence of the L2 MSHR split with the unit before it | 147 of 147 eqy partitions proved at 2 MSHRs and 2 waiters (282 s), 175 of 175 at 4 MSHRs and 4 waiters (335 s), 617 s wall on 2 jobs beside layout runs, 2.2 GB in the largest process; not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
-| port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 7 min 24 s of CPU with the planted copy's build, 23 s of runs | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
-| mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the `.ci/run` below (135 s wall) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
-| 16-SM testbench model build | 645 s wall, 14.9 CPU-minutes, during the six-core `.ci/run` of this round beside layout runs | about ten minutes on 2 cores | `build-full` |
-| `.ci/run`, clean clone, empty HOME, 8 cores beside three layout runs | passed: 1,534 s (25.6 minutes) wall, 83.8 CPU-minutes (lint and elaboration 5.5, proofs 0.8, SVA twins 0.5, tests 64.1, coverage report 0.1, mutants 12.9) | about 30 minutes, 120 CPU-minutes | `check` |
-| `.ci/run` with two cores to itself | not run on this tree | 80 minutes on 2 cores | `check` |
+| port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 89 s wall and 2.4 CPU-minutes in the two-core `.ci/run` below, the planted copy's build included | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
+| mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the two-core `.ci/run` below (439 s wall, 14.0 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| 16-SM testbench model build | 293 s wall, 8.4 CPU-minutes, in the two-core `.ci/run` below with an empty compiler cache | about ten minutes on 2 cores | `build-full` |
+| `.ci/run`, clean clone, empty HOME and compiler cache, two cores to itself (`taskset -c 0,1`, layout runs on the other six), commit `fda2224` | passed: 2,805 s (46.8 minutes) wall, 85.7 CPU-minutes (lint and elaboration 6.0, proofs 0.9, SVA twins 0.5, tests 61.9, coverage report 0.1, port assertion faults 2.4, mutants 14.0) | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
 `make synth` maps each unit once at full size, keeps the hierarchy below it,
@@ -374,9 +373,6 @@ Missed targets and tests that fail:
   (`make gates-reset`) with its waiter and fill RAMs written first (`write:`
   in `syn/pnr/blocks.txt`). The flow's netlists of the block have not been
   checked.
-- No `.ci/run` with two cores to itself was made on this tree, so the
-  80-minute bound on two cores is not measured this round (Measured results
-  gives the eight-core run).
 
 Weaknesses found by reasoning or by probes:
 
