@@ -245,9 +245,18 @@ their units in one two-SM model):
 
 | block | cells | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
 |---|---|---|---|---|---|---|---|---|
-| `rvm_err_log_block` | 1,589 | 0 | 1,638.6 ps | 43.5 ps | 1,876.9 ps | 16.1 ps | pass | `err_storm` pass (earlier layout) |
-| `rvm_maint_block` | 750 | 0 | 1,650.5 ps | 41.7 ps | 1,879.7 ps | 18.4 ps | pass | `maint_wb_all` pass (earlier layout) |
-| `rvm_reset_sync_block` | 14 | 0 | 1,939.2 ps | 41.5 ps | 2,018.4 ps | 17.1 ps | pass | `reset_mid` pass (earlier layout) |
+| `rvm_err_log_block` | 1,589 | 0 | 1,638.6 ps | 43.5 ps | 1,876.9 ps | 16.1 ps | pass | `err_storm` pass |
+| `rvm_maint_block` | 750 | 0 | 1,650.5 ps | 41.7 ps | 1,879.7 ps | 18.4 ps | pass | `maint_wb_all` pass |
+| `rvm_reset_sync_block` | 14 | 0 | 1,939.2 ps | 41.5 ps | 2,018.4 ps | 17.1 ps | pass | `reset_mid` pass |
+| `rvm_mss_status_block` | 13 | 0 | 1,274.0 ps | 58.6 ps | 1,336.3 ps | 18.6 ps | pass | `event_counters` pass |
+| `rvm_l1_pass_stage_block` | 23,240 | 0 | 1,153.4 ps | 38.5 ps | 1,611.5 ps | 15.5 ps | pass | `l1_load_store` pass |
+| `rvm_l2_issue_block` | 17,808 | 0 | 462.1 ps | 37.8 ps | 980.9 ps | 16.5 ps | pass | `random` pass |
+| `rvm_l2_lock_block` | 20,381 | 0 | 369.7 ps | 48.6 ps | 928.6 ps | 20.4 ps | pass | `atomic_lock` pass |
+| `rvm_l2_atomic_block` | 20,238 | 0 | 488.2 ps | 44.6 ps | 1,654.4 ps | 17.7 ps | pass | `random_atomics` pass |
+| `rvm_l2_sweep_block` | 1,097 | 0 | 1,098.1 ps | 42.7 ps | 1,256.2 ps | 20.2 ps | pass | `maint_inv_range` pass |
+| `rvm_l2_scrub_block` | 350 | 0 | 1,184.7 ps | 61.2 ps | 1,292.8 ps | 27.8 ps | pass | `scrub_single` pass |
+| `rvm_l2_update_block` | 3,114 | 0 | 729.2 ps | 48.5 ps | 1,061.0 ps | 19.0 ps | pass | `write_order` pass |
+| `rvm_l2_drain_block` | 433 | 0 | 1,186.8 ps | 43.9 ps | 1,293.0 ps | 19.4 ps | pass | `maint_wb_all` pass |
 | `rvm_mem_port_block` | 14,370 | 0 | 1,141.8 ps | 5.3 ps | 1,253.4 ps | 6.9 ps | pass | `port_sector_limit` pass |
 | `rvm_csr_block` | 12,520 | 0 | 358.3 ps | 5.0 ps | 914.7 ps | 1.8 ps | pass | `csr_regs` pass |
 | `rvm_l1_scope_block` | 17,953 | 0 | 1,065.9 ps | 38.5 ps | 1,335.4 ps | 19.8 ps | pass | `release_latency` pass |
@@ -255,19 +264,22 @@ their units in one two-SM model):
 | `rvm_l2_errq_block` | 21,514 | 0 | 680.7 ps | 33.9 ps | 1,061.8 ps | 17.7 ps | pass | `ecc_double` pass |
 | `rvm_l2_rsp_block` (4 of 8 jobs) | 28,142 | 0 | 874.9 ps | 14.4 ps | 1,157.2 ps | 3.6 ps | pass | none, reduced size |
 
-The first three rows are layouts of this round, with the present flow
-configuration (20 ps hold margin, the buffer cap at the instance count), and
-their reset column is the present check with the sample in reset and unknown
-inputs in reset (`make gates-reset GATES_FROM=pnr`). Their top-level tests ran
-on the layouts of an earlier round of the same RTL. The other rows are from
-earlier rounds, and no RTL of their units has changed since.
-The first six routed netlists ran together in one two-SM model for their
-six top-level tests, on the project's own cell models. In a second model with
-all eight of two-SM size, `csr_regs` and `ecc_double` passed, and the rest
-of that run had not finished when these figures were taken. The first layout of
-`rvm_l2_replay_block` missed hold at the fast corner by 5.8 ps, on an input
-into a register file's write data. The hold repair now keeps a 20 ps margin,
-and the row above is the second layout with it.
+The first twelve rows are layouts of this round with the present flow
+configuration (20 ps hold margin, hold repaired with the library's hold
+buffers, the buffer cap at the instance count), and their reset column is the
+present check, whose directed steps change at rising edges. Each of their
+top-level tests ran with that block's routed netlist in place
+(`make gates-top GATES_FROM=pnr`), the lock and atomic blocks in one model.
+The other rows are from earlier rounds, and no RTL of their units has changed
+since. Of those, the first six routed netlists ran together in one two-SM
+model for their six top-level tests, and in a second model with all eight of
+two-SM size `csr_regs` and `ecc_double` passed, the rest of that run not
+finished. The first layout of `rvm_l2_replay_block` missed hold at the fast
+corner by 5.8 ps, on an input into a register file's write data, which the
+20 ps margin now covers. The hold buffers of the library take about 35 ps a
+cell at the fast corner against 14 ps for the smallest plain buffer:
+`rvm_l1_hold_block` needed 2,419 of them where 8,187 plain buffers had not
+been enough.
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
 simulate the library's model of `DFFASRHQNx1_ASAP7_75t_R`. `make gates-cells`
