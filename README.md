@@ -320,37 +320,40 @@ Missed targets and tests that fail:
   that were added. Corrections without data then made the scrubber's next
   set depend on the decision. The tree before this change measured
   -182.1 ps with the decoder on the path.
-- `make pnr` fails. The split units bring `syn/pnr/blocks.txt` to 41 blocks.
-  Routed and passing every check at both corners: the nine of earlier rounds
-  (Measured results), of which the error log, maintenance and reset
-  synchronizer blocks were laid out again this round. The new blocks of the
-  split units have been synthesized by the flow (cells in the block table)
-  but not laid out, and `rvm_l2_slice`'s own logic is in no block. This
-  round's layouts of the L1 blocks stopped: `rvm_l1_access_block`,
-  `rvm_l1_sender_block` and `rvm_l1_rsp_block` had more pins than one layer
-  pair holds (now placed on two), `rvm_l1_hold_block` and
-  `rvm_l2_line_buffer_block` reached the hold repair's buffer cap (now the
-  instance count), `rvm_l1_rsp_block` then could not place two clock buffers
-  beside its macros at 40% (now at 30% with the crossbar's macro settings),
-  and `rvm_l1_mshr_block` was killed for lack of memory in its detailed route
-  at 40%, with 4,609 violations in the second iteration (now at 30%). The
-  sender block had also been laid out with the 16-SM configuration as its
-  base, because `block.py` started a changed record from the unit's default
-  instead of the record its line names, which is fixed.
-  Of the later attempts, `rvm_l1_hold_block` reached the cap again at the
-  instance count (8,187 hold buffers, hold at +14.0 ps against the flow's
-  20 ps margin when the repair stopped), so it has failed twice.
-  `rvm_l1_tags_block` was killed for lack of memory in its detailed route
-  (7,088 violations after the first iteration; now at 30%), and
-  `rvm_l1_decide_block` had more pins (12,326) than its core's edge holds
-  (now a fixed die with two layer pairs). `rvm_l2_line_buffer_block` (8,165
-  violations after its first detailed-route iteration), `rvm_l1_sender_block`
-  and `rvm_l1_access_block` were in layout when these figures were taken.
-  Every detailed route of a block with register-file macros this round
-  began with thousands of violations (line buffer 8,165, tags 7,088,
-  crossbar 6,382, L1 MSHRs 4,250), where the hold buffers of the macros'
-  write-data pins crowd the routing.
-- `rvm_xbar_block` has not been routed in three attempts: at 40% utilization
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 18 are routed
+  and pass every check at both corners (Measured results), 12 of them laid
+  out this round. The other 27 are not routed:
+  - In layout when these figures were taken: `rvm_l2_result_block`,
+    `rvm_l2_mshr_table_block` and `rvm_l2_events_block`. The events block
+    was routed once this round from the RTL before its record change, and
+    that layout was set aside.
+  - `rvm_l1_admit_block` (23,125 port bits on a 320 µm die with two pin
+    layer pairs) was stopped in placement after two hours to free a lane for
+    the slice's units, its first attempt.
+  - `rvm_l1_hold_block` met hold at its third attempt with the library's
+    hold buffers, but global routing left 133 overflows between its 28
+    macros at 40% utilization. It now has the crossbar's macro settings (30%
+    and a 4 µm halo) and has not been run again. Its two earlier attempts
+    stopped at the hold repair's buffer cap.
+  - `rvm_l1_mshr_block` and `rvm_l1_tags_block` were killed for lack of
+    memory in their detailed routes of the round before (4,250 and 7,088
+    violations), and `rvm_l1_access_block`, `rvm_l1_sender_block`,
+    `rvm_l1_rsp_block`, `rvm_l1_decide_block` and
+    `rvm_l2_line_buffer_block` stopped then for pins, clock buffers or
+    memory. Their settings were changed (pin layer pairs, fixed dies, 30%),
+    and none was run again with the library's hold buffers.
+  - Never laid out: `rvm_coalescer_ctrl_block`, `rvm_coalescer_bytes_block`,
+    `rvm_l1_shared_ctrl_block`, `rvm_l1_shared_plan_block`,
+    `rvm_l1_shared_lanes_block`, `rvm_l1_bank_stage_block`,
+    `rvm_l1_ports_block`, `rvm_l2_tag_block`, `rvm_l2_data_block`,
+    `rvm_l2_decide_block`, `rvm_l2_amo_path_block`, `rvm_l2_wbuf_block`,
+    `rvm_l2_mshr_written_block` and `rvm_l2_mshr_fill_block`.
+  Detailed routing of a logic block of about 20,000 cells took 40 to 60
+  minutes with three threads on this machine, and every detailed route
+  began with thousands of violations on M2 (end-of-line keep-out), which
+  the router cleared in five to eight iterations.
+- `rvm_xbar_block` has not been routed in three attempts, and was not run
+  this round: at 40% utilization
   global routing left 182 overflows, at 30% clock-tree synthesis could not
   place 40 of 6,095 hold buffers beside two macros at the core's lower edge,
   and this round, with the macros kept off the edge (boundary weight zero, a
