@@ -113,6 +113,40 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
 
 ## Measured results
 
+### Release 1.0 sign-off
+
+Release 1.0 is not signed off: the layout of the two-SM build is not
+complete, and `rvm_l2_slice` misses the clock in synthesis.
+
+| check | make target | result | commit |
+|---|---|---|---|
+| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `fda2224` |
+| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 3) | `fda2224` |
+| top-level tests, 16-SM and two-SM | `test`, in `check` | 99 of 101; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `fda2224` |
+| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `fda2224` |
+| coverage | `coverage`, in `check` | 99.4% line, 98.9% branch, 87 of 87 cover points | `fda2224` |
+| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 21 of 21, twins pass on three seeds | `fda2224` |
+| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `fda2224`) |
+| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `fda2224` |
+| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `fda2224` |
+| protocol models | `model` | 3 of 3 with no error, 15 of 15 faulty variants caught | `a664339` (models unchanged at `fda2224`) |
+| `.ci/run` on two cores | `check` | pass, 46.8 minutes, 85.7 CPU-minutes | `fda2224` |
+| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -433.6 ps; 74 connections between units, none negative | `fda2224` and `7640511` |
+| layout | `pnr` | fails: 18 of 45 blocks routed, 27 not | this round's runs |
+| gate-level checks | `gates-reset`, `gates-top`, `gates-unit` | every routed block passes reset from X, and every routed block of two-SM size its top-level test | this round's runs |
+
+What fails or was not run:
+
+- `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
+  not reach the drop of a locked line; `make test-l2` covers the case.
+- `rvm_l2_slice` misses the clock by 433.6 ps.
+- 27 blocks are not routed, so they have no gate-level check on a routed
+  netlist, and `make pnr` fails.
+- `make formal-equiv` and `make model` are not part of `make check`.
+- The 16-SM top is elaborated by Yosys only through the two-SM wrapper.
+
+### Figures
+
 Each figure names the make target that measured it. The top-level tests run
 on the product configuration (16 SMs, 16 slices, 8 ports, `full`) and on the
 two-SM build (`small`).
