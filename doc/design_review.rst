@@ -90,9 +90,10 @@ names the test or run that covers the case.
        interrupt is raised.
      - ``make test-l2`` (ECC phase): a double-bit error in the tag of a dirty
        line must make an uncontained ``TAG_DOUBLE`` record, the next read
-       must miss, and no eviction from the set may write anything. No test
-       checks ``FATAL`` for this record, and ``irq_sources`` checks it with
-       uncontained ``LOST_WRITE`` records only.
+       must miss, and no eviction from the set may write anything.
+       ``scrub_tag_double``: every ``TAG_DOUBLE`` record found by the
+       scrubber must be uncontained, and ``IRQ_STATUS`` must show ``FATAL``
+       afterwards.
    * - DR-9
      - A parity error in shared memory has no copy to refetch, yet the warp got
        no error.

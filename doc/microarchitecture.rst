@@ -2916,14 +2916,13 @@ was built once with the netlists of a group of blocks in place, at ``-O0``
        79 s and runs 15 to 37 s.
 
 The top-level tests of ``rvm_l1_scope_block``, ``rvm_xbar_block``,
-``rvm_l2_tag_block``, ``rvm_l2_data_block``, ``rvm_l2_atomic_block``,
-``rvm_l2_amo_path_block`` and of the L1 pipeline's units have not been run on
-any netlist with the present cell models. Their model
-with the eight Yosys netlists was stopped during its Verilator build, which had
-not finished after 50 minutes on the shared machine. ``rvm_l2_issue_block``
-cannot stand in for its unit at all: an assertion of ``rvm_l2_slice`` reads the
-internal signal ``u_issue.replay_wake``, which the netlist does not have, so
-the model does not build. The blocks at reduced sizes have no top-level test,
+``rvm_l2_tag_block``, ``rvm_l2_data_block``, ``rvm_l2_amo_path_block`` and of
+the L1 pipeline's units other than the pass stage have not been run on any
+netlist with the present cell models. A model with the eight Yosys netlists
+of an earlier round was stopped during its Verilator build, which had not
+finished after 50 minutes on the shared machine. ``rvm_l2_issue_block``,
+``rvm_l2_atomic_block``, ``rvm_l2_lock_block`` and the slice's own units
+routed so far ran their tests with their routed netlists in place. The blocks at reduced sizes have no top-level test,
 and neither has ``rvm_l2_line_buffer_block``, because its unit has instances of
 two sizes (32 entries in the MSHR unit, 16 in the write-back buffer) and one
 shell cannot stand in for both.
