@@ -132,15 +132,15 @@ complete, and `rvm_l2_slice` misses the clock in synthesis.
 | protocol models | `model` | 3 of 3 with no error, 15 of 15 faulty variants caught | `a664339` (models unchanged at `fda2224`) |
 | `.ci/run` on two cores | `check` | pass, 46.8 minutes, 85.7 CPU-minutes | `fda2224` |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -433.6 ps; 74 connections between units, none negative | `fda2224` and `7640511` |
-| layout | `pnr` | fails: 18 of 45 blocks routed, 27 not | this round's runs |
-| gate-level checks | `gates-reset`, `gates-top`, `gates-unit` | every routed block passes reset from X, and every routed block of two-SM size its top-level test | this round's runs |
+| layout | `pnr` | fails: 19 of 45 blocks routed, 26 not | this round's runs and earlier ones, of the RTL at `fda2224` |
+| gate-level checks | `gates-reset`, `gates-top`, `gates-unit` | every routed block passes reset from X; every routed block of two-SM size passes its top-level test but `rvm_l2_replay_block`, whose test did not finish in an earlier round | this round's runs and earlier ones, of the RTL at `fda2224` |
 
 What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
 - `rvm_l2_slice` misses the clock by 433.6 ps.
-- 27 blocks are not routed, so they have no gate-level check on a routed
+- 26 blocks are not routed, so they have no gate-level check on a routed
   netlist, and `make pnr` fails.
 - `make formal-equiv` and `make model` are not part of `make check`.
 - The 16-SM top is elaborated by Yosys only through the two-SM wrapper.
@@ -291,6 +291,7 @@ their units in one two-SM model):
 | `rvm_l2_scrub_block` | 350 | 0 | 1,184.7 ps | 61.2 ps | 1,292.8 ps | 27.8 ps | pass | `scrub_single` pass |
 | `rvm_l2_update_block` | 3,114 | 0 | 729.2 ps | 48.5 ps | 1,061.0 ps | 19.0 ps | pass | `write_order` pass |
 | `rvm_l2_drain_block` | 433 | 0 | 1,186.8 ps | 43.9 ps | 1,293.0 ps | 19.4 ps | pass | `maint_wb_all` pass |
+| `rvm_l2_events_block` | 1,073 | 0 | 453.5 ps | 43.2 ps | 948.5 ps | 19.9 ps | pass | `scrub_tag_double` pass |
 | `rvm_mem_port_block` | 14,370 | 0 | 1,141.8 ps | 5.3 ps | 1,253.4 ps | 6.9 ps | pass | `port_sector_limit` pass |
 | `rvm_csr_block` | 12,520 | 0 | 358.3 ps | 5.0 ps | 914.7 ps | 1.8 ps | pass | `csr_regs` pass |
 | `rvm_l1_scope_block` | 17,953 | 0 | 1,065.9 ps | 38.5 ps | 1,335.4 ps | 19.8 ps | pass | `release_latency` pass |
@@ -298,7 +299,7 @@ their units in one two-SM model):
 | `rvm_l2_errq_block` | 21,514 | 0 | 680.7 ps | 33.9 ps | 1,061.8 ps | 17.7 ps | pass | `ecc_double` pass |
 | `rvm_l2_rsp_block` (4 of 8 jobs) | 28,142 | 0 | 874.9 ps | 14.4 ps | 1,157.2 ps | 3.6 ps | pass | none, reduced size |
 
-The first twelve rows are layouts of this round with the present flow
+The first thirteen rows are layouts of this round with the present flow
 configuration (20 ps hold margin, hold repaired with the library's hold
 buffers, the buffer cap at the instance count), and their reset column is the
 present check, whose directed steps change at rising edges. Each of their
@@ -354,13 +355,11 @@ Missed targets and tests that fail:
   that were added. Corrections without data then made the scrubber's next
   set depend on the decision. The tree before this change measured
   -182.1 ps with the decoder on the path.
-- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 18 are routed
-  and pass every check at both corners (Measured results), 12 of them laid
-  out this round. The other 27 are not routed:
-  - In layout when these figures were taken: `rvm_l2_result_block`,
-    `rvm_l2_mshr_table_block` and `rvm_l2_events_block`. The events block
-    was routed once this round from the RTL before its record change, and
-    that layout was set aside.
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 19 are routed
+  and pass every check at both corners (Measured results), 13 of them laid
+  out this round. The other 26 are not routed:
+  - In layout when these figures were taken: `rvm_l2_result_block` and
+    `rvm_l2_mshr_table_block`.
   - `rvm_l1_admit_block` (23,125 port bits on a 320 µm die with two pin
     layer pairs) was stopped in placement after two hours to free a lane for
     the slice's units, its first attempt.
