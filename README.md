@@ -358,8 +358,11 @@ Missed targets and tests that fail:
 - `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 19 are routed
   and pass every check at both corners (Measured results), 13 of them laid
   out this round. The other 26 are not routed:
-  - In layout when these figures were taken: `rvm_l2_result_block` and
-    `rvm_l2_mshr_table_block`.
+  - `rvm_l2_result_block` was stopped for lack of memory in the third
+    iteration of its detailed route (855 violations after the second,
+    9.5 GB), its first attempt, with two other layouts beside it.
+  - In layout when these figures were taken: `rvm_l2_mshr_table_block`,
+    `rvm_l1_shared_ctrl_block` and `rvm_l2_decide_block`.
   - `rvm_l1_admit_block` (23,125 port bits on a 320 µm die with two pin
     layer pairs) was stopped in placement after two hours to free a lane for
     the slice's units, its first attempt.
@@ -376,10 +379,10 @@ Missed targets and tests that fail:
     memory. Their settings were changed (pin layer pairs, fixed dies, 30%),
     and none was run again with the library's hold buffers.
   - Never laid out: `rvm_coalescer_ctrl_block`, `rvm_coalescer_bytes_block`,
-    `rvm_l1_shared_ctrl_block`, `rvm_l1_shared_plan_block`,
+    `rvm_l1_shared_plan_block`,
     `rvm_l1_shared_lanes_block`, `rvm_l1_bank_stage_block`,
     `rvm_l1_ports_block`, `rvm_l2_tag_block`, `rvm_l2_data_block`,
-    `rvm_l2_decide_block`, `rvm_l2_amo_path_block`, `rvm_l2_wbuf_block`,
+    `rvm_l2_amo_path_block`, `rvm_l2_wbuf_block`,
     `rvm_l2_mshr_written_block` and `rvm_l2_mshr_fill_block`.
   Detailed routing of a logic block of about 20,000 cells took 40 to 60
   minutes with three threads on this machine, and every detailed route
