@@ -219,8 +219,5 @@ test-port-assertions: $(PORT_FAULT_BIN) $(PLANTED_BIN)
 
 # Every fault, the input faults on the coverage model that test-top has built and the planted
 # ones on their own copy, for make check.
-check-port-assertions: $(PLANTED_BIN)
-	@$(MAKE) --no-print-directory build-coverage
-	@python3 dv/tests/port_faults.py --list $(PORT_FAULT_LIST) --binary $(COV_BIN) \
-	  --planted-list $(PLANTED_LIST) --planted-binary $(PLANTED_BIN) \
-	  --logs $(TOP_BUILD)/port_faults --jobs $(TOP_JOBS)
+check-port-assertions:
+	@$(MAKE) --no-print-directory test-port-assertions PORT_FAULT_BIN=$(COV_BIN)
