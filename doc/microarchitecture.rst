@@ -552,6 +552,23 @@ Stall output
 L2 slice
 --------
 
+Stages
+   A pass goes through four stages. The issue stage chooses one pass and
+   reads the tag row of its set. The arbiter takes, in this order, a lock
+   pass, an install, a system invalidation sweep pass, a maintenance pass, a
+   replay, a new request from the input queue and a scrub read. An urgent
+   scrub read goes ahead of all of them (see Patrol scrubber), and the issue
+   cycle of an atomic result is open only to an atomic that follows its owner
+   (see Atomic result slot). The update stage compares the tag entries as
+   read, looks up the MSHRs, the write-back buffer, the replay queue, the
+   locks and the atomic pipeline, chooses the victim and decides (see
+   Decision modules). The data stage reads or writes the sectors of the pass
+   in the data array. The result stage checks the ECC of the sectors read,
+   merges a partial store, starts a correction, and hands the data to the
+   responder, the atomic unit or the write-back buffer. The tag row and the
+   pseudo-LRU tree of the set are written one cycle after the update stage
+   (see Replacement state and tag writes).
+
 Line order
    Requests to one line are processed in arrival order. A request that finds an
    older request to its line in the replay queue, in an MSHR, in the atomic
@@ -854,7 +871,9 @@ Tag ECC
    A pass is not held in the update stage, because the atomic result slot
    and the replay entry issued behind the head are placed by the issue cycle,
    and a hold would move the passes behind against them. A fill, sweep step
-   or lock pass therefore never takes a replay slot for a tag error.
+   or lock pass therefore never takes a replay slot for a tag error, but a
+   voided request does enter the replay queue, and the repair copy below
+   keeps a stuck bit from filling it.
 
    A stuck bit would void every pass that reads its set from the RAM. The tag
    unit therefore keeps a repair copy of the last set that was written back
@@ -904,12 +923,13 @@ Update stage timing
      the update stage's set in a register of its own, because ``t_set`` drives
      many units and reached that compare late. Both registers take the
      arbiter's set in every cycle.
-   * The hit, miss and replay events leave the slice through a register.
+   * The hit, miss and replay events leave the slice through a register of
+     ``rvm_l2_events``.
    * The lock table, the atomic path and the decision compare the update
-     stage's set with copies of ``t_set`` in registers of their own, which
-     take the issued set in every cycle, because ``t_set`` drove more than a
-     hundred loads through one inverter. ``make synth`` merges these copies
-     into one register (see Synthesis).
+     stage's set with copies of ``t_set``, one for each, which
+     ``rvm_l2_update`` holds and which take the issued set in every cycle,
+     because ``t_set`` drove more than a hundred loads through one inverter.
+     ``make synth`` merges these copies into one register (see Synthesis).
    * The victim is chosen as a one-hot vector, and its dirty mask, line and
      buffer match are selected by AND-OR, because the held ways arrive late.
      A maintenance pass takes its way, line and buffer match from its way
@@ -990,8 +1010,9 @@ Slice units
         - holds
       * - ``rvm_l2_update``
         - the copies of the update stage's set, the staged install, the line
-          of the pass, the tag error and the valid of every command, push
-          and pop that the update stage gives another unit
+          of the pass, the tag error, the system-shared flag of the set
+          written, and the valid of every command, push and pop that the
+          update stage gives another unit
       * - ``rvm_l2_result``
         - the data and result stage registers, the array access with the
           atomic result slot, the merge and check of a read, the correction
@@ -1002,7 +1023,7 @@ Slice units
       * - ``rvm_l2_drain``
         - the miss handler count and the write-back buffer's busy and error
           bits, from which the maintenance sweep's drain and write checks
-          are formed
+          are formed, and the scrubber's hold during a sweep
 
    Assertions that read signals of more than one unit stay in the slice,
    under ``ifndef SYNTHESIS``. An assertion on the signals of one unit is
@@ -1075,7 +1096,7 @@ Late commands
       * - unit
         - applied one cycle late
         - seen by the pass behind
-      * - ``rvm_l2_mshr``
+      * - ``rvm_l2_mshr_table``
         - the needed sectors, waiter count and reader sectors of the
           commanded entry
         - the waiter count and readers of the matched entry, which also give
@@ -1113,10 +1134,11 @@ Late commands
    cleared late shows a line that has already gone for one cycle, and a system
    invalidation then sweeps instead of answering at once. A pass with a tag
    error does not write the flag, because its entries are those of the faulty
-   read, and the flag keeps its value. Assertions in each
-   unit check that the entry a late result lands on is still in the state the
-   decision saw, and ``make test-l2`` (late command phase) makes the pass right
-   behind meet each waiting result and fails if one of them was never met.
+   read, and the flag keeps its value. Assertions in each unit, and for the
+   system-shared flag in ``rvm_l2_slice``, check that the entry a late result
+   lands on is still in the state the decision saw, and ``make test-l2`` (late
+   command phase) makes the pass right behind meet each waiting result and
+   fails if one of them was never met.
 
 System-shared atomics
    An atomic to a system-shared line takes a free write-back buffer entry in the
@@ -1217,9 +1239,9 @@ Maintenance sweep
    invalidates it. A pass that finds the write-back buffer full, or the line
    already in it, rewinds the walk to its own way, and the passes issued after
    it are repeated without effect. ``sweep_busy`` falls when every write-back
-   buffer entry has had a good response or its third error response. The slice
-   keeps its own count of busy MSHRs and buffer entries, because neither unit
-   reports that it is empty.
+   buffer entry has had a good response or its third error response.
+   ``rvm_l2_drain`` keeps its own count of busy MSHRs and buffer entries,
+   because neither unit reports that it is empty.
 
 Miss path
 ---------
