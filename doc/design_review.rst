@@ -4,8 +4,10 @@ Design review
 The plan of the subsystem was reviewed against the requirements before design
 work. Each finding below comes with a failing case, and the plan was changed
 before the RTL was written. The second group (R2) came from a review of the
-changed plan, and row M-1 was found by the protocol models. The last column
-names the test or run that covers the case.
+changed plan, and row M-1 was found by the protocol models. Rows DR-1 to
+DR-16 and R2-1 to R2-6 keep the ids of the plan's review (Design review of
+the architecture plan). The last column names the test or run that covers
+the case.
 
 .. list-table::
    :header-rows: 1
@@ -464,8 +466,8 @@ crossbar allocator was split into two stages.
      - The waiting command is bypassed into the buffer's lookups, free search
        and sender, and no write response, release or line write may meet an
        entry in the cycle its command is applied.
-     - ``make test-l2`` (bypass phase), top-level tests ``wbuf_churn`` and
-       ``wbuf_forward``
+     - ``make test-l2`` (write-back buffer bypass phase), top-level tests
+       ``wbuf_churn`` and ``wbuf_forward``
    * - R5-5
      - The replay queue reads the entry behind its head while the head is in
        the update stage. A head that stays in the queue would then be
@@ -509,8 +511,8 @@ crossbar allocator was split into two stages.
      - throughput
      - An entry allocated by a store stays open to merges for 16 cycles, and
        a system-shared atomic merges into it as well (R7-1 to R7-4).
-     - ``make test-l2`` (merge phase), top-level tests ``write_order`` and
-       ``sys_atomics``
+     - ``make test-l2`` (write-back buffer merge phase), top-level tests
+       ``write_order`` and ``sys_atomics``
 
 Sixth review
 ------------
@@ -538,7 +540,7 @@ while the tag unit stopped writing sets that a pass leaves unchanged.
      - data corruption
      - The stager waits in its read state until a cycle without a merge
        read, and loads only after a read that the buffer served.
-     - ``make test-l2`` (stager phase), assertion in ``rvm_l2_mshr``
+     - ``make test-l2`` (stager phase), assertion in ``rvm_l2_mshr_fill``
    * - R6-2
      - With the install outcome registered, an entry is marked installed a
        cycle after its install pass. A pass to the line in that cycle finds
@@ -548,7 +550,7 @@ while the tag unit stopped writing sets that a pass leaves unchanged.
      - data corruption
      - The entry is owned from its pick and takes no merge, and no MSHR is
        allocated for a line that still matches one, so the pass replays.
-     - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr`` and
+     - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr_table`` and
        ``rvm_l2_decide``
    * - R6-3
      - A system invalidation in the issue cycle of an install closes the
@@ -559,7 +561,7 @@ while the tag unit stopped writing sets that a pass leaves unchanged.
      - The outcome is used only in the install state, which the next entry
        reaches no earlier than three cycles after its take, and a retry is
        decided only for an install that is still enabled.
-     - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr``
+     - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr_fill``
    * - R6-4
      - With a set written only when a pass changes it, a read that corrects
        a single-bit tag error and changes nothing would leave the faulty
@@ -587,7 +589,7 @@ while the tag unit stopped writing sets that a pass leaves unchanged.
      - The copied install flag is cleared with the entry's, an owned entry
        keeps its other fields, and the set copy takes the arbiter's set in
        every cycle, as ``t_set`` does.
-     - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr`` and
+     - ``make test-l2`` (stager phase), assertions in ``rvm_l2_mshr_table`` and
        ``rvm_l2_decide``
    * - R6-7
      - With the line, set and system flag of every pass written into the
@@ -596,7 +598,7 @@ while the tag unit stopped writing sets that a pass leaves unchanged.
      - data corruption
      - The update decision allocates only the first free entry, which both
        the decision and the miss handler assert.
-     - ``make test-l2`` (every phase), assertions in ``rvm_l2_mshr`` and
+     - ``make test-l2`` (every phase), assertions in ``rvm_l2_mshr_table`` and
        ``rvm_l2_decide``
 
 Seventh review
@@ -625,7 +627,8 @@ its merge before the AW and the patrol scrubber a bound on its pass.
        two cycles after its last command. Assertions check that no burst read
        meets a merge of its entry and that the captured mask and poison do
        not change until the last beat.
-     - ``make test-l2`` (merge phase, close race at 14 to 18 cycles)
+     - ``make test-l2`` (write-back buffer merge phase, close race at 14 to 18
+       cycles)
    * - R7-2
      - A store meets an entry whose AW is presented but not yet accepted. If
        it merged, its bytes would miss the burst, which was captured before
@@ -633,15 +636,16 @@ its merge before the AW and the patrol scrubber a bound on its pass.
      - lost write
      - An entry is closed before it is picked, and a closed entry takes no
        merge. The store waits for the B and opens a new entry.
-     - ``make test-l2`` (merge phase, store at the AW handshake, the cycle
-       before and the cycle after)
+     - ``make test-l2`` (write-back buffer merge phase, store at the AW
+       handshake, the cycle before and the cycle after)
    * - R7-3
      - Two stores merge into one entry in consecutive cycles. The second one's
        lookup does not count the acknowledgment slot of the first, still a
        waiting command, and a fifth acknowledgment overwrites the first slot.
      - lost acknowledgment
      - The open check of the lookup adds the slot of the waiting command.
-     - ``make test-l2`` (merge phase, back-to-back stores to three lines)
+     - ``make test-l2`` (write-back buffer merge phase, back-to-back stores to
+       three lines)
    * - R7-4
      - A system-shared atomic merges into a store's entry. Its result is
        written to the line buffer as a whole line, which overwrites the
@@ -651,8 +655,8 @@ its merge before the AW and the patrol scrubber a bound on its pass.
      - The result writes only its own sector. After the B the entry sends
        its acknowledgments first and is then held until the atomic has been
        answered.
-     - ``make test-l2`` (merge phase, atomic behind a store in the same and
-       in another sector)
+     - ``make test-l2`` (write-back buffer merge phase, atomic behind a store
+       in the same and in another sector)
    * - R7-5
      - An entry that takes merges for as long as stores arrive never sends
        its AW, so the acknowledgments of its stores never return.
@@ -862,7 +866,8 @@ behind an install.
      - hang
      - The lookup adds the waiting command to the matched entry's count and
        readers, and the record address uses that sum.
-     - ``make test-l2`` (late command phase), assertions in ``rvm_l2_mshr``
+     - ``make test-l2`` (late command phase), assertions in
+       ``rvm_l2_mshr_table``
    * - R11-2
      - A new MSHR keeps the needed sectors of the entry's last use for one
        cycle. Its issuer reads those sectors too, and the install writes
@@ -871,7 +876,7 @@ behind an install.
      - Counts and masks are cleared when an entry is freed, so a free entry
        holds zeros and an allocation applies only its own.
      - ``make test-l2`` (late command phase, random phases), assertion in
-       ``rvm_l2_mshr``
+       ``rvm_l2_mshr_table``
    * - R11-3
      - A partial write takes a lock, and a read of the line follows in the
        next cycle. With the lock written late, the read finds no lock, reads
@@ -897,7 +902,7 @@ behind an install.
        once, and the line stays.
      - stale data
      - A waiting raised flag counts as a present line.
-     - ``make test-l2`` (late command phase), assertion in ``rvm_l2_sweep``
+     - ``make test-l2`` (late command phase), assertion in ``rvm_l2_slice``
 
 Twelfth review
 --------------
@@ -978,27 +983,24 @@ simulated when found, and R12-1 to R12-3 have since been fixed and tested.
        dropped single-bit correction. The drop predates the change, but
        sector locks let two hot lines fill the table.
      - lost correction
-     - Fixed with a wait list of six entries instead of one register.
-       Every correction enters it and becomes a lock when its line has no
-       lock, the update stage takes none and a lock is free. The entries are
-       part of the line, way and sector lookups. While any entry waits, the
-       issue stage holds new requests and replays, and while more than two
-       wait it holds scrub reads too, so the reads in flight always find
-       room. A correction of a sector
-       that already waits or holds a correction lock is not entered again.
-       Partial stores to one line and a new section, Corrections, of the
-       microarchitecture describe it. The scrub bound of the interface does
-       not yet leave out the cycles in which scrub reads are held.
+     - Fixed at first with a wait list of six entries, from which every
+       correction became a lock when its line had no lock, the update stage
+       took none and a lock was free, while the issue stage held new
+       requests and replays. Corrections without data replaced the wait list
+       (R13-5). A correction now takes a free lock at the end of its read's
+       result cycle, and the update stage leaves one entry free for
+       corrections (Corrections in the microarchitecture).
      - ``make test-l2`` (correction keep phase): single-bit errors found by
        loads whose result cycle meets a lock allocation and a lock of the
        same line, eight rounds each, and one whose correction meets a table
-       of eight refill locks (R12-3) that wait for misses. The phase fails
-       unless the correction passes equal the corrected records and the next
-       read of each sector finds no error. It failed on the tree before the
-       fix. Assertion in ``rvm_l2_lock`` that no correction meets a full
-       wait list. The phase uses load reads. A scrub read's correction
-       beside partial stores that hold every lock they may take is the scrub
-       full table phase (R13-5).
+       that refill locks (R12-3) waiting for misses fill up to the entry kept
+       for corrections. The phase fails unless the correction passes equal
+       the corrected records and the next read of each sector finds no
+       error. It failed on the tree before the fix. Assertion in
+       ``rvm_l2_lock`` that a correction takes a free entry (it replaced the
+       one on the full wait list). The phase uses load reads. A scrub read's
+       correction beside partial stores that hold every lock they may take
+       is the scrub full table phase (R13-5).
    * - R12-3
      - Sector X of a resident line is clean, and its stored codeword has a
        double-bit error. A partial store takes a lock in cycle 0 and reads X
@@ -1076,7 +1078,10 @@ the top-level test ``scrub_saturated_ecc``, which stopped on the lock table's
 assertion under that wait list, passes. The cases were worked through the
 changed specification. Each is a test of ``make test-l2``, and four of them
 are also faulty variants of the slice pipeline model (``make model``,
-``rvm_l2_pipe``), which catches each variant.
+``rvm_l2_pipe``), which catches each variant. Rows R13-1 to R13-5 are R3-1
+to R3-5 of the plan's review of that change (Design review of the
+architecture plan, Review of the slice change), renumbered because R3 names
+the third group here.
 
 .. list-table::
    :header-rows: 1
