@@ -1401,7 +1401,9 @@ Patrol scrubber
      - cycles from the start of one scrub pass of each slice to the start of
        the next, 0 stops the scrubber
 
-The value reaches every slice in the cycle after the write.
+The value reaches every slice in the cycle after the write. It sets the time
+between the starts of two passes rather than between two reads, so that it
+gives the period in which every sector is read, as long as a pass fits in it.
 
 A scrub pass of a slice reads every sector of every way of every set once, in
 order of set, way and sector. Each read is a pass of the slice pipeline, and a
@@ -1694,6 +1696,13 @@ another warp reads without an error, except where the record is marked
      - ``RVM_ERR_DATA`` on the lanes that read the sector
      - sector poisoned, record, written back with WUSER and a
        ``POISON_WRITE`` record
+   * - double-bit ECC error found by a partial store, dirty sector
+     - ``RVM_ERR_WRITE`` on its next DEV or SYS release
+     - bytes merged, sector poisoned, record
+   * - double-bit ECC error found by a partial store, clean sector
+     - none
+     - record, sector read again from memory with the store's bytes merged
+       over it, because memory still holds a good copy of a clean sector
    * - load or atomic of a poisoned sector
      - ``RVM_ERR_DATA`` on its lanes
      - sector stays poisoned
@@ -1834,9 +1843,10 @@ Requests that meet
    * - system-shared store, then a SYS-scope load ordered after it
      - the load returns the stored bytes, also before the AXI write response
    * - store racing a single-bit ECC correction of its sector
-     - the correction is written first and the store is kept. A younger access
-       to a sector with a correction or partial-write merge pending waits for
-       the array write
+     - the store is kept. A store that the slice had already performed when
+       the correction took its sector lock is written first, and the
+       correction then finds no error and writes nothing. A later access to
+       the sector waits for the lock's array write
    * - load miss racing a write of the line still in the write-back buffer
      - the load returns the buffered bytes, with their poison
    * - fill failure (SLVERR, DECERR or RUSER) with waiters from several SMs
