@@ -592,3 +592,6 @@ Limits
 * The split of the L2 MSHR unit is proved at two and at four MSHRs and
   waiters, with two sets and two ways. A difference that shows only with more
   entries, waiters, sets or ways is not covered.
+* The move of the slice's own logic into ``rvm_l2_update``,
+  ``rvm_l2_result``, ``rvm_l2_events`` and ``rvm_l2_drain`` has no
+  equivalence proof. It rests on the simulation tests of the slice.

@@ -431,7 +431,13 @@ and maintenance sweeps with their flags, AXI errors and write retries, the
 staged install and the scrubber's interval and urgency are left out. A
 poisoned fill is installed poisoned instead of failing, and a partial write
 whose read meets a double-bit error in a clean sector poisons it instead of
-refilling it. Only line 0 is read and written, only the tag entry of way 0
+refilling it. A pass with a tag syndrome is decided again one cycle later
+while the stages behind it hold, whereas the slice voids the pass and
+retries it from its source (microarchitecture, L2 slice, Tag ECC), so the
+retries through the replay queue, the lock table, the miss handler and the
+sweeps are not checked. A correction enters the pipeline as a pass of its
+own and takes its lock in the update stage, whereas the slice takes the lock
+at the end of the result cycle of the read that found the error. Only line 0 is read and written, only the tag entry of way 0
 is upset, and the scrubber reads one sector. The model is cut to three
 requests and two upsets because it already reaches about 3.6 million states
 at these bounds.

@@ -531,8 +531,8 @@ bench, written from this specification.
 The slice bench under ``dv/l2`` (``test-l2``, three seeds) runs one
 ``rvm_l2_slice`` at product size against a reference image of every line and a
 memory model with random latency, and checks every fill, acknowledgment,
-atomic old value and error record. Its write-back buffer phase covers the
-commands that the buffer applies a cycle late. It sends a load right behind an
+atomic old value and error record. Its write-back buffer bypass phase covers
+the commands that the buffer applies a cycle late. It sends a load right behind an
 uncached store of its line and right behind the eviction of its line, misses
 that evict dirty lines in consecutive passes, write-throughs in a row to one
 line, and uncached stores in a row at a write latency of two cycles. Each case
@@ -546,7 +546,7 @@ way and a double-bit error in a higher way of its set must log the
 ``TAG_DOUBLE`` record of the higher way, marked ``UNCONTAINED`` (the tree
 before this rule logged a ``TAG_SINGLE`` record and failed the phase).
 
-Its merge phase watches every write burst and fails on an AW to a line whose
+Its write-back buffer merge phase watches every write burst and fails on an AW to a line whose
 previous write has no B yet. A second system-shared store reaches the update
 stage 14 to 18 cycles after the first, so on both sides of the end of the
 16-cycle open window, and one burst with the union of both strobes, or two
@@ -593,8 +593,9 @@ with a double-bit error is followed one and two passes behind by a full-sector
 store to that sector, and a later load must return the store without an error.
 A write-back of every line must then send no poisoned beat. In the keep phase
 loads find single-bit errors while a partial store takes a lock in their
-result cycle, while a store holds a lock of the same line, and while eight
-refill locks that wait for misses fill the table. The phase fails unless every
+result cycle, while a store holds a lock of the same line, and while refill
+locks that wait for misses fill the table up to the entry kept for
+corrections. The phase fails unless every
 corrected record has its correction pass and the next read of each sector
 finds no error. In the refill phase the read of a partial store to a clean
 sector finds a double-bit error and two stores join its lock. Every store must
