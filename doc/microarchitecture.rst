@@ -1756,13 +1756,11 @@ and says so otherwise.
 
 The table gives the results of ``make synth`` with the setup uncertainty.
 The path delay is the arrival time at the end point, so a path that starts at
-an input includes its 694.5 ps input delay. Every row is of the unit's RTL
-as it stands, from four runs of ``make synth`` (one target per unit):
-``rvm_csr``, ``rvm_l2_slice`` and ``rvm_l1`` were each mapped again after
-their last change, and the other units in one run. The lane count of
-``rvm_l1_rsp`` and the slot count of ``rvm_l2_amo_path`` became parameters
-after those runs and elaborate to the same logic at the product
-configuration.
+an input includes its 694.5 ps input delay. Every row is of the released
+RTL. ``rvm_l2_slice`` and ``rvm_mss_status`` were mapped in one run, and the
+other units in an earlier run on RTL of those units that the release leaves
+unchanged. The area and path delay of ``rvm_l2_slice``, ``rvm_l1`` and
+``rvm_mss_status`` in these runs were not recorded.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -1817,34 +1815,42 @@ configuration.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 463,626
-     - 172,546
+     - 460,142
+     - not recorded
      - 136
-     - -377
-     - 2,843
-     - ``t_set_amo[3]`` to ``u_replay/fill[4]``
+     - -433.6
+     - not recorded
+     - ``u_update/t_set_amo[5]`` to ``u_scrub/issue_set[6]``
    * - ``rvm_l1``
-     - 802,729
-     - 171,492
+     - 891,632
+     - not recorded
      - 300
-     - 72
-     - 2,390
-     - ``u_coalescer/b_remaining[4]`` to ``u_rsp/in_use[49]``
+     - 184.1
+     - not recorded
+     - a bank macro's read data to ``u_pipe/u_access/u_beats/late``
+   * - ``rvm_mss_status``
+     - 21
+     - not recorded
+     - 0
+     - 963.5
+     - not recorded
+     - ``slice_init_done[9]`` to ``l2_ready``
 
-The connection check over these reports, gathered in one folder, times 66
-connections between units and finds none negative. The tightest is
-``rvm_l2_slice.err_dropped`` to ``rvm_err_log.in_dropped`` at 599 ps, and the
-tightest through the crossbar is ``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at
-1,203 ps. These figures come from ``syn/report.py`` over the reports of the
-table gathered in one folder, the ``rvm_l1`` report included.
+The connection check over the reports of the table, gathered in one folder
+(``syn/report.py``), times 74 connections between units and finds none
+negative. The tightest is ``rvm_mss_status.l2_ready`` into ``rvm_l1`` and on
+to ``sm_req_ready`` at 760 ps, then ``rvm_l2_slice.err_dropped`` to
+``rvm_err_log`` at 776 ps, and the tightest through the crossbar is
+``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,070 ps.
 
-The area includes the macros. The ``rvm_l1`` figures come from ``make
-synth-rvm_l1`` on the present RTL with the setup uncertainty. An earlier
-run, with a hold queue of four entries, a sender of five, a retry queue that
-held the whole pass and no uncertainty, gave 1,039,073 cells and met the clock
-by 400 ps. The largest parts of the L1 are the following (standard cells
-including submodules, and macros), counted in the run before the set's valid
-bits were registered in C, which had 804,166 cells:
+The area includes the macros. A run of ``rvm_l1`` before its pipeline's stage
+registers, admission and ports became units of their own gave 802,729 cells
+(171,492 µm²) and met the clock by 72 ps. An earlier run, with a hold queue of
+four entries, a sender of five, a retry queue that held the whole pass and no
+uncertainty, gave 1,039,073 cells and met the clock by 400 ps. The largest
+parts of the L1 are the following (standard cells including submodules, and
+macros), counted in the run before the set's valid bits were registered in C,
+which had 804,166 cells:
 
 .. list-table:: Parts of ``rvm_l1`` in ``make synth``
    :header-rows: 1
@@ -1899,15 +1905,19 @@ following:
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - the update stage's set, the lock table's line lookup, the held ways,
-       the victim choice, the request decision and the replay push to the
-       replay queue's fill count
-     - -377
+     - the copy of the update stage's set for the atomic path in
+       ``rvm_l2_update`` (one inverter drives the lock table's compares), the
+       lock table's line lookup and the request decision to the scrubber's
+       next set
+     - -433.6
 
-The L1 meets the clock by 72 ps with no failing end point. Its worst path
-runs from ``b_remaining`` of the coalescer through the line grouping of the
-B stage, which puts ``prt_alloc_valid`` out at about 2,080 ps, to the
-``in_use`` flag that the allocation sets in the response table.
+On the released RTL the L1 meets the clock by 184.1 ps with no failing end
+point, on a path from a bank macro's read data through the parity check of
+the bank read to the ``late`` flag of the beat queue. In the run before its
+units were split, the worst path ran from ``b_remaining`` of the coalescer
+through the line grouping of the B stage, which put ``prt_alloc_valid`` out
+at about 2,080 ps, to the ``in_use`` flag that the allocation sets in the
+response table, and met the clock by 72 ps.
 
 The L1 used to miss the clock by 482 ps (total negative slack 15,937 ps) on
 a path from the ``requested`` flags of the MSHR unit through a ripple of 16
@@ -1933,11 +1943,11 @@ synthesis took 2 hours 50 minutes at a peak of 2.4 GB on a loaded machine.
 The two-stage allocator that it replaced missed by 437 ps without the
 uncertainty.
 
-Three runs of ``make synth SYNTH_UNITS=rvm_l2_slice``
-were made in the round before, three more later and the last two on the
-present tree. The counts of failing end points below come from
-further OpenSTA reports on their netlists with the same constraints (at most
-3,000 end points were listed):
+The runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` below follow the
+changes of the slice in order, the last one on the released RTL. The counts
+of failing end points come from further OpenSTA reports on their netlists
+with the same constraints (at most 3,000 end points were listed), which were
+not made for the last two runs:
 
 .. list-table:: Runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` with the uncertainty
    :header-rows: 1
@@ -2018,6 +2028,23 @@ further OpenSTA reports on their netlists with the same constraints (at most
      - 2,109
      - ``t_set_amo[3]`` through the lock table's line lookup, the held ways,
        the victim choice and the request decision to ``u_replay/fill[4]``
+   * - the last tree before the slice's own logic moved into units, with
+       corrections without data (L2 slice, Corrections) and the MSHR unit
+       split into its entry table, written bytes and fill units (460,015
+       cells)
+     - -431.8
+     - -158,981.6
+     - not counted
+     - ``u_issue/t_kind[2]`` through the MSHR table's line lookup and the
+       request decision to the scrubber's ``issue_set[6]``
+   * - the released RTL, with the slice's own logic in ``rvm_l2_update``,
+       ``rvm_l2_result``, ``rvm_l2_events`` and ``rvm_l2_drain`` (460,142
+       cells)
+     - -433.6
+     - -159,710.5
+     - not counted
+     - ``u_update/t_set_amo[5]`` through the lock table's line lookup and
+       the request decision to the scrubber's ``issue_set[6]``
 
 In the third run the merge RAM's read enable and the rest of the stager meet
 the clock. The failing end points are the counts of the atomic pipeline and
@@ -2054,25 +2081,31 @@ The wait list has since been removed, and corrections now take their lock
 from the result stage (L2 slice, Corrections). The slice has not been
 synthesized with that change.
 
-The last two runs are of the RTL as it stands, the last one of the present
-tree (463,626 cells). Taking the corrected tag bits off the decision removed
-the tag RAM from the worst paths, and the pending tree leaves 15 end points
-where the tree of every set had 1,920 (-82.4 ps in the last run). Both runs
-miss by more than the run before them, on paths that start at ``t_set``. In
-the first of them one inverter drives more than a hundred loads of the lock
-table's line lookup (340 ps). Synthesis merged the copies of ``t_set`` into
-one register, because they sit in one module and take the same input, so
-that inverter (281 ps, 88 loads) is still on the worst path of the last
-run. There the held ways reach the victim choice at about 950 ps, the
+The eighth and ninth runs (the last of them 463,626 cells) are of the slice
+before corrections without data. Taking the corrected tag bits off the
+decision removed the tag RAM from the worst paths, and the pending tree leaves
+15 end points where the tree of every set had 1,920 (-82.4 ps in the ninth
+run). Both runs miss by more than the run before them, on paths that start at
+``t_set``. In the first of them one inverter drives more than a hundred loads
+of the lock table's line lookup (340 ps). Synthesis merged the copies of
+``t_set`` into one register, because they sit in one module and take the same
+input, so that inverter (281 ps, 88 loads) is still on the worst path of the
+ninth run. There the held ways reach the victim choice at about 950 ps, the
 one-hot victim's prefix OR and its field select take about 450 ps more, and
 the request decision, the merge of the kind decisions and the replay squash
-follow. The failing end points of the last run are the replay queue's fill
+follow. The failing end points of the ninth run are the replay queue's fill
 count and head (down to -377.1 ps), the MSHR entry fields written on
-allocation (1,024 end points, down to -266.4 ps), the new lock's fields in
-the lock table (down to -231.7 ps), the tag unit's write register (624 end
-points, down to -137.7 ps) and the write-back buffer's merge read (-145.8
-ps). The copies of ``t_set`` would have to sit in separate modules to
-survive, and the decision has not been shortened further.
+allocation (1,024 end points, down to -266.4 ps), the new lock's fields in the
+lock table (down to -231.7 ps), the tag unit's write register (624 end points,
+down to -137.7 ps) and the write-back buffer's merge read (-145.8 ps). The
+copies of ``t_set`` would have to sit in separate modules to survive, and the
+decision has not been shortened further.
+
+Corrections without data made the scrubber's next set depend on the update
+decision, and the worst paths of the last two runs end there. In the
+released RTL the copies of ``t_set`` sit together in ``rvm_l2_update``, and
+the worst path starts at the copy for the atomic path, whose inverter drives
+the lock table's compares.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
