@@ -2467,10 +2467,10 @@ every cell, the RAM macros included.
      - 0
      - 0
 
-The flow's synthesis has not been run on the four units of the slice's own
-logic. The Yosys mapping of ``make gates-reset`` (the same wrapper,
-``syn/gates/synth.tcl``, flattened) gives these counts, the RAM macros
-included.
+The four units of the slice's own logic were mapped for these counts by
+``make gates-reset`` (the same wrapper, ``syn/gates/synth.tcl``, flattened),
+the RAM macros included. Their counts in the flow's synthesis step were not
+recorded.
 
 .. list-table:: Mapped size of the slice's own units in ``make gates-reset``
    :header-rows: 1
@@ -2519,9 +2519,11 @@ included.
    * - output load
      - 2 fF
 
-The table gives the results of ``make pnr`` for every block that has been
-routed with the constraints above, from ``make pnr-layout PNR_BLOCKS=<block>``
-and ``syn/pnr/check.py``. Slacks are the worst over all paths at each corner
+The table gives the results of ``make pnr`` for the first three blocks
+routed with the constraints above, from ``make pnr-layout
+PNR_BLOCKS=<block>`` and ``syn/pnr/check.py``. The README (Measured results)
+lists every block routed for the release, with the slacks of their last
+layout, which for these three blocks differ from the table. Slacks are the worst over all paths at each corner
 with the extracted parasitics, and the clock arrival is the earliest and the
 latest at a flop at each corner. The cells exclude fill, tap and decap cells,
 and the area is that of the cells. Every listed block has no unrouted net and
@@ -2575,8 +2577,8 @@ no port or end point left untimed.
      - 59.7 to 61.1
      - 31.1 to 31.7
 
-``make pnr`` fails, because the other blocks have not been routed with these
-constraints.
+``make pnr`` fails, because 26 of the 45 blocks of ``syn/pnr/blocks.txt``
+are not routed (README, Known issues).
 
 Gate-level checks
 -----------------
