@@ -15,8 +15,7 @@ write of the warp. System scope works the same way one level down for lines that
 requests mark as system-shared.
 
 This document specifies everything that can be observed at the top-level ports
-and registers of ``rvm_mss``. Behaviour that is specified here but not yet
-implemented is listed under `Not yet built`_.
+and registers of ``rvm_mss``.
 
 Parameters
 ----------
@@ -1936,15 +1935,3 @@ The hook is absent in synthesis. Four plusargs control it.
 The stored contents are never changed, so an inverted bit is seen by one read
 only. The probe nets ``l1_rsp_valid`` and ``l1_rsp`` of ``rvm_mss`` carry the
 response flits into the L1s and may be observed by a testbench.
-
-Not yet built
--------------
-
-The ports accept the following, but the design does not yet implement it. The
-README states which of these the current build has.
-
-L2 atomic unit
-   Atomics are specified above. Whether they are performed in the current build
-   is stated in the README.
-
-

@@ -909,8 +909,9 @@ Update stage timing
      forwarded, whether its set is written or not, so the set compares for
      this choice are made in the cycle of the read and registered.
    * The staged install of the miss handler (line, way, valid, dirty and
-     poison masks, failed bytes) is registered when the install pass is
-     issued. The miss handler keeps it unchanged during the install, except
+     poison masks, failed bytes) is registered in ``rvm_l2_update`` when the
+     install pass is issued. The miss handler keeps it unchanged during the
+     install, except
      that a system invalidation in the issue cycle closes a system-shared
      entry to installing, which the register takes into account.
    * The outcome of an install pass (done or retry) reaches the miss handler
