@@ -1173,10 +1173,9 @@ it. The summary also prints the figure with the copies counted separately.
 An exclusion in ``dv/coverage/exclusions.txt`` removes code that cannot be
 reached by design, each with its reason: a default arm of a case that lists
 every value of its state, or code that runs only at elaboration. An entry
-names a file, a line
-and the text on that line. An excluded point that a test reaches fails the
-target, and an entry whose text is no longer found is reported and not
-applied.
+names a file, a line and the text on that line. An excluded point that a test
+reaches fails the target, and an entry whose text is no longer found is
+reported and not applied.
 
 The target fails when line or branch coverage is below 90% or any cover point
 is missed. It prints ``coverage: line X%, branch Y% (target 90%)`` followed by
