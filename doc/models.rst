@@ -416,28 +416,28 @@ never read, so replacement among several ways is not exercised. The
 12-cycle release bound is not checked. The message model asserts that
 responses are reserved but contains no variant that fails to reserve them.
 
-The slice pipeline model has one set. With two lines in two ways a miss
-always finds an invalid way, so the pseudo-LRU choice among valid ways and
-victim evictions on allocation are not exercised, and evictions are requests
-of their own. A value stands for the bytes of a sector, so a partial write
-replaces the whole value and byte masks are not modeled. Requests to a line
-with a pending miss wait in the replay queue instead of merging into the
-MSHR, so MSHR waiters and the order among them are not checked. The atomic
-unit is a single step in the data stage, so forwarding between atomics, the
-result slot and the atomic bubble are absent. The replay queue issues only
-its head, in any cycle, without wake-up events or the timer. System-shared
-lines, write-through, uncached and streaming policies, system-invalidation
-and maintenance sweeps with their flags, AXI errors and write retries, the
-staged install and the scrubber's interval and urgency are left out. A
-poisoned fill is installed poisoned instead of failing, and a partial write
-whose read meets a double-bit error in a clean sector poisons it instead of
-refilling it. A pass with a tag syndrome is decided again one cycle later
-while the stages behind it hold, whereas the slice voids the pass and
-retries it from its source (microarchitecture, L2 slice, Tag ECC), so the
-retries through the replay queue, the lock table, the miss handler and the
-sweeps are not checked. A correction enters the pipeline as a pass of its
-own and takes its lock in the update stage, whereas the slice takes the lock
-at the end of the result cycle of the read that found the error. Only line 0 is read and written, only the tag entry of way 0
-is upset, and the scrubber reads one sector. The model is cut to three
-requests and two upsets because it already reaches about 3.6 million states
-at these bounds.
+The slice pipeline model has one set. With two lines in two ways a miss always
+finds an invalid way, so the pseudo-LRU choice among valid ways and victim
+evictions on allocation are not exercised, and evictions are requests of their
+own. A value stands for the bytes of a sector, so a partial write replaces the
+whole value and byte masks are not modeled. Requests to a line with a pending
+miss wait in the replay queue instead of merging into the MSHR, so MSHR
+waiters and the order among them are not checked. The atomic unit is a single
+step in the data stage, so forwarding between atomics, the result slot and the
+atomic bubble are absent. The replay queue issues only its head, in any cycle,
+without wake-up events or the timer. System-shared lines, write-through,
+uncached and streaming policies, system-invalidation and maintenance sweeps
+with their flags, AXI errors and write retries, the staged install and the
+scrubber's interval and urgency are left out. A poisoned fill is installed
+poisoned instead of failing, and a partial write whose read meets a double-bit
+error in a clean sector poisons it instead of refilling it. A pass with a tag
+syndrome is decided again one cycle later while the stages behind it hold,
+whereas the slice voids the pass and retries it from its source
+(microarchitecture, L2 slice, Tag ECC), so the retries through the replay
+queue, the lock table and the miss handler are not checked. A correction
+enters the pipeline as a pass of its own and takes its lock in the update
+stage, whereas the slice takes the lock at the end of the result cycle of the
+read that found the error. Only line 0 is read and written, only the tag entry
+of way 0 is upset, and the scrubber reads one sector. The model is cut to
+three requests and two upsets because it already reaches about 3.6 million
+states at these bounds.

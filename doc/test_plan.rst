@@ -532,11 +532,12 @@ The slice bench under ``dv/l2`` (``test-l2``, three seeds) runs one
 ``rvm_l2_slice`` at product size against a reference image of every line and a
 memory model with random latency, and checks every fill, acknowledgment,
 atomic old value and error record. Its write-back buffer bypass phase covers
-the commands that the buffer applies a cycle late. It sends a load right behind an
-uncached store of its line and right behind the eviction of its line, misses
-that evict dirty lines in consecutive passes, write-throughs in a row to one
-line, and uncached stores in a row at a write latency of two cycles. Each case
-fails unless its pass met a command still waiting in the buffer.
+the commands that the buffer applies a cycle late. It sends a load right
+behind an uncached store of its line and right behind the eviction of its
+line, misses that evict dirty lines in consecutive passes, write-throughs in a
+row to one line, and uncached stores in a row at a write latency of two
+cycles. Each case fails unless its pass met a command still waiting in the
+buffer.
 
 Its ECC phase also puts a double-bit error into the tag of a clean line and
 of a dirty line, and the next read of each must make a ``TAG_DOUBLE`` record
@@ -546,22 +547,22 @@ way and a double-bit error in a higher way of its set must log the
 ``TAG_DOUBLE`` record of the higher way, marked ``UNCONTAINED`` (the tree
 before this rule logged a ``TAG_SINGLE`` record and failed the phase).
 
-Its write-back buffer merge phase watches every write burst and fails on an AW to a line whose
-previous write has no B yet. A second system-shared store reaches the update
-stage 14 to 18 cycles after the first, so on both sides of the end of the
-16-cycle open window, and one burst with the union of both strobes, or two
-bursts with each store's own strobes, are expected by that rule, with the
-bytes of the testbench's own record of the stores. A second store also reaches
-the update stage in the cycle before, the cycle of and the cycle after the
-first store's AW handshake (the AW ready is held until then) and must go out
-in a burst of its own. Thirty stores to three system-shared lines must leave
-in fewer bursts than stores, with exactly the stored strobes per line, and a
-system-shared atomic right behind a full-sector store must leave in the
-store's burst, in another sector and in the store's own. Its scrub progress
-phase keeps the pipeline busy with single-sector hits for 20,000 cycles with
-the scrubber on. It fails unless the pipeline was busy in 95% of the cycles,
-scrub reads overtook waiting requests, and no two scrub reads were more than
-73 cycles apart.
+Its write-back buffer merge phase watches every write burst and fails on an AW
+to a line whose previous write has no B yet. A second system-shared store
+reaches the update stage 14 to 18 cycles after the first, so on both sides of
+the end of the 16-cycle open window, and one burst with the union of both
+strobes, or two bursts with each store's own strobes, are expected by that
+rule, with the bytes of the testbench's own record of the stores. A second
+store also reaches the update stage in the cycle before, the cycle of and the
+cycle after the first store's AW handshake (the AW ready is held until then)
+and must go out in a burst of its own. Thirty stores to three system-shared
+lines must leave in fewer bursts than stores, with exactly the stored strobes
+per line, and a system-shared atomic right behind a full-sector store must
+leave in the store's burst, in another sector and in the store's own. Its
+scrub progress phase keeps the pipeline busy with single-sector hits for
+20,000 cycles with the scrubber on. It fails unless the pipeline was busy in
+95% of the cycles, scrub reads overtook waiting requests, and no two scrub
+reads were more than 73 cycles apart.
 
 Its hot word phase sends 400 single-lane atomics back to back to one resident
 word, once each for 64-bit add, 32-bit add, FP32 add and compare-and-swap
@@ -595,20 +596,20 @@ A write-back of every line must then send no poisoned beat. In the keep phase
 loads find single-bit errors while a partial store takes a lock in their
 result cycle, while a store holds a lock of the same line, and while refill
 locks that wait for misses fill the table up to the entry kept for
-corrections. The phase fails unless every
-corrected record has its correction pass and the next read of each sector
-finds no error. In the refill phase the read of a partial store to a clean
-sector finds a double-bit error and two stores join its lock. Every store must
-be answered without an error, a later load must return memory's bytes merged
-with the stores, and a write-back of every line must send them without poison.
-In the lock drop phase partial stores to one or two sectors of a resident clean
-line are held back by the bubbles of atomics to another set, so that the first
-lock pass reads the tag row unforwarded, and a double flip on that read drops
-the line. Every round must rebuild the entry with every lock of the line held,
-and a load must return the stores and read only the other sectors from memory.
-Each phase fails unless its stimulus met the case it is written for (a store
-in the data stage and in the update stage, an allocation, a lock of the line,
-a full table, a joined store).
+corrections. The phase fails unless every corrected record has its correction
+pass and the next read of each sector finds no error. In the refill phase the
+read of a partial store to a clean sector finds a double-bit error and two
+stores join its lock. Every store must be answered without an error, a later
+load must return memory's bytes merged with the stores, and a write-back of
+every line must send them without poison. In the lock drop phase partial
+stores to one or two sectors of a resident clean line are held back by the
+bubbles of atomics to another set, so that the first lock pass reads the tag
+row unforwarded, and a double flip on that read drops the line. Every round
+must rebuild the entry with every lock of the line held, and a load must
+return the stores and read only the other sectors from memory. Each phase
+fails unless its stimulus met the case it is written for (a store in the data
+stage and in the update stage, an allocation, a lock of the line, a full
+table, a joined store).
 
 Its present fill and pick merge phase covers two races of the miss path. In
 eight rounds a full uncached store places a sector of a new line in the
