@@ -26,7 +26,8 @@ MODEL_FAULTS := \
   rvm_l2_pipe.MERGE_IN_ORDER \
   rvm_l2_pipe.DED_WRITES_NOTHING \
   rvm_l2_pipe.KEEP_CORRECTION_LOCK \
-  rvm_l2_pipe.CLEAN_WRITES_NOTHING
+  rvm_l2_pipe.CLEAN_WRITES_NOTHING \
+  rvm_l2_pipe.VOID_KEEPS_HEAD
 
 MODEL_PASS := $(addprefix $(MODEL_OUT_DIR)/,$(addsuffix .pass,$(MODEL_NAMES)))
 MODEL_FAIL := $(addprefix $(MODEL_OUT_DIR)/,$(addsuffix .fault,$(MODEL_FAULTS)))

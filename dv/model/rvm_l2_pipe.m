@@ -6,6 +6,7 @@ const
   DED_WRITES_NOTHING: 1;
   KEEP_CORRECTION_LOCK: 1;
   CLEAN_WRITES_NOTHING: 1;
+  VOID_KEEPS_HEAD: 1;
 
   NLINE: 2;
   NWAY: 2;
@@ -30,6 +31,7 @@ type
   val_t: 0..BAD;
   err_t: 0..2;
 
+  req_t: 0..NREQ-1;
   kind_t: enum { K_NONE, K_RD, K_WR, K_PW, K_AT, K_EV, K_CORR, K_LOCK, K_FILL, K_SCRUB };
   act_t: enum { A_NONE, A_WRITE, A_DED };
   scrub_t: enum { SC_READY, SC_BUSY, SC_WAIT, SC_DONE };
@@ -42,8 +44,9 @@ type
     val: val_t;
     expect: val_t;
     lock: lock_t;
+    id: req_t;
     syn: boolean;
-    redone: boolean;
+    voided: boolean;
     replay: boolean;
     ded: boolean;
     scrub: boolean;
@@ -115,6 +118,7 @@ var
   rq: array[0..RQCAP-1] of pass_t;
   rq_issued: boolean;
   corr: pass_t;
+  repair: boolean;
 
   inq: pass_t;
   t_stage: pass_t;
@@ -133,6 +137,7 @@ var
   tainted: flags_t;
   uncontained: flags_t;
   next: val_t;
+  decided: array[req_t] of boolean;
   reqs_left: 0..NREQ;
   flips_left: 0..NFLIP;
 
@@ -270,9 +275,14 @@ begin
   return plru;
 end;
 
+function is_request(k: kind_t): boolean;
+begin
+  return k = K_RD | k = K_WR | k = K_PW | k = K_AT | k = K_EV;
+end;
+
 function can_replay(k: kind_t): boolean;
 begin
-  return k = K_RD | k = K_WR | k = K_PW | k = K_AT | k = K_EV | k = K_CORR;
+  return is_request(k) | k = K_CORR;
 end;
 
 function pushes_ahead(): 0..2;
@@ -314,6 +324,16 @@ begin
   return mem[l][s];
 end;
 
+procedure pop_replay();
+begin
+  for i: 0..RQCAP-2 do
+    if i + 1 < rq_n then rq[i] := rq[i + 1]; end;
+  end;
+  clear_pass(rq[rq_n - 1]);
+  rq_n := rq_n - 1;
+  rq_issued := false;
+end;
+
 procedure replay(var p: pass_t);
 begin
   if p.replay then
@@ -324,7 +344,6 @@ begin
     end;
     rq[rq_n] := p;
     rq[rq_n].syn := false;
-    rq[rq_n].redone := false;
     rq[rq_n].replay := true;
     undefine rq[rq_n].way;
     undefine rq[rq_n].lock;
@@ -333,14 +352,72 @@ begin
   clear_pass(p);
 end;
 
-procedure pop_replay();
+-- a request waiting for its line, older than request p
+function older(q: pass_t; p: pass_t): boolean;
 begin
-  for i: 0..RQCAP-2 do
-    if i + 1 < rq_n then rq[i] := rq[i + 1]; end;
+  if !is_request(q.kind) then return false; end;
+  return q.id < p.id & q.line = p.line;
+end;
+
+function older_pending(p: pass_t): boolean;
+begin
+  if older(inq, p) | older(t_stage, p) | older(u_stage, p) then return true; end;
+  for i: 0..RQCAP-1 do
+    if i < rq_n then
+      if older(rq[i], p) then return true; end;
+    end;
   end;
-  clear_pass(rq[rq_n - 1]);
-  rq_n := rq_n - 1;
-  rq_issued := false;
+  return false;
+end;
+
+-- the pass leaves the update stage decided, and a replay leaves the queue
+procedure commit(var p: pass_t);
+begin
+  if is_request(p.kind) then
+    if decided[p.id] then
+      error "a request was decided twice";
+    end;
+    if older_pending(p) then
+      error "a request passed an older request to its line";
+    end;
+    decided[p.id] := true;
+    if p.voided then
+      cover "a pass is decided again on corrected tag bits" true;
+    end;
+  end;
+  if p.replay then pop_replay(); end;
+end;
+
+-- a voided pass comes back through its source
+procedure void_pass(var p: pass_t);
+begin
+  switch p.kind
+  case K_LOCK:
+    cover "a voided lock pass is offered again" true;
+    locks[p.lock].picked := false;
+    clear_pass(p);
+  case K_FILL:
+    cover "a voided install is retried" true;
+    mshr.issued := false;
+    clear_pass(p);
+  case K_SCRUB:
+    cover "a voided scrub read is issued again" true;
+    scrub := SC_READY;
+    clear_pass(p);
+  else
+    if p.replay then
+      if VOID_KEEPS_HEAD = 1 then
+        cover "a voided replay stays at the head of the queue" true;
+        rq[0].voided := true;
+      else
+        p.replay := false;
+      end;
+    else
+      cover "a voided request enters the replay queue" true;
+    end;
+    p.voided := true;
+    replay(p);
+  end;
 end;
 
 procedure scrub_retry();
@@ -361,7 +438,7 @@ begin
     corr.ded := ded;
     corr.scrub := from_scrub;
     corr.syn := false;
-    corr.redone := false;
+    corr.voided := false;
     corr.replay := false;
     if from_scrub then scrub := SC_WAIT; end;
   else
@@ -459,7 +536,8 @@ end;
 
 -- update stage
 
-procedure redecide(var p: pass_t);
+-- the tag write of a voided pass carries the corrected set
+procedure correct_set();
 begin
   for w: way_t do
     if live(w) then
@@ -487,7 +565,13 @@ var w: way_opt_t;
 begin
   if p.kind = K_NONE then return; end;
   if p.syn then
-    redecide(p);
+    correct_set();
+    repair := true;
+    if t_stage.kind != K_NONE then
+      cover "the pass behind a voided pass takes the corrected set" true;
+    end;
+    void_pass(p);
+    return;
   end;
   switch p.kind
 
@@ -499,7 +583,7 @@ begin
     if hit(p.line, p.sec) then
       p.way := find_way(p.line);
       plru_touch(p.way);
-      if p.replay then pop_replay(); end;
+      commit(p);
     else
       m := miss(p);
       replay(p);
@@ -514,10 +598,10 @@ begin
     if w != NWAY then
       p.way := w;
       plru_touch(w);
-      if p.replay then pop_replay(); end;
+      commit(p);
     elsif miss(p) then
       acked[p.line][p.sec] := p.val;
-      if p.replay then pop_replay(); end;
+      commit(p);
       clear_pass(p);
     else
       replay(p);
@@ -534,7 +618,7 @@ begin
           tainted[p.line][p.sec][p.val] := true;
         end;
         acked[p.line][p.sec] := p.val;
-        if p.replay then pop_replay(); end;
+        commit(p);
         clear_pass(p);
       else
         replay(p);
@@ -565,12 +649,12 @@ begin
       p.way := w;
       p.lock := k;
       plru_touch(w);
-      if p.replay then pop_replay(); end;
+      commit(p);
     elsif line_locked(p.line) then
       replay(p);
     elsif miss(p) then
       acked[p.line][p.sec] := p.val;
-      if p.replay then pop_replay(); end;
+      commit(p);
       clear_pass(p);
     else
       replay(p);
@@ -606,7 +690,7 @@ begin
       end;
       tidy_way(w);
     end;
-    if p.replay then pop_replay(); end;
+    commit(p);
     clear_pass(p);
 
   case K_CORR:
@@ -616,7 +700,7 @@ begin
       if !locks[k].picked & (!locks[k].corr | !locks[k].read)
          & !mshr_has(p.line) & !rq_has(p.line, p) then
         if p.scrub then scrub := SC_DONE; end;
-        if p.replay then pop_replay(); end;
+        commit(p);
         clear_pass(p);
       else
         replay(p);
@@ -629,7 +713,7 @@ begin
     end;
     if !hit(p.line, p.sec) then
       if p.scrub then scrub := SC_DONE; end;
-      if p.replay then pop_replay(); end;
+      commit(p);
       clear_pass(p);
       return;
     end;
@@ -637,7 +721,7 @@ begin
     if k = NLOCK then
       cover "a correction is dropped for lack of a lock" true;
       if p.scrub then scrub_retry(); end;
-      if p.replay then pop_replay(); end;
+      commit(p);
       clear_pass(p);
       return;
     end;
@@ -654,7 +738,7 @@ begin
     p.way := w;
     p.lock := k;
     if p.scrub then scrub := SC_DONE; end;
-    if p.replay then pop_replay(); end;
+    commit(p);
 
   case K_SCRUB:
     if way_locked(p.way) then
@@ -889,6 +973,7 @@ begin
   for i: 0..RQCAP-1 do clear_pass(rq[i]); end;
   rq_issued := false;
   clear_pass(corr);
+  repair := false;
   clear_pass(inq);
   clear_pass(t_stage);
   clear_pass(u_stage);
@@ -898,6 +983,7 @@ begin
   scrub_sec := SCRUB_SEC;
   scrub_open := false;
   next := 1;
+  for i: req_t do decided[i] := false; end;
   reqs_left := NREQ;
   flips_left := NFLIP;
 end;
@@ -913,13 +999,14 @@ ruleset k: kind_t; l: line_t; s: sec_t do
     & ((k != K_WR & k != K_PW & k != K_AT) | next <= MAXV)
   ==>
   begin
-    reqs_left := reqs_left - 1;
     inq.kind := k;
     inq.line := l;
     inq.sec := s;
+    inq.id := NREQ - reqs_left;
     inq.replay := false;
     inq.syn := false;
-    inq.redone := false;
+    inq.voided := false;
+    reqs_left := reqs_left - 1;
     if k = K_WR | k = K_PW | k = K_AT then
       inq.val := next;
       next := next + 1;
@@ -985,6 +1072,23 @@ end;
 
 -- one clock of the tag pipeline with the chosen input
 
+-- the passes in the two stages ahead forward their entries without error
+-- flags, so only a pass that follows a gap reads the syndromes of the set
+procedure tag_read(var p: pass_t);
+var fault: boolean;
+begin
+  fault := exists w: way_t do live(w) & ways[w].terr != 0 end;
+  if !fault then repair := false; end;
+  p.syn := false;
+  if fault & t_stage.kind = K_NONE & u_stage.kind = K_NONE then
+    if repair then
+      cover "a read takes the repair copy over a tag error" true;
+    else
+      p.syn := true;
+    end;
+  end;
+end;
+
 function mshr_ready(): boolean;
 begin
   if !mshr.busy | mshr.issued then return false; end;
@@ -993,8 +1097,7 @@ end;
 
 ruleset src: 0..6; k: lock_t do
   rule "clock"
-    !(u_stage.kind != K_NONE & u_stage.syn & !u_stage.redone)
-    & (src = 3 | k = 0)
+    (src = 3 | k = 0)
     & (src != 0 | pipe_busy() | wbuf_cmd.busy | plru_cmd_valid)
     & (src != 1 | (inq.kind != K_NONE & rq_n + pushes_ahead() < RQCAP))
     & (src != 2 | (rq_n > 0 & !rq_issued))
@@ -1049,10 +1152,8 @@ ruleset src: 0..6; k: lock_t do
       scrub := SC_BUSY;
     end;
 
-    -- the tag read of the new pass sees its set's syndromes
     if n.kind != K_NONE then
-      n.syn := exists w: way_t do live(w) & ways[w].terr != 0 end;
-      n.redone := false;
+      tag_read(n);
     end;
 
     do_d(d_stage);
@@ -1065,8 +1166,9 @@ ruleset src: 0..6; k: lock_t do
 
     d_stage := u_stage;
     if d_stage.kind != K_NONE then
+      undefine d_stage.id;
       undefine d_stage.syn;
-      undefine d_stage.redone;
+      undefine d_stage.voided;
       undefine d_stage.replay;
       undefine d_stage.ded;
       undefine d_stage.scrub;
@@ -1076,18 +1178,13 @@ ruleset src: 0..6; k: lock_t do
   end;
 end;
 
--- a pass with a tag syndrome holds the stages behind it for one cycle
-rule "clock, tag syndrome"
-  u_stage.kind != K_NONE & u_stage.syn & !u_stage.redone
+-- another set written back after a tag error takes the copy, which matters
+-- only while this set has a fault
+rule "repair copy moves"
+  repair & exists w: way_t do live(w) & ways[w].terr != 0 end
 ==>
-var cmd: wbuf_t;
 begin
-  cover "a pass is decided again on corrected tag bits" true;
-  do_d(d_stage);
-  undefine cmd;
-  cmd.busy := false;
-  apply_commands(cmd);
-  u_stage.redone := true;
+  repair := false;
 end;
 
 rule "idle"
@@ -1122,3 +1219,59 @@ invariant "at most one lock per sector"
     (a != b & locks[a].busy & locks[b].busy)
     -> !(locks[a].line = locks[b].line & locks[a].sec = locks[b].sec)
   end end;
+
+function holds(p: pass_t; i: req_t; queued: boolean): boolean;
+begin
+  if !is_request(p.kind) then return false; end;
+  if p.replay != queued then return false; end;
+  return p.id = i;
+end;
+
+function copies(i: req_t): 0..3 + RQCAP;
+var n: 0..3 + RQCAP;
+begin
+  n := 0;
+  if holds(inq, i, false) then n := n + 1; end;
+  if holds(t_stage, i, false) then n := n + 1; end;
+  if holds(u_stage, i, false) then n := n + 1; end;
+  for j: 0..RQCAP-1 do
+    if j < rq_n then
+      if holds(rq[j], i, true) then n := n + 1; end;
+    end;
+  end;
+  return n;
+end;
+
+function replay_of_head(p: pass_t): boolean;
+begin
+  if !can_replay(p.kind) then return false; end;
+  if !p.replay then return false; end;
+  if !rq_issued | rq_n = 0 then return false; end;
+  if rq[0].kind != p.kind | rq[0].line != p.line | rq[0].sec != p.sec then return false; end;
+  if is_request(p.kind) then return rq[0].id = p.id; end;
+  return true;
+end;
+
+function replays_in_flight(): 0..2;
+var n: 0..2;
+begin
+  n := 0;
+  if can_replay(t_stage.kind) then
+    if t_stage.replay then n := n + 1; end;
+  end;
+  if can_replay(u_stage.kind) then
+    if u_stage.replay then n := n + 1; end;
+  end;
+  return n;
+end;
+
+invariant "every request that has arrived is decided or waits in one place"
+  forall i: req_t do
+    i < NREQ - reqs_left
+    -> ((decided[i] & copies(i) = 0) | (!decided[i] & copies(i) = 1))
+  end;
+
+invariant "a replay in the pipeline is the issued head of the queue"
+  replays_in_flight() = (rq_issued ? 1 : 0)
+  & (can_replay(t_stage.kind) -> (!t_stage.replay | replay_of_head(t_stage)))
+  & (can_replay(u_stage.kind) -> (!u_stage.replay | replay_of_head(u_stage)));
