@@ -10,7 +10,9 @@ write order at a release and progress. A third model, the slice pipeline
 model, follows one L2 slice cycle by cycle with its tags, sector locks, replay
 queue, MSHR and write-back buffer under ECC upsets, and checks that no
 acknowledged write is lost, that reads return the write ordered before them,
-and that corrections never undo a newer write. All three are explored
+that corrections never undo a newer write, and that every request is decided
+once and in order with the other requests to its line, however often it is
+retried. All three are explored
 exhaustively by rumur with deadlock detection in stuck mode, so a state in
 which no rule can fire is an error unless the model has come to rest.
 
@@ -138,12 +140,23 @@ A clock rule moves the tag read, update and data stages at once and takes one
 input: a new request, the head of the replay queue, a lock pass, an install
 pass, a correction, a scrub read or a bubble. Inputs that can be replayed are
 taken only while the replay queue has room for them and for those ahead of
-them. The tag read records whether any way of the set has a tag syndrome. A
-pass that has one is not decided in its first update cycle. The tag read stage
-and the input hold, a bubble enters the data stage, and in the next cycle the
-pass is decided on corrected bits. A way with a single-bit tag error is
-written back corrected, and a way with a double-bit error is invalidated, its
-dirty sectors counting as lost with an interrupt.
+them.
+
+The passes in the two stages ahead of a tag read forward their entries to it
+without error flags, so only a pass that follows two empty stages reads the
+syndromes of the set. A pass that reads one is voided. It changes nothing in
+its update stage and leaves a bubble to the data stage, but the set is
+written back corrected: a way with a single-bit tag error is corrected, and a
+way with a double-bit error is invalidated, its dirty sectors counting as lost
+with an interrupt. The stages behind do not hold, and the pass right behind
+decides on the corrected set. The voided pass comes back through its source.
+A request or a correction enters the replay queue at its tail, or stays at
+the head when it was the head's replay. A lock pass is offered again by its
+lock, an install is retried by the MSHR, and a scrub read is issued again by
+the scrubber. The set written back after an error is held as the repair copy,
+which a later tag read takes in place of a set with a syndrome. A read that
+finds the set clean drops the copy, and while the set has a fault the copy can
+move to another set at any time.
 
 The update stage sees every tag write ahead of it. It makes the line-order
 check over the replay queue, the MSHR and the lock table, takes and joins
@@ -209,6 +222,14 @@ line.
        has been corrected or overwritten.
    * - locks
      - No sector has two locks.
+   * - request order
+     - No request is decided twice or while an older request to its line
+       is still undecided.
+   * - retries
+     - Every request that has arrived is either decided or waits in exactly
+       one place: the input, the tag read or update stage, or the replay
+       queue. A replay in the pipeline is the issued head of the queue, and
+       a push never finds the queue full.
    * - progress
      - No state other than rest is without an enabled rule.
 
@@ -216,8 +237,12 @@ Writes lost with a double-bit tag error in a dirty way, which the slice
 reports as uncontained, are exempt from the first two checks. Cover properties confirm that a miss sees an eviction
 registered by the pass ahead, that an eviction counts the entry taken by a
 registered command, that a partial write joins a lock, that a correction is
-dropped for lack of a lock, that a correction finds no error left, and that a
-pass is decided again on corrected tag bits.
+dropped for lack of a lock, that a correction finds no error left, that a
+request is voided both as a new request and as the head of the replay queue,
+that a lock pass, an install and a scrub read are voided, that the pass
+behind a voided pass takes the corrected set, that a tag read takes the
+repair copy over a syndrome, and that a voided request is decided again on
+corrected tag bits.
 
 Results
 -------
@@ -234,25 +259,31 @@ Results
    * - message model
      - 18,739
      - 53,844
-     - 0 s
+     - 1 s
      - no error, no deadlock
    * - pipeline model
      - 10,652,902
      - 34,620,615
-     - 45 s
-     - no error, no deadlock
+     - 437 s
+     - no error, no deadlock, over the time limit
    * - slice pipeline model
-     - 3,589,959
-     - 10,636,750
-     - 45 s
-     - no error, no deadlock
+     - 3,962,694
+     - 12,544,159
+     - 321 s
+     - no error, no deadlock, over the time limit
 
-Times are those the verifiers report, on eight threads of a machine shared
-with other jobs. Generating and compiling each verifier takes about 40
-seconds. The message model was also run by hand with one constant changed,
-outside ``make model``, and found no error with one request credit (18,507
-states) and with one L2 MSHR per slice (17,537 states). The slice pipeline
-model, built by hand for one thread, took 142 s on the same loaded machine.
+Times are those the verifiers report. The figures come from ``make model
+MODEL_TIME_LIMIT=1200`` run under ``taskset -c 0,1``, so the eight verifier
+threads shared two cores with other jobs. Under that load the pipeline model
+and the slice pipeline model ran longer than the 300-second limit, which
+``make model`` with its own limit reports as a failure. On the same two
+cores, before tag errors voided passes, the slice pipeline model reached
+3,589,959 states in 299 s, and on eight threads it had taken 45 s. Every
+faulty variant finished within 300 s, the slowest in 153 s. Generating and
+compiling each verifier takes about 40 seconds. The message model was also
+run by hand with one constant changed, outside ``make model``, and found no
+error with one request credit (18,507 states) and with one L2 MSHR per slice
+(17,537 states).
 
 Faulty variants
 ---------------
@@ -312,7 +343,7 @@ pipeline model print the failed property without its trace.
    * - ``MERGE_IN_ORDER``
      - a partial write joins a lock while an older request to its line waits
        in the replay queue
-     - reads and atomics, error responses
+     - request order
    * - ``DED_WRITES_NOTHING``
      - a correction whose read finds a double-bit error writes a wrong word
        with fresh check bits and no poison
@@ -326,6 +357,10 @@ pipeline model print the failed property without its trace.
        started for, so one started by a double-bit error poisons or
        invalidates a sector that a newer write has replaced
      - poison
+   * - ``VOID_KEEPS_HEAD``
+     - a voided replay of the head is pushed to the tail of the replay queue
+       as if it were new, while the head stays
+     - retries (request places, replay head, queue overflow) and progress
 
 Rules the models rely on
 ------------------------
@@ -394,6 +429,14 @@ The slice pipeline model relies on these rules of the slice:
   the MSHR line buffer.
 * The lock pass of a store whose line was dropped by a double-bit tag error
   rebuilds the tag entry with only its own sector, valid and dirty.
+* A pass that reads a tag syndrome changes nothing but the set it writes back
+  corrected, and comes back through its source: a request through the replay
+  queue, where a replayed head stays at the head, a lock pass through its
+  lock, an install through the miss handler and a scrub read through the
+  scrubber.
+* A new request is taken only while the replay queue has room for it and for
+  every new request ahead of it in the pipeline, so a voided request always
+  finds room.
 
 What the models leave out
 -------------------------
@@ -431,13 +474,22 @@ with their flags, AXI errors and write retries, the staged install and the
 scrubber's interval and urgency are left out. A poisoned fill is installed
 poisoned instead of failing, and a partial write whose read meets a double-bit
 error in a clean sector poisons it instead of refilling it. A pass with a tag
-syndrome is decided again one cycle later while the stages behind it hold,
-whereas the slice voids the pass and retries it from its source
-(microarchitecture, L2 slice, Tag ECC), so the retries through the replay
-queue, the lock table and the miss handler are not checked. A correction
+syndrome is voided and retried from its source as in the slice, with these
+limits. Upsets are transient, so a stuck tag bit is not modeled, and the
+repair copy is exercised only by a fault that strikes after the copy was
+taken. Whether the copy keeps a stuck bit from voiding passes without end is
+not checked, because the model has no liveness property. A pass that writes
+the set does not clear a flipped tag bit in the model, so a fault stays until
+a voided pass corrects it or the way empties, and the copy is dropped by any
+read that finds the set clean, forwarded or not. The specification does not
+say whether a lock whose pass was voided takes joins again, and the model lets
+it. The model's correction pass and evictions are retried through the replay
+queue, whereas the slice retries a correction's lock pass from the lock table
+and a maintenance pass from its walk. System invalidation sweep passes and the
+entry issued behind the replay head, with its squash, are absent. A correction
 enters the pipeline as a pass of its own and takes its lock in the update
 stage, whereas the slice takes the lock at the end of the result cycle of the
 read that found the error. Only line 0 is read and written, only the tag entry
 of way 0 is upset, and the scrubber reads one sector. The model is cut to
-three requests and two upsets because it already reaches about 3.6 million
+three requests and two upsets because it already reaches about 4 million
 states at these bounds.
