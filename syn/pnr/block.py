@@ -36,6 +36,15 @@ def read_table():
                 settings.setdefault("write:", []).append(
                     (parts[0], parts[1].split("+"), parts[2]))
                 continue
+            if field.startswith("return:"):
+                # the valid of the responses that return a table's IDs, and the input, or its
+                # bits name[high:low], that carries the ID
+                found = re.fullmatch(r"(\w+),(\w+)(?:\[(\d+):(\d+)\])?", field[7:])
+                if not found or (found.group(3) and int(found.group(3)) < int(found.group(4))):
+                    raise SystemExit(f"{TABLE}:{number}: '{field}' is not return:valid,input[high:low]")
+                valid, name, high, low = found.groups()
+                settings["return:"] = (valid, name, (int(high), int(low)) if high else None)
+                continue
             if field.startswith("fill:"):
                 if not field[5:].isdigit() or int(field[5:]) < 1:
                     raise SystemExit(f"{TABLE}:{number}: '{field}' is not fill:N")
@@ -106,7 +115,7 @@ def block_values(unit, settings, parameters):
     names = {name for _, _, name, _ in parameters}
     values, fields = {}, {}
     for key, value in settings.items():
-        if key in ("data:", "valid:", "reduced", "fill:", "write:"):
+        if key in ("data:", "valid:", "reduced", "fill:", "write:", "return:"):
             continue
         name, _, field = key.partition(".")
         if name not in names:
@@ -339,6 +348,7 @@ def data_checks(ports, data, named):
 SIZE_PARAMETER = re.compile(r"(DEPTH|ENTRIES|SLOTS|LOCKS|JOBS|SOURCES)")
 SIZE_FIELD = re.compile(r"\w+_(ids|mshrs|entries|depth|slots|waiters|credits|sets|ways)")
 FILL_LIMIT = 256
+ISSUE_MARGIN = 8
 WRITE_ADDRESS_LIMIT = 12
 
 
@@ -439,6 +449,19 @@ def reset_bench(block, unit, settings, netlist):
             raise SystemExit(f"{block}: a write: address is wider than {WRITE_ADDRESS_LIMIT} bits")
         writes.append((enable, "{" + ", ".join(address) + "}", value, address_width))
     preload = sum(1 << address_width for *_, address_width in writes)
+    responses = None
+    if "return:" in settings:
+        valid, carrier, id_bits = settings["return:"]
+        for name in (valid, carrier):
+            if name not in widths or name in data:
+                raise SystemExit(f"{block}: {name} of the return: hint is not a control input")
+        high, low = id_bits or (widths[carrier] - 1, 0)
+        if high >= widths[carrier]:
+            raise SystemExit(f"{block}: {carrier}[{high}:{low}] is outside the input")
+        ids = min(fill, 1 << (high - low + 1))
+        issue = ids + ISSUE_MARGIN
+        responses = (valid, carrier, high, low, ids, issue)
+        preload += issue + ids + ISSUE_MARGIN
     directed = walk + (1 << bits)
     lines = ["`timescale 1ns / 10ps", "", f"module {block}_reset_tb;", ""]
     lines += ["  logic clk;", "  logic rst_n;", "  logic sample;", "  logic checking;",
@@ -449,8 +472,8 @@ def reset_bench(block, unit, settings, netlist):
     lines += [f"  logic [{width - 1}:0] {name};" for direction, width, name in ports
               if name not in ("clk", reset[0])]
     lines += ["", "  rvm_gates_reset_seq #(", f'      .BLOCK          ("{block}"),']
-    if writes:
-        lines.append(f"      .WRITE_CYCLES   ({preload}),")
+    if preload:
+        lines.append(f"      .SETUP_CYCLES   ({preload}),")
     lines += [f"      .DIRECTED_CYCLES({directed})", "  ) u_seq (", "      .clk     (clk),",
               "      .rst_n   (rst_n),", "      .sample  (sample),", "      .checking(checking),",
               "      .unknown (unknown),", "      .directed(directed),", "      .step    (step),",
@@ -471,7 +494,7 @@ def reset_bench(block, unit, settings, netlist):
         lines.append("      reset_traffic = 1'($random(seed));")
     lines += ["    end else if (unknown) begin"]
     lines += [f"      {name} = 'x;" for _, name in inputs]
-    if writes:
+    if preload:
         # every address of each RAM that the unit reads without a reset, written once with the
         # other inputs low, before the parts below can make the unit read it
         lines += ["    end else if (directed && step < 0) begin"]
@@ -483,6 +506,18 @@ def reset_bench(block, unit, settings, netlist):
                       f"        {address} = {address_width}'(step - ({start}));",
                       f"        {value} = '1;", "      end"]
             start += 1 << address_width
+    if responses:
+        # Every control but the response's at one, which issues requests until the table's IDs
+        # are all in use, then one response per ID with the other bits of its input at ones, so
+        # that each entry is read out and, where the input has a last bit, its ID freed again.
+        valid, carrier, high, low, ids, issue = responses
+        lines += [f"      if (step >= {start} && step < {start + issue}) begin"]
+        lines += [f"        {name} = {width}'(1);" for width, name in inputs
+                  if name not in data and name not in (valid, carrier)]
+        lines += [f"      end else if (step >= {start + issue} && step < {start + issue + ids}) begin",
+                  f"        {valid} = '1;", f"        {carrier} = '1;",
+                  f"        {carrier}[{high}:{low}] = {high - low + 1}'(step - ({start + issue}));",
+                  "      end"]
     lines += ["    end else if (directed) begin"]
     # Each control all ones alone for 2 of 4 cycles. Then two rounds, the first short and the
     # second as long as the block's largest table: all controls all ones, so that every entry is

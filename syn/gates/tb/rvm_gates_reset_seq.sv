@@ -5,7 +5,7 @@ module rvm_gates_reset_seq #(
     parameter int unsigned RESET_CYCLES = 8,
     parameter int unsigned UNKNOWN_CYCLES = 4,
     parameter int unsigned IDLE_CYCLES = 32,
-    parameter int unsigned WRITE_CYCLES = 0,
+    parameter int unsigned SETUP_CYCLES = 0,
     parameter int unsigned DIRECTED_CYCLES = 8,
     parameter int unsigned TRAFFIC_CYCLES = 64
 ) (
@@ -74,8 +74,8 @@ module rvm_gates_reset_seq #(
     repeat (IDLE_CYCLES) @(negedge clk);
     @(posedge clk);
     directed = 1'b1;
-    // the RAM writes of the block's line take the steps below zero
-    for (step = -int'(WRITE_CYCLES); step < int'(DIRECTED_CYCLES); step++) @(posedge clk);
+    // the RAM writes and the ID round of the block's line take the steps below zero
+    for (step = -int'(SETUP_CYCLES); step < int'(DIRECTED_CYCLES); step++) @(posedge clk);
     directed = 1'b0;
     repeat (IDLE_CYCLES) @(negedge clk);
     @(posedge clk);
@@ -88,7 +88,7 @@ module rvm_gates_reset_seq #(
       $fatal(1);
     end
     $display("reset-x: %s PASS (%0d cycles in reset and %0d more with unknown inputs, %0d idle, %0d directed, %0d idle, %0d of traffic, %0d idle)",
-             BLOCK, RESET_CYCLES, UNKNOWN_CYCLES, IDLE_CYCLES, WRITE_CYCLES + DIRECTED_CYCLES,
+             BLOCK, RESET_CYCLES, UNKNOWN_CYCLES, IDLE_CYCLES, SETUP_CYCLES + DIRECTED_CYCLES,
              IDLE_CYCLES, TRAFFIC_CYCLES, IDLE_CYCLES);
     $finish;
   end
