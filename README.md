@@ -555,25 +555,31 @@ Weaknesses found by reasoning or by probes:
   times a block's ports against the clock arrival at one of its own flops, so
   the skew between that flop and a neighbour's is not counted, and the RAM
   macros have liberty files of one corner only.
-- The reset check of the gate-level netlists drives a directed sequence
-  built from each block's port list, not from its protocol, and then random
-  traffic, so data outputs are checked only while their valid is high or not
-  at all. It samples the outputs in reset before the first clock edge, drives
-  every input unknown in the last four cycles of reset, and adds a directed
-  round as long as the block's largest table. A probe that removed one reset
-  at a time (`make gates-probe`, Yosys netlists) caught 23 of 25 flops of
-  `rvm_err_log_block` (was 7; the two missed are written before they are
-  read) and 4 of 31 sampled flops of `rvm_mem_port_block` (unchanged), whose
-  other 27 are bits of the read-ID table written when a read is issued; of
-  40 flops sampled outside that table it caught 37. The cell models have no
-  delays. Until this round the sequence's step changed at the falling edge at
-  which the testbench read it, so every other step was repeated and the next
-  skipped. Steps now change at rising edges, every block passed again, and
-  the probe of `rvm_err_log_block` again caught 23 of 25; the samples of
-  `rvm_mem_port_block` predate the fix. `write_entry_late` of
-  `rvm_l2_tag_block` has no valid among the unit's outputs and is not
-  checked, and `cmd_applied_index` of `rvm_l2_wbuf_block` is checked only
-  with `cmd_applied_alloc`.
+- The reset check of the gate-level netlists drives a directed sequence built
+  from each block's port list, not from its protocol, and then random traffic,
+  so data outputs are checked only while their valid is high or not at all. It
+  samples the outputs in reset before the first clock edge, drives every input
+  unknown in the last four cycles of reset, and adds a directed round as long
+  as the block's largest table. A block with an ID table names the response
+  that returns its IDs (`return:` in `syn/pnr/blocks.txt`), and the sequence
+  then first issues requests until every ID is in use and returns one response
+  per ID, so that every entry is written and read out (`rvm_mem_port_block`,
+  64 read IDs, each entry read out on `rd_rsp`). A probe that removes one
+  reset at a time (`make gates-probe`, Yosys netlists) catches 23 of 25 flops
+  of `rvm_err_log_block` and, in `rvm_mem_port_block` before the ID round
+  (steps changing at rising edges), 4 of 31 flops sampled over the whole block
+  (the other 27 bits of the read-ID table) and 37 of 40 sampled outside the
+  table. With the ID round it catches none of the 8 flops missed before that
+  it was run on (5 of the table, 3 of the write response register), and the
+  sampled flops of `rvm_err_log_block` are unchanged. Every flop missed is
+  written in the cycle that makes it readable: a table entry when its ID is
+  issued, behind the reset busy bit, the write response register with its
+  valid, and `granted` of the error log with the ready that reads it. By the
+  RTL, the reset of these flops cannot reach an output in any sequence, which
+  has not been proved formally. The cell models have no delays.
+  `write_entry_late` of `rvm_l2_tag_block` has no valid among the unit's
+  outputs and is not checked, and `cmd_applied_index` of `rvm_l2_wbuf_block`
+  is checked only with `cmd_applied_alloc`.
 
 ## Layout
 
