@@ -355,6 +355,18 @@ Missed targets and tests that fail:
   that were added. Corrections without data then made the scrubber's next
   set depend on the decision. The tree before this change measured
   -182.1 ps with the decoder on the path.
+- Layout runs of the next round (`make pnr-layout`, `syn/pnr/check.py`) routed
+  `rvm_l1_shared_ctrl_block` (20,588 cells, WC setup 929.9 ps, hold 54.4 ps,
+  BC hold 16.8 ps), `rvm_l2_mshr_table_block` (24,651 cells, 97.5 ps, 45.5 ps,
+  19.3 ps) and `rvm_l1_ports_block` (2,410 cells, 1,052.9 ps, 55.9 ps,
+  20.4 ps) with no DRC violation and every net routed. Their netlists have
+  not yet been through the gate-level checks, so they are not counted as done
+  below. `rvm_l2_decide_block` routed clean but missed setup at WC by
+  42.7 ps (TNS -3,756.2 ps) on port-to-port paths of this combinational block
+  (first attempt), `rvm_l2_data_block` stopped in power-grid insertion with a
+  channel between macros that could not be repaired, and `rvm_l2_tag_block`
+  was killed for lack of memory in its detailed route (10.3 GB, 1,941
+  violations).
 - `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 19 are routed
   and pass every check at both corners (Measured results), 13 of them laid
   out this round. The other 26 are not routed:
