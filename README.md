@@ -439,6 +439,14 @@ Missed targets and tests that fail:
 
 Weaknesses found by reasoning or by probes:
 
+- A read's correction goes to the lowest checked sector with any ECC error,
+  poisoned sectors included (`rvm_l2_result`). A single-bit error in a sector
+  above a poisoned one is then not corrected by that read, and a new
+  double-bit error above a poisoned sector starts no correction, until a
+  read of that sector alone or the scrubber finds it.
+- `make model` took 437 s for the L1 pipeline model and 321 s for the slice
+  pipeline model on two cores shared with other runs, over the 300 s target,
+  after the slice model began to void and retry passes with a tag error.
 - `scrub_traffic` (small) now runs its fault traffic until the scrub pass
   counter, read over APB, shows a completed pass in every slice, and fails
   past the bound of `doc/interface.rst` (`292 * l2_sets * l2_ways` cycles,
