@@ -85,7 +85,8 @@ export PLACE_DENSITY     ?= 0.60
 # timing repair after the clock tree and after global routing
 export PRE_CTS_TCL          = $(PNR_DIR)/repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)/repair.tcl
-# Hold is repaired with 20 ps in hand, because routing takes a few picoseconds off the fast
-# corner's hold after the last repair (rvm_l2_replay_block ended at -5.8 ps with no margin).
-export HOLD_SLACK_MARGIN    = 20
+# Hold is repaired with 10 ps in hand above the SDC's hold uncertainty, because routing takes a
+# few picoseconds off the fast corner's hold after the last repair (rvm_l2_replay_block ended at
+# -5.8 ps with no margin).
+export HOLD_SLACK_MARGIN    = 10
 export SETUP_SLACK_MARGIN   = 0

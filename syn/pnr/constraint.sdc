@@ -3,6 +3,13 @@ set period 2778
 
 create_clock -name clk -period $period [get_ports clk]
 
+# Setup keeps 50 ps for the period jitter of the clock source, 30 ps for the skew between the
+# trees of two blocks, which the port timing below leaves out, and 20 ps for the difference
+# between the router's parasitics and sign-off extraction. Hold keeps the same 30 ps of skew
+# between blocks, because the fast corner is where a short path from a neighbour's flop fails.
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold 30 [get_clocks clk]
+
 # A neighbouring unit's flops hang on the same clock tree as this block's. The ports are timed
 # against the clock arrival at one flop of this block, so the port timing follows the tree at each
 # corner: ideal before the tree is built, propagated per corner after it.
