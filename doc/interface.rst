@@ -189,8 +189,8 @@ SM request and response
 A request is one warp instruction of 32 lanes. Each SM port carries requests
 from every warp of that SM, and the SM may keep many requests of one warp
 outstanding. The ports of different SMs are independent, and their requests are
-ordered only as the memory model states. Every request gets exactly one response, made of one or more
-beats.
+ordered only as the memory model states. Every request gets exactly one
+response, made of one or more beats.
 
 Request fields
 ~~~~~~~~~~~~~~
@@ -302,7 +302,7 @@ Response fields
        ``lane_mask``
    * - ``lane_data[i]``
      - 64
-     - data of lane *i*, 0 outside ``lane_mask``
+     - data of lane *i*, 0 outside ``lane_mask`` and for a store lane
    * - ``fence_done[w]``
      - 48
      - the open fence of warp *w* completes with this transfer
@@ -327,14 +327,18 @@ and the payload unchanged until the transfer. The subsystem obeys this on
 ``sm_rsp`` and the SM must obey it on ``sm_req``. ``sm_req_ready`` may be low
 in any cycle, and the SM may hold ``sm_rsp_ready`` low for any time. An SM
 that holds its response port back can stall only its own request port. Every
-other SM keeps being served.
+other SM keeps being served, except during a maintenance operation, which waits
+until every L1 has sent the requests it accepted. An L1 cannot do so while its
+SM holds its responses back, so the operation, and the requests that every SM
+presents meanwhile, wait until that SM takes its responses.
 
 ``sm_req_ready`` can depend on ``sm_req`` in the same cycle (its ``op`` and,
 for a fence, the fields that make it malformed), because a fence is accepted
 while line requests of other warps, or a malformed fence, are held up. The SM
 must therefore not derive ``sm_req_valid`` or ``sm_req`` from
-``sm_req_ready``. While a malformed fence waits in the L1 for its beat, no
-request other than a well-formed fence is accepted.
+``sm_req_ready``. Once a malformed fence is accepted, the port takes no
+request other than a well-formed fence until the malformed fence has entered
+the L1 pipeline.
 
 Fence completions that become ready while a transfer is stalled wait for the
 next transfer, because the payload of a stalled transfer does not change.
@@ -454,9 +458,10 @@ Atomics
 Atomics are performed in the L2 whatever their scope. Each lane returns the old
 value of its word. Lanes of one request that address the same word are
 performed in lane order, lowest first, each returning the value left by the one
-before. An atomic to a system-shared line is performed in the L2 and written
-through to memory, whatever its scope, so it is atomic only among the SMs. Its
-response returns after the AXI write response, because the response is also the
+before. Lanes of other requests to the word may be performed between them. An
+atomic to a system-shared line is performed in the L2 and written through to
+memory, whatever its scope, so it is atomic only among the SMs. Its response
+returns after the AXI write response, because the response is also the
 acknowledgment that a release waits for.
 
 .. list-table::
@@ -551,16 +556,19 @@ only after the last slice acknowledgment because another warp's miss may bring
 a stale system-shared line into the L1 while the slices sweep.
 
 Only one system invalidation per L1 is in flight to the slices. Further
-system acquires of that SM wait and are answered in turn.
+system acquires of that SM wait and are served one system invalidation at a
+time, in no set order among the warps.
 
 A load or atomic has returned its value when its final beat is presented at the
-SM response port. The response to a device-scope or system-scope release comes
-at most 12 cycles after the later of the last acknowledgment of the warp's
-writes reaching that SM's L1 and the return of the warp's last earlier load or
-atomic, provided ``sm_rsp_ready`` is high. The bound holds however many warps
-of the SM complete in the same cycle and whatever requests of other warps
-wait in the L1. A release waits for earlier loads so that a load cannot return
-a value that another SM wrote after it had synchronized with the release.
+SM response port. A DEV or SYS fence, a release too, completes in a later
+transfer than the final beats of its warp's earlier loads and atomics. The
+response to a device-scope or system-scope release comes at most 12 cycles
+after the later of the last acknowledgment of the warp's writes reaching that
+SM's L1 and the return of the warp's last earlier load or atomic, provided
+``sm_rsp_ready`` is high. The bound holds however many warps of the SM complete
+in the same cycle and whatever requests of other warps wait in the L1. A
+release waits for earlier loads so that a load cannot return a value that
+another SM wrote after it had synchronized with the release.
 
 Fence status:
 
@@ -733,31 +741,31 @@ first ``c`` ways to the cache and the rest to shared memory. ``c`` is the
 A shared-memory lane addresses byte offset ``addr[16:0]`` of the SM's window.
 The access must lie inside ``(l1_ways - c) * 32 KiB`` and ``addr[39:17]`` must
 be zero. Shared memory has no atomics. Bank conflicts only cost time. The
-contents of shared memory are unspecified after reset and after every carve-out
-apply on that SM, also one that writes the unchanged value. A load lane that
-reads a 32-bit word with a byte not written since then returns an unspecified
-value and may be answered with ``RVM_ERR_DATA`` (with a ``SHM_PARITY`` record),
-because the parity of such a word is unspecified too. A load lane whose words
-were fully written since then gets ``RVM_ERR_DATA`` only for a real parity
-error. A store lane to shared memory is never answered with an error other than
-the request checks.
+contents of shared memory are unspecified after reset and after every apply on
+that SM, also one that writes the unchanged value and one that only an aperture
+write raised. A load lane that reads a 32-bit word with a byte not written
+since then returns an unspecified value and may be answered with
+``RVM_ERR_DATA`` (with a ``SHM_PARITY`` record), because the parity of such a
+word is unspecified too. A load lane whose words were fully written since then
+gets ``RVM_ERR_DATA`` only for a real parity error. A store lane to shared
+memory is never answered with an error other than the request checks.
 
 A write to ``CARVE_i`` changes the shadow and raises the apply request of SM
 *i*. The L1 of SM *i* then stops accepting requests, waits until every request
-it accepted has been answered and every write acknowledged, takes every
-shadow value that applies to it (its ``WAYS`` and the aperture), clears its L1
-valid bits and accepts requests again. The change thus happens at one point in
-the stream of requests accepted by SM *i*, at or after the write. Every request accepted after ``CARVE_i.PENDING`` reads 0 uses the
-new value. Other SMs are not held. Global data is not affected because the L1
-holds no dirty data.
+it accepted has been answered and every write acknowledged, takes every shadow
+value that applies to it (its ``WAYS`` and the aperture), clears its L1 valid
+bits and accepts requests again. The change thus happens at one point in the
+stream of requests accepted by SM *i*, at or after the write. Every request
+accepted after ``CARVE_i.PENDING`` reads 0 uses the new value. Other SMs are
+not held. Global data is not affected because the L1 holds no dirty data.
 
 Aperture
 --------
 
 A global access is inside the aperture when its first and its last byte lie in
 ``[BASE * 4096, LIMIT * 4096 + 4095]``. The aperture is set in 4 KiB units by
-``APERTURE_BASE`` and ``APERTURE_LIMIT``, and at reset it covers the whole 40-bit
-space. If ``BASE`` is above ``LIMIT`` every global access fails with
+``APERTURE_BASE`` and ``APERTURE_LIMIT``, and at reset it covers the whole
+40-bit space. If ``BASE`` is above ``LIMIT`` every global access fails with
 ``RVM_ERR_APERTURE``. A write to either register raises the apply request of
 every SM, and each SM changes to the new aperture at its own drain, as for the
 carve-out.
@@ -765,9 +773,10 @@ carve-out.
 Address mapping
 ---------------
 
-A line address is ``addr[39:7]``. Its slice is
-``rvm_pkg::rvm_slice_of(line, hash, log2(num_slices), log2(l2_sets))``. At the
-default sizes the two hashes are:
+A line address is ``line = addr[39:7]``. With ``s = log2(num_slices)`` and
+``t = log2(l2_sets)``, hash 0 takes the slice as the low ``s`` bits of
+``line[3:0] ^ line[s+t+3:s+t]``, and hash 1 also XORs ``line[s+t+7:s+t+4]``
+and ``line[s+t+11:s+t+8]`` into it. At the default sizes the two hashes are:
 
 .. list-table::
    :header-rows: 1
@@ -781,9 +790,9 @@ default sizes the two hashes are:
      - ``addr[10:7] ^ addr[21:18] ^ addr[25:22] ^ addr[29:26]``
 
 The active hash is ``HASH.ACTIVE``, 0 after reset. A new hash is made active
-only by a maintenance operation (see `Maintenance`_). Slices ``2k`` and ``2k+1`` use AXI
-port ``k``. Every port addresses the same memory with the untranslated byte
-address, and all traffic of one line appears on one port.
+only by a maintenance operation (see `Maintenance`_). Slices ``2k`` and
+``2k+1`` use AXI port ``k``. Every port addresses the same memory with the
+untranslated byte address, and all traffic of one line appears on one port.
 
 AXI4 master
 -----------
@@ -862,11 +871,11 @@ A store or atomic that finds the line's write closed waits until the B of that
 write and then opens a new write, and so does an atomic to a line that is not
 system-shared. A closed write is sent in round-robin order among the closed
 writes of its slice, so once it holds all its data at most 16 bursts of other
-writes of the slice go ahead of its AW. Which of the two outcomes occurs near the close is not
-specified, but memory receives exactly the stored bytes, with the strobes of
-the stores and atomics the burst carries, in their order. The stores of a
-burst are acknowledged after its final B, and an atomic it carries is answered
-after them.
+writes of the slice go ahead of its AW. Which of the two outcomes occurs near
+the close is not specified, but memory receives exactly the stored bytes, with
+the strobes of the stores and atomics the burst carries, in their order. The
+stores of a burst are acknowledged after its final B, and an atomic it carries
+is answered after them.
 
 The subsystem expects the memory to keep one poison flag per 32 B sector. A
 beat with WUSER 1 sets it. A beat with WUSER 0 and all 32 strobes set clears
@@ -1118,15 +1127,16 @@ Error-record queue
 ~~~~~~~~~~~~~~~~~~
 
 The queue holds ``err_queue_depth`` records in arrival order. A record that
-arrives while the queue holds ``err_queue_depth`` records is dropped and counted
-in ``ERR_OVERFLOW``. A read of ``ERR_ADDR_HI`` in the same cycle does not make
-room for it. A record that an L1 or a slice cannot buffer on its way to the
-queue is counted in ``ERR_OVERFLOW`` as well, so every error event ends either
-as a record in the queue or as exactly one count. Several drops in one cycle
-add together. A write that clears ``ERR_OVERFLOW`` leaves the count at the
-number of records dropped in the cycle of the write. Software reads ``ERR_INFO``, ``ERR_ADDR_LO`` and then
-``ERR_ADDR_HI``, which removes the record. While the queue is empty the three
-record registers read 0 and a read of ``ERR_ADDR_HI`` removes nothing.
+arrives while the queue holds ``err_queue_depth`` records is dropped and
+counted in ``ERR_OVERFLOW``. A read of ``ERR_ADDR_HI`` in the same cycle does
+not make room for it. A record that an L1 or a slice cannot buffer on its way
+to the queue is counted in ``ERR_OVERFLOW`` as well, so every error event ends
+either as a record in the queue or as exactly one count. Several drops in one
+cycle add together. A write that clears ``ERR_OVERFLOW`` leaves the count at
+the number of records dropped in the cycle of the write. Software reads
+``ERR_INFO``, ``ERR_ADDR_LO`` and then ``ERR_ADDR_HI``, which removes the
+record. While the queue is empty the three record registers read 0 and a read
+of ``ERR_ADDR_HI`` removes nothing.
 
 .. list-table::
    :header-rows: 1
@@ -1239,11 +1249,11 @@ Interrupts
      - an ``ECC_DOUBLE`` or ``TAG_DOUBLE`` record arrives at the queue, or
        a slice counts an uncorrectable ECC error (counters 7 and 14)
 
-``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. A status bit
-and ``irq`` are set in the cycle after the record arrives or the operation
-completes, and within four cycles of a slice's event for ``UNCORRECTABLE``. When a bit is set
-and cleared in the same cycle, it stays set. To avoid missing a record,
-software clears ``RECORD`` before it empties the queue.
+``irq`` is high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero. A status bit and
+``irq`` are set in the cycle after the record arrives or the operation
+completes, and within four cycles of a slice's event for ``UNCORRECTABLE``.
+When a bit is set and cleared in the same cycle, it stays set. To avoid missing
+a record, software clears ``RECORD`` before it empties the queue.
 
 Maintenance
 ~~~~~~~~~~~
@@ -1433,22 +1443,21 @@ again at the first set. Scrub passes pause while a maintenance operation or a
 system invalidation sweep runs in the slice.
 
 A sector that the scrubber finds with an error is handled as a read by a
-request would handle it, with no warp to answer. The error starts a
-correction, which takes a sector lock that holds back younger accesses of the
-line and reads the sector again. A single-bit error is then corrected and the
-sector written back. A double-bit error invalidates a clean sector and sets
-the poison bit of a dirty one. If a write has replaced the sector in between,
-nothing is written. One sector lock is kept for corrections. A correction
-that finds no free lock is dropped, and the scrubber reads the sector again
-once a lock is free, which logs and counts the error again. A sector already poisoned is
-not reported again. Tag errors are corrected, or the way is invalidated, as
-for any other pass. Every error leaves the record of the table in
-`Error records`_, with ``WARP_VALID`` 0, and is counted in
-``SCRUB_CORRECTED`` or ``SCRUB_UNCORRECTABLE`` instead of ``ECC_CORRECTED`` or
-``ECC_UNCORRECTABLE``. ``SCRUB_PASS`` counts a slice's pass when its last
-sector has been read. A sector whose line is under a correction, a partial
-write or an atomic when the scrubber reaches it is read again once that is
-done.
+request would handle it, with no warp to answer. The error starts a correction,
+which takes a sector lock that holds back younger accesses of the line and
+reads the sector again. A single-bit error is then corrected and the sector
+written back. A double-bit error invalidates a clean sector and sets the poison
+bit of a dirty one. If a write has replaced the sector in between, nothing is
+written. One sector lock is kept for corrections. A correction that finds no
+free lock is dropped, and the scrubber reads the sector again once a lock is
+free, which logs and counts the error again. A sector already poisoned is not
+reported again. Tag errors are corrected, or the way is invalidated, as for any
+other pass. Every error leaves the record of the table in `Error records`_,
+with ``WARP_VALID`` 0, and is counted in ``SCRUB_CORRECTED`` or
+``SCRUB_UNCORRECTABLE`` instead of ``ECC_CORRECTED`` or ``ECC_UNCORRECTABLE``.
+``SCRUB_PASS`` counts a slice's pass when its last sector has been read. A
+sector whose line is under a correction, a partial write or an atomic when the
+scrubber reaches it is read again once that is done.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -1456,14 +1465,20 @@ Event counters
 Each counter is 48 bits wide, starts at 0 and wraps from 0xFFFF_FFFF_FFFF to
 0. It adds the events of every SM, slice or port that occur in one cycle.
 
-Counters 0 and 1 count a line request once, at its first lookup, and only
-while the L1 has at least one cache way. Stores, atomics, DEV- and SYS-scope
-loads, uncached loads, shared-memory requests, fills and the lookup of a
-parity refetch are not counted. An error counter counts a record when the
-source makes it, whether the record then reaches the queue or is counted in
-``ERR_OVERFLOW``. Counters 6 and 13 together therefore equal the
+A line request is the set of lanes of one request that address one 128 B line
+and passed the checks. Counters 0 and 1 count a line request once, at its first
+lookup, and only while the L1 has at least one cache way. Stores, atomics, DEV-
+and SYS-scope loads, uncached loads, shared-memory requests, fills and the
+lookup of a parity refetch are not counted. An error counter counts a record
+when the source makes it, whether the record then reaches the queue or is
+counted in ``ERR_OVERFLOW``. Counters 6 and 13 together therefore equal the
 ``ECC_SINGLE`` and ``TAG_SINGLE`` records made, whatever read met the error
 (request, write-back, atomic or sweep).
+
+Counters 2 and 3 count a request flit at its first lookup in a slice. That is
+one per load line request that the L1 sends, one per sector of a store, and one
+per line request of one or two atomic lanes. System invalidations are not
+counted.
 
 .. list-table::
    :header-rows: 1
@@ -1574,17 +1589,20 @@ Error records
 Records from every L1 and slice reach the queue one per cycle, taken from the
 sources in turn. A record is lost only at a full queue or at a full buffer of
 its source (the two-entry parity record buffer of an L1, the per-source record
-queues of a slice), and every such loss is counted in ``ERR_OVERFLOW``. Records of
-different sources arrive in any order, and records of one source in the order
-the source made them. The exception is an ``UNCONTAINED`` record that finds its
-record queue in the slice full. It is held in a one-record register of the
-slice and delivered ahead of every queued record of that slice, and it is lost
-and counted only when that register is still occupied, so ``FATAL`` is raised
-for it whatever the load of ordinary records. A line address is the byte address of the line's first
-byte, and a sector address that of the sector's first byte. L1
-records have ``UNIT`` ``RVM_UNIT_L1`` and the SM number in ``INDEX``. Slice
-records have ``UNIT`` ``RVM_UNIT_SLICE``, the slice number in ``INDEX`` and
-``WARP_VALID`` 0.
+queues of a slice), and every such loss is counted in ``ERR_OVERFLOW``. Records
+of different sources arrive in any order, and records of one source in the
+order the source made them. The sources of an L1 are its request checks and its
+parity checks. The sources of a slice are its tag records, the data records of
+each sector, its fill records and its write records, so records of one slice
+may arrive in another order than the one in which the slice made them. The
+exception is an ``UNCONTAINED`` record that finds its record queue in the slice
+full. It is held in a one-record register of the slice and delivered ahead of
+every queued record of that slice, and it is lost and counted only when that
+register is still occupied, so ``FATAL`` is raised for it whatever the load of
+ordinary records. A line address is the byte address of the line's first byte,
+and a sector address that of the sector's first byte. L1 records have ``UNIT``
+``RVM_UNIT_L1`` and the SM number in ``INDEX``. Slice records have ``UNIT``
+``RVM_UNIT_SLICE``, the slice number in ``INDEX`` and ``WARP_VALID`` 0.
 
 .. list-table::
    :header-rows: 1
@@ -1637,11 +1655,11 @@ records have ``UNIT`` ``RVM_UNIT_SLICE``, the slice number in ``INDEX`` and
      - 0
    * - ``AXI_WRITE`` 9
      - each B with an error, except the third for a write no warp waits for
-     - line address
+     - AWADDR of the burst
      - attempt, 1 to 3
    * - ``LOST_WRITE`` 10
      - a write no warp waits for that failed three times, ``UNCONTAINED``
-     - line address
+     - AWADDR of the burst
      - 3
    * - ``POISON_WRITE`` 11
      - each write burst with WUSER set on a beat
@@ -1727,7 +1745,9 @@ another warp reads without an error, except where the record is marked
      - none
      - write issued again, record
    * - third AXI write error, system-shared store or atomic
-     - ``RVM_ERR_WRITE`` on its next DEV or SYS release
+     - ``RVM_ERR_WRITE`` on its next DEV or SYS release, for the warp of every
+       store and atomic that the burst carries, each of which is acknowledged
+       with the error
      - record, memory keeps the old bytes
    * - third AXI write error, any other write
      - none, no warp waits for it
@@ -1921,7 +1941,8 @@ The hook is absent in synthesis. Four plusargs control it.
      - effect
    * - ``+rvm_flip_width=W``
      - selects every RAM of width ``W``, one-port or 1R1W (288 for the L2 data
-       banks, 34 for the L1 data banks, 736 for the L2 tags)
+       banks, 34 for the L1 data banks, 104 for the L1 tags, 736 for the L2
+       tags)
    * - ``+rvm_flip_single_ppm=N``
      - each read of a selected RAM inverts one random bit with probability
        ``N`` per million
