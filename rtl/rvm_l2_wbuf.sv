@@ -219,7 +219,8 @@ module rvm_l2_wbuf
     end
 
     match_mask = q_here[match_index] ? q_mask : mask[match_index];
-    match_awaiting = q_here[match_index] && (q_alloc || q_atomic) ? q_atomic : awaiting[match_index];
+    match_awaiting = q_here[match_index] && (q_alloc || q_atomic) ? !q_write_valid
+                                                                  : awaiting[match_index];
     match_poison = q_here[match_index] ? q_poison : poison[match_index];
 
     // a store allocation is open to merges until it closes, and the waiting command's slot counts
@@ -422,7 +423,8 @@ module rvm_l2_wbuf
       end
 
       // an eviction, a failed install or an atomic is queued at once. A store stays open to
-      // merges for OpenCycles cycles
+      // merges for OpenCycles cycles. The others are awaiting until the result stage writes
+      // their line, because the poison of an eviction's read comes with it
       if (q_valid) begin
         pending[q_index] <= 2'd2;
         mask[q_index]    <= q_mask;
@@ -438,7 +440,7 @@ module rvm_l2_wbuf
           ack_count[q_index]   <= '0;
           ack_next[q_index]    <= '0;
           ack_failed[q_index]  <= 1'b0;
-          awaiting[q_index]    <= q_atomic;
+          awaiting[q_index]    <= !q_write_valid;
           held[q_index]        <= q_atomic;
         end else if (q_atomic) begin
           // a system-shared atomic that merged closes the entry and waits for its result
@@ -619,6 +621,9 @@ module rvm_l2_wbuf
   else $error("rvm_l2_wbuf: merge that is neither a store nor an atomic");
   assert property (@(posedge clk) disable iff (!rst_n) line_valid && line_written != '1 |-> awaiting[line_index])
   else $error("rvm_l2_wbuf: partial line write to an entry that waits for no atomic");
+  assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_alloc && !q_write_valid && !q_atomic
+                   |=> line_valid && line_index == $past(q_index))
+  else $error("rvm_l2_wbuf: evicted or failed line not written the cycle after its command");
 
   // an open entry closes within OpenCycles
   logic [Entries-1:0][AgeW:0] open_run;

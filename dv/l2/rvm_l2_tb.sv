@@ -1507,9 +1507,9 @@ module rvm_l2_tb;
       expect_bypass("load behind an uncached store", count_start, bypass_forward);
     end
 
-    // a miss that evicts a dirty line, then a load of that line: the load forwards from the entry
-    // that the eviction has just allocated, and its own miss evicts a second dirty line into
-    // another entry in the next cycle
+    // a miss that evicts a dirty line, then a load of that line: the load meets the entry that the
+    // eviction has just allocated and replays until the entry holds the line. Two more misses
+    // then evict dirty lines in consecutive passes
     tree = '0;
     for (int w = 0; w < CFG.l2_ways; w++) begin
       resident[w] = line_in_set(Set, w + 1);
@@ -1518,12 +1518,15 @@ module rvm_l2_tb;
       tree = model_touch(tree, w, 1'b0);
     end
     victim       = model_victim(tree);
-    count_start       = bypass_forward;
+    count_start       = bypass_replay;
     pairs_before = bypass_alloc_pair;
     issue_read(line_in_set(Set, 40), 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
     issue_read(resident[victim], 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
     drain();
-    expect_bypass("load of a line evicted by the pass ahead", count_start, bypass_forward);
+    issue_read(line_in_set(Set, 41), 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    issue_read(line_in_set(Set, 42), 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    drain();
+    expect_bypass("load of a line evicted by the pass ahead", count_start, bypass_replay);
     expect_bypass("two evictions in a row", pairs_before, bypass_alloc_pair);
     foreach (resident[w]) issue_read(resident[w], 4'hf, RVM_POL_NORMAL);
     drain();
