@@ -2089,6 +2089,7 @@ module rvm_l2_tb;
 
 `include "rvm_l2_timing_tests.svh"
 `include "rvm_l2_gap_tests.svh"
+`include "rvm_l2_wbuf_window_tests.svh"
 
   task automatic check_all_lines();
     rvm_line_t lines[$];
@@ -2174,6 +2175,8 @@ module rvm_l2_tb;
     $display("evict and read phase done: %0d checks, %0d errors", checks, errors);
     evict_pair_phase();
     $display("eviction pair phase done: %0d checks, %0d errors", checks, errors);
+    wbuf_window_phase();
+    $display("write-back buffer window phase done: %0d checks, %0d errors", checks, errors);
     stuck_tag_phase();
     $display("stuck tag bit phase done: %0d checks, %0d errors", checks, errors);
     scrub_store_race_phase();
