@@ -185,9 +185,11 @@ the case.
      - silent corruption
      - The write-back buffer and the miss line buffer keep a poison bit per
        sector. Forwarding copies it, waiters get a data error, installation
-       restores it, and only a full-sector store from an SM clears it.
-     - top-level test ``wbuf_poison_forward``. The forwarding cases of
-       ``make test-l2`` carry no poison.
+       restores it, and only a full-sector store from an SM clears it. A miss
+       does not forward from an evicted line until the line and its poison
+       have been written into the entry.
+     - top-level test ``wbuf_poison_forward``, ``make test-l2`` (write-back
+       buffer window phase)
    * - R2-5
      - An ECC correction is written back after a newer acknowledged store to
        the same sector and overwrites it.

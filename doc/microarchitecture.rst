@@ -1042,9 +1042,10 @@ Write-back buffer command
 
    * A pass to the line of an entry that the pass ahead has just allocated
      finds the entry, with the line, byte mask, poison and atomic flag of the
-     waiting command. A read miss therefore forwards the new bytes into its
-     MSHR, and a write or atomic merges when the entry is open and replays
-     otherwise.
+     waiting command. A read miss therefore forwards the new bytes of a store
+     into its MSHR, and a write or atomic merges when the entry is open and
+     replays otherwise. An evicted or failed line is awaited (see Path to
+     memory), so a read miss replays on it.
    * The free search skips an entry whose allocation waits, so two allocations
      in a row take different entries, and the per-way lookup that decides
      whether a dirty victim may be evicted also sees the waiting line.
@@ -1072,7 +1073,10 @@ Write-back buffer command
    behind and is never offered to it as free, and that the bypassed mask and
    poison equal the entry after the command is applied.
 
-   ``make test-l2`` checks the two hazards of a waiting allocation. The evict
+   ``make test-l2`` checks the two hazards of a waiting allocation, and its
+   write-back buffer window phase loads an evicted line whose dirty sector
+   has a double-bit error one and two cycles after the eviction's pass. Both
+   loads must report that sector as bad. The evict
    and read phase makes a miss evict a dirty line and sends a load or a
    partial store of that line in the next cycle, in six rounds, and fails if
    a later load returns other than the reference data or no lookup met the
@@ -1200,6 +1204,13 @@ Path to memory
    sectors are not read, partial ones are read and merged under the buffered
    bytes. Bytes merged after the forward's lookup are newer than the miss and
    are neither in its mask nor in the data it reads.
+
+   The entry of an eviction or a failed install is awaiting from its
+   allocation until the result stage writes its line, two cycles after the
+   allocating pass. The line write also brings the poison of the eviction's
+   read (the victim's poison bits and any double-bit error), so a miss that
+   meets an awaiting entry replays instead of copying bytes without their
+   poison.
 
 Poison
    The tag entry, every write-back buffer entry and every MSHR line buffer keep
