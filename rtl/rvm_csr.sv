@@ -149,6 +149,8 @@ module rvm_csr
   logic          [        PageW-1:0]               aperture_limit;
   logic                                            hash_shadow;
   logic          [  CFG.num_sms-1:0][         2:0] carve;
+  logic          [  CFG.num_sms-1:0]               mode_write;
+  logic          [  CFG.num_sms-1:0]               mode_write_last;
   logic          [    OverflowW-1:0]               overflow_count;
   logic          [    OverflowW-1:0]               overflow_add;
   logic          [    OverflowW-1:0]               overflow_base;
@@ -303,17 +305,27 @@ module rvm_csr
     end
   end
 
-  // a write in the cycle of an apply keeps the request, the l1 latched the older value
+  // apply requests
+  always_comb begin
+    for (int unsigned sm = 0; sm < CFG.num_sms; sm++) begin
+      mode_write[sm] = write_ok && (word == AddrApertureBase || word == AddrApertureLimit
+          || (carve_hit && carve_index == SmIndexW'(sm)));
+    end
+  end
+
+  // The l1 latches the shadows at the end of its apply cycle and raises mode_applied in the next
+  // one. A write in the apply cycle is not in what it latched, so mode_applied does not clear the
+  // request when a write came in the cycle before it.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mode_request <= '0;
+      mode_request    <= '0;
+      mode_write_last <= '0;
     end else begin
+      mode_write_last <= mode_write;
       for (int unsigned i = 0; i < CFG.num_sms; i++) begin
-        if (write_ok && (word == AddrApertureBase || word == AddrApertureLimit)) begin
+        if (mode_write[i]) begin
           mode_request[i] <= 1'b1;
-        end else if (write_ok && carve_hit && carve_index == SmIndexW'(i)) begin
-          mode_request[i] <= 1'b1;
-        end else if (mode_applied[i]) begin
+        end else if (mode_applied[i] && !mode_write_last[i]) begin
           mode_request[i] <= 1'b0;
         end
       end
