@@ -40,25 +40,32 @@ CSR_SRCS := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_csr_counters.sv rtl/rvm_csr.s
 
 .PHONY: build-csr test-csr
 
-CSR_BIN := $(CSR_BUILD)/csr/rvm_csr_tb
+# the default configuration of 16 SMs, and the two-SM one
+CSR_SIZES := full small
 
-build-csr: $(CSR_BIN)
+CSR_BINS := $(foreach size,$(CSR_SIZES),$(CSR_BUILD)/$(size)/rvm_csr_tb)
 
-$(CSR_BIN): $(CSR_SRCS) dv/csr/csr.mk
-	@mkdir -p $(CSR_BUILD)/csr
+build-csr: $(CSR_BINS)
+
+$(CSR_BUILD)/%/rvm_csr_tb: $(CSR_SRCS) dv/csr/csr.mk
+	@mkdir -p $(CSR_BUILD)/$*
 	verilator --binary --timing --assert -Wno-fatal \
-	  --x-initial unique --x-assign unique --build-jobs $(JOBS) \
-	  -Mdir $(CSR_BUILD)/csr --top-module rvm_csr_tb -o rvm_csr_tb $(CSR_SRCS) \
-	  > $(CSR_BUILD)/csr/build.log 2>&1 || { tail -40 $(CSR_BUILD)/csr/build.log; exit 1; }
+	  --x-initial unique --x-assign unique --build-jobs $(JOBS) -GSmall=$(if $(filter small,$*),1,0) \
+	  -Mdir $(CSR_BUILD)/$* --top-module rvm_csr_tb -o rvm_csr_tb $(CSR_SRCS) \
+	  > $(CSR_BUILD)/$*/build.log 2>&1 || { tail -40 $(CSR_BUILD)/$*/build.log; exit 1; }
 
-# registers, maintenance sequence against l1 and slice models, event counters and source drops
-test-csr: $(CSR_BIN)
+# registers, maintenance sequence against l1 and slice models, mode applies against an l1 model,
+# event counters and source drops
+test-csr: $(CSR_BINS)
 	@passed=0; failed=0; \
-	for seed in $(CSR_SEEDS); do \
-	  timeout 300 $(CSR_BUILD)/csr/rvm_csr_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
-	    > $(CSR_BUILD)/csr/sim_$$seed.log 2>&1; \
-	  if grep -q '^csr: 1 passed, 0 failed$$' $(CSR_BUILD)/csr/sim_$$seed.log; then passed=$$((passed+1)); \
-	  else failed=$$((failed+1)); tail -20 $(CSR_BUILD)/csr/sim_$$seed.log; fi; \
+	for size in $(CSR_SIZES); do \
+	  for seed in $(CSR_SEEDS); do \
+	    log=$(CSR_BUILD)/$$size/sim_$$seed.log; \
+	    timeout 300 $(CSR_BUILD)/$$size/rvm_csr_tb +verilator+rand+reset+2 +verilator+seed+$$seed +seed=$$seed \
+	      > $$log 2>&1; \
+	    if grep -q '^csr: 1 passed, 0 failed$$' $$log; then passed=$$((passed+1)); \
+	    else failed=$$((failed+1)); tail -20 $$log; fi; \
+	  done; \
 	done; \
 	echo "test-csr: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]

@@ -1,7 +1,10 @@
-module rvm_csr_tb;
+module rvm_csr_tb
   import rvm_pkg::*;
+#(
+    parameter bit Small = 1'b0
+);
 
-  localparam rvm_cfg_t CFG = RVM_CFG_DEFAULT;
+  localparam rvm_cfg_t CFG = Small ? RVM_CFG_SMALL : RVM_CFG_DEFAULT;
   localparam int unsigned Sms = CFG.num_sms;
   localparam int unsigned Slices = CFG.num_slices;
   localparam int unsigned Ports = CFG.num_ports;
@@ -12,7 +15,11 @@ module rvm_csr_tb;
   localparam int unsigned Watchdog = History - 100;
 
   // register offsets and fields as the specification gives them
+  localparam logic [11:0] RegApertureBase = 12'h010;
+  localparam logic [11:0] RegApertureLimit = 12'h014;
   localparam logic [11:0] RegHash = 12'h018;
+  localparam logic [11:0] RegModePending = 12'h01C;
+  localparam logic [11:0] RegCarve = 12'h040;
   localparam logic [11:0] RegErrStatus = 12'h080;
   localparam logic [11:0] RegErrOverflow = 12'h084;
   localparam logic [11:0] RegErrAddrHi = 12'h090;
@@ -42,6 +49,7 @@ module rvm_csr_tb;
   logic           [              31:0] prdata;
   logic                                pslverr;
   logic           [           Sms-1:0] mode_request;
+  logic           [           Sms-1:0] mode_applied;
   logic           [      Sms-1:0][2:0] carve_ways_shadow;
   rvm_addr_t                           aperture_base_shadow;
   rvm_addr_t                           aperture_limit_shadow;
@@ -92,7 +100,7 @@ module rvm_csr_tb;
       .prdata               (prdata),
       .pslverr              (pslverr),
       .mode_request         (mode_request),
-      .mode_applied         ('0),
+      .mode_applied         (mode_applied),
       .carve_ways_shadow    (carve_ways_shadow),
       .aperture_base_shadow (aperture_base_shadow),
       .aperture_limit_shadow(aperture_limit_shadow),
@@ -450,6 +458,197 @@ module rvm_csr_tb;
     write_reg(RegCounterCtrl, {30'd0, clear, freeze}, 1'b0);
   endtask
 
+  // register model of the mode shadows, and an l1 model per sm for the apply handshake
+  localparam int unsigned PageW = 28;
+  localparam logic [PageW-1:0] LimitReset = 28'h0FF_FFFF;
+  localparam logic [2:0] CarveMax = 3'(CFG.l1_ways);
+
+  logic        [PageW-1:0] base_model;
+  logic        [PageW-1:0] limit_model;
+  logic        [      2:0] carve_model   [Sms];
+  bit                      unapplied     [Sms];
+  logic        [PageW-1:0] l1_base       [Sms];
+  logic        [PageW-1:0] l1_limit      [Sms];
+  logic        [      2:0] l1_carve      [Sms];
+  bit                      l1_draining   [Sms];
+  int unsigned             l1_left       [Sms];
+  int unsigned             latch_age     [Sms];
+  int unsigned             apply_delay   [Sms];
+  bit                      random_delay;
+  logic        [  Sms-1:0] applied_next;
+  int unsigned             offset_hits   [Sms][4];
+
+  // An sm that sees the request outside its applied cycle latches the shadows at the end of the
+  // cycle apply_delay cycles later and raises mode_applied in the next cycle, as the l1 does.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      base_model  = '0;
+      limit_model = LimitReset;
+      for (int sm = 0; sm < Sms; sm++) begin
+        carve_model[sm] = CarveMax;
+        unapplied[sm]   = 1'b0;
+        l1_base[sm]     = '0;
+        l1_limit[sm]    = LimitReset;
+        l1_carve[sm]    = CarveMax;
+        l1_draining[sm] = 1'b0;
+        latch_age[sm]   = 100;
+      end
+      mode_applied <= '0;
+    end else begin
+      bit          transfer_write;
+      bit          aperture_write;
+      bit          carve_write;
+      int unsigned carve_sm;
+
+      transfer_write = psel && penable && pwrite && pstrb == 4'hF;
+      aperture_write = transfer_write && (paddr == RegApertureBase || paddr == RegApertureLimit);
+      carve_sm = (int'(paddr) - int'(RegCarve)) / 4;
+      carve_write = transfer_write && paddr >= RegCarve && paddr < RegCarve + 12'(4 * Sms) &&
+          paddr[1:0] == 2'b00 && pwdata[2:0] <= CarveMax;
+
+      for (int sm = 0; sm < Sms; sm++) begin
+        // a low request means every write has reached the l1
+        checks++;
+        if (!mode_request[sm] && unapplied[sm]) begin
+          fail($sformatf("sm %0d: apply request low with a write the l1 has not taken", sm));
+        end
+        if (!mode_request[sm] && (l1_carve[sm] != carve_model[sm] || l1_base[sm] != base_model ||
+                                  l1_limit[sm] != limit_model)) begin
+          fail($sformatf("sm %0d: no apply pending, l1 has ways %0d aperture 0x%07h-0x%07h, expected %0d 0x%07h-0x%07h",
+                         sm, l1_carve[sm], l1_base[sm], l1_limit[sm], carve_model[sm], base_model,
+                         limit_model));
+        end
+
+        // where a write of this sm meets its apply: one cycle before, in the apply cycle, in the
+        // applied cycle, one cycle after
+        if (latch_age[sm] < 100) latch_age[sm]++;
+        if (aperture_write || (carve_write && carve_sm == sm)) begin
+          if (l1_draining[sm] && l1_left[sm] == 1) offset_hits[sm][0]++;
+          if (l1_draining[sm] && l1_left[sm] == 0) offset_hits[sm][1]++;
+          if (latch_age[sm] == 1) offset_hits[sm][2]++;
+          if (latch_age[sm] == 2) offset_hits[sm][3]++;
+        end
+
+        // apply
+        applied_next[sm] = 1'b0;
+        if (!l1_draining[sm] && mode_request[sm] && !mode_applied[sm]) begin
+          l1_draining[sm] = 1'b1;
+          l1_left[sm]     = random_delay ? $urandom % 6 : apply_delay[sm];
+        end
+        if (l1_draining[sm]) begin
+          if (l1_left[sm] == 0) begin
+            checks++;
+            if (aperture_base_shadow[11:0] != 12'h000 || aperture_limit_shadow[11:0] != 12'hFFF) begin
+              fail("aperture shadow low bits");
+            end
+            l1_carve[sm]     = carve_ways_shadow[sm];
+            l1_base[sm]      = aperture_base_shadow[RVM_ADDR_W-1:12];
+            l1_limit[sm]     = aperture_limit_shadow[RVM_ADDR_W-1:12];
+            unapplied[sm]    = 1'b0;
+            l1_draining[sm]  = 1'b0;
+            latch_age[sm]    = 0;
+            applied_next[sm] = 1'b1;
+          end else begin
+            l1_left[sm]--;
+          end
+        end
+      end
+      mode_applied <= applied_next;
+
+      // register writes take effect at the end of their access phase
+      if (aperture_write) begin
+        if (paddr == RegApertureBase) base_model = pwdata[PageW-1:0];
+        else limit_model = pwdata[PageW-1:0];
+        for (int sm = 0; sm < Sms; sm++) unapplied[sm] = 1'b1;
+      end
+      if (carve_write) begin
+        carve_model[carve_sm] = pwdata[2:0];
+        unapplied[carve_sm]   = 1'b1;
+      end
+    end
+  end
+
+  // One write with idle cycles before its setup phase. The select stays up after the access
+  // phase, so the next write can set up in the following cycle.
+  task automatic mode_write(input logic [11:0] address, input logic [31:0] data, input bit expect_error,
+                            input int unsigned idle);
+    for (int unsigned i = 0; i < idle; i++) begin
+      @(negedge clk);
+      psel    = 1'b0;
+      penable = 1'b0;
+    end
+    @(negedge clk);
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = address;
+    pwdata  = data;
+    pstrb   = 4'hF;
+    @(negedge clk);
+    penable = 1'b1;
+    @(posedge clk);
+    check(pslverr == expect_error, $sformatf("write 0x%03h: pslverr %0b, expected %0b", address, pslverr,
+                                             expect_error));
+  endtask
+
+  task automatic apb_release();
+    @(negedge clk);
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // MODE_PENDING must fall, and then every l1 holds the register values
+  task automatic wait_applied();
+    logic [31:0] value;
+    int unsigned reads;
+    reads = 0;
+    do begin
+      read_reg(RegModePending, value);
+      reads++;
+    end while (value != 0 && reads < 50);
+    check(value == 0, $sformatf("MODE_PENDING 0x%08h after %0d reads", value, reads));
+    for (int sm = 0; sm < Sms; sm++) begin
+      check(l1_carve[sm] == carve_model[sm] && l1_base[sm] == base_model && l1_limit[sm] == limit_model,
+            $sformatf("sm %0d: MODE_PENDING 0 with ways %0d aperture 0x%07h-0x%07h, expected %0d 0x%07h-0x%07h",
+                      sm, l1_carve[sm], l1_base[sm], l1_limit[sm], carve_model[sm], base_model, limit_model));
+    end
+  endtask
+
+  function automatic logic [2:0] other_ways(input logic [2:0] ways);
+    return 3'((int'(ways) + 1 + $urandom % int'(CarveMax)) % (int'(CarveMax) + 1));
+  endfunction
+
+  // A first write raises the request and each sm applies it at its own delay, so the second write
+  // meets the sms in different cycles around their apply.
+  task automatic mode_pair(input int unsigned kind, input int unsigned gap, input int unsigned sm);
+    logic [11:0] carve_address;
+    carve_address = RegCarve + 12'(4 * sm);
+    unique case (kind)
+      0: begin
+        mode_write(RegApertureBase, 32'(base_model), 1'b0, 0);
+        mode_write(RegApertureLimit, 32'(limit_model ^ 28'(1 + $urandom % 255)), 1'b0, gap - 2);
+      end
+      1: begin
+        mode_write(RegApertureLimit, 32'(limit_model), 1'b0, 0);
+        mode_write(RegApertureBase, 32'(base_model ^ 28'(1 + $urandom % 255)), 1'b0, gap - 2);
+      end
+      2: begin
+        mode_write(RegApertureBase, 32'(base_model), 1'b0, 0);
+        mode_write(carve_address, 32'(other_ways(carve_model[sm])), 1'b0, gap - 2);
+      end
+      3: begin
+        mode_write(carve_address, 32'(carve_model[sm]), 1'b0, 0);
+        mode_write(carve_address, 32'(other_ways(carve_model[sm])), 1'b0, gap - 2);
+      end
+      default: begin
+        mode_write(carve_address, 32'(other_ways(carve_model[sm])), 1'b0, 0);
+        mode_write(RegApertureLimit, 32'(limit_model ^ 28'(1 + $urandom % 255)), 1'b0, gap - 2);
+      end
+    endcase
+    apb_release();
+    wait_applied();
+  endtask
+
   initial begin
     logic [31:0] value;
     int unsigned seed;
@@ -567,6 +766,48 @@ module rvm_csr_tb;
     check(value == lost_total, $sformatf("ERR_OVERFLOW %0d, %0d records lost at the sources", value, lost_total));
     read_reg(RegIrqStatus, value);
     check(value[IrqOverflow] == (lost_total != 0), "OVERFLOW interrupt");
+
+    // mode writes in every cycle around an apply, then at random
+    random_delay = 1'b0;
+    for (int unsigned delay = 0; delay < 5; delay++) begin
+      for (int unsigned gap = 2; gap <= 6; gap++) begin
+        for (int unsigned kind = 0; kind < 5; kind++) begin
+          for (int sm = 0; sm < Sms; sm++) apply_delay[sm] = (delay + sm) % 5;
+          mode_pair(kind, gap, (delay + gap + kind) % Sms);
+        end
+      end
+    end
+    for (int sm = 0; sm < Sms; sm++) begin
+      check(offset_hits[sm][0] != 0 && offset_hits[sm][1] != 0 && offset_hits[sm][2] != 0 &&
+            offset_hits[sm][3] != 0, $sformatf("sm %0d: writes around the apply %0d %0d %0d %0d", sm,
+                                               offset_hits[sm][0], offset_hits[sm][1], offset_hits[sm][2],
+                                               offset_hits[sm][3]));
+    end
+    mode_write(RegHash, 32'(hash_request), 1'b0, 0);
+    apb_release();
+    read_reg(RegModePending, value);
+    check(value == 0, "HASH write raised an apply request");
+
+    random_delay = 1'b1;
+    for (int i = 0; i < 600; i++) begin
+      int unsigned pick;
+      int unsigned sm;
+      int unsigned ways;
+      pick = $urandom % 8;
+      sm   = $urandom % Sms;
+      ways = $urandom % 8;
+      if (pick < 2) begin
+        mode_write(RegApertureBase, $urandom, 1'b0, $urandom % 5);
+      end else if (pick < 4) begin
+        mode_write(RegApertureLimit, $urandom, 1'b0, $urandom % 5);
+      end else if (pick < 7) begin
+        mode_write(RegCarve + 12'(4 * sm), 32'(ways), ways > int'(CarveMax), $urandom % 5);
+      end else begin
+        mode_write(RegHash, 32'(hash_request), 1'b0, $urandom % 5);
+      end
+    end
+    apb_release();
+    wait_applied();
 
     $display("csr: %0d checks", checks);
     if (errors == 0) $display("csr: 1 passed, 0 failed");
