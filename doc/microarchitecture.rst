@@ -63,6 +63,20 @@ Carve-out sweep
    one waits no pass is admitted, so from then on the sweep writes a row in
    every cycle once the passes ahead have left D.
 
+Mode apply
+   ``rvm_csr`` raises ``mode_request`` of an SM at the end of the access phase
+   of an ``APERTURE_BASE``, ``APERTURE_LIMIT`` or ``CARVE_i`` write. The scope
+   engine holds the port, waits one settle cycle and drains. It latches the
+   carve-out and aperture shadows at the clock edge that ends the apply cycle,
+   and ``mode_applied`` and the flash clear of the valid bits follow in the
+   next cycle. An idle L1 thus applies three cycles after the write.
+   ``rvm_csr`` clears the request on ``mode_applied`` unless a write for that
+   SM lands in the same cycle or landed in the cycle before. A write in the
+   apply cycle updates the shadow at the edge at which the L1 latches, so the
+   L1 holds the older value and drains again. The scope engine ignores the
+   request in the cycle of ``mode_applied``, in which it is still high from
+   the apply it answers.
+
 Bypassing loads
    A DEV-scope, SYS-scope or uncached load takes an MSHR that is closed from
    the start, so it never installs.
