@@ -117,6 +117,7 @@ module rvm_l2_amo_path
   } held_t;
 
   rvm_l2_amo_op_t                             op;
+  logic                                       finished;
   rvm_l2_amo_result_t                         result;
   logic               [History-1:0]           recent;
   rvm_line_t          [History-1:0]           recent_line;
@@ -208,7 +209,7 @@ module rvm_l2_amo_path
       pair_block <= issue && issue_pair;
       issued_sys <= issue && issue_sys;
       outstanding <= outstanding + CountW'(issue) - CountW'(dropped_late)
-                   - CountW'(rsp_sent && !pick_held) - CountW'(result_valid && result_through.through);
+                   - CountW'(rsp_sent && !pick_held) - CountW'(finished && result_through.through);
       held_count <= held_count + HeldW'(issue && issue_sys) - HeldW'(dropped_sys_late)
                   - HeldW'(rsp_sent && pick_held);
     end
@@ -244,12 +245,16 @@ module rvm_l2_amo_path
       .rst_n       (rst_n),
       .op_valid    (op_valid),
       .op          (op),
-      .result_valid(result_valid),
+      .result_valid(finished),
       .result      (result),
       .busy_valid  (busy_valid),
       .busy_key    (busy_key)
   );
 
+  // A result computed from a sector with a double-bit error or poison is not written, so the
+  // array keeps the faulty codeword. The correction that the read started then finds the error
+  // again and poisons or drops the sector, and a poisoned sector keeps its old data.
+  assign result_valid  = finished && !result.poison;
   assign result_set    = SetW'(result.key.set);
   assign result_way    = WayW'(result.key.way);
   assign result_sector = result.key.sector;
@@ -269,7 +274,7 @@ module rvm_l2_amo_path
       /* verilator lint_off PINCONNECTEMPTY */  // the result always pops a tag pushed earlier
       .pop_valid (),
       /* verilator lint_on PINCONNECTEMPTY */
-      .pop_ready (result_valid),
+      .pop_ready (finished),
       .pop_data  (result_through),
       /* verilator lint_off PINCONNECTEMPTY */
       .count     ()
@@ -281,12 +286,12 @@ module rvm_l2_amo_path
     if (!rst_n) begin
       through_valid <= 1'b0;
     end else begin
-      through_valid <= result_valid && result_through.through;
+      through_valid <= finished && result_through.through;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (result_valid) begin
+    if (finished) begin
       through_index  <= result_through.wb_index;
       through_sector <= result.key.sector;
       through_data   <= result.sector_data;
@@ -310,7 +315,7 @@ module rvm_l2_amo_path
   ) u_response (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(result_valid && !result_through.through),
+      .push_valid(finished && !result_through.through),
       .push_ready(push_ready),
       .push_data (result_response),
       .pop_valid (response_valid),
@@ -327,7 +332,7 @@ module rvm_l2_amo_path
   ) u_held (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(result_valid && result_through.through),
+      .push_valid(finished && result_through.through),
       .push_ready(held_push_ready),
       .push_data ({result_through.wb_index, result_response}),
       .pop_valid (held_valid),
@@ -389,10 +394,10 @@ module rvm_l2_amo_path
   assert property (@(posedge clk) disable iff (!rst_n) op_valid && !op_read |-> !op_through)
   else $error("rvm_l2_amo_path: system-shared atomic skipped its array read");
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && !result_through.through |-> push_ready)
+      finished && !result_through.through |-> push_ready)
   else $error("rvm_l2_amo_path: atomic response queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && result_through.through |-> held_push_ready)
+      finished && result_through.through |-> held_push_ready)
   else $error("rvm_l2_amo_path: write-through response queue overflow");
   assert property (@(posedge clk) disable iff (!rst_n) issue && issue_sys |-> admit_sys_ok);
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -405,7 +410,7 @@ module rvm_l2_amo_path
   assert property (@(posedge clk) disable iff (!rst_n) dropped_sys_late |-> held_count != '0)
   else $error("rvm_l2_amo_path: late drop of a system-shared atomic that holds no held slot");
   assert property (@(posedge clk) disable iff (!rst_n)
-      result_valid && result_through.through |-> held_count != '0)
+      finished && result_through.through |-> held_count != '0)
   else $error("rvm_l2_amo_path: write-through result without a held slot");
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> admit_ok);
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> through_push_ready)
