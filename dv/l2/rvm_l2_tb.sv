@@ -134,6 +134,7 @@ module rvm_l2_tb;
 `include "rvm_l2_correct_tests.svh"
 `include "rvm_l2_lock_tests.svh"
 `include "rvm_l2_drop_tests.svh"
+`include "rvm_l2_amo_error_tests.svh"
 
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -2195,6 +2196,8 @@ module rvm_l2_tb;
     $display("lock drop phase done: %0d checks, %0d errors", checks, errors);
     fill_pick_phase();
     $display("present fill and pick merge phase done: %0d checks, %0d errors", checks, errors);
+    amo_error_phase();
+    $display("atomic error phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
