@@ -767,15 +767,38 @@ Corrections
 
 Atomic unit
    The atomic unit keeps no sector beyond its read, execute and write pipeline,
-   and writes every result back to the array. An atomic reads its sector in
-   the data stage and enters the unit in the result stage. The unit takes the
-   sector instead from the newest older op on the same set, way and sector
-   that is still in its execute, result or delay register or was written in
-   the two cycles before, which is every op presented up to five cycles
+   and writes every result without poison back to the array. An atomic reads
+   its sector in the data stage and enters the unit in the result stage. The
+   unit takes the sector instead from the newest older op on the same set, way
+   and sector that is still in its execute, result or delay register or was
+   written in the two cycles before, which is every op presented up to five cycles
    earlier. An FP32 add takes its operand straight from the adder when the op
    ahead wrote the same word, so the loop is the adder and one 2:1
    multiplexer. The cycle after a two-lane atomic is closed to atomics,
    because the unit executes its second lane then.
+
+   A result is poisoned when its read found a double-bit error, when the tag
+   entry marks the sector poisoned, or when the result it was taken from was
+   poisoned. Such a result is not written (``result_valid`` of
+   ``rvm_l2_amo_path`` stays low while the unit still answers and frees its
+   slot), and its lanes are answered with ``RVM_ERR_DATA``. The array then
+   keeps the faulty codeword, so the correction that the read started finds
+   the double-bit error again. An atomic to a line that is not system-shared
+   has marked its sector dirty in the update stage, so that correction poisons
+   the sector. A sector of a system-shared line stays clean and is
+   invalidated. The result of a system-shared atomic still goes to its
+   write-back buffer entry, with the poison bit.
+
+   ``make test-l2`` (atomic error phase) sends 64-bit add, 32-bit exclusive or,
+   FP32 add and 64-bit compare-and-swap atomics to clean, dirty and
+   system-shared sectors with a double-bit error in a word that they do not
+   change, in some rounds with two more atomics right behind, and atomics to a
+   poisoned sector. It fails unless every atomic is answered with
+   ``RVM_ERR_DATA``, a later load finds a dirty sector poisoned and gets for a
+   clean one either a data error or the bytes of a state of the reference
+   model since the atomics were sent, and unless an atomic took its sector
+   from the unit and a system-shared result was written with poison. An old value answered
+   with a data error may be the word in any such state.
 
 Atomic result slot
    The result of an atomic is written in the data stage of the pass issued
