@@ -52,6 +52,12 @@ class rvm_tb_axi;
   int read_fault[longint unsigned];
   int write_fault[longint unsigned];
 
+  // lasting faults on every R beat of a sector: 1 slverr, 2 decerr
+  int read_fault_always[longint unsigned];
+
+  // R beats answered with an error or RUSER, per sector address
+  int unsigned failed_beats[longint unsigned];
+
   axi_read_t reads[$];
   axi_write_t aws[$];
   axi_write_t bq[$];
@@ -158,7 +164,8 @@ class rvm_tb_axi;
         if (read_fault.exists(sector_addr)) begin
           fault = read_fault[sector_addr];
           read_fault.delete(sector_addr);
-        end else if (rng.ppm(slverr_ppm)) fault = 1;
+        end else if (read_fault_always.exists(sector_addr)) fault = read_fault_always[sector_addr];
+        else if (rng.ppm(slverr_ppm)) fault = 1;
         else if (rng.ppm(decerr_ppm)) fault = 2;
         else if (rng.ppm(poison_ppm)) fault = 3;
         if (fault == 1) r.resp = RVM_AXI_SLVERR;
@@ -265,6 +272,11 @@ class rvm_tb_axi;
       read_beats++;
       if (r.resp != RVM_AXI_OKAY) read_error_beats++;
       else if (r.user) poison_beats++;
+      if (r.resp != RVM_AXI_OKAY || r.user) begin
+        longint unsigned sector_addr = longint'(reads[active].addr) + 32 * reads[active].sent;
+        failed_beats[sector_addr] = failed_beats.exists(sector_addr) ?
+            failed_beats[sector_addr] + 1 : 1;
+      end
       env.note_read_beat(index);
       reads[active].sent++;
       if (reads[active].sent == reads[active].beats) begin
