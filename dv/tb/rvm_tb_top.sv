@@ -97,6 +97,7 @@ module rvm_tb_top;
   rvm_tb_stress_tests stress;
   rvm_tb_contain_tests contain;
   rvm_tb_scrub_tests scrub;
+  rvm_tb_port_rule_tests port_rules;
 
 `ifndef RVM_TB_NO_PROBE
   // L2 entries in which each line is found, so that a test can tie a tag record to its line. The
@@ -357,6 +358,8 @@ module rvm_tb_top;
     tests.suites.push_back(contain);
     scrub = new(env, features);
     tests.suites.push_back(scrub);
+    port_rules = new(env, features);
+    tests.suites.push_back(port_rules);
     $display("test %s seed %0d, %0d SMs, %0d slices, %0d ports", name, seed, NS, CFG.num_slices,
              NP);
     #1;
