@@ -9,7 +9,7 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
   localparam longint unsigned RACE_LIMIT_NEW = 28'h0100208;
   localparam longint unsigned FULL_LIMIT = 28'hFFF_FFFF;
 
-  // answer bound of every request (Performance targets)
+  // cycles within which every request is answered
   localparam longint unsigned ANSWER_BOUND = 20000;
 
   // B cycles of the logged write bursts, per port
