@@ -16,6 +16,7 @@ module rvm_l2_decide
     input logic                                   t_valid,
     input rvm_l2_pass_e                           t_kind,
     input logic                                   t_replay,
+    input logic                                   t_fill_failed,
     /* verilator lint_off UNUSEDSIGNAL */  // the flit is passed whole, its routing fields are used elsewhere
     input req_flit_t                              t_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -342,6 +343,7 @@ module rvm_l2_decide
       .LOCK_W    (LOCK_W)
   ) u_request (
       .t_replay          (t_replay),
+      .t_fill_failed     (t_fill_failed),
       .t_flit            (t_flit),
       .hit               (hit),
       .hit_way           (hit_way),

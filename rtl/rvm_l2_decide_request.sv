@@ -9,6 +9,7 @@ module rvm_l2_decide_request
     localparam type         decision_t = rvm_l2_slice_types#(CFG, LOCK_W)::decision_t
 ) (
     input logic      t_replay,
+    input logic      t_fill_failed,
     /* verilator lint_off UNUSEDSIGNAL */  // the flit is passed whole, its routing fields are used elsewhere
     input req_flit_t t_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -371,6 +372,13 @@ module rvm_l2_decide_request
           decision.t_next.amo_word  = t_flit.amo_word;
           decision.lru_new          = lru_hit;
           decision.lru_write        = t_flit.policy == RVM_POL_NORMAL;
+        end else if (t_replay && t_fill_failed) begin
+          // a fill of its sector failed while it waited in the replay queue, so it is answered
+          // with an error, without being performed or opening another miss
+          decision.t_next_valid    = 1'b1;
+          decision.t_next.job      = 1'b1;
+          decision.t_next.job_kind = RVM_RSP_ATOMIC;
+          for (int s = 0; s < RVM_SECTORS; s++) decision.t_next.job_status[s] = RVM_ERR_DATA;
         end else if (!mshr_free || (!hit && !evict_ok)) begin
           decision.do_replay = 1'b1;
         end else begin

@@ -22,7 +22,13 @@ module rvm_l2_replay
 
     // an older request to the line is waiting
     input  rvm_line_t lookup_line,
-    output logic      lookup_hit
+    output logic      lookup_hit,
+
+    // a fill beat of a sector failed, which ends the atomics that wait for it
+    input  logic            failed_valid,
+    input  rvm_line_t       failed_line,
+    input  logic      [1:0] failed_sector,
+    output logic            head_failed
 );
 
   localparam int unsigned Depth = CFG.l2_replay_depth;
@@ -49,6 +55,10 @@ module rvm_l2_replay
   logic      [  PtrW-1:0] tail_now;
   logic      [CountW-1:0] fill_now;
 
+  // sector and failed fill of every entry
+  logic      [       1:0] sector         [Depth];
+  logic                   failed         [Depth];
+
   function automatic logic [PtrW-1:0] next_ptr(input logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(Depth - 1)) ? '0 : ptr + 1'b1;
   endfunction
@@ -66,14 +76,27 @@ module rvm_l2_replay
       fill          <= '0;
       pushed        <= 1'b0;
       line          <= '0;
+      sector        <= '{default: '0};
+      failed        <= '{default: 1'b0};
       read_ptr      <= '0;
       read_clean    <= 1'b0;
       issued_behind <= 1'b0;
       popped        <= 1'b0;
     end else begin
-      // the free slot at the tail takes the line of every pass, because the push is decided late
-      // in the update stage, and a pass is pushed only while the queue has room
-      if (fill_now != CountW'(Depth)) line[tail_now] <= push_flit.line;
+      // the free slot at the tail takes the line, sector and failed flag of every pass, because the
+      // push is decided late in the update stage, and a pass is pushed only while the queue has room
+      if (fill_now != CountW'(Depth)) begin
+        line[tail_now] <= push_flit.line;
+        sector[tail_now] <= push_flit.sector;
+        failed[tail_now] <= failed_valid && push_flit.line == failed_line
+                            && push_flit.sector == failed_sector;
+      end
+      // a failed beat marks the waiting entries of its sector
+      for (int i = 0; i < Depth; i++) begin
+        if (occupied[i] && failed_valid && line[i] == failed_line && sector[i] == failed_sector) begin
+          failed[i] <= 1'b1;
+        end
+      end
       if (pop) head <= next_ptr(head);
       tail          <= tail_now;
       pushed        <= push;
@@ -119,6 +142,9 @@ module rvm_l2_replay
   assign head_behind = offer_behind;
   assign head_flit = read_data;
   assign count = fill_now;
+
+  // only the head can be in the update stage without being squashed
+  assign head_failed = failed[head];
 
   always_comb begin
     for (int i = 0; i < Depth; i++) begin

@@ -350,6 +350,7 @@ module rvm_l2_slice
   logic                                        replay_behind;
   logic                                        replay_squash;
   logic                                        replay_chain;
+  logic                                        replay_head_failed;
   logic                                        job_valid;
   rvm_err_e         [   RVM_SECTORS-1:0]       job_status;
   logic             [     JobCountW-1:0]       job_count;
@@ -624,6 +625,7 @@ module rvm_l2_slice
       .t_valid                (decide_valid),
       .t_kind                 (t_kind),
       .t_replay               (t_replay),
+      .t_fill_failed          (replay_head_failed),
       .t_flit                 (t_flit),
       .t_set                  (t_set_decide),
       .t_line                 (t_line),
@@ -1069,7 +1071,13 @@ module rvm_l2_slice
       .head_behind(replay_behind),
       .squash     (replay_squash),
       .lookup_line(t_flit.line),
-      .lookup_hit (replay_hit)
+      .lookup_hit (replay_hit),
+
+      // the read error record of the miss handler names the failed sector
+      .failed_valid (mshr_err_valid),
+      .failed_line  (mshr_err.addr[RVM_ADDR_W-1:RVM_LINE_OFFSET_W]),
+      .failed_sector(mshr_err.addr[RVM_LINE_OFFSET_W-1-:2]),
+      .head_failed  (replay_head_failed)
   );
 
   rvm_l2_mshr #(
@@ -1368,6 +1376,11 @@ module rvm_l2_slice
   assert property (@(posedge clk) disable iff (!rst_n)
       t_next_valid && t_next.op == DOP_ATOMIC && !t_next.access |-> amo_follow_ways[t_next.way])
   else $error("rvm_l2_slice: atomic skips its read without an older atomic on its sector");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      decide_valid && t_kind == PASS_REQ && t_flit.kind == RVM_REQ_ATOMIC && t_next_valid
+      && t_next.job |-> t_next.op == DOP_NONE && t_next.job_kind == RVM_RSP_ATOMIC && replay_pop
+      && !mshr_cmd && !wb_cmd && !lock_alloc)
+  else $error("rvm_l2_slice: atomic answered for a failed fill stayed queued or changed state");
   assert property (@(posedge clk) disable iff (!rst_n)
       replay_squash |-> !t_next_valid && !replay_pop && !replay_push)
   else $error("rvm_l2_slice: squashed replay changed state");
