@@ -134,6 +134,7 @@ module rvm_l2_tb;
 `include "rvm_l2_correct_tests.svh"
 `include "rvm_l2_lock_tests.svh"
 `include "rvm_l2_drop_tests.svh"
+`include "rvm_l2_fill_error_tests.svh"
 
   always @(posedge clk) begin
     if (!rst_n) cycle <= 0;
@@ -315,7 +316,8 @@ module rvm_l2_tb;
             errors++;
           end else begin
             checks++;
-            if (rsp.status != p.expect_status || rsp.data[127:0] != p.expect_old) begin
+            if (rsp.status != p.expect_status
+                || (p.expect_status != RVM_ERR_DATA && rsp.data[127:0] != p.expect_old)) begin
               $display("error: atomic line %h: status %0d old %h, expected %h", p.line, rsp.status,
                        rsp.data[127:0], p.expect_old);
               errors++;
@@ -2216,6 +2218,8 @@ module rvm_l2_tb;
     check_all_lines();
     sweep_phase();
     $display("sweep phase done: %0d checks, %0d errors", checks, errors);
+    fill_error_phase();
+    $display("fill error phase done: %0d checks, %0d errors", checks, errors);
 
     $display(
         "l2 slice test: %0d checks, %0d errors, %0d cycles, %0d memory reads, %0d memory writes",
