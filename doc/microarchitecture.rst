@@ -607,9 +607,10 @@ Replay rate
    so two entries of the queue never swap. Only the head can pop.
 
    The queue also keeps the line of every entry in flip-flops for the
-   line-order check. Because the push is decided late in the update stage, the
-   free slot at the tail takes the line of every pass, and the occupied slots
-   follow from the head and the fill level.
+   line-order check, with its sector and the mark of a failed fill (see Miss
+   path, Atomic misses). Because the push is decided late in the update stage,
+   the free slot at the tail takes the line, sector and mark of every pass, and
+   the occupied slots follow from the head and the fill level.
 
 Partial stores to one line
    A partial store to a valid sector takes a lock, reads the sector in the
@@ -1330,6 +1331,37 @@ Walk
    cycle from its own slot. It frees the entry in the cycle the last flit is
    taken and can take the next entry in that cycle, so a line of one
    four-sector waiter takes five cycles.
+
+Atomic misses
+   An atomic to a missing sector takes an MSHR that installs the sector, but
+   it is not a waiter of the entry, because it must be performed on the
+   installed sector. It waits in the replay queue and is performed by the
+   replay that finds the sector valid. An atomic that meets the miss of
+   another request to its line waits in the same way.
+
+   A sector whose fill beat has SLVERR, DECERR or RUSER poison is not
+   installed, so such an atomic would find it missing again. The read error
+   record of the beat (``AXI_READ`` or ``POISON_READ``) therefore also marks
+   every replay queue entry of the beat's line and sector, and the pass that
+   the update stage pushes in the cycle of the record. An atomic at the head
+   of the queue whose mark is set and whose sector is still missing is
+   answered with ``RVM_ERR_DATA`` by a response job of the result stage once
+   no other hazard of its line holds it back. It opens no miss and does not
+   enter the atomic unit, which gets its slot back as for a replayed atomic.
+   A sector that has become valid in the meantime (by a full-sector store or
+   a later fill) is used as usual. An atomic that reaches the queue after the
+   record reads memory again, so a transient error costs only the atomics
+   that waited for the failed beat. A load held behind such an atomic by line
+   order is not a waiter of the failed miss and takes a miss of its own when
+   it leaves the queue.
+
+   ``make test-l2`` (fill error phase) sends two atomics from two SMs to a
+   sector whose every beat fails with DECERR or RUSER poison, system-shared
+   and not, in some rounds behind a load miss of that sector, and single
+   atomics to sectors with one failed beat. It fails unless every such atomic
+   is answered with ``RVM_ERR_DATA`` within 3,000 cycles after exactly one
+   read of the line and one record, a later load returns the line unchanged
+   and a later atomic to the sector is performed.
 
 No allocation in a held set
    A read miss whose set has every way held by a pending miss, a lock or an
