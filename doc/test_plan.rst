@@ -486,6 +486,42 @@ Tests
      - reset during an invalidate all, a hash change and a scrub under
        traffic, then an access in the first cycle after reset and the
        register reset values
+   * - ``mode_write_apply``
+     - 327
+     - on idle SMs, a write that rewrites the present value of an aperture
+       register or ``CARVE_i`` followed 2 to 7 cycles later by a write that
+       changes one, for the four pairs of the two kinds. Once
+       ``MODE_PENDING`` reads 0, a DEV load of the page that only the new
+       limit admits must return the reference model's value, or a shared
+       store at 72 KiB must pass with ``WAYS`` 1. The test fails unless every
+       pair landed its second write 1 to 3 cycles before the cycle in which a
+       lone write's ``MODE_PENDING`` clears
+   * - ``amo_double_result``
+     - 328
+     - 160 rounds of a DEV line load, an 8-byte atomic and a second atomic
+       to another word of the sector right behind it, then a DEV line load,
+       with double flips on 10% of the L2 data reads. Old values and the
+       final words must be the initial value or the updated one, other words
+       go through the scoreboard, and a lane answered ``RVM_ERR_DATA`` needs
+       its record. The test fails unless a first atomic was answered
+       ``RVM_ERR_DATA`` with the second in flight
+   * - ``wbuf_poison_race``
+     - 329
+     - four warps each store full lines to one L2 set and load the 16 lines
+       stored before after every store, with double flips on 6% of the L2
+       data reads and B latencies of 100 to 300 cycles. A lane without an
+       error must return the stored bytes, a sector written with WUSER 1 must
+       never be written again with WUSER 0 and every strobe, and after a
+       write back all memory must hold each sector poisoned or as stored. The
+       test fails unless a load was answered between the AW and the B of a
+       poisoned write-back of its line
+   * - ``amo_fill_fail``
+     - 330
+     - every atomic operation, system-shared and not, to a sector whose fill
+       fails with SLVERR, DECERR (a lasting fault of the memory model) or
+       RUSER poison. Every lane must be answered ``RVM_ERR_DATA`` within
+       20,000 cycles, and every failed R beat must make exactly one record of
+       its event and slice
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~
@@ -512,8 +548,13 @@ bench, written from this specification.
        requires that queues filled, records were dropped, uncontained records
        passed a full queue and every source delivered records.
    * - ``test-csr``
-     - ``rvm_csr`` and ``rvm_maint`` at 16 SMs against L1 and slice models
-       with random drain delays, sweep lengths and write-back errors. It checks
+     - ``rvm_csr`` and ``rvm_maint`` at 16 and at 2 SMs against L1 and slice
+       models with random drain delays, sweep lengths and write-back errors.
+       Its mode phase sends 125 pairs of aperture and ``CARVE_i`` writes 2 to
+       6 cycles apart, with L1 models that take the shadows 0 to 5 cycles
+       after the request, and checks in every cycle that a low request means
+       every write was taken. It fails unless every SM took a write in the
+       cycle before, the cycle of and the cycle after its apply. It checks
        access rules and reset values of the new registers, the hold, one sweep
        start after every L1 drained, the sweep command, ``BUSY``, ``DONE``,
        ``ERRORS``, the hash switch and ``MAINT`` interrupt for 12 operations,
@@ -628,6 +669,23 @@ every sector, the phase reported eight fill errors in each seed, and on a copy
 in which the missing check is taken in the pick cycle, the first reaching round
 returned a sector that had not arrived. These copies were deliberate test bugs
 and are not part of the product.
+
+Its write-back buffer window phase loads a line right behind the dirty
+eviction of that line, whose read meets a double-bit error, in each of the two
+cycles before the eviction's line reaches the buffer. The load must be
+answered ``RVM_ERR_DATA`` for the poisoned sector, as must a later hit of the
+installed line, and the write-back must make its ``POISON_WRITE`` record. The
+phase fails unless both cycles were reached. Its atomic error phase sends
+64-bit adds, 32-bit xors, FP32 adds and compare-and-swaps to clean, dirty and
+system-shared sectors with a double flip in a word that the atomics leave
+alone, some with two atomics right behind. Every atomic must be answered
+``RVM_ERR_DATA``, a dirty sector must read as poisoned afterwards, and no
+sector may return data other than a state of the reference. Its fill error
+phase sends two atomics, system-shared or not and some behind a load miss, to
+a sector with a lasting DECERR or RUSER fault or a fault of one beat. Each
+atomic must be answered ``RVM_ERR_DATA`` after exactly one read and one
+record, the line must read back as the reference without the atomics, and a
+later atomic must be performed.
 
 The atomic unit bench under ``dv/atomic`` (``test-atomic``) runs at the unit's
 default forwarding window and at the slice's window of one cycle. Its
