@@ -510,4 +510,12 @@ module rvm_l1
       .err                (err)
   );
 
+`ifndef SYNTHESIS
+  // rvm_csr keeps the request until the scope engine has taken every shadow write
+  assert property (@(posedge clk) disable iff (!rst_n) !mode_request |->
+      carve_ways == carve_ways_shadow && aperture_base == aperture_base_shadow
+      && aperture_limit == aperture_limit_shadow)
+  else $error("rvm_l1: no apply requested while the applied modes differ from the shadows");
+`endif
+
 endmodule
