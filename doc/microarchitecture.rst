@@ -724,9 +724,11 @@ Corrections
    that found the error is kept. A single-bit error is corrected in the
    result stage and written back by a second lock pass. If the read finds a
    double-bit error, the second pass poisons a dirty sector or invalidates a
-   clean one and writes no data. The read logs a double-bit error unless the
-   read that started the correction had logged one, and counts it as a scrub
-   error when a scrub read started the correction.
+   clean one and writes no data. A sector made dirty only by an atomic whose
+   result was not written counts as clean (see Atomic unit). The read logs a
+   double-bit error unless the read that started the correction had logged
+   one, and counts it as a scrub error when a scrub read started the
+   correction.
 
    A correction takes no lock when its sector already has one or gets one in
    the update stage in the same cycle, because that lock reads the sector
@@ -799,21 +801,51 @@ Atomic unit
    slot), and its lanes are answered with ``RVM_ERR_DATA``. The array then
    keeps the faulty codeword, so the correction that the read started finds
    the double-bit error again. An atomic to a line that is not system-shared
-   has marked its sector dirty in the update stage, so that correction poisons
-   the sector. A sector of a system-shared line stays clean and is
-   invalidated. The result of a system-shared atomic still goes to its
-   write-back buffer entry, with the poison bit.
+   has already marked its sector dirty in the update stage, before its read
+   was checked. The pass therefore carries the sector's dirty bit from before
+   the atomic (``clean`` of the stage). When the read found a double-bit
+   error, the correction lock takes this mark from the result stage, and its
+   fix pass invalidates a sector that was clean before the atomic (valid,
+   dirty and poison cleared) although the tag entry shows it dirty. A sector
+   that was dirty before the atomic is poisoned. A load that found the same
+   error one or two cycles before the atomic may already hold the correction
+   lock, which then takes the atomic's mark. After a single-bit error the
+   result is written, so the mark is not taken. A sector of a system-shared
+   line stays clean and is invalidated. The result of a system-shared atomic
+   still goes to its write-back buffer entry, with the poison bit.
+
+   No write reaches the sector between the atomic and the fix pass. Stores
+   and evictions of the line wait while the atomic is in the unit and then
+   behind the correction lock, and an atomic right behind takes the poisoned
+   result from the unit and is not written either. An atomic that arrives
+   after the correction lock waits, finds the sector invalid and is performed
+   on a copy fetched from memory. If the correction finds no free lock and is
+   dropped, the sector is left valid and dirty with the faulty codeword. The
+   next load then logs the error again and its own correction poisons the
+   sector, and an eviction before that load writes it back with the poison
+   bit.
 
    ``make test-l2`` (atomic error phase) sends 64-bit add, 32-bit exclusive or,
    FP32 add and 64-bit compare-and-swap atomics to clean, dirty and
    system-shared sectors with a double-bit error in a word that they do not
    change, in some rounds with two more atomics right behind, and atomics to a
    poisoned sector. It fails unless every atomic is answered with
-   ``RVM_ERR_DATA``, a later load finds a dirty sector poisoned and gets for a
-   clean one either a data error or the bytes of a state of the reference
-   model since the atomics were sent, and unless an atomic took its sector
-   from the unit and a system-shared result was written with poison. An old value answered
-   with a data error may be the word in any such state.
+   ``RVM_ERR_DATA`` and a later load finds a dirty sector poisoned. A clean
+   sector of a line that is not system-shared must be read again from memory
+   and return the reference model's bytes without an error. The line is then
+   pushed out of its set by loads of one other line per way, and no beat of
+   that sector may be written with the poison bit. A clean system-shared
+   sector may also return a data error. An atomic that follows and reaches a
+   clean sector after it was invalidated may be answered without an error. The
+   old value of such an atomic, and one answered with a data error, may be the
+   word in any state of the reference model since the atomics were sent. The
+   phase also fails unless an atomic took its sector from the unit, a
+   system-shared result was written with poison and a clean sector was read
+   again and pushed out. Four further rounds send a load of a clean sector
+   with a double-bit error one pass ahead of an atomic to it, so that the
+   load's correction already holds the lock. They fail unless the sector is
+   then read again from memory without an error and at least one of their
+   atomics read the sector itself and was answered with ``RVM_ERR_DATA``.
 
 Atomic result slot
    The result of an atomic is written in the data stage of the pass issued

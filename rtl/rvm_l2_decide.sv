@@ -76,6 +76,7 @@ module rvm_l2_decide
     input logic                                       lock_allocate,
     input logic                                       lock_fix,
     input logic                                       lock_dirty,
+    input logic                                       lock_clean,
     input logic                                       lock_poison,
     input logic                                       lock_refill,
     input rvm_sector_data_t                           lock_data,
@@ -324,6 +325,7 @@ module rvm_l2_decide
     base.t_next.set        = t_set;
     base.t_next.line       = t_line;
     base.t_next.sector     = t_flit.sector;
+    base.t_next.clean      = base.lock_alloc_clean;
     base.t_next.byte_mask  = t_flit.byte_mask;
     base.t_next.job_dst    = t_flit.src;
     base.t_next.job_id     = t_flit.id;
@@ -401,6 +403,7 @@ module rvm_l2_decide
       .lock_allocate  (lock_allocate),
       .lock_fix       (lock_fix),
       .lock_dirty     (lock_dirty),
+      .lock_clean     (lock_clean),
       .lock_poison    (lock_poison),
       .lock_refill    (lock_refill),
       .lock_data      (lock_data),

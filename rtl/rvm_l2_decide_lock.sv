@@ -19,6 +19,7 @@ module rvm_l2_decide_lock
     input logic                                       lock_allocate,
     input logic                                       lock_fix,
     input logic                                       lock_dirty,
+    input logic                                       lock_clean,
     input logic                                       lock_poison,
     input logic                                       lock_refill,
     input rvm_sector_data_t                           lock_data,
@@ -95,11 +96,15 @@ module rvm_l2_decide_lock
       // a store lock also writes a sector that a rebuild by the lock of another sector of
       // the line has left invalid
       if (decision.lock_rebuild || (entry[lock_way].tag == line_tag && (lock_allocate || lock_dirty || entry[lock_way].valid[lock_sector]))) begin
+        // the dirty bit of an atomic whose result was not written does not count, because
+        // the sector still matches memory
         if (lock_fix) begin
-          if (entry[lock_way].dirty[lock_sector]) begin
+          if (entry[lock_way].dirty[lock_sector] && !lock_clean) begin
             decision.next_entry[lock_way].poison[lock_sector] = 1'b1;
           end else begin
-            decision.next_entry[lock_way].valid[lock_sector] = 1'b0;
+            decision.next_entry[lock_way].valid[lock_sector]  = 1'b0;
+            decision.next_entry[lock_way].dirty[lock_sector]  = 1'b0;
+            decision.next_entry[lock_way].poison[lock_sector] = 1'b0;
           end
         end else begin
           decision.next_entry[lock_way].valid[lock_sector]  = 1'b1;

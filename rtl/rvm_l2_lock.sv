@@ -46,6 +46,7 @@ module rvm_l2_lock
     output logic                                       pass_allocate,
     output logic                                       pass_fix,
     output logic                                       pass_dirty,
+    output logic                                       pass_clean,
     output logic                                       pass_poison,
     output logic                                       pass_refill,
     output rvm_sector_be_t                             pass_mask,
@@ -91,6 +92,7 @@ module rvm_l2_lock
     input  logic             [$clog2(CFG.l2_ways)-1:0] correct_way,
     input  logic             [                    1:0] correct_sector,
     input  logic                                       correct_poison,
+    input  logic                                       correct_clean,
     input  logic                                       correct_double,
     input  logic                                       correct_scrub,
     output logic                                       correct_dropped,
@@ -130,6 +132,7 @@ module rvm_l2_lock
   logic               [LockW-1:0]           spare_index;
   logic                                     correct_known;
   logic                                     correct_alloc;
+  logic               [LOCKS-1:0]           correct_join;
   logic               [LOCKS-1:0]           line_match;
 
   // A refill lock that found its line's miss or write-back entry, or no free miss entry, is not
@@ -247,6 +250,7 @@ module rvm_l2_lock
   assign pass_allocate = allocate[pass_index];
   assign pass_fix      = fix[pass_index];
   assign pass_dirty    = dirty[pass_index];
+  assign pass_clean    = clean[pass_index];
   assign pass_poison   = poison[pass_index];
   assign pass_refill   = refill[pass_index];
 
@@ -271,13 +275,16 @@ module rvm_l2_lock
   // A lock of the sector, or one taken for it in the update stage, reads the sector after this
   // read and rewrites or drops it, so the correction is not needed. A correction that finds no
   // free entry is dropped, and the next read of the sector finds the error again.
+  // An atomic whose read found the sector clean can meet the correction of a load that read the
+  // same error just before it. That correction takes the atomic's clean mark, so it drops the
+  // sector instead of poisoning it.
   always_comb begin
     correct_known = (taken && taken_line == correct_line && taken_sector == correct_sector)
                   || (alloc_valid && alloc_line == correct_line && alloc_sector == correct_sector);
     for (int i = 0; i < LOCKS; i++) begin
-      if (state[i] != LOCK_FREE && line[i] == correct_line && sector[i] == correct_sector) begin
-        correct_known = 1'b1;
-      end
+      correct_join[i] = state[i] != LOCK_FREE && line[i] == correct_line
+                     && sector[i] == correct_sector;
+      if (correct_join[i]) correct_known = 1'b1;
     end
     correct_room    = any_free;
     correct_alloc   = correct_valid && !correct_known && any_free;
@@ -341,6 +348,9 @@ module rvm_l2_lock
           state[result_index] <= LOCK_FREE;
         end
       end
+      for (int i = 0; i < LOCKS; i++) begin
+        if (correct_valid && correct_clean && correct_join[i] && correction[i]) clean[i] <= 1'b1;
+      end
       // a correction reads its sector again in its first pass, whatever its read found
       if (correct_alloc) begin
         state[spare_index]        <= LOCK_ISSUE_READ;
@@ -352,7 +362,7 @@ module rvm_l2_lock
         dirty[spare_index]        <= 1'b0;
         allocate[spare_index]     <= 1'b0;
         fix[spare_index]          <= 1'b0;
-        clean[spare_index]        <= 1'b0;
+        clean[spare_index]        <= correct_clean;
         refill[spare_index]       <= 1'b0;
         correction[spare_index]   <= 1'b1;
         found_double[spare_index] <= correct_double;

@@ -61,6 +61,7 @@ package rvm_l2_pkg;
       rvm_sector_mask_t           sectors;
       rvm_line_t                  line;
       rvm_sector_mask_t           poison;
+      logic                       clean;
       logic [LOCK_W-1:0]          lock;
       logic                       lock_merge;
       logic [1:0]                 sector;

@@ -54,6 +54,7 @@ module rvm_l2_result
     output logic       correct_valid,
     output logic [1:0] correct_sector,
     output logic       correct_poison,
+    output logic       correct_clean,
     output logic       correct_double,
     output logic       correct_scrub,
 
@@ -176,6 +177,7 @@ module rvm_l2_result
                               && (read_single || fresh_double);
   assign correct_sector = error_sector;
   assign correct_poison = r_stage.poison[error_sector];
+  assign correct_clean = r_stage.op == DOP_ATOMIC && r_stage.clean && array_double[error_sector];
   assign correct_double = array_double[error_sector];
   assign correct_scrub = r_stage.op == DOP_SCRUB;
 

@@ -174,6 +174,7 @@ module rvm_l2_slice
   logic                                              correct_valid;
   logic             [               1:0]             error_sector;
   logic                                              correct_poison;
+  logic                                              correct_clean;
   logic                                              correct_double;
   logic                                              correct_scrub;
   logic                                              amo_op_valid;
@@ -380,6 +381,7 @@ module rvm_l2_slice
   logic                                        lock_pass_allocate;
   logic                                        lock_pass_fix;
   logic                                        lock_pass_dirty;
+  logic                                        lock_pass_clean;
   logic                                        lock_pass_poison;
   logic                                        lock_pass_refill;
   rvm_sector_be_t                              lock_pass_mask;
@@ -673,6 +675,7 @@ module rvm_l2_slice
       .lock_allocate          (lock_pass_allocate),
       .lock_fix               (lock_pass_fix),
       .lock_dirty             (lock_pass_dirty),
+      .lock_clean             (lock_pass_clean),
       .lock_poison            (lock_pass_poison),
       .lock_refill            (lock_pass_refill),
       .lock_data              (lock_pass_data),
@@ -869,6 +872,7 @@ module rvm_l2_slice
       .correct_valid       (correct_valid),
       .correct_sector      (error_sector),
       .correct_poison      (correct_poison),
+      .correct_clean       (correct_clean),
       .correct_double      (correct_double),
       .correct_scrub       (correct_scrub),
       .amo_result_valid    (amo_result_valid),
@@ -937,6 +941,7 @@ module rvm_l2_slice
       .pass_allocate(lock_pass_allocate),
       .pass_fix(lock_pass_fix),
       .pass_dirty(lock_pass_dirty),
+      .pass_clean(lock_pass_clean),
       .pass_poison(lock_pass_poison),
       .pass_refill(lock_pass_refill),
       .pass_mask(lock_pass_mask),
@@ -968,6 +973,7 @@ module rvm_l2_slice
       .correct_way(r_stage.way),
       .correct_sector(error_sector),
       .correct_poison(correct_poison),
+      .correct_clean(correct_clean),
       .correct_double(correct_double),
       .correct_scrub(correct_scrub),
       .correct_dropped(lock_correct_dropped),

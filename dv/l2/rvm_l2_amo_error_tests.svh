@@ -5,8 +5,17 @@
   int unsigned   amo_error_refetched;
   int unsigned   amo_error_answered;
   int unsigned   amo_error_older;
+  int unsigned   amo_error_evicted;
+  int unsigned   amo_error_performed;
+  int unsigned   amo_error_line_reads;
+  int unsigned   amo_error_joined;
+  bit            amo_error_behind;
   rvm_l2_pending amo_error_probe;
   logic [1:0]    amo_error_probe_sector;
+  bit            amo_error_probe_sys;
+  bit            amo_error_watch;
+  rvm_line_t     amo_error_watch_line;
+  logic [1:0]    amo_error_watch_sector;
 
   // atomics answered from a sector whose older result was never written
   typedef struct {
@@ -23,21 +32,40 @@
     if (rst_n && amo_error_on) begin
       if (dut.amo_op_valid && !dut.r_stage.access) amo_error_followers++;
       if (dut.through_valid && dut.through_poison) amo_error_through++;
+      if (amo_error_watch && rd_req_valid && rd_req_ready && rd_req.line == amo_error_watch_line)
+        amo_error_line_reads++;
     end
   end
 
-  // A clean sector may come back from memory or as a data error. The fill check below takes
-  // the status it is told, so a data error on the probed sector is marked bad just before the
-  // fill is checked, and any other answer must still match the reference.
+  // A clean sector of a line that is not system-shared must come back from memory without an
+  // error. A system-shared one was written through with poison, so it may also come back as a
+  // data error, which is marked bad just before the fill check takes it.
   always @(negedge clk) begin
     if (rst_n && rsp_valid && rsp.kind == RVM_RSP_FILL && amo_error_probe != null
         && reads[rsp.id] == amo_error_probe && rsp.sector == amo_error_probe_sector) begin
-      if (rsp.status == RVM_ERR_DATA) begin
+      checks++;
+      if (rsp.status == RVM_ERR_DATA && amo_error_probe_sys) begin
         amo_error_probe.bad[rsp.sector] = 1'b1;
         amo_error_answered++;
-      end else begin
+      end else if (rsp.status == RVM_ERR_DATA) begin
+        $display("error: atomic errors: clean sector %0d of line %h answered with a data error",
+                 rsp.sector, amo_error_probe.line);
+        errors++;
+      end else if (!amo_error_probe_sys) begin
         amo_error_refetched++;
       end
+    end
+  end
+
+  // a clean sector whose atomic met a double-bit error is never written to memory as poison.
+  // sampled on the falling edge, where the burst and beat of the next handshake are settled
+  always @(negedge clk) begin
+    if (rst_n && amo_error_watch && wr_data_valid && wr_data_ready && wr_data.poison
+        && write_burst.size() != 0 && write_burst[0].line == amo_error_watch_line
+        && write_beat == amo_error_watch_sector) begin
+      $display("error: atomic errors: clean sector %0d of line %h written back with poison",
+               amo_error_watch_sector, amo_error_watch_line);
+      errors++;
     end
   end
 
@@ -67,6 +95,28 @@
         && amo_error_old_ok(amo_error_ops[int'(rsp.id)], rsp.data[127:0])) begin
       reads[rsp.id].expect_old = rsp.data[127:0];
       amo_error_older++;
+    end
+  end
+
+  // A follower that reaches a clean sector after it was dropped refetches it and is performed on
+  // memory's copy. It is answered without an error, and its old value is again the word in some
+  // state of the round, because every atomic of a round has the same operands.
+  always @(negedge clk) begin
+    if (rst_n && amo_error_watch && rsp_valid && rsp.kind == RVM_RSP_ATOMIC
+        && amo_error_ops.exists(int'(rsp.id)) && reads[rsp.id] != null
+        && rsp.status == RVM_ERR_NONE
+        && amo_error_old_ok(amo_error_ops[int'(rsp.id)], rsp.data[127:0])) begin
+      reads[rsp.id].expect_status = RVM_ERR_NONE;
+      reads[rsp.id].expect_old    = rsp.data[127:0];
+      amo_error_performed++;
+    end
+  end
+
+  // an atomic right behind the load that is answered with a data error read the sector itself
+  always @(negedge clk) begin
+    if (rst_n && amo_error_behind && rsp_valid && rsp.kind == RVM_RSP_ATOMIC
+        && amo_error_ops.exists(int'(rsp.id)) && rsp.status == RVM_ERR_DATA) begin
+      amo_error_joined++;
     end
   end
 
@@ -102,9 +152,11 @@
 
   // Every round brings a line in clean, dirties the sector or not, flips two bits of one 64-bit
   // word the atomics leave alone and sends an atomic, in some rounds with two more right behind
-  // it. Every atomic is answered with a data error. A dirty sector must then read as poisoned.
-  // A clean one is read again from memory or answered with a data error, and in both cases
-  // no flipped byte may be returned as good data.
+  // it. Every atomic is answered with a data error, except a follower that finds a clean sector
+  // already dropped and read again from memory. A dirty sector must then read as poisoned.
+  // A clean sector of a line that is not system-shared must be read again from memory without
+  // an error, and the line is then pushed out of its set to show that the sector is not written
+  // back with poison. No flipped byte may be returned as good data.
   task automatic amo_error_round(input int unsigned round, input int unsigned kind,
                                  input int unsigned variant, input int unsigned followers);
     rvm_line_t        line;
@@ -181,6 +233,11 @@
       expect_record(RVM_EV_POISON_READ, sector_addr(line, sector), 1'b0);
     end
 
+    amo_error_watch_line   = line;
+    amo_error_watch_sector = sector;
+    amo_error_watch        = !dirty && !sys_line;
+    amo_error_line_reads   = 0;
+
     start_version = reference.version(line);
     issue_atomic(line, sector, op, wide, lanes, word, data, sys_line, RVM_ERR_DATA);
     for (int n = 0; n < followers; n++) begin
@@ -223,6 +280,7 @@
         reads[i].first_version = start_version;
         if (!dirty) begin
           amo_error_probe_sector = sector;
+          amo_error_probe_sys    = sys_line;
           amo_error_probe        = reads[i];
         end
       end
@@ -230,6 +288,33 @@
     drain();
     amo_error_probe = null;
     repeat (40) @(posedge clk);
+    if (amo_error_watch) begin
+      checks++;
+      if (amo_error_line_reads == 0) begin
+        $display("error: atomic errors: clean sector %0d of line %h not read again from memory",
+                 sector, line);
+        errors++;
+      end
+    end
+
+    // loads of other lines of the set push the line out
+    if (amo_error_watch) begin
+      for (int w = 0; w < CFG.l2_ways; w++) begin
+        issue_read(line_in_set(124 + round % 2, 200 + CFG.l2_ways * round + w), 4'hf,
+                   RVM_POL_NORMAL);
+      end
+      drain();
+      repeat (300) @(posedge clk);
+      checks++;
+      if (way_of(line) < 0) begin
+        amo_error_evicted++;
+      end else begin
+        $display("error: atomic errors: line %h still present after loads of one line per way",
+                 line);
+        errors++;
+      end
+    end
+    amo_error_watch = 1'b0;
     if (sys_line) begin
       amo_error_forget(RVM_EV_POISON_WRITE, sector_addr(line, sector));
       amo_error_forget(RVM_EV_POISON_READ, sector_addr(line, sector));
@@ -278,12 +363,88 @@
     check_records();
   endtask
 
+  // A load finds the double-bit error of a clean sector one pass before an atomic reads it, so
+  // the load's correction holds the lock when the atomic's read asks for one. The sector must
+  // still end invalid and be read again from memory without an error. An atomic that is held
+  // back behind the correction is performed on that copy instead.
+  task automatic amo_error_behind_load(input int unsigned round);
+    rvm_line_t       line;
+    logic [1:0]      sector;
+    logic [1:0][2:0] word;
+    amo_error_op_t   watch;
+    int unsigned     start_version;
+
+    sector = 2'(round % 4);
+    line   = line_in_set(124 + round % 2, 1 + round / 2);
+    word   = '{3'd0, 3'd0};
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    drain();
+    flip_data(line, sector, 197 + round % 4);
+    flip_data(line, sector, 232 + round % 4);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(line, sector), 1'b0);
+    expect_record(RVM_EV_ECC_DOUBLE, sector_addr(line, sector), 1'b0);
+
+    amo_error_watch_line   = line;
+    amo_error_watch_sector = sector;
+    amo_error_watch        = 1'b1;
+    amo_error_behind       = 1'b1;
+    amo_error_line_reads   = 0;
+    start_version          = reference.version(line);
+    issue_read(line, rvm_sector_mask_t'(1) << sector, RVM_POL_NORMAL,
+               rvm_sector_mask_t'(1) << sector);
+    watch.line          = line;
+    watch.sector        = sector;
+    watch.wide          = 1'b1;
+    watch.lanes         = 2'b01;
+    watch.word          = word;
+    watch.first_version = start_version;
+    amo_error_ops[free_atomic_slot()] = watch;
+    issue_atomic(line, sector, RVM_AMO_ADD, 1'b1, 2'b01, word, 256'd3, 1'b0, RVM_ERR_DATA);
+    drain();
+    amo_error_ops.delete();
+    amo_error_behind = 1'b0;
+    repeat (40) @(posedge clk);
+
+    // the atomic logs no record when it was held back
+    amo_error_forget(RVM_EV_ECC_DOUBLE, sector_addr(line, sector));
+    issue_read(line, 4'hf, RVM_POL_NORMAL);
+    for (int i = 0; i < 32; i++) begin
+      if (reads[i] != null && reads[i].line == line && reads[i].kind == RVM_REQ_READ) begin
+        reads[i].first_version = start_version;
+        amo_error_probe_sector = sector;
+        amo_error_probe_sys    = 1'b0;
+        amo_error_probe        = reads[i];
+      end
+    end
+    drain();
+    amo_error_probe = null;
+    repeat (40) @(posedge clk);
+    checks++;
+    if (amo_error_line_reads == 0) begin
+      $display("error: atomic errors: clean sector %0d of line %h not read again from memory",
+               sector, line);
+      errors++;
+    end
+    amo_error_watch = 1'b0;
+    check_records();
+
+    // a full-sector store clears the sector for the later phases
+    issue_write(line, sector, '1, random_data(), RVM_POL_NORMAL);
+    drain();
+    issue_read(line, 4'hf, RVM_POL_NORMAL, '0, 1'b0, RVM_SCOPE_WG, 1'b1);
+    drain();
+    check_records();
+  endtask
+
   task automatic amo_error_phase();
     amo_error_followers = 0;
     amo_error_through   = 0;
     amo_error_refetched = 0;
     amo_error_answered  = 0;
     amo_error_older     = 0;
+    amo_error_evicted   = 0;
+    amo_error_performed = 0;
+    amo_error_joined    = 0;
     amo_error_on        = 1'b1;
     for (int round = 0; round < 24; round++) begin
       automatic int unsigned kind = round % 3;
@@ -291,11 +452,16 @@
       automatic int unsigned followers = kind != 2 && round >= 12 ? 2 : 0;
       amo_error_round(round, kind, variant, followers);
     end
+    for (int round = 28; round < 32; round++) amo_error_behind_load(round);
     amo_error_on = 1'b0;
     for (int round = 24; round < 28; round++) amo_error_poisoned(round);
     amo_error_expect("an atomic that took its sector from the unit", amo_error_followers);
     amo_error_expect("a system-shared atomic written through with poison", amo_error_through);
-    $display("atomic errors: %0d followers, %0d old values of an unwritten word, %0d poisoned write-throughs, clean sectors %0d read again and %0d answered with a data error",
+    amo_error_expect("a clean sector read again from memory", amo_error_refetched);
+    amo_error_expect("a line pushed out after a clean sector's atomic error", amo_error_evicted);
+    amo_error_expect("an atomic that read the sector right behind a load's error",
+                     amo_error_joined);
+    $display("atomic errors: %0d followers, %0d old values of an unwritten word, %0d poisoned write-throughs, clean sectors %0d read again and %0d system-shared answered with a data error, %0d lines pushed out, %0d followers performed on a refetched sector, %0d atomics that read the sector right behind a load's error",
              amo_error_followers, amo_error_older, amo_error_through, amo_error_refetched,
-             amo_error_answered);
+             amo_error_answered, amo_error_evicted, amo_error_performed, amo_error_joined);
   endtask
