@@ -120,18 +120,18 @@ complete, and `rvm_l2_slice` misses the clock in synthesis.
 
 | check | make target | result | commit |
 |---|---|---|---|
-| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `fda2224` |
-| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 3) | `fda2224` |
-| top-level tests, 16-SM and two-SM | `test`, in `check` | 99 of 101; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `fda2224` |
-| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `fda2224` |
-| coverage | `coverage`, in `check` | 99.4% line, 98.9% branch, 87 of 87 cover points | `fda2224` |
-| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 21 of 21, twins pass on three seeds | `fda2224` |
-| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `fda2224`) |
-| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `fda2224` |
-| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `fda2224` |
-| protocol models | `model` | 3 of 3 with no error, 15 of 15 faulty variants caught | `a664339` (models unchanged at `fda2224`) |
-| `.ci/run` on two cores | `check` | pass, 46.8 minutes, 85.7 CPU-minutes | `fda2224` |
-| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -433.6 ps; 74 connections between units, none negative | `fda2224` and `7640511` |
+| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `96f370c` |
+| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `96f370c` |
+| top-level tests, 16-SM and two-SM | `test`, in `check` | 103 of 105; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `96f370c` |
+| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `96f370c` |
+| coverage | `coverage`, in `check` | 99.5% line, 98.9% branch, 87 of 87 cover points | `96f370c` |
+| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 21 of 21, twins pass on three seeds | `96f370c` |
+| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `96f370c`) |
+| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `96f370c` |
+| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `96f370c` |
+| protocol models | `model` | 3 of 3 with no error, 15 of 15 faulty variants caught | `a664339` (models unchanged at `96f370c`, and the slice model has none of this round's slice fixes) |
+| `.ci/run` | `check` | pass, 35.8 minutes on four cores beside layout runs, 91.8 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `96f370c` |
+| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -449.1 ps; 74 connections between units, none negative, on the reports before the slice and CSR changes | `96f370c`, `fda2224` and `7640511` |
 | layout | `pnr` | fails: 19 of 45 blocks routed, 26 not | this round's runs and earlier ones, of the RTL at `fda2224` |
 | gate-level checks | `gates-reset`, `gates-top`, `gates-unit` | every routed block passes reset from X; every routed block of two-SM size passes its top-level test but `rvm_l2_replay_block`, whose test did not finish in an earlier round | this round's runs and earlier ones, of the RTL at `fda2224` |
 
@@ -139,7 +139,7 @@ What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
-- `rvm_l2_slice` misses the clock by 433.6 ps.
+- `rvm_l2_slice` misses the clock by 449.1 ps.
 - 26 blocks are not routed, so they have no gate-level check on a routed
   netlist, and `make pnr` fails.
 - `make formal-equiv` and `make model` are not part of `make check`.
@@ -173,6 +173,7 @@ two-SM build (`small`).
 | port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 89 s wall and 2.4 CPU-minutes in the two-core `.ci/run` below, the planted copy's build included | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
 | mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the two-core `.ci/run` below (439 s wall, 14.0 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 293 s wall, 8.4 CPU-minutes, in the two-core `.ci/run` below with an empty compiler cache | about ten minutes on 2 cores | `build-full` |
+| `.ci/run`, clean clone, empty HOME and compiler cache, four cores (`taskset -c 0-3`) beside two or three layout runs, commit `96f370c` | passed: 2,145 s (35.8 minutes) wall, 91.8 CPU-minutes (lint and elaboration 6.4, proofs 0.8, SVA twins 0.5, tests 66.9, coverage report 0.1, port assertion faults 2.7, mutants 14.3); 16-SM model build 304 s, 9.2 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | `.ci/run`, clean clone, empty HOME and compiler cache, two cores to itself (`taskset -c 0,1`, layout runs on the other six), commit `fda2224` | passed: 2,805 s (46.8 minutes) wall, 85.7 CPU-minutes (lint and elaboration 6.0, proofs 0.9, SVA twins 0.5, tests 61.9, coverage report 0.1, port assertion faults 2.4, mutants 14.0) | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
@@ -182,25 +183,27 @@ with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
 of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
 (`doc/microarchitecture.rst`, Synthesis). Every figure below is of the
-released RTL. `rvm_l2_slice` and `rvm_mss_status` were mapped at commit
-`fda2224`, and the other seven units in one run at commit `7640511`, whose
-files of those units `git diff` shows unchanged at `fda2224`.
+released RTL. `rvm_l2_slice` and `rvm_csr` were mapped at commit `96f370c`,
+`rvm_mss_status` at commit `fda2224`, and the other six units in one run at
+commit `7640511`, whose files of those units `git diff` shows unchanged at
+`96f370c` but for an assertion of `rvm_l1` that synthesis does not read.
 
 | unit | cells (macros apart) | macros | worst setup slack | total negative slack | worst path |
 |---|---|---|---|---|---|
 | `rvm_l1` | 891,632 | 300 | 184.1 ps | 0 | a bank macro's read data through the bank read's parity check to `u_pipe/u_access/u_beats/late` |
 | `rvm_xbar` | 660,518 | 240 | 15.9 ps | 0 | `u_rsp_net/u_alloc/grant_in[81]` to `grant_in[133]` |
-| `rvm_l2_slice` | 460,142 | 136 | -433.6 ps | -159,710.5 ps | `u_update/t_set_amo[5]` through the lock table's line lookup and the request decision to the scrubber's `issue_set[6]` |
+| `rvm_l2_slice` | 462,272 | 136 | -449.1 ps | -234,011.2 ps | `u_issue/t_kind[2]` through the update unit, the MSHR table's line lookup and the request decision to the scrubber's `issue_set[6]` |
 | `rvm_l2_atomic` | 19,501 | 0 | 213.5 ps | 0 | `u_fadd.b[32]` to `r_result[236]` |
-| `rvm_csr` | 12,063 | 0 | 237.3 ps | 0 | `paddr[6]` to `u_counters/value[382]` |
+| `rvm_csr` | 12,109 | 0 | 281.5 ps | 0 | `paddr[6]` to `u_counters/value[185]` |
 | `rvm_mem_port` | 11,982 | 0 | 1,147.3 ps | 0 | `rd_id_busy[61]` to `read_table[376]` |
 | `rvm_err_log` | 5,114 | 0 | 919.6 ps | 0 | `in_valid[22]` to `last_grant[3]` |
 | `rvm_maint` | 523 | 0 | 1,459.3 ps | 0 | `errors[0]` to `errors[1]` |
 | `rvm_mss_status` | 21 | 0 | 963.5 ps | 0 | `slice_init_done[9]` to `l2_ready` |
 
-The connection check over the nine units' reports (`syn/report.py`, as
-`make synth` runs it, over both runs' results in one folder) times 74
-connections between units, and none is negative. The tightest is
+The connection check over the nine units' reports of commits `fda2224` and
+`7640511` (`syn/report.py`, as `make synth` runs it, over both runs' results
+in one folder) times 74 connections between units, and none is negative. It
+has not been run again with the slice and CSR reports of `96f370c`. The tightest is
 `rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready` at 760 ps,
 then the error-drop count of the slice to `rvm_err_log` at 776 ps. The first
 through the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,070 ps.
@@ -271,50 +274,42 @@ the slice's own units from the Yosys mapping of `make gates-reset`.
 
 The ports of a block are timed against the clock arrival at one flop of the
 block at the same corner, so the port timing follows the clock tree at both
-corners. Routed so far (`make pnr-layout` and `syn/pnr/check.py`, slacks
-after routing with extracted parasitics; reset from X with a directed
-sequence and traffic by `make gates-reset GATES_FROM=pnr`; the top-level
-test by `make gates-top GATES_FROM=pnr`, with the routed netlists in place of
-their units in one two-SM model):
+corners. The SDC (`syn/pnr/constraint.sdc`) charges a clock uncertainty of
+100 ps for setup and 30 ps for hold. Of the setup figure, 50 ps is kept for
+the period jitter of the clock source, 30 ps for the skew between the clock
+trees of two blocks, which the port timing leaves out, and 20 ps for the
+difference between the router's parasitics and sign-off extraction. The hold
+figure is the same 30 ps of skew between blocks, because a short path from a
+neighbour's flop fails at the fast corner. The flow repairs hold with 10 ps in
+hand above it. Layouts made before the SDC had an uncertainty no longer count,
+so every block is laid out again from the RTL, and no ECO was made.
 
-| block | cells | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
-|---|---|---|---|---|---|---|---|---|
-| `rvm_err_log_block` | 1,589 | 0 | 1,638.6 ps | 43.5 ps | 1,876.9 ps | 16.1 ps | pass | `err_storm` pass |
-| `rvm_maint_block` | 750 | 0 | 1,650.5 ps | 41.7 ps | 1,879.7 ps | 18.4 ps | pass | `maint_wb_all` pass |
-| `rvm_reset_sync_block` | 14 | 0 | 1,939.2 ps | 41.5 ps | 2,018.4 ps | 17.1 ps | pass | `reset_mid` pass |
-| `rvm_mss_status_block` | 13 | 0 | 1,274.0 ps | 58.6 ps | 1,336.3 ps | 18.6 ps | pass | `event_counters` pass |
-| `rvm_l1_pass_stage_block` | 23,240 | 0 | 1,153.4 ps | 38.5 ps | 1,611.5 ps | 15.5 ps | pass | `l1_load_store` pass |
-| `rvm_l2_issue_block` | 17,808 | 0 | 462.1 ps | 37.8 ps | 980.9 ps | 16.5 ps | pass | `random` pass |
-| `rvm_l2_lock_block` | 20,381 | 0 | 369.7 ps | 48.6 ps | 928.6 ps | 20.4 ps | pass | `atomic_lock` pass |
-| `rvm_l2_atomic_block` | 20,238 | 0 | 488.2 ps | 44.6 ps | 1,654.4 ps | 17.7 ps | pass | `random_atomics` pass |
-| `rvm_l2_sweep_block` | 1,097 | 0 | 1,098.1 ps | 42.7 ps | 1,256.2 ps | 20.2 ps | pass | `maint_inv_range` pass |
-| `rvm_l2_scrub_block` | 350 | 0 | 1,184.7 ps | 61.2 ps | 1,292.8 ps | 27.8 ps | pass | `scrub_single` pass |
-| `rvm_l2_update_block` | 3,114 | 0 | 729.2 ps | 48.5 ps | 1,061.0 ps | 19.0 ps | pass | `write_order` pass |
-| `rvm_l2_drain_block` | 433 | 0 | 1,186.8 ps | 43.9 ps | 1,293.0 ps | 19.4 ps | pass | `maint_wb_all` pass |
-| `rvm_l2_events_block` | 1,073 | 0 | 453.5 ps | 43.2 ps | 948.5 ps | 19.9 ps | pass | `scrub_tag_double` pass |
-| `rvm_mem_port_block` | 14,370 | 0 | 1,141.8 ps | 5.3 ps | 1,253.4 ps | 6.9 ps | pass | `port_sector_limit` pass |
-| `rvm_csr_block` | 12,520 | 0 | 358.3 ps | 5.0 ps | 914.7 ps | 1.8 ps | pass | `csr_regs` pass |
-| `rvm_l1_scope_block` | 17,953 | 0 | 1,065.9 ps | 38.5 ps | 1,335.4 ps | 19.8 ps | pass | `release_latency` pass |
-| `rvm_l2_replay_block` | 5,980 | 0 | 732.1 ps | 51.7 ps | 1,083.3 ps | 15.8 ps | pass | `write_order` not finished |
-| `rvm_l2_errq_block` | 21,514 | 0 | 680.7 ps | 33.9 ps | 1,061.8 ps | 17.7 ps | pass | `ecc_double` pass |
-| `rvm_l2_rsp_block` (4 of 8 jobs) | 28,142 | 0 | 874.9 ps | 14.4 ps | 1,157.2 ps | 3.6 ps | pass | none, reduced size |
+Routed with this SDC (`make pnr-layout` and `syn/pnr/check.py`, slacks after
+routing with extracted parasitics and the uncertainty; reset from X with a
+directed sequence and traffic by `make gates-reset GATES_FROM=pnr`; the
+top-level test by `make gates-top GATES_FROM=pnr`, with the routed netlist in
+place of its unit in a two-SM model). The commit is that of the layout run.
+`git diff` shows the files of each block's units unchanged from it to the
+released commit `96f370c`, except `rvm_l2_pkg`, whose one change is a field of
+the slice's stage record, a type that none of these units uses.
 
-The first thirteen rows are layouts of this round with the present flow
-configuration (20 ps hold margin, hold repaired with the library's hold
-buffers, the buffer cap at the instance count), and their reset column is the
-present check, whose directed steps change at rising edges. Each of their
-top-level tests ran with that block's routed netlist in place
-(`make gates-top GATES_FROM=pnr`), the lock and atomic blocks in one model.
-The other rows are from earlier rounds, and no RTL of their units has changed
-since. Of those, the first six routed netlists ran together in one two-SM
-model for their six top-level tests, and in a second model with all eight of
-two-SM size `csr_regs` and `ecc_double` passed, the rest of that run not
-finished. The first layout of `rvm_l2_replay_block` missed hold at the fast
-corner by 5.8 ps, on an input into a register file's write data, which the
-20 ps margin now covers. The hold buffers of the library take about 35 ps a
-cell at the fast corner against 14 ps for the smallest plain buffer:
-`rvm_l1_hold_block` needed 2,419 of them where 8,187 plain buffers had not
-been enough.
+| block | commit | cells | macros | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
+|---|---|---|---|---|---|---|---|---|---|---|
+| `rvm_reset_sync_block` | `dbe4983` | 14 | 0 | 0 | 1,839.2 ps | 49.2 ps | 1,918.4 ps | 4.1 ps | pass | `reset_mid` pass |
+| `rvm_l2_drain_block` | `dbe4983` | 463 | 0 | 0 | 880.4 ps | 64.8 ps | 1,098.6 ps | 12.0 ps | pass | `maint_wb_all` pass |
+| `rvm_l1_ports_block` | `dbe4983` | 3,002 | 0 | 0 | 740.2 ps | 48.2 ps | 1,047.0 ps | 7.3 ps | pass | `coalescing` pass |
+| `rvm_mss_status_block` | `dbe4983` | 18 | 0 | 0 | 988.6 ps | 107.1 ps | 1,155.6 ps | 26.5 ps | pass | `event_counters` pass |
+| `rvm_l2_scrub_block` | `dbe4983` | 352 | 0 | 0 | 1,007.2 ps | 46.8 ps | 1,161.8 ps | 6.5 ps | pass | `scrub_single` pass |
+| `rvm_l2_sweep_block` | `dbe4983` | 1,100 | 0 | 0 | 920.6 ps | 48.6 ps | 1,120.5 ps | 4.1 ps | pass | `maint_inv_range` pass |
+| `rvm_err_log_block` | `dbe4983` | 1,580 | 0 | 0 | 1,452.3 ps | 48.9 ps | 1,733.6 ps | 5.7 ps | pass | `err_storm` pass |
+| `rvm_maint_block` | `dbe4983` | 781 | 0 | 0 | 1,384.1 ps | 57.5 ps | 1,704.2 ps | 8.3 ps | pass | `maint_wb_all` pass |
+| `rvm_l2_events_block` | `dbe4983` | 1,124 | 0 | 0 | 347.3 ps | 64.4 ps | 846.3 ps | 4.0 ps | pass | `scrub_tag_double` pass |
+| `rvm_l2_update_block` | `dbe4983` | 3,764 | 0 | 0 | 565.1 ps | 52.6 ps | 929.7 ps | 0.2 ps | pass | `write_order` pass |
+| `rvm_l1_pass_stage_block` | `dbe4983` | 23,437 | 0 | 0 | 1,096.2 ps | 72.1 ps | 1,521.1 ps | 10.1 ps | pass | `l1_load_store` pass |
+| `rvm_l2_replay_block` | `90adfc4` | 6,428 | 8 | 0 | 589.9 ps | 64.6 ps | 976.9 ps | 9.5 ps | pass | `write_order` pass |
+| `rvm_csr_block` | `959bbdd` | 12,831 | 0 | 0 | 416.8 ps | 46.0 ps | 856.3 ps | 2.7 ps | pass | `csr_regs` pass |
+| `rvm_mem_port_block` | `dbe4983` | 14,935 | 0 | 0 | 896.1 ps | 50.9 ps | 1,080.9 ps | 3.8 ps | pass | `port_sector_limit` pass |
+
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
 simulate the library's model of `DFFASRHQNx1_ASAP7_75t_R`. `make gates-cells`
@@ -337,14 +332,16 @@ the pipeline's D-to-R order rules out.
 
 Missed targets and tests that fail:
 
-- `rvm_l2_slice` misses the clock by 433.6 ps in `make synth` on the
-  released RTL (commit `fda2224`, total negative slack 159,710.5 ps, 460,142
-  cells). The worst path runs from the update unit's copy of the set for the
-  atomic path (`t_set_amo`, one inverter driving the lock table's compares)
-  through the lock table's line lookup and the request decision to the
-  scrubber's next set. On the tree before the slice's own logic moved into
-  units it was -431.8 ps, from the issue stage's pass kind through the MSHR
-  table's line lookup. The two attempts of the slice's timing change put the tag SECDED decoder beside the compare (the
+- `rvm_l2_slice` misses the clock by 449.1 ps in `make synth` on the
+  released RTL (commit `96f370c`, total negative slack 234,011.2 ps, 462,272
+  cells). The worst path runs from the issue stage's pass kind through the
+  update unit, the MSHR table's line lookup and the request decision to the
+  scrubber's next set. At commit `fda2224`, before the fixes of the
+  write-back buffer window, the atomic error results and failed atomic
+  fills, it was -433.6 ps (TNS -159,710.5 ps) from the update unit's copy of
+  the set for the atomic path (`t_set_amo`) through the lock table's line
+  lookup, and on the tree before the slice's own logic moved into units
+  -431.8 ps. The two attempts of the slice's timing change put the tag SECDED decoder beside the compare (the
   tag RAM and the correction are off the worst paths, and the pseudo-LRU end
   points fell from 1,920 to 15) and registered the tree write, the write-back buffer
   command and the sweep's system-shared flag, at -427.1 ps and then
@@ -439,6 +436,38 @@ Missed targets and tests that fail:
 
 Weaknesses found by reasoning or by probes:
 
+- A system-shared atomic whose read meets a double-bit error is answered
+  `RVM_ERR_DATA` and not written into the array, but its write-through still
+  goes out with WUSER set, so memory's good copy of the sector is replaced by
+  a poisoned one (with a `POISON_WRITE` record).
+- An atomic to a clean sector whose read meets a double-bit error leaves the
+  sector invalidated only through the correction that the read starts. When
+  that correction finds no free lock and is dropped, the sector stays valid
+  and dirty with the bad codeword, the next read poisons it, and an eviction
+  before that read writes it back with WUSER. That no store, lock or eviction
+  reaches the sector between the atomic and its correction is argued from the
+  RTL, not asserted or proved.
+- An atomic answered `RVM_ERR_DATA` for a failed fill while it waited in the
+  replay queue is marked by the fill's error record. A load or store held
+  behind it in the queue is not a waiter of the failed miss, so a lasting
+  fault costs it one more read and record before it is answered with the
+  error, and an atomic queued after the record while the failed miss still
+  matches opens one more miss. The error job's data lanes carry the last
+  array read.
+- The write-back buffer holds every read of an evicted or failed-install line
+  for the two cycles until the line's data reach the entry. Failed-install
+  entries carry no poison, so for them this only costs replays.
+- `make test-l2` places the dirty victim of its write-back buffer window phase
+  in way 0 and sector 0 only, and its memory model ignores WUSER, so the
+  phase checks the poisoned write-back through its `POISON_WRITE` record. Its
+  atomic error phase flips bits only in words that the atomics leave alone.
+- `wbuf_poison_race` counts its window at the ports (a load answered between
+  the AW and the B of a poisoned write-back of its line), which can count
+  loads that did not meet the two-cycle window inside the slice.
+  `mode_write_apply` takes the apply cycle from the `MODE_PENDING` timing of a
+  lone write, because the apply is not visible at the ports.
+  `amo_fill_fail` checks the error records only once every atomic has been
+  answered.
 - A read's correction goes to the lowest checked sector with any ECC error,
   poisoned sectors included (`rvm_l2_result`). A single-bit error in a sector
   above a poisoned one is then not corrected by that read, and a new
