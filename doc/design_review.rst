@@ -1149,3 +1149,61 @@ the third group here.
        free lock reads its sector again once one is free.
      - ``make test-l2`` (full lock table phase, scrub full table phase),
        ``make model`` variant ``KEEP_CORRECTION_LOCK``
+
+Faults found at the ports
+-------------------------
+
+This group lists faults found after the thirteenth review by driving the ports
+of the two-SM build against the specification. Each row has a test of the
+project's own benches that fails on the RTL before the fix.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 11 31 22
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - P-1
+     - An aperture write lands in the cycle in which an idle L1 applies an
+       earlier mode write. The L1 latched the older shadows, ``rvm_csr``
+       clears the request on ``mode_applied``, and the new limit is never
+       applied although ``MODE_PENDING`` reads 0.
+     - wrong result
+     - A mode write in the cycle before ``mode_applied`` keeps the request,
+       for the aperture registers and ``CARVE_i`` alike.
+     - ``mode_write_apply``, ``make test-csr`` (mode phase), assertion in
+       ``rvm_l1``
+   * - P-2
+     - An atomic's read meets a double-bit error. The atomic is answered
+       ``RVM_ERR_DATA``, but its result, computed from the flipped word, is
+       written back under fresh check bits, and a later load returns it
+       without an error. An atomic that takes its data from that result does
+       the same.
+     - silent corruption
+     - A result that carries poison is not written into the array, and a
+       sector that was clean before the atomic is invalidated by the
+       correction that the read starts.
+     - ``amo_double_result``, ``make test-l2`` (atomic error phase)
+   * - P-3
+     - A load misses into a line that a dirty eviction has just put into the
+       write-back buffer, in the two cycles before the eviction's read
+       delivers the line and its poison. The load forwards the flipped bytes
+       as good data, and the sector can be installed and written back without
+       poison.
+     - silent corruption
+     - An eviction's or failed install's entry holds reads (they replay) until
+       its line has been written into the buffer.
+     - ``wbuf_poison_race``, ``make test-l2`` (write-back buffer window phase)
+   * - P-4
+     - An atomic to a sector whose fill fails (SLVERR, DECERR, RUSER poison)
+       waits in the replay queue rather than as a waiter of the miss, finds
+       the sector still missing and opens a new miss each time, so it is
+       never answered while the error lasts.
+     - hang
+     - The fill's error record marks the queued requests of its sector, and
+       a marked atomic is answered ``RVM_ERR_DATA`` without being performed
+       or opening another miss.
+     - ``amo_fill_fail``, ``make test-l2`` (fill error phase)
