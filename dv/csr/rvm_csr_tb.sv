@@ -179,9 +179,10 @@ module rvm_csr_tb
     if (!condition) fail(message);
   endtask
 
-  // apb master, driven on the falling edge
-  task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
-                     output logic [31:0] read_data, output logic error);
+  // apb master, driven on the falling edge. The select stays up after the access phase, so a
+  // next transfer can set up in the following cycle.
+  task automatic apb_access(input bit write, input logic [11:0] address, input logic [31:0] data,
+                            output logic [31:0] read_data, output logic error);
     @(negedge clk);
     psel    = 1'b1;
     penable = 1'b0;
@@ -195,9 +196,18 @@ module rvm_csr_tb
     read_data = prdata;
     error     = pslverr;
     if (!pready) fail("pready low in an access phase");
+  endtask
+
+  task automatic apb_release();
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
+  endtask
+
+  task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] data,
+                     output logic [31:0] read_data, output logic error);
+    apb_access(write, address, data, read_data, error);
+    apb_release();
   endtask
 
   task automatic write_reg(input logic [11:0] address, input logic [31:0] data, input bit expect_error);
@@ -568,33 +578,15 @@ module rvm_csr_tb
     end
   end
 
-  // One write with idle cycles before its setup phase. The select stays up after the access
-  // phase, so the next write can set up in the following cycle.
+  // one write with idle cycles before its setup phase, the select left up
   task automatic mode_write(input logic [11:0] address, input logic [31:0] data, input bit expect_error,
                             input int unsigned idle);
-    for (int unsigned i = 0; i < idle; i++) begin
-      @(negedge clk);
-      psel    = 1'b0;
-      penable = 1'b0;
-    end
-    @(negedge clk);
-    psel    = 1'b1;
-    penable = 1'b0;
-    pwrite  = 1'b1;
-    paddr   = address;
-    pwdata  = data;
-    pstrb   = 4'hF;
-    @(negedge clk);
-    penable = 1'b1;
-    @(posedge clk);
-    check(pslverr == expect_error, $sformatf("write 0x%03h: pslverr %0b, expected %0b", address, pslverr,
-                                             expect_error));
-  endtask
-
-  task automatic apb_release();
-    @(negedge clk);
-    psel    = 1'b0;
-    penable = 1'b0;
+    logic [31:0] unused;
+    logic        error;
+    for (int unsigned i = 0; i < idle; i++) apb_release();
+    apb_access(1'b1, address, data, unused, error);
+    check(error == expect_error, $sformatf("write 0x%03h: pslverr %0b, expected %0b", address, error,
+                                           expect_error));
   endtask
 
   // MODE_PENDING must fall, and then every l1 holds the register values
