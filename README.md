@@ -115,8 +115,8 @@ cover points in `doc/test_plan.rst`. Software sees the registers through
 
 ### Release 1.0 sign-off
 
-Release 1.0 is not signed off: the layout of the two-SM build is not
-complete, and `rvm_l2_slice` misses the clock in synthesis.
+Release 1.0 is not signed off: the layout of the two-SM build with the clock
+uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 
 | check | make target | result | commit |
 |---|---|---|---|
@@ -132,16 +132,17 @@ complete, and `rvm_l2_slice` misses the clock in synthesis.
 | protocol models | `model` | 3 of 3 with no error, 15 of 15 faulty variants caught | `a664339` (models unchanged at `96f370c`, and the slice model has none of this round's slice fixes) |
 | `.ci/run` | `check` | pass, 35.8 minutes on four cores beside layout runs, 91.8 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `96f370c` |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -449.1 ps; 74 connections between units, none negative, on the reports before the slice and CSR changes | `96f370c`, `fda2224` and `7640511` |
-| layout | `pnr` | fails: 19 of 45 blocks routed, 26 not | this round's runs and earlier ones, of the RTL at `fda2224` |
-| gate-level checks | `gates-reset`, `gates-top`, `gates-unit` | every routed block passes reset from X; every routed block of two-SM size passes its top-level test but `rvm_l2_replay_block`, whose test did not finish in an earlier round | this round's runs and earlier ones, of the RTL at `fda2224` |
+| layout with the clock uncertainty | `pnr` | fails: 15 of 45 blocks routed and clean at both corners; `rvm_l2_decide_block` routed but 156.6 ps short of setup at WC and `rvm_l2_result_block` 2.6 ps short of hold at BC; 28 not routed | this round's runs, of RTL unchanged at `96f370c` |
+| gate-level checks | `gates-reset`, `gates-top` | each of the 15 routed blocks passes reset from X and its top-level test with its routed netlist in place | this round's runs, of RTL unchanged at `96f370c` |
 
 What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
 - `rvm_l2_slice` misses the clock by 449.1 ps.
-- 26 blocks are not routed, so they have no gate-level check on a routed
-  netlist, and `make pnr` fails.
+- 28 blocks are not routed with the clock uncertainty,
+  `rvm_l2_decide_block` misses setup and `rvm_l2_result_block` hold, so they
+  have no gate-level check on a routed netlist, and `make pnr` fails.
 - `make formal-equiv` and `make model` are not part of `make check`.
 - The 16-SM top is elaborated by Yosys only through the two-SM wrapper.
 
@@ -203,15 +204,15 @@ commit `7640511`, whose files of those units `git diff` shows unchanged at
 The connection check over the nine units' reports of commits `fda2224` and
 `7640511` (`syn/report.py`, as `make synth` runs it, over both runs' results
 in one folder) times 74 connections between units, and none is negative. It
-has not been run again with the slice and CSR reports of `96f370c`. The tightest is
-`rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready` at 760 ps,
-then the error-drop count of the slice to `rvm_err_log` at 776 ps. The first
-through the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,070 ps.
-The port reports were timed again on the same netlists
-(`make synth-timing-<unit>`) after the check had met twelve bits of
-`rvm_l1.net_rsp` that reach only an unused input of `rvm_l1_ports`; they had
-no path, and STA gave them the input delay as a negative slack
-(-103 ps on that connection). Such a bit now counts as unused.
+has not been run again with the slice and CSR reports of `96f370c`. The
+tightest is `rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready`
+at 760 ps, then the error-drop count of the slice to `rvm_err_log` at 776 ps.
+The first through the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at
+1,070 ps. The port reports were timed again on the same netlists (`make
+synth-timing-<unit>`) after the check had met twelve bits of `rvm_l1.net_rsp`
+that reach only an unused input of `rvm_l1_ports`; they had no path, and STA
+gave them the input delay as a negative slack (-103 ps on that connection).
+Such a bit now counts as unused.
 
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
@@ -288,7 +289,8 @@ Routed with this SDC (`make pnr-layout` and `syn/pnr/check.py`, slacks after
 routing with extracted parasitics and the uncertainty; reset from X with a
 directed sequence and traffic by `make gates-reset GATES_FROM=pnr`; the
 top-level test by `make gates-top GATES_FROM=pnr`, with the routed netlist in
-place of its unit in a two-SM model). The commit is that of the layout run.
+place of its unit in a two-SM model of the same commit). The commit is that of
+the layout run.
 `git diff` shows the files of each block's units unchanged from it to the
 released commit `96f370c`, except `rvm_l2_pkg`, whose one change is a field of
 the slice's stage record, a type that none of these units uses.
@@ -309,6 +311,7 @@ the slice's stage record, a type that none of these units uses.
 | `rvm_l2_replay_block` | `90adfc4` | 6,428 | 8 | 0 | 589.9 ps | 64.6 ps | 976.9 ps | 9.5 ps | pass | `write_order` pass |
 | `rvm_csr_block` | `959bbdd` | 12,831 | 0 | 0 | 416.8 ps | 46.0 ps | 856.3 ps | 2.7 ps | pass | `csr_regs` pass |
 | `rvm_mem_port_block` | `dbe4983` | 14,935 | 0 | 0 | 896.1 ps | 50.9 ps | 1,080.9 ps | 3.8 ps | pass | `port_sector_limit` pass |
+| `rvm_l2_lock_block` | `96f370c` | 20,569 | 0 | 0 | 292.2 ps | 47.2 ps | 856.1 ps | 4.5 ps | pass | `atomic_lock` pass |
 
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
@@ -352,53 +355,56 @@ Missed targets and tests that fail:
   that were added. Corrections without data then made the scrubber's next
   set depend on the decision. The tree before this change measured
   -182.1 ps with the decoder on the path.
-- Layout runs of the next round (`make pnr-layout`, `syn/pnr/check.py`) routed
-  `rvm_l1_shared_ctrl_block` (20,588 cells, WC setup 929.9 ps, hold 54.4 ps,
-  BC hold 16.8 ps), `rvm_l2_mshr_table_block` (24,651 cells, 97.5 ps, 45.5 ps,
-  19.3 ps) and `rvm_l1_ports_block` (2,410 cells, 1,052.9 ps, 55.9 ps,
-  20.4 ps) with no DRC violation and every net routed. Their netlists have
-  not yet been through the gate-level checks, so they are not counted as done
-  below. `rvm_l2_decide_block` routed clean but missed setup at WC by
-  42.7 ps (TNS -3,756.2 ps) on port-to-port paths of this combinational block
-  (first attempt), `rvm_l2_data_block` stopped in power-grid insertion with a
-  channel between macros that could not be repaired, and `rvm_l2_tag_block`
-  was killed for lack of memory in its detailed route (10.3 GB, 1,941
-  violations).
-- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 19 are routed
-  and pass every check at both corners (Measured results), 13 of them laid
-  out this round. The other 26 are not routed:
-  - `rvm_l2_result_block` was stopped for lack of memory in the third
-    iteration of its detailed route (855 violations after the second,
-    9.5 GB), its first attempt, with two other layouts beside it.
-  - In layout when these figures were taken: `rvm_l2_mshr_table_block`,
-    `rvm_l1_shared_ctrl_block` and `rvm_l2_decide_block`.
-  - `rvm_l1_admit_block` (23,125 port bits on a 320 µm die with two pin
-    layer pairs) was stopped in placement after two hours to free a lane for
-    the slice's units, its first attempt.
-  - `rvm_l1_hold_block` met hold at its third attempt with the library's
-    hold buffers, but global routing left 133 overflows between its 28
-    macros at 40% utilization. It now has the crossbar's macro settings (30%
-    and a 4 µm halo) and has not been run again. Its two earlier attempts
-    stopped at the hold repair's buffer cap.
-  - `rvm_l1_mshr_block` and `rvm_l1_tags_block` were killed for lack of
-    memory in their detailed routes of the round before (4,250 and 7,088
-    violations), and `rvm_l1_access_block`, `rvm_l1_sender_block`,
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 15 are routed
+  with the clock uncertainty of the SDC and pass every check at both corners
+  and the gate-level checks (Measured results). Layouts of earlier rounds,
+  made without the uncertainty, are not counted. The others:
+  - `rvm_l2_decide_block` (22,718 cells, combinational) routed with no DRC
+    violation but misses setup at WC by 156.6 ps (TNS -97,179.7 ps), its
+    first attempt with the uncertainty. The worst path runs from input
+    `t_line[10]` through the lock lookup's line compare and the request
+    decision to output `next_entry[514]`, 1,445.6 ps against the 1,289 ps
+    that the two quarter-period port delays and the uncertainty leave. No
+    setting of the flow recovers logic depth, so it was not tried again.
+    Without the uncertainty it missed by 42.7 ps in the round before.
+  - `rvm_l2_result_block` (20,798 cells) routed with no DRC violation and
+    meets setup at both corners (539.7 ps at WC), but misses hold at BC by
+    2.6 ps (WC hold 19.0 ps), its first attempt with the uncertainty and the
+    first in any round to finish its detailed route. It has had no gate-level
+    check on the routed netlist.
+  - `rvm_l2_wbuf_block` (2 of 16 entries, 40,254 cells after placement) was
+    stopped in the first optimization iteration of its detailed route
+    (3,848 violations, 12.3 GB) to free memory for the check run, its first
+    attempt. `rvm_l2_amo_path_block` (35,135 cells) was stopped in global
+    route and `rvm_l2_tag_block` (30,695 cells) in global placement, to keep
+    two detailed routes at most, and `rvm_l2_atomic_block` was still in
+    layout at the end of the round. None of these three counts as an
+    attempt.
+  - Routed in earlier rounds without the uncertainty and not laid out again:
+    `rvm_l2_issue_block`, `rvm_l2_errq_block`, `rvm_l2_rsp_block`,
+    `rvm_l1_scope_block`, `rvm_l1_shared_ctrl_block` and
+    `rvm_l2_mshr_table_block`.
+  - Not routed in any round, with the earlier cause where a run was made:
+    `rvm_l1_admit_block` (stopped in placement after two hours),
+    `rvm_l1_hold_block` (133 global-route overflows between its 28 macros
+    at 40%, then given the crossbar's macro settings and not run again),
+    `rvm_l1_mshr_block` and `rvm_l1_tags_block` (killed for lack of memory
+    in detailed route), `rvm_l1_access_block`, `rvm_l1_sender_block`,
     `rvm_l1_rsp_block`, `rvm_l1_decide_block` and
-    `rvm_l2_line_buffer_block` stopped then for pins, clock buffers or
-    memory. Their settings were changed (pin layer pairs, fixed dies, 30%),
-    and none was run again with the library's hold buffers.
-  - Never laid out: `rvm_coalescer_ctrl_block`, `rvm_coalescer_bytes_block`,
-    `rvm_l1_shared_plan_block`,
-    `rvm_l1_shared_lanes_block`, `rvm_l1_bank_stage_block`,
-    `rvm_l1_ports_block`, `rvm_l2_tag_block`, `rvm_l2_data_block`,
-    `rvm_l2_amo_path_block`, `rvm_l2_wbuf_block`,
-    `rvm_l2_mshr_written_block` and `rvm_l2_mshr_fill_block`.
-  Detailed routing of a logic block of about 20,000 cells took 40 to 60
-  minutes with three threads on this machine, and every detailed route
-  began with thousands of violations on M2 (end-of-line keep-out), which
-  the router cleared in five to eight iterations.
+    `rvm_l2_line_buffer_block` (pins, clock buffers or memory, settings
+    changed since), `rvm_l2_data_block` (a power-grid channel between its
+    macros that could not be repaired), and, never laid out,
+    `rvm_coalescer_ctrl_block`, `rvm_coalescer_bytes_block`,
+    `rvm_l1_shared_plan_block`, `rvm_l1_shared_lanes_block`,
+    `rvm_l1_bank_stage_block`, `rvm_l2_mshr_written_block` and
+    `rvm_l2_mshr_fill_block`. The crossbar follows below.
+  Detailed routing of a logic block of about 20,000 cells took 50 to 85
+  minutes with three threads beside two other layouts on this machine, and a
+  block of 30,000 to 40,000 cells needs about 12 GB in its detailed route, so
+  only one such block can run beside another layout. `rvm_l2_update_block`
+  meets hold at the fast corner by 0.2 ps.
 - `rvm_xbar_block` has not been routed in three attempts, and was not run
-  this round: at 40% utilization
+  in the last two rounds: at 40% utilization
   global routing left 182 overflows, at 30% clock-tree synthesis could not
   place 40 of 6,095 hold buffers beside two macros at the core's lower edge,
   and this round, with the macros kept off the edge (boundary weight zero, a
