@@ -1870,10 +1870,10 @@ and says so otherwise.
 The table gives the results of ``make synth`` with the setup uncertainty.
 The path delay is the arrival time at the end point, so a path that starts at
 an input includes its 694.5 ps input delay. Every row is of the released
-RTL. ``rvm_l2_slice`` and ``rvm_mss_status`` were mapped in one run, and the
-other units in an earlier run on RTL of those units that the release leaves
-unchanged. The area and path delay of ``rvm_l2_slice``, ``rvm_l1`` and
-``rvm_mss_status`` in these runs were not recorded.
+RTL. ``rvm_l2_slice`` and ``rvm_csr`` were mapped in the last run,
+``rvm_mss_status`` in the run before, and the other units in an earlier run on
+RTL of those units that the release leaves unchanged. The area and path delay
+of ``rvm_l1`` and ``rvm_mss_status`` in these runs were not recorded.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -1893,12 +1893,12 @@ unchanged. The area and path delay of ``rvm_l2_slice``, ``rvm_l1`` and
      - 1,546
      - ``in_valid[22]`` to ``last_grant[3]``
    * - ``rvm_csr``
-     - 12,063
-     - 1,787
+     - 12,109
+     - 1,796
      - 0
-     - 237
-     - 2,227
-     - ``paddr[6]`` to ``u_counters/value[382]``
+     - 282
+     - 2,183
+     - ``paddr[6]`` to ``u_counters/value[185]``
    * - ``rvm_maint``
      - 523
      - 78
@@ -1928,12 +1928,12 @@ unchanged. The area and path delay of ``rvm_l2_slice``, ``rvm_l1`` and
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 460,142
-     - not recorded
+     - 462,272
+     - 172,143
      - 136
-     - -433.6
-     - not recorded
-     - ``u_update/t_set_amo[5]`` to ``u_scrub/issue_set[6]``
+     - -449.1
+     - 2,914
+     - ``u_issue/t_kind[2]`` to ``u_scrub/issue_set[6]``
    * - ``rvm_l1``
      - 891,632
      - not recorded
@@ -2018,11 +2018,9 @@ following:
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - the copy of the update stage's set for the atomic path in
-       ``rvm_l2_update`` (one inverter drives the lock table's compares), the
-       lock table's line lookup and the request decision to the scrubber's
-       next set
-     - -433.6
+     - the issue stage's pass kind through the update unit, the MSHR table's
+       line lookup and the request decision to the scrubber's next set
+     - -449.1
 
 On the released RTL the L1 meets the clock by 184.1 ps with no failing end
 point, on a path from a bank macro's read data through the parity check of
@@ -2150,14 +2148,22 @@ not made for the last two runs:
      - not counted
      - ``u_issue/t_kind[2]`` through the MSHR table's line lookup and the
        request decision to the scrubber's ``issue_set[6]``
-   * - the released RTL, with the slice's own logic in ``rvm_l2_update``,
-       ``rvm_l2_result``, ``rvm_l2_events`` and ``rvm_l2_drain`` (460,142
-       cells)
+   * - the slice's own logic in ``rvm_l2_update``, ``rvm_l2_result``,
+       ``rvm_l2_events`` and ``rvm_l2_drain`` (460,142 cells)
      - -433.6
      - -159,710.5
      - not counted
      - ``u_update/t_set_amo[5]`` through the lock table's line lookup and
        the request decision to the scrubber's ``issue_set[6]``
+   * - the released RTL, which adds the write-back buffer's hold of reads
+       until an eviction's line arrives, atomic results with poison left
+       unwritten, the clean mark of an atomic's correction and the failed-fill
+       mark of the replay queue (462,272 cells)
+     - -449.1
+     - -234,011.2
+     - not counted
+     - ``u_issue/t_kind[2]`` through the update unit, the MSHR table's line
+       lookup and the request decision to the scrubber's ``issue_set[6]``
 
 In the third run the merge RAM's read enable and the rest of the stager meet
 the clock. The failing end points are the counts of the atomic pipeline and
@@ -2215,10 +2221,10 @@ copies of ``t_set`` would have to sit in separate modules to survive, and the
 decision has not been shortened further.
 
 Corrections without data made the scrubber's next set depend on the update
-decision, and the worst paths of the last two runs end there. In the
-released RTL the copies of ``t_set`` sit together in ``rvm_l2_update``, and
-the worst path starts at the copy for the atomic path, whose inverter drives
-the lock table's compares.
+decision, and the worst paths of the last three runs end there. With the
+copies of ``t_set`` together in ``rvm_l2_update`` the worst path started at
+the copy for the atomic path, whose inverter drives the lock table's
+compares, and in the released RTL it starts at the issue stage's pass kind.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
