@@ -2058,7 +2058,7 @@ The runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` below follow the
 changes of the slice in order, the last one on the released RTL. The counts
 of failing end points come from further OpenSTA reports on their netlists
 with the same constraints (at most 3,000 end points were listed), which were
-not made for the last two runs:
+not made for the last three runs:
 
 .. list-table:: Runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` with the uncertainty
    :header-rows: 1
@@ -2625,6 +2625,11 @@ recorded.
    * - port clock
      - ``clk`` at the clock pin of the first flop of the block, the ideal
        ``clk`` in a block without flops
+   * - clock uncertainty, setup
+     - 100 ps (jitter of the clock source, skew between the trees of two
+       blocks, extraction)
+   * - clock uncertainty, hold
+     - 30 ps (skew between the trees of two blocks), repaired with 10 ps more
    * - input delay, every input except ``clk``, maximum
      - 694.5 ps (a quarter period, for the neighbour's clock-to-output and logic)
    * - input delay, minimum
@@ -2639,10 +2644,10 @@ recorded.
      - 2 fF
 
 The table gives the results of ``make pnr`` for the first three blocks
-routed with the constraints above, from ``make pnr-layout
-PNR_BLOCKS=<block>`` and ``syn/pnr/check.py``. The README (Measured results)
-lists every block routed for the release, with the slacks of their last
-layout, which for these three blocks differ from the table. Slacks are the worst over all paths at each corner
+routed with the constraints above before the clock uncertainty was added,
+from ``make pnr-layout PNR_BLOCKS=<block>`` and ``syn/pnr/check.py``. The
+README (Measured results) lists every block routed with the uncertainty for
+the release. Slacks are the worst over all paths at each corner
 with the extracted parasitics, and the clock arrival is the earliest and the
 latest at a flop at each corner. The cells exclude fill, tap and decap cells,
 and the area is that of the cells. Every listed block has no unrouted net and
@@ -2696,8 +2701,9 @@ no port or end point left untimed.
      - 59.7 to 61.1
      - 31.1 to 31.7
 
-``make pnr`` fails, because 26 of the 45 blocks of ``syn/pnr/blocks.txt``
-are not routed (README, Known issues).
+``make pnr`` fails, because 30 of the 45 blocks of ``syn/pnr/blocks.txt``
+are not routed with the clock uncertainty or miss the clock (README, Known
+issues).
 
 Gate-level checks
 -----------------
