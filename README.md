@@ -283,7 +283,7 @@ difference between the router's parasitics and sign-off extraction. The hold
 figure is the same 30 ps of skew between blocks, because a short path from a
 neighbour's flop fails at the fast corner. The flow repairs hold with 10 ps in
 hand above it. Layouts made before the SDC had an uncertainty no longer count,
-so every block is laid out again from the RTL, and no ECO was made.
+so each block is laid out again from the RTL, and no ECO was made.
 
 Routed with this SDC (`make pnr-layout` and `syn/pnr/check.py`, slacks after
 routing with extracted parasitics and the uncertainty; reset from X with a
