@@ -522,6 +522,39 @@ Tests
        RUSER poison. Every lane must be answered ``RVM_ERR_DATA`` within
        20,000 cycles, and every failed R beat must make exactly one record of
        its event and slice
+   * - ``sys_amo_double_clean``
+     - 331
+     - 320 rounds of a system-shared DEV line load and one system-shared
+       atomic to a word of the resident clean line, with double flips on 10%
+       of the L2 data reads. Old values answered without an error must be
+       the initial ones, and W beats of these lines may write only the
+       atomic's word and never carry WUSER. The lines are then loaded through
+       the L2, invalidated by an invalidate all that writes nothing and
+       counts no error, and loaded from memory. Memory and every lane without
+       an error must hold the initial bytes and each atomic's new value, or
+       its old one when it was answered ``RVM_ERR_DATA``, a lane answered
+       ``RVM_ERR_DATA`` needs an ``ECC_DOUBLE`` record of its sector made by
+       the same loads, and no ``POISON_READ`` or ``POISON_WRITE`` record may
+       appear. The test fails unless an atomic was answered ``RVM_ERR_DATA``
+   * - ``amo_double_locks``
+     - 332
+     - six epochs, each of one atomic to every sector of 96 resident clean
+       lines from 32 warps, while 48 other warps send 64 one-lane partial
+       stores, two-lane atomics and partial stores to lines not in the L2 each
+       to other sectors of the same slices, with double flips on 8% of the L2
+       data reads, followed by the checks of ``sys_amo_double_clean`` on the
+       L2 and on memory after an invalidate all. Memory must not receive the
+       sector of an atomic answered ``RVM_ERR_DATA`` with the atomic's word
+       unchanged, and WUSER on a victim sector, poison in memory or a
+       ``POISON_READ`` of it is excused only by an ``ECC_DOUBLE`` record of a
+       later read of the sector, and after an atomic answered
+       ``RVM_ERR_DATA`` only when memory does not show its word unchanged. An
+       atomic counts
+       as raced when read-modify-writes of at least eight other sectors of
+       its slice were in flight at the ports between its acceptance and its
+       answer, and the test fails unless a raced atomic was answered
+       ``RVM_ERR_DATA``. ``+rvm_rmw_rounds=0`` runs it without the other
+       read-modify-writes
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~

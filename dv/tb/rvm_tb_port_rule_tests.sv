@@ -16,6 +16,18 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
   longint unsigned burst_b_cycle[][$];
   bit burst_watch_on;
 
+  // lines read back after atomics to clean sectors, and those atomics
+  longint unsigned checked_lines[$];
+  int checked_index[longint unsigned];
+  rvm_tb_op victims[$];
+  int victim_line[$];
+  int victim_at[longint unsigned];
+  int excuse_from;
+
+  // failures shown in full, and those only counted
+  int shown;
+  int hidden;
+
   function new(rvm_tb_env env, rvm_tb_feature_tests features);
     super.new(env, env.seed * 29 + 11);
     this.features = features;
@@ -28,6 +40,8 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
       "amo_double_result": amo_double_result();
       "wbuf_poison_race": wbuf_poison_race();
       "amo_fill_fail": amo_fill_fail();
+      "sys_amo_double_clean": sys_amo_double_clean();
+      "amo_double_locks": amo_double_locks();
       default: found = 0;
     endcase
   endtask
@@ -723,5 +737,613 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
         env.fail($sformatf("record event %0d of address %h outside the failing sectors",
                            env.seen_records[i].event_type, env.seen_records[i].addr));
     end
+  endtask
+  function void report(string msg);
+    if (shown < 12) begin
+      shown++;
+      env.fail(msg);
+    end else hidden++;
+  endfunction
+
+  function void report_hidden();
+    if (hidden != 0) env.fail($sformatf("%0d further failures not shown", hidden));
+  endfunction
+
+  function void clear_victims();
+    checked_lines.delete();
+    checked_index.delete();
+    victims.delete();
+    victim_line.delete();
+    victim_at.delete();
+    excuse_from = 0;
+  endfunction
+
+  function void add_checked_line(longint unsigned line);
+    checked_index[line] = checked_lines.size();
+    checked_lines.push_back(line);
+  endfunction
+
+  function void add_victim(rvm_tb_op amo);
+    longint unsigned word = longint'(amo.req.lane[0].addr);
+    victim_at[word & ~longint'(31)] = victims.size();
+    victims.push_back(amo);
+    victim_line.push_back(checked_index[word & ~longint'(127)]);
+  endfunction
+
+  function longint unsigned victim_word(int k);
+    return longint'(victims[k].req.lane[0].addr);
+  endfunction
+
+  function int victim_bytes(int k);
+    return victims[k].req.size == RVM_SIZE_8 ? 8 : 4;
+  endfunction
+
+  function logic [63:0] victim_old(int k);
+    logic [63:0] v = initial_word(victim_word(k));
+    return victim_bytes(k) == 8 ? v : {32'd0, v[31:0]};
+  endfunction
+
+  function logic [63:0] victim_new(int k);
+    rvm_tb_op a = victims[k];
+    return amo_result(rvm_amo_e'(a.req.amo), victim_bytes(k) == 8, victim_old(k),
+                      a.req.lane[0].data, a.req.lane[0].compare);
+  endfunction
+
+  function bit victim_hit(int k);
+    return victims[k].result_err[0] == RVM_ERR_DATA;
+  endfunction
+
+  function string victim_text(int k);
+    rvm_tb_op a = victims[k];
+    return $sformatf("atomic %0d (sys_shared %0d) to %h accepted at cycle %0d, answered at cycle %0d with err %0d",
+                     a.req.amo, a.req.sys_shared, a.req.lane[0].addr, a.accept_cycle,
+                     a.done_cycle, a.result_err[0]);
+  endfunction
+
+  function string after_victim(longint unsigned sector);
+    return victim_at.exists(sector) ? {", after the ", victim_text(victim_at[sector])} : "";
+  endfunction
+
+  function int record_count(rvm_event_e ev, longint unsigned addr, int from);
+    int n = 0;
+    for (int i = from; i < env.seen_records.size(); i++)
+      if (env.seen_records[i].event_type == ev && longint'(env.seen_records[i].addr) == addr) n++;
+    return n;
+  endfunction
+
+  // A sector that its atomic updated is dirty, unless the line is system-shared, and a double
+  // error found on it later poisons it legally. An atomic answered DATA may have updated its word
+  // as well, so its sector is excused by a second ECC_DOUBLE record, the first being its own,
+  // unless memory shows the word unchanged.
+  function bit poison_excused(longint unsigned sector, bit dirty_possible);
+    int k;
+    if (!dirty_possible || !victim_at.exists(sector)) return 0;
+    k = victim_at[sector];
+    if (victim_hit(k) && word_unchanged(k)) return 0;
+    return record_count(RVM_EV_ECC_DOUBLE, sector, excuse_from) > (victim_hit(k) ? 1 : 0);
+  endfunction
+
+  function bit word_unchanged(int k);
+    return victim_new(k) != victim_old(k) &&
+        memory_word(victim_word(k), victim_bytes(k)) == victim_old(k);
+  endfunction
+
+  // A clean sector that an atomic met with a double error is invalidated, and it is dirty
+  // afterwards only when the atomic updated its word, so memory must not receive it again with
+  // the word unchanged.
+  function int kept_dirty(string what, output int updated, output int same);
+    int bad = 0;
+    updated = 0;
+    same = 0;
+    foreach (victims[k]) begin
+      longint unsigned sector = victim_word(k) & ~longint'(31);
+      int beat = -1;
+      if (!victim_hit(k)) continue;
+      foreach (env.written_sector[i])
+        if (env.written_sector[i] == sector && env.written_strb[i] != 0) beat = i;
+      if (beat < 0) continue;
+      if (victim_new(k) == victim_old(k)) same++;
+      else if (!word_unchanged(k)) updated++;
+      else begin
+        bad++;
+        report($sformatf("%s: sector %h written to memory at cycle %0d with WUSER %0d and its atomic's word unchanged (%h), so it was kept valid and dirty%s%s",
+                         what, sector, env.written_cycle[beat], env.written_user[beat],
+                         victim_old(k), after_victim(sector), double_records(sector)));
+      end
+    end
+    return bad;
+  endfunction
+
+  function string double_records(longint unsigned sector);
+    return $sformatf(", %0d ECC_DOUBLE records of the sector",
+                     record_count(RVM_EV_ECC_DOUBLE, sector, excuse_from));
+  endfunction
+
+  // the values a 4-byte lane of a checked line may hold: the initial bytes, or in an atomic's word
+  // its new value, and its old value as well when the atomic was answered DATA
+  function void lane_values(longint unsigned addr, output logic [31:0] want,
+                            output logic [31:0] also);
+    longint unsigned sector = addr & ~longint'(31);
+    int k;
+    longint unsigned word;
+    want = 32'(initial_word(addr & ~longint'(7)) >> (8 * (addr % 8)));
+    also = want;
+    if (!victim_at.exists(sector)) return;
+    k = victim_at[sector];
+    word = victim_word(k);
+    if (addr < word || addr >= word + victim_bytes(k)) return;
+    want = 32'(victim_new(k) >> (8 * (addr - word)));
+    also = victim_hit(k) ? 32'(victim_old(k) >> (8 * (addr - word))) : want;
+  endfunction
+
+  // One DEV load of every checked line, its lanes checked against the values above. A lane
+  // answered DATA needs an ECC_DOUBLE record of its sector made while the loads ran, and a
+  // POISON_READ record shows that memory holds the sector poisoned. Eight warps load, so that
+  // the record queue keeps up.
+  task read_phase(string phase, bit sys_shared, bit dirty_possible, output int failures);
+    rvm_tb_op loads[$];
+    int first;
+    int unsigned dropped = env.overflow_count;
+    int warps = 8;
+    int data_sectors_seen = 0;
+    failures = 0;
+    env.start_collector();
+    first = env.seen_records.size();
+    foreach (checked_lines[i]) begin
+      rvm_tb_op ld = line_op(RVM_OP_LOAD, checked_lines[i], RVM_SCOPE_DEV);
+      ld.req.sys_shared = sys_shared;
+      ld.no_data_check = 1;
+      loads.push_back(ld);
+    end
+    for (int w = 0; w < warps; w++) begin
+      rvm_tb_prog p = new();
+      for (int i = w; i < loads.size(); i += warps) begin
+        p.add(loads[i]);
+        p.add(make_item(ITEM_DRAIN, 0));
+      end
+      env.start_prog(w % env.num_sms, 8 + w / env.num_sms, p);
+    end
+    env.wait_idle();
+    env.stop_collector();
+    dropped = env.overflow_count - dropped;
+
+    foreach (loads[i]) begin
+      rvm_tb_op ld = loads[i];
+      if (!ld.done) continue;
+      for (int s = 0; s < 4; s++) begin
+        longint unsigned sector = checked_lines[i] + 32 * s;
+        string what = $sformatf("%s: load of line %h accepted at cycle %0d, answered at cycle %0d",
+                                phase, checked_lines[i], ld.accept_cycle, ld.done_cycle);
+        bit excused = poison_excused(sector, dirty_possible);
+        bit data = 0;
+        string wrong = "";
+        for (int lane = 8 * s; lane < 8 * s + 8; lane++) begin
+          logic [31:0] want, also;
+          if (ld.result_err[lane] == RVM_ERR_DATA) begin
+            data = 1;
+            continue;
+          end
+          lane_values(checked_lines[i] + 4 * lane, want, also);
+          if (wrong == "" && ld.result_err[lane] == RVM_ERR_NONE && ld.result[lane] != 64'(want) &&
+              ld.result[lane] != 64'(also))
+            wrong = $sformatf("lane %0d returned %h without an error, expected %h%s", lane,
+                              ld.result[lane], want, also != want ? $sformatf(" or %h", also) : "");
+        end
+        data_sectors_seen += data;
+        if (record_count(RVM_EV_POISON_READ, sector, first) != 0 && !excused) begin
+          failures++;
+          report($sformatf("%s: sector %h came from memory with RUSER 1 (POISON_READ record)%s%s",
+                           what, sector, after_victim(sector), double_records(sector)));
+        end else if (data && !excused && record_count(RVM_EV_ECC_DOUBLE, sector, first) == 0) begin
+          failures++;
+          report($sformatf("%s: sector %h answered DATA with no ECC_DOUBLE record of it made by these loads%s%s%s",
+                           what, sector, after_victim(sector), double_records(sector),
+                           dropped != 0 ? $sformatf(" (%0d records dropped at a full queue)", dropped) : ""));
+        end
+        if (wrong != "") begin
+          failures++;
+          report($sformatf("%s: sector %h %s%s", what, sector, wrong, after_victim(sector)));
+        end
+      end
+    end
+    env.note($sformatf("%s: %0d line loads, %0d sectors answered DATA, %0d read back wrong, %0d records dropped",
+                       phase, loads.size(), data_sectors_seen, failures, dropped));
+  endtask
+
+  // W beats with WUSER to sectors of checked lines
+  function int wuser_beats(string what, bit dirty_possible);
+    int bad = 0;
+    foreach (env.written_sector[i]) begin
+      longint unsigned sector = env.written_sector[i];
+      if (!env.written_user[i] || !checked_index.exists(sector & ~longint'(127))) continue;
+      if (poison_excused(sector, dirty_possible)) continue;
+      bad++;
+      report($sformatf("%s: W beat of sector %h with WUSER 1 and strobes %h at cycle %0d, though memory held its latest bytes%s%s",
+                       what, sector, env.written_strb[i], env.written_cycle[i],
+                       after_victim(sector), double_records(sector)));
+    end
+    return bad;
+  endfunction
+
+  // W beats of sectors that an atomic met with a double error, which the atomic rule allows
+  // when the atomic updated its word
+  function int written_after_data(bit with_user);
+    int n = 0;
+    foreach (env.written_sector[i]) begin
+      longint unsigned sector = env.written_sector[i];
+      if (!victim_at.exists(sector) || env.written_strb[i] == 0) continue;
+      if (victim_hit(victim_at[sector]) && env.written_user[i] == with_user) n++;
+    end
+    return n;
+  endfunction
+
+  // memory's copy of every sector of the checked lines
+  function int memory_copies(string what, bit dirty_possible);
+    int bad = 0;
+    foreach (checked_lines[i]) begin
+      for (int s = 0; s < 4; s++) begin
+        longint unsigned sector = checked_lines[i] + 32 * s;
+        string wrong = "";
+        if (poison_excused(sector, dirty_possible)) continue;
+        if (env.mem.poisoned(sector)) wrong = "poisoned";
+        for (int b = 0; b < 32 && wrong == ""; b += 4) begin
+          logic [31:0] want, also, seen;
+          lane_values(sector + b, want, also);
+          seen = 32'(memory_word(sector + b, 4));
+          if (seen != want && seen != also)
+            wrong = $sformatf("%h at %h, expected %h%s", seen, sector + b, want,
+                              also != want ? $sformatf(" or %h", also) : "");
+        end
+        if (wrong == "") continue;
+        bad++;
+        report($sformatf("%s: sector %h %s%s%s", what, sector, wrong, after_victim(sector),
+                         double_records(sector)));
+      end
+    end
+    return bad;
+  endfunction
+
+  // invalidate all, draining the record queue while it runs
+  task invalidate_all(output int unsigned errors_counted);
+    logic [31:0] status;
+    longint unsigned start = env.cycle;
+    features.maint_command(RVM_MAINT_INV_ALL);
+    do begin
+      features.drain_into_seen(0);
+      env.csr_read(CSR_MAINT_STATUS, status);
+      if (env.cycle - start > 100000) begin
+        env.fail("invalidate all still busy after 100000 cycles");
+        break;
+      end
+    end while (status[MAINT_STATUS_BUSY]);
+    errors_counted = features.maint_errors(status);
+    env.wait_cycles(400);
+    features.drain_into_seen(0);
+  endtask
+
+  // A DEV load makes each line resident and clean, then a system-shared atomic updates one word
+  // of one sector, with double flips on 10% of the L2 data reads. An atomic whose read meets an
+  // uncorrectable error must leave memory's copy of its clean sector good, apart from its own
+  // word, so no write of these lines carries WUSER, and the lines read back through the L2 and,
+  // after an invalidate all, from memory hold the initial bytes and each atomic's old or new value.
+  task sys_amo_double_clean();
+    int warps = 16;
+    int trials = 10;
+    int hits = 0;
+    int strobe_errors = 0;
+    int wuser = 0;
+    int memory_bad = 0;
+    int reads_l2 = 0;
+    int reads_memory = 0;
+    int poison_writes;
+    int beats_before;
+    if (env.flip_width != 288 || env.flip_double_ppm == 0 || env.flip_single_ppm != 0)
+      env.fail("sys_amo_double_clean needs +rvm_flip_width=288 and double flips only");
+    clear_victims();
+    env.set_backpressure(0, 100, 100);
+    env.defer_data = 1;
+    env.log_writes = 1;
+    env.start_collector();
+
+    // warm load and atomic per line
+    for (int s = 0; s < env.num_sms; s++) begin
+      for (int w = 0; w < warps; w++) begin
+        rvm_tb_prog p = new();
+        for (int t = 0; t < trials; t++) begin
+          int index = (s * warps + w) * trials + t;
+          longint unsigned line = 40'h00_0094_0000 + 40'h1080 * index;
+          longint unsigned word = line + 32 * (index % 4) + 8 * ((index / 4) % 4);
+          bit wide = index % 11 != 10;
+          rvm_tb_op warm = line_op(RVM_OP_LOAD, line, RVM_SCOPE_DEV);
+          rvm_tb_op amo = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, wide ? 2'd3 : 2'd2,
+                                   rvm_scope_e'(2'(index % 3)), RVM_POL_NORMAL);
+          warm.req.sys_shared = 1;
+          warm.no_data_check = 1;
+          amo.req.sys_shared = 1;
+          amo.req.amo = wide ? rvm_amo_e'(index % 10) : RVM_AMO_FADD;
+          set_lane(amo, 0, word,
+                   wide ? 64'h0F1E_2D3C_4B5A_6978 ^ (64'(index) << 32) : 64'h3FC0_0000 + 64'(index),
+                   (index % 2) ? initial_word(word) : 64'(index));
+          add_checked_line(line);
+          add_victim(amo);
+          p.add(warm);
+          p.add(make_item(ITEM_DRAIN, 0));
+          p.add(amo);
+          p.add(make_item(ITEM_DRAIN, 0));
+        end
+        env.start_prog(s, 4 + w, p);
+      end
+    end
+    env.wait_idle();
+    env.stop_collector();
+
+    // old values of the atomics answered without an error
+    foreach (victims[k]) begin
+      rvm_tb_op a = victims[k];
+      if (!a.done) continue;
+      if (victim_hit(k)) hits++;
+      else if (a.result_err[0] != RVM_ERR_NONE || a.result[0] != victim_old(k))
+        report($sformatf("%s: old value %h, expected err 0 and %h", victim_text(k), a.result[0],
+                         victim_old(k)));
+    end
+
+    // W beats of these lines write the atomic's word alone
+    foreach (env.written_sector[i]) begin
+      longint unsigned sector = env.written_sector[i];
+      logic [31:0] allowed = '0;
+      if (!checked_index.exists(sector & ~longint'(127))) continue;
+      if (victim_at.exists(sector)) begin
+        int k = victim_at[sector];
+        allowed = ((32'd1 << victim_bytes(k)) - 1) << (victim_word(k) % 32);
+      end
+      if ((env.written_strb[i] & ~allowed) == 0) continue;
+      strobe_errors++;
+      report($sformatf("W beat of sector %h at cycle %0d with strobes %h, only %h may be written%s",
+                       sector, env.written_cycle[i], env.written_strb[i], allowed,
+                       after_victim(sector)));
+    end
+
+    wuser = wuser_beats("system-shared atomics", 0);
+
+    // the L2 copy, then memory's copy after every line has left the L2
+    read_phase("loads after the atomics", 1, 0, reads_l2);
+    beats_before = env.written_sector.size();
+    features.maint_run(RVM_MAINT_INV_ALL, 0, "invalidate all after the system-shared atomics");
+    features.drain_into_seen(0);
+    for (int i = beats_before; i < env.written_sector.size(); i++)
+      if (checked_index.exists(env.written_sector[i] & ~longint'(127)))
+        report($sformatf("invalidate all: W beat of sector %h with WUSER %0d at cycle %0d, though a system-shared line is never dirty%s",
+                         env.written_sector[i], env.written_user[i], env.written_cycle[i],
+                         after_victim(env.written_sector[i])));
+    memory_bad = memory_copies("memory after invalidate all", 0);
+    read_phase("loads after invalidate all", 1, 0, reads_memory);
+
+    poison_writes = env.count_records(RVM_EV_POISON_WRITE);
+    if (poison_writes != 0)
+      report($sformatf("%0d POISON_WRITE records, though every line is system-shared and never dirty",
+                       poison_writes));
+    env.show_records();
+    env.note($sformatf("%0d of %0d system-shared atomics to clean sectors answered DATA; %0d W beats with WUSER, %0d with other strobes, %0d sectors wrong in memory, %0d and %0d sectors read back wrong through the L2 and from memory",
+                       hits, victims.size(), wuser, strobe_errors, memory_bad, reads_l2,
+                       reads_memory));
+    if (hits == 0) env.fail("no system-shared atomic met a double error in its own read");
+    report_hidden();
+    env.check_data_lanes();
+    env.check_slice_records();
+  endtask
+
+  // Atomics to clean resident sectors while partial stores and atomics of other warps keep
+  // read-modify-writes of other sectors of the same slice in flight, with double flips on 8% of
+  // the L2 data reads. An atomic whose read meets an uncorrectable error leaves its clean sector
+  // invalid, or valid with its own word updated. No later load of the sector may be answered DATA
+  // without an error of its own, none may return other bytes, memory never receives the sector
+  // with the word unchanged, and a write of the sector carries WUSER only after a later read of
+  // it met a double error. Each epoch takes new lines and ends with an invalidate all.
+  //
+  // A victim counts as raced when read-modify-writes of at least eight other sectors of its
+  // slice were in flight between its acceptance and its answer, as far as the ports show:
+  // atomics answered after its acceptance and accepted before its answer, and stores accepted
+  // from 24 cycles before its acceptance up to its answer. +rvm_rmw_rounds=N sets the number of
+  // read-modify-writes per filler warp, and 0 leaves the slices unloaded for comparison.
+  task amo_double_locks();
+    int epochs = 6;
+    int victim_lines = 48;
+    int filler_lines = 16;
+    int filler_warps = 24;
+    int victim_warps = 16;
+    int rounds = 64;
+    int locks = 8;
+    int victims_all = 0;
+    int hits = 0;
+    int raced = 0;
+    int raced_hits = 0;
+    longint unsigned busy_sum = 0;
+    int reads_l2 = 0;
+    int reads_memory = 0;
+    int memory_bad = 0;
+    int wuser = 0;
+    int written = 0;
+    int written_user = 0;
+    int written_updated = 0;
+    int written_same = 0;
+    int unchanged = 0;
+    int failed_epochs = 0;
+    if (env.flip_width != 288 || env.flip_double_ppm == 0 || env.flip_single_ppm != 0)
+      env.fail("amo_double_locks needs +rvm_flip_width=288 and double flips only");
+    void'($value$plusargs("rvm_rmw_rounds=%d", rounds));
+    env.set_backpressure(0, 100, 100);
+    env.defer_data = 1;
+    env.log_writes = 1;
+
+    for (int e = 0; e < epochs; e++) begin
+      longint unsigned epoch_base = 40'h00_00A0_0000 + 40'h0010_0000 * e;
+      longint unsigned fillers[][$];
+      rvm_tb_op filler_ops[$];
+      int filler_slice[$];
+      longint unsigned filler_sector[$];
+      longint unsigned filler_second[$];
+      int epoch_hits = 0;
+      int epoch_raced_hits = 0;
+      int failures_before = shown + hidden;
+      int read_failures;
+      int unsigned maint_errors_seen;
+      clear_victims();
+      env.start_collector();
+
+      // victim and filler lines, resident and clean
+      for (int i = 0; i < victim_lines * env.num_slices; i++)
+        add_checked_line(features.nth_line_in_slice(epoch_base, i % env.num_slices,
+                                                    i / env.num_slices));
+      fillers = new[env.num_slices];
+      foreach (fillers[sl])
+        for (int j = 0; j < filler_lines; j++)
+          fillers[sl].push_back(features.nth_line_in_slice(epoch_base + 40'h4_0000, sl, j));
+      begin
+        longint unsigned warm[$] = checked_lines;
+        int warm_warps = 16 * env.num_sms;
+        foreach (fillers[sl]) foreach (fillers[sl][j]) warm.push_back(fillers[sl][j]);
+        for (int w = 0; w < warm_warps; w++) begin
+          rvm_tb_prog p = new();
+          for (int i = w; i < warm.size(); i += warm_warps) begin
+            rvm_tb_op ld = line_op(RVM_OP_LOAD, warm[i], RVM_SCOPE_DEV);
+            ld.no_data_check = 1;
+            p.add(ld);
+          end
+          env.start_prog(w % env.num_sms, 8 + w / env.num_sms, p);
+        end
+        env.wait_idle();
+      end
+      excuse_from = env.seen_records.size();
+
+      // one atomic to every sector of the victim lines
+      foreach (checked_lines[i]) begin
+        for (int s = 0; s < 4; s++) begin
+          int k = 4 * i + s;
+          longint unsigned word = checked_lines[i] + 32 * s + 8 * ((i + s + e) % 4);
+          rvm_tb_op amo = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_WG,
+                                   RVM_POL_NORMAL);
+          amo.req.amo = rvm_amo_e'((k + e) % 10);
+          set_lane(amo, 0, word, 64'h7A69_5848_3726_1504 ^ (64'(k) << 24) ^ 64'(e),
+                   (k % 2) ? initial_word(word) : 64'(k));
+          add_victim(amo);
+        end
+      end
+      for (int v = 0; v < victim_warps * env.num_sms; v++) begin
+        rvm_tb_prog p = new();
+        p.add(make_item(ITEM_DELAY, 100 + 3 * v));
+        for (int k = v; k < victims.size(); k += victim_warps * env.num_sms) begin
+          p.add(victims[k]);
+          p.add(make_item(ITEM_DELAY, rng.range(20, 100)));
+        end
+        env.start_prog(v % env.num_sms, filler_warps + v / env.num_sms, p);
+      end
+
+      // read-modify-writes of the filler sectors: partial stores, two-lane atomics and partial
+      // stores to lines not yet in the L2
+      for (int m = 0; m < env.num_sms; m++) begin
+        for (int w = 0; w < filler_warps; w++) begin
+          rvm_tb_prog p = new();
+          int sl = w % env.num_slices;
+          int wi = (m * filler_warps + w) / env.num_slices;
+          for (int r = 0; r < rounds; r++) begin
+            int q = (wi * 5 + r * 7) % (4 * filler_lines);
+            longint unsigned line = fillers[sl][q/4];
+            longint unsigned sector = line + 32 * (q % 4);
+            longint unsigned second = 0;
+            rvm_tb_op o;
+            case ((r + w) % 4)
+              2: begin
+                second = line + 32 * ((q + 2) % 4);
+                o = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_WG, RVM_POL_NORMAL);
+                o.req.amo = RVM_AMO_ADD;
+                set_lane(o, 0, sector + 8 * (wi % 4), 64'(r + 1));
+                set_lane(o, 1, second + 8 * (wi % 4), 64'(r + 1));
+              end
+              3: begin
+                longint unsigned fresh = features.nth_line_in_slice(epoch_base + 40'h8_0000, sl,
+                                                                    wi * (rounds / 4) + r / 4);
+                sector = fresh + 32 * (r % 4);
+                o = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
+                set_lane(o, 0, sector + 4 * (wi % 8), 64'h5300_0000 + 64'(r));
+              end
+              default: begin
+                o = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, RVM_POL_NORMAL);
+                set_lane(o, 0, sector + 4 * ((wi + r) % 8), 64'h5100_0000 + 64'(wi << 8) + 64'(r));
+              end
+            endcase
+            p.add(o);
+            filler_ops.push_back(o);
+            filler_slice.push_back(sl);
+            filler_sector.push_back(sector);
+            filler_second.push_back(second);
+          end
+          env.start_prog(m, w, p);
+        end
+      end
+      env.wait_idle();
+      env.stop_collector();
+
+      // victims answered DATA, and the other read-modify-writes of their slice meanwhile
+      foreach (victims[k]) begin
+        rvm_tb_op a = victims[k];
+        int sl = int'(rvm_slice_of(rvm_line_t'(victim_word(k) >> 7), env.hash_active,
+                                   env.slice_bits, env.set_bits));
+        bit sectors[longint unsigned];
+        foreach (filler_ops[f]) begin
+          rvm_tb_op o = filler_ops[f];
+          if (filler_slice[f] != sl || !o.accepted || o.accept_cycle > a.done_cycle) continue;
+          if (o.req.op == RVM_OP_ATOMIC ? o.done_cycle < a.accept_cycle :
+              o.accept_cycle + 24 < a.accept_cycle)
+            continue;
+          sectors[filler_sector[f]] = 1;
+          if (filler_second[f] != 0) sectors[filler_second[f]] = 1;
+        end
+        busy_sum += sectors.num();
+        if (sectors.num() >= locks) raced++;
+        if (!a.done) continue;
+        if (victim_hit(k)) begin
+          epoch_hits++;
+          if (sectors.num() >= locks) epoch_raced_hits++;
+        end else if (a.result_err[0] != RVM_ERR_NONE || a.result[0] != victim_old(k))
+          report($sformatf("%s: old value %h, expected err 0 and %h", victim_text(k), a.result[0],
+                           victim_old(k)));
+      end
+      victims_all += victims.size();
+      hits += epoch_hits;
+      raced_hits += epoch_raced_hits;
+
+      // the victim lines through the L2, then from memory after every line has left the L2
+      read_phase($sformatf("epoch %0d, loads after the atomics", e), 0, 1, read_failures);
+      reads_l2 += read_failures;
+      invalidate_all(maint_errors_seen);
+      memory_bad += memory_copies($sformatf("epoch %0d, memory after invalidate all", e), 1);
+      wuser += wuser_beats($sformatf("epoch %0d, victim sectors", e), 1);
+      written += written_after_data(0);
+      written_user += written_after_data(1);
+      begin
+        int updated, same;
+        unchanged += kept_dirty($sformatf("epoch %0d, after invalidate all", e), updated, same);
+        written_updated += updated;
+        written_same += same;
+      end
+      read_phase($sformatf("epoch %0d, loads after invalidate all", e), 0, 1, read_failures);
+      reads_memory += read_failures;
+      if (shown + hidden != failures_before) failed_epochs++;
+      env.note($sformatf("epoch %0d: %0d of %0d atomics to clean sectors answered DATA, %0d of them raced; invalidate all counted %0d errors",
+                         e, epoch_hits, victims.size(), epoch_raced_hits, maint_errors_seen));
+    end
+
+    env.show_records();
+    env.note($sformatf("%0d of %0d atomics to clean sectors answered DATA, %0d of them raced (%0d victims raced in all, mean %0d.%0d other sectors of the slice in flight); W beats of sectors after such an atomic: %0d with WUSER 0, %0d with WUSER 1, of %0d sectors with the word updated, %0d with an atomic that changes nothing and %0d with the word unchanged; %0d epochs of %0d failed: %0d W beats of victim sectors with WUSER unexcused, %0d sectors wrong in memory, %0d and %0d sectors read back wrong through the L2 and from memory",
+                       hits, victims_all, raced_hits, raced, busy_sum / victims_all,
+                       (busy_sum * 10 / victims_all) % 10, written, written_user,
+                       written_updated, written_same, unchanged, failed_epochs, epochs, wuser,
+                       memory_bad, reads_l2, reads_memory));
+    if (raced_hits == 0)
+      env.fail($sformatf("no atomic to a clean sector answered DATA with read-modify-writes of %0d other sectors of its slice in flight",
+                         locks));
+    report_hidden();
+    env.check_data_lanes();
+    env.check_slice_records();
   endtask
 endclass
