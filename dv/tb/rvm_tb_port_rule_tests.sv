@@ -20,7 +20,6 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
   longint unsigned checked_lines[$];
   int checked_index[longint unsigned];
   rvm_tb_op victims[$];
-  int victim_line[$];
   int victim_at[longint unsigned];
   int excuse_from;
 
@@ -738,6 +737,7 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
                            env.seen_records[i].event_type, env.seen_records[i].addr));
     end
   endtask
+
   function void report(string msg);
     if (shown < 12) begin
       shown++;
@@ -753,7 +753,6 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
     checked_lines.delete();
     checked_index.delete();
     victims.delete();
-    victim_line.delete();
     victim_at.delete();
     excuse_from = 0;
   endfunction
@@ -767,7 +766,6 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
     longint unsigned word = longint'(amo.req.lane[0].addr);
     victim_at[word & ~longint'(31)] = victims.size();
     victims.push_back(amo);
-    victim_line.push_back(checked_index[word & ~longint'(127)]);
   endfunction
 
   function longint unsigned victim_word(int k);
