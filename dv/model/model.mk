@@ -2,7 +2,9 @@ MODEL_SRC_DIR := dv/model
 MODEL_OUT_DIR := build/model
 MODEL_TIME_LIMIT := 300
 MODEL_CFLAGS := -O2 -mcx16
-MODEL_RUMUR_FLAGS := --deadlock-detection stuck
+# the search and liveness links of each state are kept unpacked, which costs
+# memory and saves about a third of the slice model's time
+MODEL_RUMUR_FLAGS := --deadlock-detection stuck --threads $(JOBS) --pack-state off
 
 # faulty copies of the slice model fail in tens of thousands of states, and
 # their traces would fill hundreds of megabytes, so only the messages are kept
@@ -68,7 +70,8 @@ $(MODEL_OUT_DIR)/%.fault: $(MODEL_SRC_DIR)/rvm_scope_msg.m $(MODEL_SRC_DIR)/rvm_
 	cc $(MODEL_CFLAGS) -o $(MODEL_OUT_DIR)/$* $(MODEL_OUT_DIR)/$*.c -lpthread
 	@rc=0; timeout $(MODEL_TIME_LIMIT) $(MODEL_OUT_DIR)/$* > $(MODEL_OUT_DIR)/$*.log 2>&1 || rc=$$?; \
 	  errors=$$(grep -E '^[[:space:]]*[0-9]+ error\(s\) found' $(MODEL_OUT_DIR)/$*.log | grep -oE '[0-9]+' | head -1); \
-	  what=$$(grep -A2 'error trace for the error' $(MODEL_OUT_DIR)/$*.log | grep -vE 'error trace|^--|^[[:space:]]*$$' \
+	  what=$$({ grep -A2 'error trace for the error' $(MODEL_OUT_DIR)/$*.log | grep -vE 'error trace|^--|^[[:space:]]*$$'; \
+	    grep -E '^[[:space:]]*liveness property .* violated' $(MODEL_OUT_DIR)/$*.log; } \
 	    | sed 's/^[[:space:]]*//' | sort | uniq -c | sed 's/^ *//' | paste -sd';' -); \
 	  if [ $$rc -ne 124 ] && [ -n "$$errors" ] && [ "$$errors" -gt 0 ]; then \
 	    echo "CAUGHT $*: $$errors error states ($$what)" > $@; \
