@@ -29,7 +29,10 @@ MODEL_FAULTS := \
   rvm_l2_pipe.DED_WRITES_NOTHING \
   rvm_l2_pipe.KEEP_CORRECTION_LOCK \
   rvm_l2_pipe.CLEAN_WRITES_NOTHING \
-  rvm_l2_pipe.VOID_KEEPS_HEAD
+  rvm_l2_pipe.VOID_KEEPS_HEAD \
+  rvm_l2_pipe.WBUF_AWAITS_LINE \
+  rvm_l2_pipe.AMO_ERROR_WRITES_NOTHING \
+  rvm_l2_pipe.FILL_FAIL_ANSWERS_AMO
 
 MODEL_PASS := $(addprefix $(MODEL_OUT_DIR)/,$(addsuffix .pass,$(MODEL_NAMES)))
 MODEL_FAIL := $(addprefix $(MODEL_OUT_DIR)/,$(addsuffix .fault,$(MODEL_FAULTS)))

@@ -7,6 +7,9 @@ const
   KEEP_CORRECTION_LOCK: 1;
   CLEAN_WRITES_NOTHING: 1;
   VOID_KEEPS_HEAD: 1;
+  WBUF_AWAITS_LINE: 1;
+  AMO_ERROR_WRITES_NOTHING: 1;
+  FILL_FAIL_ANSWERS_AMO: 1;
 
   NLINE: 2;
   NWAY: 2;
@@ -50,6 +53,8 @@ type
     replay: boolean;
     ded: boolean;
     scrub: boolean;
+    clean: boolean;
+    failed: boolean;
   end;
 
   way_state_t: record
@@ -82,6 +87,8 @@ type
     mask: array[sec_t] of boolean;
     val: array[sec_t] of val_t;
     poison: array[sec_t] of boolean;
+    awaiting: boolean;
+    late: array[sec_t] of boolean;
   end;
 
   lock_state_t: record
@@ -96,6 +103,7 @@ type
     poison: boolean;
     act: act_t;
     ded: boolean;
+    clean: boolean;
   end;
 
   flags_t: array[line_t] of array[sec_t] of array[val_t] of boolean;
@@ -202,10 +210,12 @@ end;
 
 -- line order
 
+-- the head's replay is older than every other entry of the queue
 function rq_has(l: line_t; p: pass_t): boolean;
 begin
+  if p.replay then return false; end;
   for i: 0..RQCAP-1 do
-    if i < rq_n & !(p.replay & i = 0) then
+    if i < rq_n then
       if rq[i].line = l then return true; end;
     end;
   end;
@@ -324,6 +334,34 @@ begin
   return mem[l][s];
 end;
 
+-- the poison of that copy, counting poison that is on its way to a buffer entry
+function found_poisoned(l: line_t; s: sec_t): boolean;
+var k: lock_opt_t;
+    w: way_opt_t;
+begin
+  k := lock_on(l, s);
+  if k != NLOCK then
+    if !locks[k].corr then return locks[k].poison; end;
+  end;
+  w := find_way(l);
+  if w != NWAY then
+    if ways[w].valid[s] then return ways[w].poison[s] | ways[w].derr[s] = 2; end;
+  end;
+  if mshr.busy & mshr.line = l then
+    if mshr.wmask[s] then return mshr.wpois[s]; end;
+  end;
+  if wbuf_cmd.busy & wbuf_cmd.line = l then
+    if wbuf_cmd.mask[s] then return wbuf_cmd.poison[s] | wbuf_cmd.late[s]; end;
+  end;
+  if wbuf.busy & wbuf.line = l then
+    if wbuf.mask[s] then
+      if wbuf.poison[s] then return true; end;
+      return wbuf.awaiting & wbuf.late[s];
+    end;
+  end;
+  return mem_poison[l][s];
+end;
+
 procedure pop_replay();
 begin
   for i: 0..RQCAP-2 do
@@ -345,6 +383,7 @@ begin
     rq[rq_n] := p;
     rq[rq_n].syn := false;
     rq[rq_n].replay := true;
+    rq[rq_n].failed := false;
     undefine rq[rq_n].way;
     undefine rq[rq_n].lock;
     rq_n := rq_n + 1;
@@ -429,14 +468,35 @@ begin
   end;
 end;
 
-procedure start_correction(l: line_t; s: sec_t; ded: boolean; from_scrub: boolean);
+procedure mark_clean(var q: pass_t; l: line_t; s: sec_t);
 begin
+  if q.kind = K_CORR & q.line = l & q.sec = s then
+    cover "a correction on its way takes the clean mark of an atomic" true;
+    q.clean := true;
+  end;
+end;
+
+procedure start_correction(l: line_t; s: sec_t; ded: boolean; from_scrub: boolean;
+                           clean: boolean);
+begin
+  -- a correction of the sector that is already under way takes the mark of
+  -- an atomic that left the sector unwritten. No lock of the sector can be
+  -- held here, because the atomic waited for every lock of its line.
+  if clean then
+    for i: 0..RQCAP-1 do
+      if i < rq_n then mark_clean(rq[i], l, s); end;
+    end;
+    mark_clean(t_stage, l, s);
+    mark_clean(u_stage, l, s);
+    mark_clean(corr, l, s);
+  end;
   if corr.kind = K_NONE then
     corr.kind := K_CORR;
     corr.line := l;
     corr.sec := s;
     corr.ded := ded;
     corr.scrub := from_scrub;
+    corr.clean := clean;
     corr.syn := false;
     corr.voided := false;
     corr.replay := false;
@@ -468,6 +528,10 @@ begin
   if mshr.busy then return false; end;
   if in_eviction(p.line) then
     cover "a miss sees the eviction registered by the pass ahead" true;
+    return false;
+  end;
+  if WBUF_AWAITS_LINE = 1 & wbuf.busy & wbuf.awaiting & wbuf.line = p.line then
+    cover "a miss waits for the line of an applied eviction" true;
     return false;
   end;
   w := alloc_way(p.line);
@@ -517,6 +581,17 @@ end;
 -- registered commands land at the end of the cycle after their decision
 procedure apply_commands(var cmd: wbuf_t);
 begin
+  -- the result stage writes the evicted line, with the poison of its read,
+  -- one cycle after the command was applied
+  if wbuf.busy & wbuf.awaiting then
+    for s: sec_t do
+      if wbuf.mask[s] then
+        wbuf.poison[s] := wbuf.poison[s] | wbuf.late[s];
+      end;
+    end;
+    wbuf.awaiting := false;
+    undefine wbuf.late;
+  end;
   if wbuf_cmd.busy then
     wbuf := wbuf_cmd;
   end;
@@ -532,6 +607,42 @@ begin
   end;
   plru_new_valid := false;
   undefine plru_new;
+end;
+
+-- answers
+
+procedure check_read(l: line_t; s: sec_t; e: val_t; v: val_t; failed: boolean);
+begin
+  if uncontained[l][s][e] then return; end;
+  if failed then
+    if !tainted[l][s][e] then
+      error "error response for data that met no uncorrectable error";
+    end;
+  elsif v != e then
+    error "read returned a value other than the latest write ordered before it";
+  end;
+end;
+
+-- an atomic answered with an error leaves its sector as it was, so the
+-- requests behind it expect the value from before it
+procedure not_performed(p: pass_t);
+begin
+  if last[p.line][p.sec] = p.val then
+    last[p.line][p.sec] := p.expect;
+  end;
+  if (t_stage.kind = K_RD | t_stage.kind = K_AT) & t_stage.line = p.line & t_stage.sec = p.sec then
+    if t_stage.expect = p.val then t_stage.expect := p.expect; end;
+  end;
+  if (u_stage.kind = K_RD | u_stage.kind = K_AT) & u_stage.line = p.line & u_stage.sec = p.sec then
+    if u_stage.expect = p.val then u_stage.expect := p.expect; end;
+  end;
+  for i: 0..RQCAP-1 do
+    if i < rq_n then
+      if (rq[i].kind = K_RD | rq[i].kind = K_AT) & rq[i].line = p.line & rq[i].sec = p.sec then
+        if rq[i].expect = p.val then rq[i].expect := p.expect; end;
+      end;
+    end;
+  end;
 end;
 
 -- update stage
@@ -580,10 +691,22 @@ begin
       replay(p);
       return;
     end;
+    if p.kind = K_AT & p.replay & rq[0].failed & !hit(p.line, p.sec) then
+      cover "an atomic finds the fill of its sector failed" true;
+    end;
     if hit(p.line, p.sec) then
       p.way := find_way(p.line);
       plru_touch(p.way);
       commit(p);
+    elsif p.replay & rq[0].failed & (p.kind = K_RD | FILL_FAIL_ANSWERS_AMO = 1) then
+      -- a read stands for a waiter of the failed miss, and an atomic is
+      -- answered by a response job without being performed
+      if p.kind = K_AT then
+        not_performed(p);
+      end;
+      check_read(p.line, p.sec, p.expect, p.expect, true);
+      commit(p);
+      clear_pass(p);
     else
       m := miss(p);
       replay(p);
@@ -677,11 +800,19 @@ begin
         end;
         cmd.busy := true;
         cmd.line := p.line;
+        cmd.awaiting := true;
         for s: sec_t do
           cmd.mask[s] := ways[w].valid[s] & ways[w].dirty[s];
           if cmd.mask[s] then
-            cmd.val[s] := ways[w].data[s];
+            -- a double-bit word is read as garbage, and its poison comes
+            -- with the line write
             cmd.poison[s] := ways[w].poison[s];
+            cmd.late[s] := ways[w].derr[s] = 2;
+            if cmd.late[s] then
+              cmd.val[s] := BAD;
+            else
+              cmd.val[s] := ways[w].data[s];
+            end;
           end;
         end;
       end;
@@ -699,6 +830,7 @@ begin
       -- an empty mask adds nothing to a lock that will rewrite the sector
       if !locks[k].picked & (!locks[k].corr | !locks[k].read)
          & !mshr_has(p.line) & !rq_has(p.line, p) then
+        if p.clean & locks[k].corr then locks[k].clean := true; end;
         if p.scrub then scrub := SC_DONE; end;
         commit(p);
         clear_pass(p);
@@ -735,6 +867,7 @@ begin
     locks[k].picked := false;
     locks[k].poison := false;
     locks[k].ded := p.ded;
+    locks[k].clean := p.clean;
     p.way := w;
     p.lock := k;
     if p.scrub then scrub := SC_DONE; end;
@@ -768,12 +901,16 @@ begin
               tainted[mshr.line][s][mshr.wval[s]] := true;
             end;
           end;
-        elsif mshr.need[s] then
+        elsif mshr.need[s] & !mshr.fpois[s] then
           write_sector(w, s, mshr.fill[s]);
           ways[w].dirty[s] := false;
-          ways[w].poison[s] := mshr.fpois[s];
+          ways[w].poison[s] := false;
         end;
       end;
+    end;
+    if !live(w) then
+      cover "an install whose every fill failed leaves the way empty" true;
+      tidy_way(w);
     end;
     plru_touch(w);
     undefine mshr;
@@ -787,23 +924,13 @@ end;
 
 -- data stage
 
-procedure check_read(l: line_t; s: sec_t; e: val_t; v: val_t; failed: boolean);
-begin
-  if uncontained[l][s][e] then return; end;
-  if failed then
-    if !tainted[l][s][e] then
-      error "error response for data that met no uncorrectable error";
-    end;
-  elsif v != e then
-    error "read returned a value other than the latest write ordered before it";
-  end;
-end;
-
 procedure do_d(var p: pass_t);
 var w: way_t;
     s: sec_t;
     k: lock_t;
     failed: boolean;
+    clean: boolean;
+    fresh: boolean;
 begin
   if p.kind = K_NONE then return; end;
   if p.kind != K_LOCK then
@@ -816,9 +943,9 @@ begin
     failed := ways[w].poison[s] | ways[w].derr[s] = 2;
     check_read(p.line, s, p.expect, ways[w].data[s], failed);
     if ways[w].derr[s] = 1 then
-      start_correction(p.line, s, false, false);
+      start_correction(p.line, s, false, false, false);
     elsif ways[w].derr[s] = 2 & !ways[w].poison[s] then
-      start_correction(p.line, s, true, false);
+      start_correction(p.line, s, true, false, false);
     end;
 
   case K_WR:
@@ -830,13 +957,26 @@ begin
   case K_AT:
     failed := ways[w].poison[s] | ways[w].derr[s] = 2;
     check_read(p.line, s, p.expect, ways[w].data[s], failed);
-    write_sector(w, s, p.val);
-    ways[w].dirty[s] := true;
-    if failed then
-      ways[w].poison[s] := true;
-      tainted[p.line][s][p.val] := true;
+    if !failed then
+      write_sector(w, s, p.val);
+      ways[w].dirty[s] := true;
+      acked[p.line][s] := p.val;
+    else
+      -- the update stage has marked the sector dirty already, so its
+      -- correction carries the dirty bit from before
+      clean := !ways[w].dirty[s];
+      fresh := ways[w].derr[s] = 2 & !ways[w].poison[s];
+      ways[w].dirty[s] := true;
+      not_performed(p);
+      if AMO_ERROR_WRITES_NOTHING = 1 then
+        cover "an atomic that met an uncorrectable error leaves its sector unwritten" true;
+      else
+        write_sector(w, s, BAD);
+      end;
+      if fresh then
+        start_correction(p.line, s, true, false, clean);
+      end;
     end;
-    acked[p.line][s] := p.val;
 
   case K_PW:
     k := p.lock;
@@ -876,7 +1016,7 @@ begin
       scrub := SC_DONE;
     elsif ways[w].derr[s] = 1 | (ways[w].derr[s] = 2 & !ways[w].poison[s]) then
       if ways[w].derr[s] = 1 then scrub_open := true; end;
-      start_correction(ways[w].line, s, ways[w].derr[s] = 2, true);
+      start_correction(ways[w].line, s, ways[w].derr[s] = 2, true, false);
     else
       scrub := SC_DONE;
     end;
@@ -905,7 +1045,7 @@ begin
         end;
         write_sector(w, s, locks[k].val);
       case A_DED:
-        if ways[w].dirty[s] then
+        if ways[w].dirty[s] & !locks[k].clean then
           ways[w].poison[s] := true;
         else
           clear_sector(w, s);
@@ -945,7 +1085,7 @@ begin
       last[l][s] := 0;
       acked[l][s] := 0;
       for v: val_t do
-        tainted[l][s][v] := false;
+        tainted[l][s][v] := v = BAD;
         uncontained[l][s][v] := false;
       end;
     end;
@@ -1054,10 +1194,24 @@ begin
       mshr.fpois[s] := mem_poison[mshr.line][s];
     end;
   end;
+
+  -- the read error record of a failed beat marks the reads and atomics of
+  -- its sector that wait in the replay queue
+  for i: 0..RQCAP-1 do
+    if i < rq_n then
+      if (rq[i].kind = K_RD | rq[i].kind = K_AT) & rq[i].line = mshr.line then
+        if mshr.need[rq[i].sec] then
+          if mshr.fpois[rq[i].sec] then
+            rq[i].failed := true;
+          end;
+        end;
+      end;
+    end;
+  end;
 end;
 
 rule "write response"
-  wbuf.busy & !wbuf_cmd.busy
+  wbuf.busy & !wbuf.awaiting & !wbuf_cmd.busy
 ==>
 begin
   for s: sec_t do
@@ -1098,7 +1252,7 @@ end;
 ruleset src: 0..6; k: lock_t do
   rule "clock"
     (src = 3 | k = 0)
-    & (src != 0 | pipe_busy() | wbuf_cmd.busy | plru_cmd_valid)
+    & (src != 0 | pipe_busy() | wbuf_cmd.busy | (wbuf.busy & wbuf.awaiting) | plru_cmd_valid)
     & (src != 1 | (inq.kind != K_NONE & rq_n + pushes_ahead() < RQCAP))
     & (src != 2 | (rq_n > 0 & !rq_issued))
     & (src != 3 | (locks[k].busy & locks[k].read & !locks[k].picked))
@@ -1116,18 +1270,9 @@ ruleset src: 0..6; k: lock_t do
     case 1:
       n := inq;
       clear_pass(inq);
-      switch n.kind
-      case K_RD:
-        n.expect := last[n.line][n.sec];
-      case K_AT:
-        n.expect := last[n.line][n.sec];
-        last[n.line][n.sec] := n.val;
-      case K_WR, K_PW:
-        last[n.line][n.sec] := n.val;
-      else
-      end;
     case 2:
       n := rq[0];
+      undefine n.failed;
       rq_issued := true;
     case 3:
       n.kind := K_LOCK;
@@ -1164,6 +1309,23 @@ ruleset src: 0..6; k: lock_t do
 
     apply_commands(cmd);
 
+    -- arrival order, taken after an atomic ahead has been answered unperformed
+    if src = 2 & (n.kind = K_RD | n.kind = K_AT) then
+      n.expect := rq[0].expect;
+    end;
+    if src = 1 then
+      switch n.kind
+      case K_RD:
+        n.expect := last[n.line][n.sec];
+      case K_AT:
+        n.expect := last[n.line][n.sec];
+        last[n.line][n.sec] := n.val;
+      case K_WR, K_PW:
+        last[n.line][n.sec] := n.val;
+      else
+      end;
+    end;
+
     d_stage := u_stage;
     if d_stage.kind != K_NONE then
       undefine d_stage.id;
@@ -1172,6 +1334,8 @@ ruleset src: 0..6; k: lock_t do
       undefine d_stage.replay;
       undefine d_stage.ded;
       undefine d_stage.scrub;
+      undefine d_stage.clean;
+      undefine d_stage.failed;
     end;
     u_stage := t_stage;
     t_stage := n;
@@ -1198,9 +1362,28 @@ end;
 
 -- checks
 
+invariant "bytes read with an uncorrectable error are held poisoned"
+  (forall w: way_t do forall s: sec_t do
+     (ways[w].valid[s] & ways[w].data[s] = BAD) -> (ways[w].poison[s] | ways[w].derr[s] = 2)
+   end end)
+  & (mshr.busy -> forall s: sec_t do
+       (mshr.wmask[s] -> (mshr.wval[s] = BAD -> mshr.wpois[s]))
+       & ((mshr.arrived & mshr.need[s]) -> (mshr.fill[s] = BAD -> mshr.fpois[s]))
+     end)
+  & (wbuf_cmd.busy -> forall s: sec_t do
+       wbuf_cmd.mask[s] -> (wbuf_cmd.val[s] = BAD -> (wbuf_cmd.poison[s] | wbuf_cmd.late[s]))
+     end)
+  & (wbuf.busy -> forall s: sec_t do
+       wbuf.mask[s] -> (wbuf.val[s] = BAD -> (wbuf.poison[s] | (wbuf.awaiting & wbuf.late[s])))
+     end)
+  & (forall l: line_t do forall s: sec_t do
+       mem[l][s] = BAD -> mem_poison[l][s]
+     end end);
+
 invariant "every acknowledged write is where the next access looks"
   forall l: line_t do forall s: sec_t do
     uncontained[l][s][acked[l][s]] | lookup(l, s) = acked[l][s]
+    | (tainted[l][s][acked[l][s]] & lookup(l, s) = BAD & found_poisoned(l, s))
   end end;
 
 invariant "a poisoned sector holds data that met an uncorrectable error"
@@ -1275,3 +1458,12 @@ invariant "a replay in the pipeline is the issued head of the queue"
   replays_in_flight() = (rq_issued ? 1 : 0)
   & (can_replay(t_stage.kind) -> (!t_stage.replay | replay_of_head(t_stage)))
   & (can_replay(u_stage.kind) -> (!u_stage.replay | replay_of_head(u_stage)));
+
+function atomic_waits(p: pass_t): boolean;
+begin
+  return p.kind = K_AT;
+end;
+
+liveness "every atomic is answered"
+  !(atomic_waits(inq) | atomic_waits(t_stage) | atomic_waits(u_stage)
+    | exists i: 0..RQCAP-1 do i < rq_n & atomic_waits(rq[i]) end);
