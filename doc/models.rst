@@ -10,18 +10,19 @@ write order at a release and progress. A third model, the slice pipeline
 model, follows one L2 slice cycle by cycle with its tags, sector locks, replay
 queue, MSHR and write-back buffer under ECC upsets, and checks that no
 acknowledged write is lost, that reads return the write ordered before them,
-that corrections never undo a newer write, and that every request is decided
-once and in order with the other requests to its line, however often it is
-retried. All three are explored
+that corrections never undo a newer write, that bytes read with an
+uncorrectable error are never held without poison, that every request is
+decided once and in order with the other requests to its line, however often
+it is retried, and that every atomic is answered. All three are explored
 exhaustively by rumur with deadlock detection in stuck mode, so a state in
 which no rule can fire is an error unless the model has come to rest.
 
-``make model`` generates each verifier, compiles it with ``-O2 -mcx16`` and
-runs it under a limit of 300 seconds. The target fails when a verifier reports
-an error or a deadlock, leaves a cover property unreached, or does not
-finish. It then checks that each
-deliberately faulty variant listed below is caught. Model runs are not part of
-CI.
+``make model`` generates each verifier with ``JOBS`` threads, compiles it
+with ``-O2 -mcx16`` and runs it under a limit of 300 seconds. The target fails
+when a verifier reports an error, a deadlock or a violated liveness property,
+leaves a cover property unreached, or does not finish. It then checks that
+each deliberately faulty variant listed below is caught. Model runs are not
+part of CI.
 
 Message model
 -------------
@@ -165,15 +166,26 @@ and installs. Its pseudo-LRU write and write-back buffer command are held in a
 register and applied at the end of the next cycle, and the pass behind sees
 both as if they were applied. A miss to a line whose eviction is registered
 replays, and an eviction that finds the entry taken by a registered command
-replays. The data stage reads and writes the array and checks ECC, answers
-reads and atomics, and executes an atomic as one read, execute and write step.
-It also makes the first read of a lock and writes a lock back in its lock
-pass. A read or scrub read that finds a single-bit error, or a double-bit
-error in a sector that is not poisoned, places a correction in a one-entry
-input, and the correction is dropped when that input is full. The fill of
-the MSHR reads memory at any time, and the write response of the buffer entry
-writes memory (poison included) at any time after its command has been
-applied.
+replays. An eviction's entry holds the line's values from its command on, but
+a sector whose word has a double-bit error holds a garbage value, and the
+poison of that read reaches the entry with the line write of the result stage,
+at the end of the cycle after the command was applied. Until then the entry is
+awaiting, and a miss to its line replays. The data stage reads and writes the
+array and checks ECC, answers reads and atomics, and executes an atomic as one
+read, execute and write step. It also makes the first read of a lock and
+writes a lock back in its lock pass. A read or scrub read that finds a
+single-bit error, or a double-bit error in a sector that is not poisoned,
+places a correction in a one-entry input, and the correction is dropped when
+that input is full. The fill of the MSHR reads memory at any time, and the
+write response of the buffer entry writes memory (poison included) at any time
+after its line has been written.
+
+An atomic whose read finds poison or a double-bit error is answered with a
+data error and not performed. Its sector keeps the faulty word and is left
+dirty, as the update stage marks it, and a fresh double-bit error starts a
+correction that carries the dirty bit from before the atomic. A correction of
+the sector that is already waiting or on its way through the pipeline takes
+that clean mark as well.
 
 A partial write to a valid sector takes lock entry 0 and is acknowledged in
 its update stage. Its first pass reads the sector, and a double-bit error or
@@ -188,14 +200,22 @@ after a single-bit error, apply the double-bit rule after a double-bit error
 left. A correction that finds its sector under a store lock, or under a
 correction lock that has not yet read, joins it and adds nothing, because that
 lock rewrites or re-reads the sector. A correction that finds no free lock is
-dropped, and a scrub read whose correction is dropped is issued again.
+dropped, and a scrub read whose correction is dropped is issued again. The
+lock pass of a correction with the clean mark invalidates the sector instead
+of poisoning it.
 
 Reads, atomics, full writes and evictions wait for every lock of their line.
 Requests to a line with a pending miss wait in the replay queue, so an MSHR
 never has waiters or writes merged after its allocation. A write miss places
 its value in the MSHR line buffer and is acknowledged there. A read or atomic
 miss allocates the MSHR and replays until the install pass has written the
-line.
+line. A fill that reads a poisoned sector in memory fails for that sector,
+which the install leaves missing, and it marks the reads and atomics of the
+sector that wait in the replay queue. A marked read at the head of the queue
+stands for a waiter of the miss and is answered with a data error. A marked
+atomic at the head whose sector is still missing is answered with a data
+error and not performed, and opens no new miss. The replay of the head does
+not wait for the entries behind it, which are younger.
 
 .. list-table:: Checks of the slice pipeline model
    :header-rows: 1
@@ -214,6 +234,11 @@ line.
        error response when that write's data met an uncorrectable error.
    * - poison
      - A poisoned sector holds data that met an uncorrectable error.
+   * - poisoned copies
+     - The garbage value read from a word with a double-bit error is held
+       only with poison, or with a double-bit error, in the array, the MSHR
+       line buffer and fill, the registered buffer command, the buffer entry
+       (where poison on its way with the line write counts) and memory.
    * - corrections
      - A lock pass of a correction never writes a value older than the sector
        holds.
@@ -232,17 +257,27 @@ line.
        a push never finds the queue full.
    * - progress
      - No state other than rest is without an enabled rule.
+   * - atomics answered
+     - From every state, a state can be reached in which no atomic waits in
+       the input, the tag read or update stage or the replay queue (a
+       liveness property).
 
 Writes lost with a double-bit tag error in a dirty way, which the slice
-reports as uncontained, are exempt from the first two checks. Cover properties confirm that a miss sees an eviction
-registered by the pass ahead, that an eviction counts the entry taken by a
-registered command, that a partial write joins a lock, that a correction is
-dropped for lack of a lock, that a correction finds no error left, that a
-request is voided both as a new request and as the head of the replay queue,
-that a lock pass, an install and a scrub read are voided, that the pass
-behind a voided pass takes the corrected set, that a tag read takes the
-repair copy over a syndrome, and that a voided request is decided again on
-corrected tag bits.
+reports as uncontained, are exempt from the acknowledged write and read
+checks. An acknowledged write whose data met a double-bit error may also be
+found as a poisoned garbage value. Cover properties confirm that a miss sees
+an eviction registered by the pass ahead, that an eviction counts the entry
+taken by a registered command, that a partial write joins a lock, that a
+correction is dropped for lack of a lock, that a correction finds no error
+left, that a request is voided both as a new request and as the head of the
+replay queue, that a lock pass, an install and a scrub read are voided, that
+the pass behind a voided pass takes the corrected set, that a tag read takes
+the repair copy over a syndrome, that a voided request is decided again on
+corrected tag bits, that a miss waits for the line of an applied eviction,
+that an atomic leaves a sector with an uncorrectable error unwritten, that a
+correction on its way takes the clean mark of an atomic, that an atomic finds
+the fill of its sector failed, and that an install whose every fill failed
+leaves its way empty.
 
 Results
 -------
@@ -264,22 +299,24 @@ Results
    * - pipeline model
      - 10,652,902
      - 34,620,615
-     - 437 s
-     - no error, no deadlock, over the time limit
+     - 66 s
+     - no error, no deadlock
    * - slice pipeline model
-     - 3,962,694
-     - 12,544,159
-     - 321 s
-     - no error, no deadlock, over the time limit
+     - 4,363,187
+     - 13,660,110
+     - 151 s
+     - no error, no deadlock, liveness holds
 
-Times are those the verifiers report. The figures come from ``make model
-MODEL_TIME_LIMIT=1200`` run under ``taskset -c 0,1``, so the eight verifier
-threads shared two cores with other jobs. Under that load the pipeline model
-and the slice pipeline model ran longer than the 300-second limit, which
-``make model`` with its own limit reports as a failure. On the same two
-cores, before tag errors voided passes, the slice pipeline model reached
-3,589,959 states in 299 s, and on eight threads it had taken 45 s. Every
-faulty variant finished within 300 s, the slowest in 153 s. Generating and
+Times are those the verifiers report. The figures come from ``make JOBS=2
+model``, so each verifier ran two threads on a machine of eight cores that
+layout runs and other jobs kept at a load of 11 to 17. The slice pipeline
+model's time includes its final liveness pass. Every faulty variant finished
+within 300 s, the slowest in 207 s, and the whole target took 37 minutes.
+Before the atomic and write-back buffer rules and the liveness property were
+added, the same target reported 3,962,694 states and 12,544,159 rules in
+125 s for the slice pipeline model and 90 s for the pipeline model, with the
+search links packed. An earlier run with eight verifier threads on two cores
+(``taskset -c 0,1``) took 437 s and 321 s, over the limit. Generating and
 compiling each verifier takes about 40 seconds. The message model was also
 run by hand with one constant changed, outside ``make model``, and found no
 error with one request credit (18,507 states) and with one L2 MSHR per slice
@@ -294,7 +331,10 @@ if the copy reports an error. Faulty copies keep exploring after an error, so
 the last column lists every property that ``make model`` saw fail. Faulty
 copies of the L1 and slice pipeline models also report deadlocks, which are
 states whose every successor fails a check. Faulty copies of the slice
-pipeline model print the failed property without its trace.
+pipeline model print the failed property without its trace. Rumur checks a
+liveness property only when exploration has found no other error, so a
+variant caught by another check is not checked for liveness, and a liveness
+failure is reported once.
 
 .. list-table::
    :header-rows: 1
@@ -347,7 +387,7 @@ pipeline model print the failed property without its trace.
    * - ``DED_WRITES_NOTHING``
      - a correction whose read finds a double-bit error writes a wrong word
        with fresh check bits and no poison
-     - acknowledged writes
+     - poisoned copies
    * - ``KEEP_CORRECTION_LOCK``
      - no lock entry is kept for corrections, and the scrubber moves on when
        its correction is dropped
@@ -356,11 +396,23 @@ pipeline model print the failed property without its trace.
      - a correction whose read finds no error left still does what it was
        started for, so one started by a double-bit error poisons or
        invalidates a sector that a newer write has replaced
-     - poison
+     - poison, acknowledged writes
    * - ``VOID_KEEPS_HEAD``
      - a voided replay of the head is pushed to the tail of the replay queue
        as if it were new, while the head stays
      - retries (request places, replay head, queue overflow) and progress
+   * - ``WBUF_AWAITS_LINE``
+     - a miss copies the entry of an eviction before the line write has
+       brought the poison of the eviction's read
+     - poisoned copies
+   * - ``AMO_ERROR_WRITES_NOTHING``
+     - an atomic whose read finds a double-bit error or poison writes the
+       result it computed from the garbage value, with fresh check bits
+     - poisoned copies
+   * - ``FILL_FAIL_ANSWERS_AMO``
+     - an atomic whose sector's fill failed opens a new miss instead of being
+       answered
+     - atomics answered
 
 Rules the models rely on
 ------------------------
@@ -437,6 +489,20 @@ The slice pipeline model relies on these rules of the slice:
 * A new request is taken only while the replay queue has room for it and for
   every new request ahead of it in the pipeline, so a voided request always
   finds room.
+* The replay of the head leaves the replay queue out of its line-order check,
+  because every other entry is younger.
+* The entry of an eviction is awaiting until the result stage writes its line
+  with the poison of the eviction's read, two cycles after the command, and a
+  miss that meets an awaiting entry replays.
+* An atomic whose read finds poison or a double-bit error does not write its
+  result and is answered with ``RVM_ERR_DATA``. Its correction, or one of the
+  sector that is already under way, takes the sector's dirty bit from before
+  the atomic, and the lock pass invalidates a sector that was clean then and
+  poisons one that was dirty.
+* A fill beat that fails marks the waiting replay queue entries of its line
+  and sector. An atomic at the head whose mark is set and whose sector is
+  still missing is answered with ``RVM_ERR_DATA``, without being performed or
+  opening a new miss.
 
 What the models leave out
 -------------------------
@@ -471,14 +537,32 @@ atomic bubble are absent. The replay queue issues only its head, in any cycle,
 without wake-up events or the timer. System-shared lines, write-through,
 uncached and streaming policies, system-invalidation and maintenance sweeps
 with their flags, AXI errors and write retries, the staged install and the
-scrubber's interval and urgency are left out. A poisoned fill is installed
-poisoned instead of failing, and a partial write whose read meets a double-bit
-error in a clean sector poisons it instead of refilling it. A pass with a tag
+scrubber's interval and urgency are left out. Only evictions allocate
+write-back buffer entries, so the entries of failed installs and
+system-shared atomics are absent. A fill fails only on poison that a
+write-back has left in memory, which lasts until the sector is written again,
+so SLVERR, DECERR and transient faults are not modeled. A failed fill under
+bytes merged by a partial write is installed poisoned instead of being
+written back, and a partial write whose read meets a double-bit error in a
+clean sector poisons it instead of refilling it. The fill marks the entries
+that are in the replay queue when it reads memory, whereas the slice also
+marks the pass pushed in the cycle of the record, so in the model a request
+pushed after that read opens a miss of its own. A marked read at the head of
+the queue stands for a waiter of the failed miss. In the slice a read held
+behind an atomic by line order is not a waiter and opens a miss of its own,
+which fails again on a lasting fault. An atomic that finds a single-bit error
+writes its result and starts no correction, whereas in the slice its
+correction finds no error left. A correction takes its lock in its own
+update stage, after which no atomic of the line reaches the data stage, so
+the clean mark is taken only by a correction that waits or is on its way, not
+by a held lock as in the slice. No check tells a clean sector that is
+poisoned from one that is invalidated, because reads of either meet the
+checks, so a fault in the clean mark would not be caught. A pass with a tag
 syndrome is voided and retried from its source as in the slice, with these
 limits. Upsets are transient, so a stuck tag bit is not modeled, and the
 repair copy is exercised only by a fault that strikes after the copy was
 taken. Whether the copy keeps a stuck bit from voiding passes without end is
-not checked, because the model has no liveness property. A pass that writes
+not checked, and the liveness property covers atomics only. A pass that writes
 the set does not clear a flipped tag bit in the model, so a fault stays until
 a voided pass corrects it or the way empties, and the copy is dropped by any
 read that finds the set clean, forwarded or not. The specification does not
@@ -491,5 +575,5 @@ enters the pipeline as a pass of its own and takes its lock in the update
 stage, whereas the slice takes the lock at the end of the result cycle of the
 read that found the error. Only line 0 is read and written, only the tag entry
 of way 0 is upset, and the scrubber reads one sector. The model is cut to
-three requests and two upsets because it already reaches about 4 million
+three requests and two upsets because it already reaches about 4.4 million
 states at these bounds.
