@@ -37,6 +37,7 @@ module rvm_l2_amo_path
     input logic             [$clog2(CFG.l2_sets)-1:0]      op_set,
     input logic             [$clog2(CFG.l2_ways)-1:0]      op_way,
     input logic             [                    1:0]      op_sector,
+    input rvm_line_t                                       op_line,
     input rvm_amo_e                                        op_amo,
     input logic                                            op_wide,
     input logic             [                    1:0]      op_lanes,
@@ -46,6 +47,7 @@ module rvm_l2_amo_path
     input logic                                            op_read,
     input logic                                            op_poison,
     input logic                                            op_read_double,
+    input logic                                            op_clean,
     input logic             [           RVM_SM_W-1:0]      op_src,
     input logic             [      RVM_FLIT_ID_W-1:0]      op_id,
     input rvm_warp_t                                       op_warp,
@@ -61,12 +63,40 @@ module rvm_l2_amo_path
     output logic             [                    3:0] busy_valid,
     output rvm_l2_amo_key_t                            busy_key     [4],
 
+    // correction asked for by the read in the result stage, of op_line, op_set and op_way
+    input  logic       read_correct_valid,
+    input  logic [1:0] read_correct_sector,
+    input  logic       read_correct_poison,
+    input  logic       read_correct_clean,
+    input  logic       read_correct_double,
+    input  logic       read_correct_scrub,
+    output logic       read_correct_dropped,
+
+    // correction toward the lock table, the read's or an atomic's that waits for a lock
+    output logic                                correct_valid,
+    output rvm_line_t                           correct_line,
+    output logic      [$clog2(CFG.l2_sets)-1:0] correct_set,
+    output logic      [$clog2(CFG.l2_ways)-1:0] correct_way,
+    output logic      [                    1:0] correct_sector,
+    output logic                                correct_poison,
+    output logic                                correct_clean,
+    output logic                                correct_double,
+    output logic                                correct_scrub,
+    input  logic                                correct_dropped,
+
+    // array access of the data stage, read by assertions only
+    input logic                                       access_valid,
+    input logic             [$clog2(CFG.l2_sets)-1:0] access_set,
+    input logic             [$clog2(CFG.l2_ways)-1:0] access_way,
+    input rvm_sector_mask_t                           access_sectors,
+
     // result of a system-shared atomic toward its write-back buffer entry
     output logic                                     through_valid,
     output logic             [      RVM_L2_WB_W-1:0] through_index,
     output logic             [                  1:0] through_sector,
     output rvm_sector_data_t                         through_data,
     output logic                                     through_poison,
+    output logic                                     through_drop,
     input  logic             [CFG.l2_wb_entries-1:0] through_done,
     input  logic             [CFG.l2_wb_entries-1:0] through_failed,
     output logic                                     through_release,
@@ -95,11 +125,14 @@ module rvm_l2_amo_path
   localparam int unsigned History = 6;
   localparam int unsigned Follow = 5;
   localparam int unsigned BubbleAge = 3;
+  localparam int unsigned Fixes = 4;
+  localparam int unsigned FixW = $clog2(Fixes);
   localparam int unsigned CountW = $clog2(Slots + 1);
   localparam int unsigned HeldW = $clog2(Held + 1);
 
   typedef struct packed {
     logic                   through;
+    logic                   clean;
     logic [RVM_L2_WB_W-1:0] wb_index;
   } through_t;
 
@@ -144,22 +177,108 @@ module rvm_l2_amo_path
   logic                                       rsp_sent;
   logic                                       through_push_ready;
   through_t                                   result_through;
+  logic               [  Fixes-1:0]           fix_held;
+  rvm_line_t          [  Fixes-1:0]           fix_held_line;
+  logic               [  Fixes-1:0][SetW-1:0] fix_held_set;
+  logic               [  Fixes-1:0][WayW-1:0] fix_held_way;
+  logic               [  Fixes-1:0][     1:0] fix_held_sector;
+  logic               [   FixW-1:0]           fix_tail;
+  logic                                       fix_valid;
+  logic                                       fix_push;
+  logic                                       fix_pop;
 
   // the result of an atomic takes the data stage of the pass issued five cycles after it
   // a system-shared atomic also holds one of the held slots from its issue until its response is
   // sent, because that response waits for the write outside the unit's slots
+  // No atomic is admitted while a correction waits for a lock, so that none reads its sector and
+  // at most the atomics already issued can add one each.
   assign bubble       = bubbles[0];
-  assign idle         = outstanding == '0 && !response_valid && held_count == '0;
-  assign admit_ok     = !pair_block && 32'(outstanding) < Slots;
+  assign idle         = outstanding == '0 && !response_valid && held_count == '0 && fix_held == '0;
+  assign admit_ok     = !pair_block && 32'(outstanding) < Slots && fix_held == '0;
   assign admit_sys_ok = 32'(held_count) < Held;
 
-  // a line stays busy from the update stage of its atomic until the result is in the array
+  // A line stays busy from the update stage of its atomic until the result is in the array, and
+  // longer while the correction of its sector waits for a lock, so that no load, store, lock pass,
+  // eviction or scrub reaches the sector before the correction holds it.
   always_comb begin
     line_hit  = 1'b0;
     held_ways = '0;
     for (int i = 0; i < History; i++) begin
       if (recent[i] && recent_line[i] == lookup_line) line_hit = 1'b1;
       if (recent[i] && recent_set[i] == lookup_set) held_ways[recent_way[i]] = 1'b1;
+    end
+    for (int i = 0; i < Fixes; i++) begin
+      if (fix_held[i] && fix_held_line[i] == lookup_line) line_hit = 1'b1;
+      if (fix_held[i] && fix_held_set[i] == lookup_set) held_ways[fix_held_way[i]] = 1'b1;
+    end
+  end
+
+  // corrections of clean sectors
+  // A correction that carries an atomic's clean mark is kept until the lock table takes it,
+  // because an atomic to a line that is not system-shared has already marked its sector dirty and
+  // only the mark lets the fix pass invalidate the sector. It is offered in every cycle without an
+  // atomic in the result stage, ahead of the correction of a load or scrub read there, which is
+  // then dropped as for a full table.
+  assign fix_push = op_valid && op_read && op_read_double && !op_poison && op_clean
+                  && correct_dropped;
+  assign fix_valid = fix_held[0] && !op_valid;
+  assign fix_pop = fix_valid && !correct_dropped;
+  assign read_correct_dropped = fix_valid ? read_correct_valid : correct_dropped;
+
+  always_comb begin
+    correct_valid  = read_correct_valid;
+    correct_line   = op_line;
+    correct_set    = op_set;
+    correct_way    = op_way;
+    correct_sector = read_correct_sector;
+    correct_poison = read_correct_poison;
+    correct_clean  = read_correct_clean;
+    correct_double = read_correct_double;
+    correct_scrub  = read_correct_scrub;
+    if (fix_valid) begin
+      correct_valid  = 1'b1;
+      correct_line   = fix_held_line[0];
+      correct_set    = fix_held_set[0];
+      correct_way    = fix_held_way[0];
+      correct_sector = fix_held_sector[0];
+      correct_poison = 1'b0;
+      correct_clean  = 1'b1;
+      correct_double = 1'b1;
+      correct_scrub  = 1'b0;
+    end
+  end
+
+  // the held corrections fill from entry 0 up, and the head is entry 0
+  always_comb begin
+    fix_tail = '0;
+    for (int i = 0; i < Fixes - 1; i++) begin
+      if (fix_held[i]) fix_tail = FixW'(i + 1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_held <= '0;
+    end else if (fix_push) begin
+      fix_held <= {fix_held[Fixes-2:0], 1'b1};
+    end else if (fix_pop) begin
+      fix_held <= fix_held >> 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fix_push) begin
+      fix_held_line[fix_tail]   <= op_line;
+      fix_held_set[fix_tail]    <= op_set;
+      fix_held_way[fix_tail]    <= op_way;
+      fix_held_sector[fix_tail] <= op_sector;
+    end else if (fix_pop) begin
+      for (int i = 0; i < Fixes - 1; i++) begin
+        fix_held_line[i]   <= fix_held_line[i+1];
+        fix_held_set[i]    <= fix_held_set[i+1];
+        fix_held_way[i]    <= fix_held_way[i+1];
+        fix_held_sector[i] <= fix_held_sector[i+1];
+      end
     end
   end
 
@@ -270,7 +389,7 @@ module rvm_l2_amo_path
       .rst_n     (rst_n),
       .push_valid(op_valid),
       .push_ready(through_push_ready),
-      .push_data ({op_through, op_wb_index}),
+      .push_data ({op_through, op_clean, op_wb_index}),
       /* verilator lint_off PINCONNECTEMPTY */  // the result always pops a tag pushed earlier
       .pop_valid (),
       /* verilator lint_on PINCONNECTEMPTY */
@@ -281,12 +400,17 @@ module rvm_l2_amo_path
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // the entry is written one cycle after the result, when the result stage is empty
+  // The entry is written one cycle after the result, when the result stage is empty. A poisoned
+  // result from a clean sector is not written, because memory holds the good copy, and the entry
+  // drops the atomic's bytes instead. A dirty sector's result goes with its poison.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       through_valid <= 1'b0;
+      through_drop  <= 1'b0;
     end else begin
-      through_valid <= finished && result_through.through;
+      through_valid <= finished && result_through.through
+                     && !(result.poison && result_through.clean);
+      through_drop <= finished && result_through.through && result.poison && result_through.clean;
     end
   end
 
@@ -415,6 +539,26 @@ module rvm_l2_amo_path
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> admit_ok);
   assert property (@(posedge clk) disable iff (!rst_n) op_valid |-> through_push_ready)
   else $error("rvm_l2_amo_path: write-through tag queue overflow");
+
+  // a waiting correction keeps its sector untouched until the lock table holds it
+  logic fix_access;
+
+  always_comb begin
+    fix_access = 1'b0;
+    for (int i = 0; i < Fixes; i++) begin
+      if (fix_held[i] && access_valid && access_set == fix_held_set[i]
+          && access_way == fix_held_way[i] && access_sectors[fix_held_sector[i]]) begin
+        fix_access = 1'b1;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> !fix_held[Fixes-1])
+  else $error("rvm_l2_amo_path: waiting corrections overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) !fix_access)
+  else $error("rvm_l2_amo_path: array access to a sector whose correction waits for a lock");
+  assert property (@(posedge clk) disable iff (!rst_n) fix_held != '0 |-> !issue)
+  else $error("rvm_l2_amo_path: atomic issued while a correction waits for a lock");
 `endif
 
 endmodule
