@@ -52,6 +52,11 @@ module rvm_l2_wbuf
     input  rvm_sector_data_t [RVM_SECTORS-1:0] line_data,
     input  rvm_sector_mask_t                   line_poison,
 
+    // result of a system-shared atomic that is not written, whose bytes leave the entry
+    input logic                   drop_valid,
+    input logic [RVM_L2_WB_W-1:0] drop_index,
+    input logic [            1:0] drop_sector,
+
     // memory port
     output logic             wr_req_valid,
     input  logic             wr_req_ready,
@@ -118,6 +123,7 @@ module rvm_l2_wbuf
   logic             [Entries-1:0]                                   ack_failed;
   logic             [Entries-1:0]                                   awaiting;
   logic             [Entries-1:0]                                   held;
+  rvm_sector_be_t   [Entries-1:0]                                   atomic_bytes;
   logic             [Entries-1:0][     ACK_SLOTS-1:0][RVM_SM_W-1:0] ack_src;
   rvm_warp_t        [Entries-1:0][     ACK_SLOTS-1:0]               ack_warp_slot;
   logic             [Entries-1:0][     ACK_SLOTS-1:0]               ack_error;
@@ -152,6 +158,7 @@ module rvm_l2_wbuf
   rvm_sector_mask_t                      q_poison;
   logic                                  q_lookup_match;
   logic             [   CFG.l2_ways-1:0] q_way_match;
+  rvm_sector_be_t                        q_atomic_bytes;
 
   // the fields take every pass without an enable, because the valid is decided late. They are
   // used only with q_valid
@@ -185,6 +192,12 @@ module rvm_l2_wbuf
           q_mask[RVM_SECTOR_BYTES*q_write_sector+:RVM_SECTOR_BYTES] | q_write_mask;
       if (&q_write_mask) q_poison[q_write_sector] = q_write_poison;
       else if (q_write_poison) q_poison[q_write_sector] = 1'b1;
+    end
+    // the bytes of the atomic's sector that no store of the entry has written
+    q_atomic_bytes = '0;
+    for (int s = 0; s < RVM_SECTORS; s++) begin
+      q_atomic_bytes = q_atomic_bytes | (q_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES]
+          & ~(q_alloc ? '0 : mask[q_index][RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES]));
     end
     q_lookup_match = q_valid && q_alloc && q_line == lookup_line;
     for (int w = 0; w < CFG.l2_ways; w++) begin
@@ -459,6 +472,14 @@ module rvm_l2_wbuf
         poison[line_index]   <= poison[line_index] | line_poison;
         awaiting[line_index] <= 1'b0;
       end
+      // the burst then carries only the stores' bytes, or no strobe, and leaves memory's copy of
+      // the atomic's words as it was
+      if (drop_valid) begin
+        mask[drop_index][RVM_SECTOR_BYTES*drop_sector+:RVM_SECTOR_BYTES] <=
+            mask[drop_index][RVM_SECTOR_BYTES*drop_sector+:RVM_SECTOR_BYTES]
+            & ~atomic_bytes[drop_index];
+        awaiting[drop_index] <= 1'b0;
+      end
       if (send_state == SEND_IDLE && send_pick_valid && !issue_hold) begin
         queued[send_pick]      <= 1'b0;
         issued_once[send_pick] <= 1'b1;
@@ -486,6 +507,10 @@ module rvm_l2_wbuf
         held[hold_release_index]  <= 1'b0;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (q_valid && q_atomic) atomic_bytes[q_index] <= q_atomic_bytes;
   end
 
   assign released = (wr_rsp_valid && response_final && ack_count[wr_rsp.entry] == '0
@@ -621,6 +646,10 @@ module rvm_l2_wbuf
   else $error("rvm_l2_wbuf: merge that is neither a store nor an atomic");
   assert property (@(posedge clk) disable iff (!rst_n) line_valid && line_written != '1 |-> awaiting[line_index])
   else $error("rvm_l2_wbuf: partial line write to an entry that waits for no atomic");
+  assert property (@(posedge clk) disable iff (!rst_n) drop_valid |-> awaiting[drop_index] && held[drop_index]
+                   && state[drop_index] == WB_OPEN && !q_here[drop_index]
+                   && !(line_valid && line_index == drop_index))
+  else $error("rvm_l2_wbuf: atomic's bytes dropped from an entry that waits for no atomic");
   assert property (@(posedge clk) disable iff (!rst_n) q_valid && q_alloc && !q_write_valid && !q_atomic
                    |=> line_valid && line_index == $past(q_index))
   else $error("rvm_l2_wbuf: evicted or failed line not written the cycle after its command");
