@@ -427,7 +427,20 @@ module rvm_l2_slice
   logic                                        through_poison;
   logic                                        through_release;
   logic             [   RVM_L2_WB_W-1:0]       through_release_index;
+  logic                                        through_drop;
   logic                                        amo_idle;
+
+  // corrections toward the lock table, the result stage's or an atomic's that waits for a lock
+  logic                                        lock_correct_valid;
+  rvm_line_t                                   lock_correct_line;
+  logic             [          SetW-1:0]       lock_correct_set;
+  logic             [          WayW-1:0]       lock_correct_way;
+  logic             [               1:0]       lock_correct_sector;
+  logic                                        lock_correct_poison;
+  logic                                        lock_correct_clean;
+  logic                                        lock_correct_double;
+  logic                                        lock_correct_scrub;
+  logic                                        read_correct_dropped;
 
   // maintenance sweep
   localparam int unsigned WbEntries = 1 << RVM_L2_WB_W;
@@ -826,7 +839,7 @@ module rvm_l2_slice
       .pass_retry  (scrub_retry),
       .pass_read   (scrub_pass_read),
       .result_valid(scrub_result),
-      .result_redo (lock_correct_dropped),
+      .result_redo (read_correct_dropped),
       .lock_free   (lock_correct_room),
       .walk_done   (scrub_walk_done)
   );
@@ -967,15 +980,15 @@ module rvm_l2_slice
       .result_poison(result_poison),
       .result_merged(merged),
       .result_read(result_read),
-      .correct_valid(correct_valid),
-      .correct_line(r_stage.line),
-      .correct_set(r_stage.set),
-      .correct_way(r_stage.way),
-      .correct_sector(error_sector),
-      .correct_poison(correct_poison),
-      .correct_clean(correct_clean),
-      .correct_double(correct_double),
-      .correct_scrub(correct_scrub),
+      .correct_valid(lock_correct_valid),
+      .correct_line(lock_correct_line),
+      .correct_set(lock_correct_set),
+      .correct_way(lock_correct_way),
+      .correct_sector(lock_correct_sector),
+      .correct_poison(lock_correct_poison),
+      .correct_clean(lock_correct_clean),
+      .correct_double(lock_correct_double),
+      .correct_scrub(lock_correct_scrub),
       .correct_dropped(lock_correct_dropped),
       .correct_room(lock_correct_room),
       .result_merge(lock_result_merge),
@@ -1019,6 +1032,7 @@ module rvm_l2_slice
       .op_set               (r_stage.set),
       .op_way               (r_stage.way),
       .op_sector            (r_stage.sector),
+      .op_line              (r_stage.line),
       .op_amo               (r_stage.amo),
       .op_wide              (r_stage.amo_wide),
       .op_lanes             (r_stage.amo_valid),
@@ -1028,6 +1042,7 @@ module rvm_l2_slice
       .op_read              (r_stage.access),
       .op_poison            (result_poison),
       .op_read_double       (result_double),
+      .op_clean             (r_stage.clean),
       .op_src               (r_stage.job_dst),
       .op_id                (r_stage.job_id),
       .op_warp              (r_stage.job_warp),
@@ -1040,11 +1055,33 @@ module rvm_l2_slice
       .result_data          (amo_result_data),
       .busy_valid           (amo_busy_valid),
       .busy_key             (amo_busy_key),
+      .read_correct_valid   (correct_valid),
+      .read_correct_sector  (error_sector),
+      .read_correct_poison  (correct_poison),
+      .read_correct_clean   (correct_clean),
+      .read_correct_double  (correct_double),
+      .read_correct_scrub   (correct_scrub),
+      .read_correct_dropped (read_correct_dropped),
+      .correct_valid        (lock_correct_valid),
+      .correct_line         (lock_correct_line),
+      .correct_set          (lock_correct_set),
+      .correct_way          (lock_correct_way),
+      .correct_sector       (lock_correct_sector),
+      .correct_poison       (lock_correct_poison),
+      .correct_clean        (lock_correct_clean),
+      .correct_double       (lock_correct_double),
+      .correct_scrub        (lock_correct_scrub),
+      .correct_dropped      (lock_correct_dropped),
+      .access_valid         (array_valid),
+      .access_set           (array_set),
+      .access_way           (array_way),
+      .access_sectors       (array_sectors),
       .through_valid        (through_valid),
       .through_index        (through_index),
       .through_sector       (through_sector),
       .through_data         (through_data),
       .through_poison       (through_poison),
+      .through_drop         (through_drop),
       .through_done         (wb_held_done),
       .through_failed       (wb_held_failed),
       .through_release      (through_release),
@@ -1205,6 +1242,9 @@ module rvm_l2_slice
       .line_written      (wb_line_sectors),
       .line_data         (wb_line_data),
       .line_poison       (wb_line_poison),
+      .drop_valid        (through_drop),
+      .drop_index        (through_index),
+      .drop_sector       (through_sector),
       .wr_req_valid      (wr_req_valid),
       .wr_req_ready      (wr_req_ready),
       .wr_req            (wr_req),
