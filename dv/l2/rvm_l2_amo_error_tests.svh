@@ -1,9 +1,8 @@
   // atomics whose sector read meets a double-bit error or poison
   bit            amo_error_on;
   int unsigned   amo_error_followers;
-  int unsigned   amo_error_through;
+  int unsigned   amo_error_unsent;
   int unsigned   amo_error_refetched;
-  int unsigned   amo_error_answered;
   int unsigned   amo_error_older;
   int unsigned   amo_error_evicted;
   int unsigned   amo_error_performed;
@@ -12,7 +11,6 @@
   bit            amo_error_behind;
   rvm_l2_pending amo_error_probe;
   logic [1:0]    amo_error_probe_sector;
-  bit            amo_error_probe_sys;
   bit            amo_error_watch;
   rvm_line_t     amo_error_watch_line;
   logic [1:0]    amo_error_watch_sector;
@@ -31,27 +29,23 @@
   always @(posedge clk) begin
     if (rst_n && amo_error_on) begin
       if (dut.amo_op_valid && !dut.r_stage.access) amo_error_followers++;
-      if (dut.through_valid && dut.through_poison) amo_error_through++;
+      if (dut.through_drop) amo_error_unsent++;
       if (amo_error_watch && rd_req_valid && rd_req_ready && rd_req.line == amo_error_watch_line)
         amo_error_line_reads++;
     end
   end
 
-  // A clean sector of a line that is not system-shared must come back from memory without an
-  // error. A system-shared one was written through with poison, so it may also come back as a
-  // data error, which is marked bad just before the fill check takes it.
+  // A clean sector must come back from memory without an error, because memory keeps its good
+  // copy, also of a system-shared line whose atomic result was not written through.
   always @(negedge clk) begin
     if (rst_n && rsp_valid && rsp.kind == RVM_RSP_FILL && amo_error_probe != null
         && reads[rsp.id] == amo_error_probe && rsp.sector == amo_error_probe_sector) begin
       checks++;
-      if (rsp.status == RVM_ERR_DATA && amo_error_probe_sys) begin
-        amo_error_probe.bad[rsp.sector] = 1'b1;
-        amo_error_answered++;
-      end else if (rsp.status == RVM_ERR_DATA) begin
+      if (rsp.status == RVM_ERR_DATA) begin
         $display("error: atomic errors: clean sector %0d of line %h answered with a data error",
                  rsp.sector, amo_error_probe.line);
         errors++;
-      end else if (!amo_error_probe_sys) begin
+      end else begin
         amo_error_refetched++;
       end
     end
@@ -154,9 +148,9 @@
   // word the atomics leave alone and sends an atomic, in some rounds with two more right behind
   // it. Every atomic is answered with a data error, except a follower that finds a clean sector
   // already dropped and read again from memory. A dirty sector must then read as poisoned.
-  // A clean sector of a line that is not system-shared must be read again from memory without
-  // an error, and the line is then pushed out of its set to show that the sector is not written
-  // back with poison. No flipped byte may be returned as good data.
+  // A clean sector must be read again from memory without an error, and the line is then pushed
+  // out of its set to show that the sector is not written back with poison, nor written through
+  // with poison on a system-shared line. No flipped byte may be returned as good data.
   task automatic amo_error_round(input int unsigned round, input int unsigned kind,
                                  input int unsigned variant, input int unsigned followers);
     rvm_line_t        line;
@@ -228,14 +222,10 @@
     for (int n = 0; n <= followers; n++) begin
       expect_record(RVM_EV_ECC_DOUBLE, sector_addr(line, sector), 1'b0);
     end
-    if (sys_line) begin
-      expect_record(RVM_EV_POISON_WRITE, sector_addr(line, sector), 1'b0);
-      expect_record(RVM_EV_POISON_READ, sector_addr(line, sector), 1'b0);
-    end
 
     amo_error_watch_line   = line;
     amo_error_watch_sector = sector;
-    amo_error_watch        = !dirty && !sys_line;
+    amo_error_watch        = !dirty;
     amo_error_line_reads   = 0;
 
     start_version = reference.version(line);
@@ -280,7 +270,6 @@
         reads[i].first_version = start_version;
         if (!dirty) begin
           amo_error_probe_sector = sector;
-          amo_error_probe_sys    = sys_line;
           amo_error_probe        = reads[i];
         end
       end
@@ -315,10 +304,6 @@
       end
     end
     amo_error_watch = 1'b0;
-    if (sys_line) begin
-      amo_error_forget(RVM_EV_POISON_WRITE, sector_addr(line, sector));
-      amo_error_forget(RVM_EV_POISON_READ, sector_addr(line, sector));
-    end
     check_records();
 
     // a full-sector store clears the sector for the later phases
@@ -412,7 +397,6 @@
       if (reads[i] != null && reads[i].line == line && reads[i].kind == RVM_REQ_READ) begin
         reads[i].first_version = start_version;
         amo_error_probe_sector = sector;
-        amo_error_probe_sys    = 1'b0;
         amo_error_probe        = reads[i];
       end
     end
@@ -438,9 +422,8 @@
 
   task automatic amo_error_phase();
     amo_error_followers = 0;
-    amo_error_through   = 0;
+    amo_error_unsent    = 0;
     amo_error_refetched = 0;
-    amo_error_answered  = 0;
     amo_error_older     = 0;
     amo_error_evicted   = 0;
     amo_error_performed = 0;
@@ -456,12 +439,12 @@
     amo_error_on = 1'b0;
     for (int round = 24; round < 28; round++) amo_error_poisoned(round);
     amo_error_expect("an atomic that took its sector from the unit", amo_error_followers);
-    amo_error_expect("a system-shared atomic written through with poison", amo_error_through);
+    amo_error_expect("a system-shared atomic result left out of its write", amo_error_unsent);
     amo_error_expect("a clean sector read again from memory", amo_error_refetched);
     amo_error_expect("a line pushed out after a clean sector's atomic error", amo_error_evicted);
     amo_error_expect("an atomic that read the sector right behind a load's error",
                      amo_error_joined);
-    $display("atomic errors: %0d followers, %0d old values of an unwritten word, %0d poisoned write-throughs, clean sectors %0d read again and %0d system-shared answered with a data error, %0d lines pushed out, %0d followers performed on a refetched sector, %0d atomics that read the sector right behind a load's error",
-             amo_error_followers, amo_error_older, amo_error_through, amo_error_refetched,
-             amo_error_answered, amo_error_evicted, amo_error_performed, amo_error_joined);
+    $display("atomic errors: %0d followers, %0d old values of an unwritten word, %0d system-shared results left out of their writes, %0d clean sectors read again, %0d lines pushed out, %0d followers performed on a refetched sector, %0d atomics that read the sector right behind a load's error",
+             amo_error_followers, amo_error_older, amo_error_unsent, amo_error_refetched,
+             amo_error_evicted, amo_error_performed, amo_error_joined);
   endtask

@@ -135,6 +135,7 @@ module rvm_l2_tb;
 `include "rvm_l2_lock_tests.svh"
 `include "rvm_l2_drop_tests.svh"
 `include "rvm_l2_amo_error_tests.svh"
+`include "rvm_l2_contain_tests.svh"
 `include "rvm_l2_fill_error_tests.svh"
 
   always @(posedge clk) begin
@@ -2206,6 +2207,8 @@ module rvm_l2_tb;
     $display("present fill and pick merge phase done: %0d checks, %0d errors", checks, errors);
     amo_error_phase();
     $display("atomic error phase done: %0d checks, %0d errors", checks, errors);
+    contain_phase();
+    $display("atomic containment phase done: %0d checks, %0d errors", checks, errors);
 
     // random traffic with eviction pressure in a few sets
     random_phase(4000, 2, 24);
