@@ -739,7 +739,12 @@ Corrections
    correction finds a lock unless other corrections hold the kept entry. A
    correction that finds no free entry is dropped, because its record is
    already logged and the next read of the sector finds the error again.
-   Corrections never hold the issue stage.
+   The correction of an atomic that carries the sector's clean mark is the
+   exception. It is kept until it takes a lock (see Atomic unit), and in the
+   cycles in which it is offered again the correction of a load or scrub
+   read in the result stage is dropped. Corrections reach the lock table
+   through ``rvm_l2_amo_path``, which chooses between the two. Corrections
+   never hold the issue stage.
 
    ``make test-l2`` (correction race phase) makes a load of a dirty sector
    with a fresh double-bit error meet a full-sector store to it one and two
@@ -811,19 +816,44 @@ Atomic unit
    error one or two cycles before the atomic may already hold the correction
    lock, which then takes the atomic's mark. After a single-bit error the
    result is written, so the mark is not taken. A sector of a system-shared
-   line stays clean and is invalidated. The result of a system-shared atomic
-   still goes to its write-back buffer entry, with the poison bit.
+   line stays clean and is invalidated as well.
 
-   No write reaches the sector between the atomic and the fix pass. Stores
-   and evictions of the line wait while the atomic is in the unit and then
-   behind the correction lock, and an atomic right behind takes the poisoned
-   result from the unit and is not written either. An atomic that arrives
-   after the correction lock waits, finds the sector invalid and is performed
-   on a copy fetched from memory. If the correction finds no free lock and is
-   dropped, the sector is left valid and dirty with the faulty codeword. The
-   next load then logs the error again and its own correction poisons the
-   sector, and an eviction before that load writes it back with the poison
-   bit.
+   A correction with the clean mark that finds no free lock is not dropped,
+   because the dirty bit would then stay. ``rvm_l2_amo_path`` keeps up to
+   four such corrections and offers the oldest to the lock table in every
+   cycle without an atomic in the result stage, until the table takes it as
+   a new lock or joins it to a correction lock of the sector. A load's or
+   scrub read's correction in the result stage in that cycle is dropped, and
+   the scrubber reads the sector again. While a correction waits, its line
+   counts as busy in the atomic path's line and way lookups, so loads,
+   stores, lock passes, evictions and scrub reads of the line wait, and no
+   atomic is admitted. Only atomics already issued can then add a
+   correction, one each, which bounds the count at four.
+
+   A system-shared atomic whose result is poisoned and whose sector was clean
+   does not write the result into its write-back buffer entry, because
+   memory holds the good copy (``through_drop`` instead of
+   ``through_valid``). The entry takes out of its mask the bytes of the
+   atomic's sector that no earlier store of the entry wrote, which it keeps
+   from the atomic's command, and stops waiting for the atomic's data. Its
+   burst then carries only the stores' bytes, or one beat without a strobe,
+   and memory keeps its copy of the atomic's words. The write response, the
+   stores' acknowledgments and the atomic's response follow as for any
+   such entry. The poisoned result of a dirty sector goes to the entry with
+   its poison bit, as a write-back of the sector would.
+
+   No access reaches the sector between the atomic and the fix pass. Stores
+   and evictions of the line wait while the atomic is in the unit, then while
+   its correction waits, and then behind the correction lock, and an atomic
+   right behind takes the poisoned result from the unit and is not written
+   either. An atomic that arrives after the correction lock waits, finds the
+   sector invalid and is performed on a copy fetched from memory. Assertions
+   check this for the four cycles after the atomic's result stage (in
+   ``rvm_l2_slice``, accesses other than atomics), while the correction
+   waits (in ``rvm_l2_amo_path``, every access) and from the correction's
+   read to its write (in ``rvm_l2_lock``). The data stage in the atomic's
+   result cycle, and the cycles from the lock's allocation to its read, are
+   argued from the lookups and not asserted.
 
    ``make test-l2`` (atomic error phase) sends 64-bit add, 32-bit exclusive or,
    FP32 add and 64-bit compare-and-swap atomics to clean, dirty and
@@ -831,21 +861,35 @@ Atomic unit
    change, in some rounds with two more atomics right behind, and atomics to a
    poisoned sector. It fails unless every atomic is answered with
    ``RVM_ERR_DATA`` and a later load finds a dirty sector poisoned. A clean
-   sector of a line that is not system-shared must be read again from memory
-   and return the reference model's bytes without an error. The line is then
-   pushed out of its set by loads of one other line per way, and no beat of
-   that sector may be written with the poison bit. A clean system-shared
-   sector may also return a data error. An atomic that follows and reaches a
+   sector, system-shared or not, must be read again from memory and return
+   the reference model's bytes without an error. The line is then pushed out
+   of its set by loads of one other line per way, and no beat of that sector
+   may be written with the poison bit. An atomic that follows and reaches a
    clean sector after it was invalidated may be answered without an error. The
    old value of such an atomic, and one answered with a data error, may be the
    word in any state of the reference model since the atomics were sent. The
    phase also fails unless an atomic took its sector from the unit, a
-   system-shared result was written with poison and a clean sector was read
+   system-shared result was left out of its write and a clean sector was read
    again and pushed out. Four further rounds send a load of a clean sector
    with a double-bit error one pass ahead of an atomic to it, so that the
    load's correction already holds the lock. They fail unless the sector is
    then read again from memory without an error and at least one of their
    atomics read the sector itself and was answered with ``RVM_ERR_DATA``.
+
+   The containment phase of ``make test-l2`` sends a system-shared atomic to
+   a clean sector with a double-bit error, once alone and once right behind a
+   full-sector store to another sector of the line, whose open write it
+   joins. It fails unless the atomic is answered with ``RVM_ERR_DATA``, no
+   beat of the line carries poison and no ``POISON_WRITE`` record is made,
+   memory holds the store's bytes as the reference model does, and a later
+   load reads the sector from memory without an error. It then fills the
+   lock table with seven refill locks and a load's correction and sends an
+   atomic to a clean sector with a double-bit error right behind that load,
+   so that the atomic's correction finds no free lock. Loads of one other
+   line per way then push the line out. The phase fails if a beat of the
+   line carries poison, if a later load does not return the reference
+   model's bytes from memory without an error, or if the atomic's correction
+   never met the full table.
 
 Atomic result slot
    The result of an atomic is written in the data stage of the pass issued
@@ -1222,8 +1266,9 @@ System-shared atomics
    adds the byte mask of the changed words, closes, and waits for the data,
    which the atomic unit writes into the atomic's sector of the entry one cycle
    after its result, when the atomic bubble has emptied the result stage. The
-   other sectors keep the stores' bytes. Until then a read that would copy the
-   entry replays. The line is not marked dirty. After the final write response
+   other sectors keep the stores' bytes. A result that is not written takes
+   the atomic's bytes out of the entry instead (see Atomic unit). Until then
+   a read that would copy the entry replays. The line is not marked dirty. After the final write response
    an entry with both sends the stores' acknowledgments first and is then held
    for the atomic's response.
 
@@ -1246,9 +1291,9 @@ Patrol scrubber
    cycle of that read, so that a correction started by the previous pass
    already holds its way when the next sector of that line is looked up. A
    sector whose way holds a lock or an atomic is looked up again, and so is a
-   sector whose correction found no free lock, once a lock is free. That
-   read logs the error again. A read that has
-   been due for 64 cycles is urgent. The issue stage then withholds lock
+   sector whose correction found no free lock or gave way to an atomic's
+   waiting correction, once a lock is free. That read logs the error again.
+   A read that has been due for 64 cycles is urgent. The issue stage then withholds lock
    passes, installs, replays and new requests, so the read takes the next cycle
    with a ready pipeline. Maintenance and system-invalidation sweep passes
    need no such rule, because the scrubber is held while they run. A lock pass
