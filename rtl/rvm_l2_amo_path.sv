@@ -64,13 +64,13 @@ module rvm_l2_amo_path
     output rvm_l2_amo_key_t                            busy_key     [4],
 
     // correction asked for by the read in the result stage, of op_line, op_set and op_way
-    input  logic       read_correct_valid,
-    input  logic [1:0] read_correct_sector,
-    input  logic       read_correct_poison,
-    input  logic       read_correct_clean,
-    input  logic       read_correct_double,
-    input  logic       read_correct_scrub,
-    output logic       read_correct_dropped,
+    input logic       read_correct_valid,
+    input logic [1:0] read_correct_sector,
+    input logic       read_correct_poison,
+    input logic       read_correct_clean,
+    input logic       read_correct_double,
+    input logic       read_correct_scrub,
+    input logic       scrub_read,
 
     // correction toward the lock table, the read's or an atomic's that waits for a lock
     output logic                                correct_valid,
@@ -182,7 +182,9 @@ module rvm_l2_amo_path
   logic               [  Fixes-1:0][SetW-1:0] fix_held_set;
   logic               [  Fixes-1:0][WayW-1:0] fix_held_way;
   logic               [  Fixes-1:0][     1:0] fix_held_sector;
+  logic               [   FixW-1:0]           fix_head;
   logic               [   FixW-1:0]           fix_tail;
+  logic                                       fix_any;
   logic                                       fix_valid;
   logic                                       fix_push;
   logic                                       fix_pop;
@@ -193,8 +195,8 @@ module rvm_l2_amo_path
   // No atomic is admitted while a correction waits for a lock, so that none reads its sector and
   // at most the atomics already issued can add one each.
   assign bubble       = bubbles[0];
-  assign idle         = outstanding == '0 && !response_valid && held_count == '0 && fix_held == '0;
-  assign admit_ok     = !pair_block && 32'(outstanding) < Slots && fix_held == '0;
+  assign idle         = outstanding == '0 && !response_valid && held_count == '0 && !fix_any;
+  assign admit_ok     = !pair_block && 32'(outstanding) < Slots && !fix_any;
   assign admit_sys_ok = 32'(held_count) < Held;
 
   // A line stays busy from the update stage of its atomic until the result is in the array, and
@@ -217,13 +219,15 @@ module rvm_l2_amo_path
   // A correction that carries an atomic's clean mark is kept until the lock table takes it,
   // because an atomic to a line that is not system-shared has already marked its sector dirty and
   // only the mark lets the fix pass invalidate the sector. It is offered in every cycle without an
-  // atomic in the result stage, ahead of the correction of a load or scrub read there, which is
-  // then dropped as for a full table.
+  // atomic or a scrub read in the result stage, ahead of a load's correction there, which is then
+  // dropped as for a full table. The scrubber reads the drop of its own correction, so a scrub
+  // read is never displaced. Scrub reads are at least three cycles apart, so they cannot hold it
+  // off.
+  assign fix_any = fix_held != '0;
   assign fix_push = op_valid && op_read && op_read_double && !op_poison && op_clean
                   && correct_dropped;
-  assign fix_valid = fix_held[0] && !op_valid;
+  assign fix_valid = fix_held[fix_head] && !op_valid && !scrub_read;
   assign fix_pop = fix_valid && !correct_dropped;
-  assign read_correct_dropped = fix_valid ? read_correct_valid : correct_dropped;
 
   always_comb begin
     correct_valid  = read_correct_valid;
@@ -237,10 +241,10 @@ module rvm_l2_amo_path
     correct_scrub  = read_correct_scrub;
     if (fix_valid) begin
       correct_valid  = 1'b1;
-      correct_line   = fix_held_line[0];
-      correct_set    = fix_held_set[0];
-      correct_way    = fix_held_way[0];
-      correct_sector = fix_held_sector[0];
+      correct_line   = fix_held_line[fix_head];
+      correct_set    = fix_held_set[fix_head];
+      correct_way    = fix_held_way[fix_head];
+      correct_sector = fix_held_sector[fix_head];
       correct_poison = 1'b0;
       correct_clean  = 1'b1;
       correct_double = 1'b1;
@@ -248,37 +252,28 @@ module rvm_l2_amo_path
     end
   end
 
-  // the held corrections fill from entry 0 up, and the head is entry 0
-  always_comb begin
-    fix_tail = '0;
-    for (int i = 0; i < Fixes - 1; i++) begin
-      if (fix_held[i]) fix_tail = FixW'(i + 1);
-    end
-  end
-
+  // The drop is known late in the cycle, so only the valid bits and pointers take it. The free
+  // entry at the tail takes the result stage's op in every cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fix_held <= '0;
+      fix_head <= '0;
+      fix_tail <= '0;
     end else if (fix_push) begin
-      fix_held <= {fix_held[Fixes-2:0], 1'b1};
+      fix_held[fix_tail] <= 1'b1;
+      fix_tail           <= fix_tail + 1'b1;
     end else if (fix_pop) begin
-      fix_held <= fix_held >> 1;
+      fix_held[fix_head] <= 1'b0;
+      fix_head           <= fix_head + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (fix_push) begin
+    if (!fix_held[fix_tail]) begin
       fix_held_line[fix_tail]   <= op_line;
       fix_held_set[fix_tail]    <= op_set;
       fix_held_way[fix_tail]    <= op_way;
       fix_held_sector[fix_tail] <= op_sector;
-    end else if (fix_pop) begin
-      for (int i = 0; i < Fixes - 1; i++) begin
-        fix_held_line[i]   <= fix_held_line[i+1];
-        fix_held_set[i]    <= fix_held_set[i+1];
-        fix_held_way[i]    <= fix_held_way[i+1];
-        fix_held_sector[i] <= fix_held_sector[i+1];
-      end
     end
   end
 
@@ -553,11 +548,11 @@ module rvm_l2_amo_path
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> !fix_held[Fixes-1])
+  assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> !fix_held[fix_tail])
   else $error("rvm_l2_amo_path: waiting corrections overflow");
   assert property (@(posedge clk) disable iff (!rst_n) !fix_access)
   else $error("rvm_l2_amo_path: array access to a sector whose correction waits for a lock");
-  assert property (@(posedge clk) disable iff (!rst_n) fix_held != '0 |-> !issue)
+  assert property (@(posedge clk) disable iff (!rst_n) fix_any |-> !issue)
   else $error("rvm_l2_amo_path: atomic issued while a correction waits for a lock");
 `endif
 
