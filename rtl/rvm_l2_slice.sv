@@ -440,7 +440,6 @@ module rvm_l2_slice
   logic                                        lock_correct_clean;
   logic                                        lock_correct_double;
   logic                                        lock_correct_scrub;
-  logic                                        read_correct_dropped;
 
   // maintenance sweep
   localparam int unsigned WbEntries = 1 << RVM_L2_WB_W;
@@ -839,7 +838,7 @@ module rvm_l2_slice
       .pass_retry  (scrub_retry),
       .pass_read   (scrub_pass_read),
       .result_valid(scrub_result),
-      .result_redo (read_correct_dropped),
+      .result_redo (lock_correct_dropped),
       .lock_free   (lock_correct_room),
       .walk_done   (scrub_walk_done)
   );
@@ -1061,7 +1060,7 @@ module rvm_l2_slice
       .read_correct_clean   (correct_clean),
       .read_correct_double  (correct_double),
       .read_correct_scrub   (correct_scrub),
-      .read_correct_dropped (read_correct_dropped),
+      .scrub_read           (scrub_result),
       .correct_valid        (lock_correct_valid),
       .correct_line         (lock_correct_line),
       .correct_set          (lock_correct_set),
