@@ -741,10 +741,10 @@ Corrections
    already logged and the next read of the sector finds the error again.
    The correction of an atomic that carries the sector's clean mark is the
    exception. It is kept until it takes a lock (see Atomic unit), and in the
-   cycles in which it is offered again the correction of a load or scrub
-   read in the result stage is dropped. Corrections reach the lock table
-   through ``rvm_l2_amo_path``, which chooses between the two. Corrections
-   never hold the issue stage.
+   cycles in which it is offered again the correction of a load in the
+   result stage is dropped. Corrections reach the lock table through
+   ``rvm_l2_amo_path``, which chooses between the two. Corrections never
+   hold the issue stage.
 
    ``make test-l2`` (correction race phase) makes a load of a dirty sector
    with a fresh double-bit error meet a full-sector store to it one and two
@@ -821,10 +821,13 @@ Atomic unit
    A correction with the clean mark that finds no free lock is not dropped,
    because the dirty bit would then stay. ``rvm_l2_amo_path`` keeps up to
    four such corrections and offers the oldest to the lock table in every
-   cycle without an atomic in the result stage, until the table takes it as
-   a new lock or joins it to a correction lock of the sector. A load's or
-   scrub read's correction in the result stage in that cycle is dropped, and
-   the scrubber reads the sector again. While a correction waits, its line
+   cycle without an atomic or a scrub read in the result stage, until the
+   table takes it as a new lock or joins it to a correction lock of the
+   sector. A load's correction in the result stage in that cycle is dropped.
+   Scrub reads are at least three cycles apart, so they cannot hold the
+   waiting correction off, and the scrubber's own drop check stays as it
+   was. Only the valid bits and pointers of the waiting corrections take the
+   lock table's late drop signal. While a correction waits, its line
    counts as busy in the atomic path's line and way lookups, so loads,
    stores, lock passes, evictions and scrub reads of the line wait, and no
    atomic is admitted. Only atomics already issued can then add a
@@ -1291,9 +1294,9 @@ Patrol scrubber
    cycle of that read, so that a correction started by the previous pass
    already holds its way when the next sector of that line is looked up. A
    sector whose way holds a lock or an atomic is looked up again, and so is a
-   sector whose correction found no free lock or gave way to an atomic's
-   waiting correction, once a lock is free. That read logs the error again.
-   A read that has been due for 64 cycles is urgent. The issue stage then withholds lock
+   sector whose correction found no free lock, once a lock is free. That
+   read logs the error again. A read that has
+   been due for 64 cycles is urgent. The issue stage then withholds lock
    passes, installs, replays and new requests, so the read takes the next cycle
    with a ready pipeline. Maintenance and system-invalidation sweep passes
    need no such rule, because the scrubber is held while they run. A lock pass
