@@ -339,10 +339,12 @@ module rvm_l2_lock
         poison[result_index] <= result_poison || (result_double && !clean[result_index]);
         refill[result_index] <= result_double && !result_poison && clean[result_index];
       end
+      // A sector that an atomic marked dirty without writing its result still matches memory, so
+      // its correction drops it whatever the second read finds.
       if (result_fix_read) begin
-        if (result_single || result_double) begin
+        if (result_single || result_double || clean[result_index]) begin
           state[result_index]  <= LOCK_WRITE_READY;
-          fix[result_index]    <= result_double;
+          fix[result_index]    <= result_double || clean[result_index];
           poison[result_index] <= result_poison;
         end else begin
           state[result_index] <= LOCK_FREE;
