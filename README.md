@@ -424,20 +424,6 @@ Missed targets and tests that fail:
   lost acknowledged stores in 7 of 35 attempts, which the test does not
   excuse. The case is tested by `make test-l2` (lock drop phase). Listed in
   `dv/tests/known_failures.txt`.
-- `sys_amo_double_clean` (small) fails. A system-shared atomic whose L2
-  read meets a double-bit error in a clean sector is answered
-  `RVM_ERR_DATA`, but its write-through goes to memory with WUSER 1 and a
-  `POISON_WRITE` record, so memory's good copy of the sector is poisoned and
-  reads back with RUSER after an invalidate all (35 of 35 such atomics, seed
-  331). Listed in `dv/tests/known_failures.txt`.
-- `amo_double_locks` (small) fails. A clean sector whose atomic met a
-  double-bit error is not invalidated but written back by the next invalidate
-  all with the atomic's word unchanged (120 of the 189 atomics answered
-  `RVM_ERR_DATA`, seed 332), and when a later read of such a sector meets a
-  double-bit error of its own, memory's good copy is poisoned (7 sectors).
-  The same happens with the slices otherwise idle (`+rvm_rmw_rounds=0`: 142
-  of 203 written back unchanged, 8 of them poisoned), so the sector locks
-  held by other read-modify-writes are not needed for it. Listed in `dv/tests/known_failures.txt`.
 - Blocks laid out at reduced sizes, and `rvm_l2_line_buffer_block`, whose
   unit is instantiated at two sizes, cannot replace their unit in the two-SM
   model, so they have no top-level test with their netlist in place.
