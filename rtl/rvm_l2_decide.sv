@@ -184,14 +184,22 @@ module rvm_l2_decide
     return ((wide >> SliceBits) << (SliceBits + SetW)) | (RVM_LINE_W'(set) << SliceBits) | low;
   endfunction
 
-  // tree pseudo-lru, a node bit of 1 sends the victim search to the upper half
-  function automatic logic [WayW-1:0] plru_victim(input logic [Ways-2:0] bits);
-    int unsigned node;
-    node = 0;
-    for (int level = 0; level < WayW; level++) begin
-      node = 2 * node + 1 + 32'(bits[node]);
+  // Tree pseudo-lru, a node bit of 1 sends the victim search to the upper half. Each way is the
+  // AND of the node bits on its own path, so the choice is one-hot without a decoder.
+  function automatic logic [Ways-1:0] plru_victim(input logic [Ways-2:0] bits);
+    logic        [Ways-1:0] result;
+    int unsigned            node;
+    logic                   direction;
+    for (int way = 0; way < Ways; way++) begin
+      result[way] = 1'b1;
+      node        = 0;
+      for (int level = 0; level < WayW; level++) begin
+        direction   = way[WayW-1-level];
+        result[way] = result[way] && bits[node] == direction;
+        node        = 2 * node + 1 + 32'(direction);
+      end
     end
-    return WayW'(node - (Ways - 1));
+    return result;
   endfunction
 
   function automatic logic [Ways-2:0] plru_update(input logic [Ways-2:0] bits,
@@ -214,9 +222,12 @@ module rvm_l2_decide
   logic             [WayW-1:0] hit_way;
   rvm_sector_mask_t            hit_valid;
   rvm_sector_mask_t            hit_poison;
+  logic                        hit_present;
   logic                        victim_found;
   logic             [WayW-1:0] victim;
   rvm_sector_mask_t            victim_dirty;
+  logic                        victim_has_dirty;
+  rvm_sector_mask_t            victim_poison;
   logic                        evict_ok;
   rvm_line_t                   victim_line;
   logic                        wb_victim_match;
@@ -227,18 +238,26 @@ module rvm_l2_decide
     for (int w = 0; w < Ways; w++) way_line[w] = line_of(entry[w].tag, t_set);
   end
 
-  // hit
+  // Hit. A line sits in one way at most, so the hit way and its fields are taken by AND-OR from
+  // the compare vector and not through a priority encoder. They are zero without a hit.
   always_comb begin
+    logic [Ways-1:0] sector_valid;
     for (int w = 0; w < Ways; w++) begin
-      hit_vector[w] = entry[w].valid != '0 && entry[w].tag == tag_of(t_line);
+      hit_vector[w]   = entry[w].valid != '0 && entry[w].tag == tag_of(t_line);
+      sector_valid[w] = entry[w].valid[t_flit.sector];
     end
-    hit     = hit_vector != '0;
-    hit_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (hit_vector[w]) hit_way = WayW'(w);
+    hit         = hit_vector != '0;
+    hit_present = (hit_vector & sector_valid) != '0;
+    hit_way     = '0;
+    hit_valid   = '0;
+    hit_poison  = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (hit_vector[w]) begin
+        hit_way    = hit_way | WayW'(w);
+        hit_valid  = hit_valid | entry[w].valid;
+        hit_poison = hit_poison | entry[w].poison;
+      end
     end
-    hit_valid  = entry[hit_way].valid;
-    hit_poison = entry[hit_way].poison;
   end
 
   // lowest set bit as a one-hot vector, through a prefix OR that synthesis builds as a tree
@@ -256,10 +275,14 @@ module rvm_l2_decide
   always_comb begin
     logic [Ways-1:0] empty;
     logic [Ways-1:0] lru_onehot;
+    logic [Ways-1:0] way_dirty;
+    logic [Ways-1:0] way_evictable;
     for (int w = 0; w < Ways; w++) begin
-      empty[w] = !held_ways[w] && entry[w].valid == '0;
+      empty[w]         = !held_ways[w] && entry[w].valid == '0;
+      way_dirty[w]     = (entry[w].dirty & entry[w].valid) != '0;
+      way_evictable[w] = !way_dirty[w] || (wb_free && !wb_way_match[w]);
     end
-    lru_onehot   = Ways'(1) << plru_victim(lru);
+    lru_onehot   = plru_victim(lru);
     victim_found = 1'b0;
     if (held_ways != '1) begin
       victim_found = 1'b1;
@@ -270,21 +293,27 @@ module rvm_l2_decide
     // a maintenance pass names its way
     if (t_kind == PASS_MAINT) victim_onehot = Ways'(1) << maint_way;
 
-    victim          = '0;
-    victim_dirty    = '0;
-    victim_line     = '0;
-    wb_victim_match = 1'b0;
+    // the eviction check is made per way and selected, so it does not wait for the dirty mask
+    victim           = '0;
+    victim_dirty     = '0;
+    victim_has_dirty = 1'b0;
+    victim_poison    = '0;
+    victim_line      = '0;
+    wb_victim_match  = 1'b0;
+    evict_ok         = 1'b0;
     for (int w = 0; w < Ways; w++) begin
       if (victim_onehot[w]) begin
-        victim          = victim | WayW'(w);
-        victim_dirty    = victim_dirty | (entry[w].dirty & entry[w].valid);
-        victim_line     = victim_line | way_line[w];
-        wb_victim_match = wb_victim_match | wb_way_match[w];
+        victim           = victim | WayW'(w);
+        victim_dirty     = victim_dirty | (entry[w].dirty & entry[w].valid);
+        victim_has_dirty = victim_has_dirty | way_dirty[w];
+        victim_poison    = victim_poison | entry[w].poison;
+        victim_line      = victim_line | way_line[w];
+        wb_victim_match  = wb_victim_match | wb_way_match[w];
+        evict_ok         = evict_ok | way_evictable[w];
       end
     end
+    evict_ok = evict_ok && victim_found;
   end
-
-  assign evict_ok = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));
 
 
   localparam type decision_t = rvm_l2_slice_types#(CFG, LOCK_W)::decision_t;
@@ -335,7 +364,7 @@ module rvm_l2_decide
     hit_sectors = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared ? '0
                 : t_flit.sectors & (hit ? hit_valid : '0);
     miss_sectors = t_flit.sectors & ~hit_sectors;
-    lookup_hit = t_flit.kind == RVM_REQ_READ ? miss_sectors == '0 : hit && hit_valid[t_flit.sector];
+    lookup_hit = t_flit.kind == RVM_REQ_READ ? miss_sectors == '0 : hit_present;
   end
 
   // decisions by pass kind
@@ -348,12 +377,14 @@ module rvm_l2_decide
       .t_fill_failed     (t_fill_failed),
       .t_flit            (t_flit),
       .hit               (hit),
+      .hit_ways          (hit_vector),
       .hit_way           (hit_way),
       .hit_valid         (hit_valid),
       .hit_poison        (hit_poison),
+      .present           (hit_present),
       .victim_found      (victim_found),
       .victim            (victim),
-      .victim_dirty      (victim_dirty),
+      .victim_has_dirty  (victim_has_dirty),
       .evict_ok          (evict_ok),
       .lru_hit           (lru_hit),
       .lock_line_hit     (lock_line_hit),
@@ -537,19 +568,21 @@ module rvm_l2_decide
 
     // a new way for the line, and the write-back of the dirty sectors it held
     if (allocate_victim) begin
-      next_entry[victim] = fresh;
+      for (int w = 0; w < Ways; w++) begin
+        if (victim_onehot[w]) next_entry[w] = fresh;
+      end
       lru_new = plru_update(lru, victim,
                             t_flit.kind != RVM_REQ_ATOMIC && t_flit.policy == RVM_POL_STREAM);
       lru_write = 1'b1;
     end
-    if ((allocate_victim || write_back) && victim_dirty != '0) begin
+    if ((allocate_victim || write_back) && victim_has_dirty) begin
       t_next_valid      = 1'b1;
       t_next.op         = DOP_EVICT;
       t_next.access     = 1'b1;
       t_next.way        = victim;
       t_next.sectors    = '1;
       t_next.line       = victim_line;
-      t_next.poison     = entry[victim].poison;
+      t_next.poison     = victim_poison;
       t_next.wb_line    = 1'b1;
       t_next.wb_index   = wb_free_index;
       t_next.wb_sectors = victim_dirty;
@@ -560,16 +593,6 @@ module rvm_l2_decide
       for (int s = 0; s < RVM_SECTORS; s++) begin
         wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
       end
-    end
-
-    if (do_replay) begin
-      next_entry   = entry;
-      lru_write    = 1'b0;
-      t_next_valid = 1'b0;
-      mshr_cmd     = 1'b0;
-      wb_cmd       = 1'b0;
-      lock_alloc   = 1'b0;
-      lock_merge   = 1'b0;
     end
 
     // A pass that read a tag error changes nothing and comes back through its source, which the

@@ -14,14 +14,16 @@ module rvm_l2_decide_request
     input req_flit_t t_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // lookup of the set
+    // lookup of the set, with the hit way also one-hot and the fields of the hit zero without one
     input logic                                       hit,
+    input logic             [        CFG.l2_ways-1:0] hit_ways,
     input logic             [$clog2(CFG.l2_ways)-1:0] hit_way,
     input rvm_sector_mask_t                           hit_valid,
     input rvm_sector_mask_t                           hit_poison,
+    input logic                                       present,
     input logic                                       victim_found,
     input logic             [$clog2(CFG.l2_ways)-1:0] victim,
-    input rvm_sector_mask_t                           victim_dirty,
+    input logic                                       victim_has_dirty,
     input logic                                       evict_ok,
     input logic             [        CFG.l2_ways-2:0] lru_hit,
 
@@ -91,7 +93,6 @@ module rvm_l2_decide_request
 
   always_comb begin
     logic                   full;
-    logic                   present;
     logic                   allocating;
     logic                   force_memory;
     rvm_sector_mask_t       hit_sectors;
@@ -102,7 +103,6 @@ module rvm_l2_decide_request
     decision     = base;
     full         = &t_flit.byte_mask;
     sector       = t_flit.sector;
-    present      = hit && hit_valid[sector];
     allocating   = t_flit.policy == RVM_POL_NORMAL || t_flit.policy == RVM_POL_STREAM;
     force_memory = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared;
     hit_sectors  = force_memory ? '0 : t_flit.sectors & (hit ? hit_valid : '0);
@@ -211,13 +211,15 @@ module rvm_l2_decide_request
             decision.wb_cmd_ack_error = present && !full && hit_poison[sector];
             decision.wb_cmd_poison    = present && !full && hit_poison[sector];
             if (present && full) begin
-              decision.next_entry[hit_way].poison[sector] = 1'b0;
-              decision.t_next_valid                       = 1'b1;
-              decision.t_next.op                          = DOP_WRITE;
-              decision.t_next.access                      = 1'b1;
-              decision.t_next.write                       = 1'b1;
-              decision.t_next.way                         = hit_way;
-              decision.t_next.sectors                     = RVM_SECTORS'(1) << sector;
+              for (int w = 0; w < CFG.l2_ways; w++) begin
+                if (hit_ways[w]) decision.next_entry[w].poison[sector] = 1'b0;
+              end
+              decision.t_next_valid   = 1'b1;
+              decision.t_next.op      = DOP_WRITE;
+              decision.t_next.access  = 1'b1;
+              decision.t_next.write   = 1'b1;
+              decision.t_next.way     = hit_way;
+              decision.t_next.sectors = RVM_SECTORS'(1) << sector;
             end else if (present) begin
               decision.lock_alloc     = 1'b1;
               decision.lock_alloc_way = hit_way;
@@ -245,8 +247,12 @@ module rvm_l2_decide_request
             decision.lru_new         = lru_hit;
             decision.lru_write       = t_flit.policy == RVM_POL_NORMAL;
             if (full) begin
-              decision.next_entry[hit_way].dirty[sector]  = 1'b1;
-              decision.next_entry[hit_way].poison[sector] = 1'b0;
+              for (int w = 0; w < CFG.l2_ways; w++) begin
+                if (hit_ways[w]) begin
+                  decision.next_entry[w].dirty[sector]  = 1'b1;
+                  decision.next_entry[w].poison[sector] = 1'b0;
+                end
+              end
               decision.t_next.op    = DOP_WRITE;
               decision.t_next.write = 1'b1;
             end else begin
@@ -274,17 +280,21 @@ module rvm_l2_decide_request
           end
         end else if (hit && full) begin
           // line present, sector filled by the write alone
-          decision.next_entry[hit_way].valid[sector]  = 1'b1;
-          decision.next_entry[hit_way].dirty[sector]  = 1'b1;
-          decision.next_entry[hit_way].poison[sector] = 1'b0;
-          decision.t_next_valid                       = 1'b1;
-          decision.t_next.op                          = DOP_WRITE;
-          decision.t_next.access                      = 1'b1;
-          decision.t_next.write                       = 1'b1;
-          decision.t_next.way                         = hit_way;
-          decision.t_next.sectors                     = RVM_SECTORS'(1) << sector;
-          decision.t_next.job                         = 1'b1;
-          decision.t_next.job_kind                    = RVM_RSP_ACK;
+          for (int w = 0; w < CFG.l2_ways; w++) begin
+            if (hit_ways[w]) begin
+              decision.next_entry[w].valid[sector]  = 1'b1;
+              decision.next_entry[w].dirty[sector]  = 1'b1;
+              decision.next_entry[w].poison[sector] = 1'b0;
+            end
+          end
+          decision.t_next_valid    = 1'b1;
+          decision.t_next.op       = DOP_WRITE;
+          decision.t_next.access   = 1'b1;
+          decision.t_next.write    = 1'b1;
+          decision.t_next.way      = hit_way;
+          decision.t_next.sectors  = RVM_SECTORS'(1) << sector;
+          decision.t_next.job      = 1'b1;
+          decision.t_next.job_kind = RVM_RSP_ACK;
         end else if (!allocating) begin
           // uncached miss to the buffer
           if ((wb_match && !wb_match_open) || (!wb_match && !wb_free)) begin
@@ -299,7 +309,7 @@ module rvm_l2_decide_request
             decision.t_next.job_kind = RVM_RSP_ACK;
           end
         end else if (wb_match || (!hit && !evict_ok) || (!full && !mshr_free)
-                     || (full && !hit && victim_dirty != '0 && !lock_free_valid)) begin
+                     || (full && !hit && victim_has_dirty && !lock_free_valid)) begin
           decision.do_replay = 1'b1;
         end else begin
           // a partial write fetches its sector into the present line or a new way
@@ -316,7 +326,7 @@ module rvm_l2_decide_request
             decision.mshr_cmd_way     = hit ? hit_way : victim;
             decision.mshr_cmd_write   = 1'b1;
             decision.mshr_cmd_need    = RVM_SECTORS'(1) << sector;
-          end else if (victim_dirty != '0) begin
+          end else if (victim_has_dirty) begin
             // the sector is written by a second pass after the victim has been read
             decision.lock_alloc          = 1'b1;
             decision.lock_alloc_way      = victim;
@@ -357,12 +367,14 @@ module rvm_l2_decide_request
             decision.t_next.through   = 1'b1;
             decision.t_next.wb_index  = wb_match ? wb_match_index : wb_free_index;
           end else begin
-            decision.next_entry[hit_way].dirty[sector] = 1'b1;
+            for (int w = 0; w < CFG.l2_ways; w++) begin
+              if (hit_ways[w]) decision.next_entry[w].dirty[sector] = 1'b1;
+            end
           end
           // an atomic right behind another on its sector takes the sector from the unit
           decision.t_next_valid     = 1'b1;
           decision.t_next.op        = DOP_ATOMIC;
-          decision.t_next.access    = !amo_follow_ways[hit_way] || t_flit.sys_shared;
+          decision.t_next.access    = (amo_follow_ways & hit_ways) == '0 || t_flit.sys_shared;
           decision.t_next.way       = hit_way;
           decision.t_next.sectors   = decision.t_next.access ? RVM_SECTORS'(1) << sector : '0;
           decision.t_next.poison    = hit_poison;
