@@ -202,19 +202,25 @@ module rvm_l2_decide
     return result;
   endfunction
 
+  // the tree after an access of a one-hot way, turned from it or toward it
   function automatic logic [Ways-2:0] plru_update(input logic [Ways-2:0] bits,
-                                                  input logic [WayW-1:0] way, input logic toward);
+                                                  input logic [Ways-1:0] ways, input logic toward);
     int unsigned            node;
     logic                   direction;
-    logic        [Ways-2:0] result;
-    result = bits;
-    node   = 0;
-    for (int level = 0; level < WayW; level++) begin
-      direction    = way[WayW-1-level];
-      result[node] = toward ? direction : !direction;
-      node         = 2 * node + 1 + 32'(direction);
+    logic        [Ways-2:0] touched;
+    logic        [Ways-2:0] upper;
+    touched = '0;
+    upper   = '0;
+    for (int way = 0; way < Ways; way++) begin
+      node = 0;
+      for (int level = 0; level < WayW; level++) begin
+        direction     = way[WayW-1-level];
+        touched[node] = touched[node] || ways[way];
+        upper[node]   = upper[node] || (ways[way] && direction);
+        node          = 2 * node + 1 + 32'(direction);
+      end
     end
-    return result;
+    return (bits & ~touched) | (touched & (toward ? upper : ~upper));
   endfunction
 
   logic             [Ways-1:0] hit_vector;
@@ -320,6 +326,9 @@ module rvm_l2_decide
 
   decision_t            base;
   decision_t            by_request;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the allocation of the miss decision is used
+  decision_t            by_miss;
+  /* verilator lint_on UNUSEDSIGNAL */
   decision_t            by_lock;
   decision_t            by_install;
   decision_t            by_sweep;
@@ -332,7 +341,7 @@ module rvm_l2_decide
   logic                 write_back;
 
   assign line_tag = tag_of(t_line);
-  assign lru_hit  = plru_update(lru, hit_way, 1'b0);
+  assign lru_hit  = plru_update(lru, hit_vector, 1'b0);
 
   // a pass that changes nothing
   always_comb begin
@@ -341,7 +350,6 @@ module rvm_l2_decide
 
     base                   = '0;
     base.next_entry        = entry;
-    base.lru_new           = lru;
     base.mshr_cmd_index    = mshr_match_index;
     base.mshr_cmd_way      = hit_way;
     base.wb_cmd_index      = wb_match_index;
@@ -386,7 +394,6 @@ module rvm_l2_decide
       .victim            (victim),
       .victim_has_dirty  (victim_has_dirty),
       .evict_ok          (evict_ok),
-      .lru_hit           (lru_hit),
       .lock_line_hit     (lock_line_hit),
       .amo_line_hit      (amo_line_hit),
       .amo_follow_ways   (amo_follow_ways),
@@ -418,6 +425,59 @@ module rvm_l2_decide
       .mshr_sys_pending  (mshr_sys_pending),
       .base              (base),
       .decision          (by_request)
+  );
+
+  // The request decided as a miss. An allocation is made only on a miss, where the hit fields are
+  // all zero, so it is taken from this copy and does not wait for the tag compare.
+  rvm_l2_decide_request #(
+      .CFG       (CFG),
+      .req_flit_t(req_flit_t),
+      .LOCK_W    (LOCK_W)
+  ) u_miss (
+      .t_replay          (t_replay),
+      .t_fill_failed     (t_fill_failed),
+      .t_flit            (t_flit),
+      .hit               (1'b0),
+      .hit_ways          ('0),
+      .hit_way           ('0),
+      .hit_valid         ('0),
+      .hit_poison        ('0),
+      .present           (1'b0),
+      .victim_found      (victim_found),
+      .victim            (victim),
+      .victim_has_dirty  (victim_has_dirty),
+      .evict_ok          (evict_ok),
+      .lock_line_hit     (lock_line_hit),
+      .amo_line_hit      (amo_line_hit),
+      .amo_follow_ways   (amo_follow_ways),
+      .replay_hit        (replay_hit),
+      .lock_merge_hit    (lock_merge_hit),
+      .lock_merge_index  (lock_merge_index),
+      .lock_sector_hit   (lock_sector_hit),
+      .lock_line_stores  (lock_line_stores),
+      .lock_free_valid   (lock_free_valid),
+      .lock_free_index   (lock_free_index),
+      .mshr_match        (mshr_match),
+      .mshr_match_open   (mshr_match_open),
+      .mshr_match_install(mshr_match_install),
+      .mshr_match_sys    (mshr_match_sys),
+      .mshr_match_full   (mshr_match_full),
+      .mshr_match_readers(mshr_match_readers),
+      .mshr_free         (mshr_free),
+      .mshr_free_index   (mshr_free_index),
+      .wb_match          (wb_match),
+      .wb_match_index    (wb_match_index),
+      .wb_match_open     (wb_match_open),
+      .wb_free           (wb_free),
+      .wb_free_index     (wb_free_index),
+      .wb_match_mask     (wb_match_mask),
+      .wb_match_poison   (wb_match_poison),
+      .wb_match_awaiting (wb_match_awaiting),
+      .sweep_active      (sweep_active),
+      .sys_present       (sys_present),
+      .mshr_sys_pending  (mshr_sys_pending),
+      .base              (base),
+      .decision          (by_miss)
   );
 
   rvm_l2_decide_lock #(
@@ -501,7 +561,11 @@ module rvm_l2_decide
     merged = base;
     if (t_valid) begin
       unique case (t_kind)
-        PASS_REQ:     merged = by_request;
+        PASS_REQ: begin
+          merged                 = by_request;
+          merged.allocate_victim = !hit && by_miss.allocate_victim;
+          merged.fresh           = by_miss.fresh;
+        end
         PASS_LOCK:    merged = by_lock;
         PASS_INSTALL: merged = by_install;
         PASS_SCRUB:   merged = by_scrub;
@@ -512,7 +576,6 @@ module rvm_l2_decide
 
   always_comb begin
     next_entry              = merged.next_entry;
-    lru_new                 = merged.lru_new;
     lru_write               = merged.lru_write;
     do_replay               = merged.do_replay;
     do_park                 = merged.do_park;
@@ -571,10 +634,13 @@ module rvm_l2_decide
       for (int w = 0; w < Ways; w++) begin
         if (victim_onehot[w]) next_entry[w] = fresh;
       end
-      lru_new = plru_update(lru, victim,
-                            t_flit.kind != RVM_REQ_ATOMIC && t_flit.policy == RVM_POL_STREAM);
       lru_write = 1'b1;
     end
+
+    // The tree is taken only with lru_write, which a hit or an allocation sets, so it is selected
+    // by the hit alone and not by the decision.
+    lru_new = hit ? lru_hit : plru_update(
+        lru, victim_onehot, t_flit.kind != RVM_REQ_ATOMIC && t_flit.policy == RVM_POL_STREAM);
     if ((allocate_victim || write_back) && victim_has_dirty) begin
       t_next_valid      = 1'b1;
       t_next.op         = DOP_EVICT;

@@ -25,7 +25,6 @@ module rvm_l2_decide_request
     input logic             [$clog2(CFG.l2_ways)-1:0] victim,
     input logic                                       victim_has_dirty,
     input logic                                       evict_ok,
-    input logic             [        CFG.l2_ways-2:0] lru_hit,
 
     // line hazards
     input logic                   lock_line_hit,
@@ -138,7 +137,6 @@ module rvm_l2_decide_request
             for (int s = 0; s < RVM_SECTORS; s++) begin
               decision.t_next.job_status[s] = hit_poison[s] ? RVM_ERR_DATA : RVM_ERR_NONE;
             end
-            decision.lru_new   = lru_hit;
             decision.lru_write = t_flit.policy == RVM_POL_NORMAL;
           end
           // miss part through an entry
@@ -190,7 +188,6 @@ module rvm_l2_decide_request
           decision.t_next.lock_merge = 1'b1;
           decision.t_next.job        = 1'b1;
           decision.t_next.job_kind   = RVM_RSP_ACK;
-          decision.lru_new           = lru_hit;
           decision.lru_write         = t_flit.policy == RVM_POL_NORMAL;
         end else if ((lock_line_hit && !(lock_line_stores && !lock_sector_hit && present
                      && !full && !t_flit.sys_shared)) || amo_line_hit
@@ -244,7 +241,6 @@ module rvm_l2_decide_request
             decision.t_next.job      = 1'b1;
             decision.t_next.job_kind = RVM_RSP_ACK;
             decision.t_next.poison   = hit_poison;
-            decision.lru_new         = lru_hit;
             decision.lru_write       = t_flit.policy == RVM_POL_NORMAL;
             if (full) begin
               for (int w = 0; w < CFG.l2_ways; w++) begin
@@ -382,7 +378,6 @@ module rvm_l2_decide_request
           decision.t_next.amo_wide  = t_flit.amo_wide;
           decision.t_next.amo_valid = t_flit.amo_valid;
           decision.t_next.amo_word  = t_flit.amo_word;
-          decision.lru_new          = lru_hit;
           decision.lru_write        = t_flit.policy == RVM_POL_NORMAL;
         end else if (t_replay && t_fill_failed) begin
           // a fill of its sector failed while it waited in the replay queue, so it is answered

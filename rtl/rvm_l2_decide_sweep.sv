@@ -27,19 +27,37 @@ module rvm_l2_decide_sweep
   localparam int unsigned Sets = CFG.l2_sets;
   localparam int unsigned SetW = $clog2(Sets);
 
-  rvm_sector_mask_t maint_dirty;
-  rvm_line_t        maint_line;
+  logic      [Ways-1:0] maint_ways;
+  logic                 maint_valid;
+  logic                 maint_dirty;
+  logic                 maint_wb_match;
+  rvm_line_t            maint_line;
 
-  assign maint_dirty = entry[maint_way].dirty & entry[maint_way].valid;
-  assign maint_line  = way_line[maint_way];
+  // The way register drives every field of the way, so it is decoded first and the fields are
+  // selected by AND-OR, which keeps its fanout to one gate per way.
+  always_comb begin
+    maint_ways     = Ways'(1) << maint_way;
+    maint_valid    = 1'b0;
+    maint_dirty    = 1'b0;
+    maint_wb_match = 1'b0;
+    maint_line     = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (maint_ways[w]) begin
+        maint_valid    = maint_valid | (entry[w].valid != '0);
+        maint_dirty    = maint_dirty | ((entry[w].dirty & entry[w].valid) != '0);
+        maint_wb_match = maint_wb_match | wb_way_match[w];
+        maint_line     = maint_line | way_line[w];
+      end
+    end
+  end
 
   always_comb begin
     decision = base;
     if (t_kind == PASS_MAINT) begin
       // maintenance: write back the way if it is dirty and in scope, then invalidate it if asked
-      if (entry[maint_way].valid != '0 && (!sweep_cmd.ranged
+      if (maint_valid && (!sweep_cmd.ranged
           || (maint_line >= sweep_cmd.base && maint_line <= sweep_cmd.limit))) begin
-        if (maint_dirty != '0 && (!wb_free || wb_way_match[maint_way])) begin
+        if (maint_dirty && (!wb_free || maint_wb_match)) begin
           decision.maint_retry = 1'b1;
         end else begin
           decision.write_back                  = 1'b1;

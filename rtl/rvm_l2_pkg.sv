@@ -90,7 +90,6 @@ package rvm_l2_pkg;
     // outcome of the update decision, as each pass kind decides it
     typedef struct packed {
       entry_t [CFG.l2_ways-1:0]           next_entry;
-      logic [CFG.l2_ways-2:0]             lru_new;
       logic                               lru_write;
       logic                               do_replay;
       logic                               do_park;
