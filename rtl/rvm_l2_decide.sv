@@ -223,12 +223,15 @@ module rvm_l2_decide
     return (bits & ~touched) | (touched & (toward ? upper : ~upper));
   endfunction
 
+  logic             [Ways-1:0] tag_match;
   logic             [Ways-1:0] hit_vector;
   logic                        hit;
   logic             [WayW-1:0] hit_way;
   rvm_sector_mask_t            hit_valid;
   rvm_sector_mask_t            hit_poison;
   logic                        hit_present;
+  logic             [Ways-1:0] cover_ways;
+  logic             [Ways-1:0] overlap_ways;
   logic                        victim_found;
   logic             [WayW-1:0] victim;
   rvm_sector_mask_t            victim_dirty;
@@ -249,8 +252,11 @@ module rvm_l2_decide
   always_comb begin
     logic [Ways-1:0] sector_valid;
     for (int w = 0; w < Ways; w++) begin
-      hit_vector[w]   = entry[w].valid != '0 && entry[w].tag == tag_of(t_line);
+      tag_match[w]    = entry[w].tag == tag_of(t_line);
+      hit_vector[w]   = entry[w].valid != '0 && tag_match[w];
       sector_valid[w] = entry[w].valid[t_flit.sector];
+      cover_ways[w]   = (t_flit.sectors & ~entry[w].valid) == '0;
+      overlap_ways[w] = (t_flit.sectors & entry[w].valid) != '0;
     end
     hit         = hit_vector != '0;
     hit_present = (hit_vector & sector_valid) != '0;
@@ -345,13 +351,14 @@ module rvm_l2_decide
 
   // a pass that changes nothing
   always_comb begin
-    rvm_sector_mask_t hit_sectors;
-    rvm_sector_mask_t miss_sectors;
+    logic force_memory;
 
     base                   = '0;
     base.next_entry        = entry;
-    base.mshr_cmd_index    = mshr_match_index;
-    base.mshr_cmd_way      = hit_way;
+    // a miss entry is allocated only for a line without one, so the index follows the match
+    base.mshr_cmd_index    = mshr_match ? mshr_match_index : mshr_free_index;
+    // a request allocates a miss entry for the hit way or the victim
+    base.mshr_cmd_way      = hit ? hit_way : victim;
     base.wb_cmd_index      = wb_match_index;
     base.wb_cmd_line       = t_line;
     base.lock_alloc_clean  = !entry[hit_way].dirty[t_flit.sector];
@@ -369,10 +376,10 @@ module rvm_l2_decide
     base.t_next.job_warp   = t_flit.warp;
     for (int s = 0; s < RVM_SECTORS; s++) base.t_write_data[s] = t_flit.data;
 
-    hit_sectors = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared ? '0
-                : t_flit.sectors & (hit ? hit_valid : '0);
-    miss_sectors = t_flit.sectors & ~hit_sectors;
-    lookup_hit = t_flit.kind == RVM_REQ_READ ? miss_sectors == '0 : hit_present;
+    // a read hits when no sector of it misses
+    force_memory = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared;
+    lookup_hit   = t_flit.kind == RVM_REQ_READ
+        ? t_flit.sectors == '0 || (!force_memory && (hit_vector & cover_ways) != '0) : hit_present;
   end
 
   // decisions by pass kind
@@ -390,6 +397,8 @@ module rvm_l2_decide
       .hit_valid         (hit_valid),
       .hit_poison        (hit_poison),
       .present           (hit_present),
+      .cover_ways        (cover_ways),
+      .overlap_ways      (overlap_ways),
       .victim_found      (victim_found),
       .victim            (victim),
       .victim_has_dirty  (victim_has_dirty),
@@ -443,6 +452,8 @@ module rvm_l2_decide
       .hit_valid         ('0),
       .hit_poison        ('0),
       .present           (1'b0),
+      .cover_ways        (cover_ways),
+      .overlap_ways      (overlap_ways),
       .victim_found      (victim_found),
       .victim            (victim),
       .victim_has_dirty  (victim_has_dirty),
@@ -486,6 +497,7 @@ module rvm_l2_decide
   ) u_lock (
       .t_lock         (t_lock),
       .line_tag       (line_tag),
+      .line_ways      (tag_match),
       .entry          (entry),
       .amo_line_hit   (amo_line_hit),
       .lock_reading   (lock_reading),
@@ -500,7 +512,6 @@ module rvm_l2_decide
       .lock_data      (lock_data),
       .mshr_match     (mshr_match),
       .mshr_free      (mshr_free),
-      .mshr_free_index(mshr_free_index),
       .wb_match       (wb_match),
       .base           (base),
       .decision       (by_lock)
@@ -511,7 +522,7 @@ module rvm_l2_decide
       .LOCK_W(LOCK_W)
   ) u_install (
       .line_tag            (line_tag),
-      .entry               (entry),
+      .line_ways           (tag_match),
       .install_enable      (install_enable),
       .install_failed_bytes(install_failed_bytes),
       .install_way         (install_way),

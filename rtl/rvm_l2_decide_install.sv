@@ -8,7 +8,7 @@ module rvm_l2_decide_install
     localparam type         decision_t = rvm_l2_slice_types#(CFG, LOCK_W)::decision_t
 ) (
     input logic [RVM_LINE_W-$clog2(CFG.l2_sets)-1:0] line_tag,
-    input entry_t [CFG.l2_ways-1:0] entry,
+    input logic [CFG.l2_ways-1:0] line_ways,
 
     // line staged for the install
     input logic                                       install_enable,
@@ -38,7 +38,7 @@ module rvm_l2_decide_install
       decision.install_retry = 1'b1;
     end else begin
       decision.install_done = 1'b1;
-      if (entry[install_way].tag != line_tag) begin
+      if (!line_ways[install_way]) begin
         decision.next_entry[install_way]     = '0;
         decision.next_entry[install_way].tag = line_tag;
       end

@@ -21,6 +21,8 @@ module rvm_l2_decide_request
     input rvm_sector_mask_t                           hit_valid,
     input rvm_sector_mask_t                           hit_poison,
     input logic                                       present,
+    input logic             [        CFG.l2_ways-1:0] cover_ways,
+    input logic             [        CFG.l2_ways-1:0] overlap_ways,
     input logic                                       victim_found,
     input logic             [$clog2(CFG.l2_ways)-1:0] victim,
     input logic                                       victim_has_dirty,
@@ -96,35 +98,51 @@ module rvm_l2_decide_request
     logic                   force_memory;
     rvm_sector_mask_t       hit_sectors;
     rvm_sector_mask_t       miss_sectors;
+    logic                   hit_any;
+    logic                   miss_any;
     logic             [1:0] sector;
     rvm_sector_mask_t       fill_sectors;
 
-    decision     = base;
-    full         = &t_flit.byte_mask;
-    sector       = t_flit.sector;
-    allocating   = t_flit.policy == RVM_POL_NORMAL || t_flit.policy == RVM_POL_STREAM;
+    decision = base;
+    full = &t_flit.byte_mask;
+    sector = t_flit.sector;
+    allocating = t_flit.policy == RVM_POL_NORMAL || t_flit.policy == RVM_POL_STREAM;
     force_memory = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared;
-    hit_sectors  = force_memory ? '0 : t_flit.sectors & (hit ? hit_valid : '0);
+    hit_sectors = force_memory ? '0 : t_flit.sectors & (hit ? hit_valid : '0);
     miss_sectors = t_flit.sectors & ~hit_sectors;
-    fill_sectors = '1;
+
+    // whether any sector hits or misses, from the ways that hold or overlap the sectors
+    hit_any = !force_memory && (hit_ways & overlap_ways) != '0;
+    miss_any = t_flit.sectors != '0 && (force_memory || (hit_ways & cover_ways) == '0);
+
+    // Bytes forwarded from the write-back buffer into a new miss entry. A fill into a present line
+    // takes none for the sectors valid there, because those are newer and the install would
+    // overwrite them. The mask and poison are formed for every request, because the miss handler
+    // reads them only with the forward.
+    fill_sectors = hit && allocating && !force_memory ? ~hit_valid : '1;
+    decision.mshr_cmd_forward_poison = wb_match_poison & fill_sectors;
+    for (int s = 0; s < RVM_SECTORS; s++) begin
+      decision.mshr_cmd_forward_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] =
+          wb_match_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] & {RVM_SECTOR_BYTES{fill_sectors[s]}};
+    end
 
     unique case (t_flit.kind)
       RVM_REQ_READ: begin
         if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit)) begin
           decision.do_replay = 1'b1;
-        end else if (miss_sectors != '0 && wb_match && wb_match_awaiting) begin
+        end else if (miss_any && wb_match && wb_match_awaiting) begin
           decision.do_replay = 1'b1;
-        end else if (miss_sectors != '0 && mshr_match && (wb_match || !mshr_match_open
+        end else if (miss_any && mshr_match && (wb_match || !mshr_match_open
                      || mshr_match_full || (force_memory && mshr_match_install))) begin
           decision.do_replay = 1'b1;
-        end else if (miss_sectors != '0 && !mshr_match && !mshr_free) begin
+        end else if (miss_any && !mshr_match && !mshr_free) begin
           decision.do_replay = 1'b1;
-        end else if (miss_sectors != '0 && !mshr_match && allocating && !force_memory
+        end else if (miss_any && !mshr_match && allocating && !force_memory
                      && !hit && victim_found && !evict_ok) begin
           decision.do_replay = 1'b1;
         end else begin
           // hit part from the array
-          if (hit_sectors != '0) begin
+          if (hit_any) begin
             decision.t_next_valid       = 1'b1;
             decision.t_next.op          = DOP_READ;
             decision.t_next.access      = 1'b1;
@@ -140,26 +158,16 @@ module rvm_l2_decide_request
             decision.lru_write = t_flit.policy == RVM_POL_NORMAL;
           end
           // miss part through an entry
-          if (miss_sectors != '0) begin
+          if (miss_any) begin
             decision.mshr_cmd                = 1'b1;
             decision.mshr_cmd_need           = miss_sectors;
             decision.mshr_cmd_waiter         = 1'b1;
             decision.mshr_cmd_waiter_sectors = miss_sectors;
             if (!mshr_match) begin
               decision.mshr_cmd_alloc = 1'b1;
-              decision.mshr_cmd_index = mshr_free_index;
-              // buffered bytes of the line are copied in, and a fully buffered sector is not
-              // read. a fill into a present line takes none for the sectors valid there,
-              // because those are newer and the install would overwrite them
+              // buffered bytes of the line are copied in, and a fully buffered sector is not read
               if (wb_match) begin
-                fill_sectors = hit && allocating && !force_memory ? ~hit_valid : '1;
-                decision.mshr_cmd_forward = 1'b1;
-                decision.mshr_cmd_forward_poison = wb_match_poison & fill_sectors;
-                for (int s = 0; s < RVM_SECTORS; s++) begin
-                  decision.mshr_cmd_forward_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] =
-                      wb_match_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES]
-                      & {RVM_SECTOR_BYTES{fill_sectors[s]}};
-                end
+                decision.mshr_cmd_forward    = 1'b1;
                 decision.mshr_cmd_need       = miss_sectors & ~buffered_full;
                 decision.t_next_valid        = 1'b1;
                 decision.t_next.forward      = 1'b1;
@@ -169,7 +177,6 @@ module rvm_l2_decide_request
               // a miss whose set has every way held by pending misses, locks or atomics
               // is read without allocating, so it does not wait for one of them to finish
               decision.mshr_cmd_install = allocating && !force_memory && (hit || victim_found);
-              decision.mshr_cmd_way     = hit ? hit_way : victim;
               decision.allocate_victim  = allocating && !force_memory && !hit && victim_found;
             end
           end
@@ -317,9 +324,7 @@ module rvm_l2_decide_request
           if (!full) begin
             decision.mshr_cmd         = 1'b1;
             decision.mshr_cmd_alloc   = 1'b1;
-            decision.mshr_cmd_index   = mshr_free_index;
             decision.mshr_cmd_install = 1'b1;
-            decision.mshr_cmd_way     = hit ? hit_way : victim;
             decision.mshr_cmd_write   = 1'b1;
             decision.mshr_cmd_need    = RVM_SECTORS'(1) << sector;
           end else if (victim_has_dirty) begin
@@ -392,9 +397,7 @@ module rvm_l2_decide_request
           decision.do_park          = 1'b1;
           decision.mshr_cmd         = 1'b1;
           decision.mshr_cmd_alloc   = 1'b1;
-          decision.mshr_cmd_index   = mshr_free_index;
           decision.mshr_cmd_install = 1'b1;
-          decision.mshr_cmd_way     = hit ? hit_way : victim;
           decision.mshr_cmd_need    = RVM_SECTORS'(1) << sector;
           decision.allocate_victim  = !hit;
         end

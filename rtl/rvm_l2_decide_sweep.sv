@@ -27,26 +27,31 @@ module rvm_l2_decide_sweep
   localparam int unsigned Sets = CFG.l2_sets;
   localparam int unsigned SetW = $clog2(Sets);
 
-  logic      [Ways-1:0] maint_ways;
-  logic                 maint_valid;
-  logic                 maint_dirty;
-  logic                 maint_wb_match;
-  rvm_line_t            maint_line;
+  logic [Ways-1:0] maint_ways;
+  logic            maint_valid;
+  logic            maint_dirty;
+  logic            maint_wb_match;
+  logic            maint_in_range;
 
   // The way register drives every field of the way, so it is decoded first and the fields are
-  // selected by AND-OR, which keeps its fanout to one gate per way.
+  // selected by AND-OR, which keeps its fanout to one gate per way. The range is compared in every
+  // way before the select, so the compare does not wait for the way.
   always_comb begin
+    logic [Ways-1:0] in_range;
+    for (int w = 0; w < Ways; w++) begin
+      in_range[w] = way_line[w] >= sweep_cmd.base && way_line[w] <= sweep_cmd.limit;
+    end
     maint_ways     = Ways'(1) << maint_way;
     maint_valid    = 1'b0;
     maint_dirty    = 1'b0;
     maint_wb_match = 1'b0;
-    maint_line     = '0;
+    maint_in_range = 1'b0;
     for (int w = 0; w < Ways; w++) begin
       if (maint_ways[w]) begin
         maint_valid    = maint_valid | (entry[w].valid != '0);
         maint_dirty    = maint_dirty | ((entry[w].dirty & entry[w].valid) != '0);
         maint_wb_match = maint_wb_match | wb_way_match[w];
-        maint_line     = maint_line | way_line[w];
+        maint_in_range = maint_in_range | in_range[w];
       end
     end
   end
@@ -55,8 +60,7 @@ module rvm_l2_decide_sweep
     decision = base;
     if (t_kind == PASS_MAINT) begin
       // maintenance: write back the way if it is dirty and in scope, then invalidate it if asked
-      if (maint_valid && (!sweep_cmd.ranged
-          || (maint_line >= sweep_cmd.base && maint_line <= sweep_cmd.limit))) begin
+      if (maint_valid && (!sweep_cmd.ranged || maint_in_range)) begin
         if (maint_dirty && (!wb_free || maint_wb_match)) begin
           decision.maint_retry = 1'b1;
         end else begin
