@@ -1003,8 +1003,27 @@ Update stage timing
      ``make synth`` merges these copies into one register (see Synthesis).
    * The victim is chosen as a one-hot vector, and its dirty mask, line and
      buffer match are selected by AND-OR, because the held ways arrive late.
-     A maintenance pass takes its way, line and buffer match from its way
-     register and not from the victim choice.
+     Whether the victim is dirty and may be evicted is formed per way and
+     selected in the same way. A maintenance pass takes its way, line and
+     buffer match from its way register and not from the victim choice. It
+     decodes the register and compares its range in every way before the
+     select.
+   * The tag compare gives a one-hot hit vector. The hit way, its valid and
+     poison masks and the present sector are selected from it by AND-OR, and
+     are zero without a hit. Whether any sector of a request hits or misses
+     is formed per way from the sector masks and selected in the same way.
+     The lock and install passes take the line compare of their way from the
+     same compares.
+   * A request allocates a way only on a miss, where every hit field is
+     zero. The allocation and the new entry are therefore taken from a second
+     copy of the request decision with its hit inputs tied to zero, so the
+     write of the new entry does not wait for the compare. The new tree is
+     selected by the hit alone, because the tag unit takes it only with its
+     write flag.
+   * The miss entry's index and way, the bytes and poison forwarded from the
+     write-back buffer and the write data of a lock pass are formed without
+     the decision. Their readers use them only with the command or pass
+     valid.
    * ``rvm_l2_drain`` counts a write-back buffer entry as busy when the
      buffer applies its allocation, and a new MSHR one cycle after its
      allocation.
@@ -1040,9 +1059,10 @@ Decision modules
    after a hit) and a base decision that changes nothing. One module per pass
    kind starts from the base and decides its own kind, and ``rvm_l2_decide``
    takes the decision of the kind in the update stage. It then adds the new
-   way of an allocation and the eviction of a dirty victim, clears a replayed
-   pass and voids a pass with a tag error. The decision is one packed struct
-   (``decision_t`` of ``rvm_l2_pkg``).
+   way of an allocation and the eviction of a dirty victim and voids a pass
+   with a tag error. A pass kind that replays a pass changes no entry, tree or
+   command, so a replayed pass needs no clear of its own. The decision is one
+   packed struct (``decision_t`` of ``rvm_l2_pkg``).
 
    .. list-table::
       :header-rows: 1
