@@ -239,7 +239,6 @@ module rvm_l2_decide
   rvm_sector_mask_t            victim_poison;
   logic                        evict_ok;
   rvm_line_t                   victim_line;
-  logic                        wb_victim_match;
   logic                        victim_taken;
 
   // every way is looked up in the write-back buffer before the victim is known
@@ -311,7 +310,6 @@ module rvm_l2_decide
     victim_has_dirty = 1'b0;
     victim_poison    = '0;
     victim_line      = '0;
-    wb_victim_match  = 1'b0;
     evict_ok         = 1'b0;
     for (int w = 0; w < Ways; w++) begin
       if (victim_onehot[w]) begin
@@ -320,7 +318,6 @@ module rvm_l2_decide
         victim_has_dirty = victim_has_dirty | way_dirty[w];
         victim_poison    = victim_poison | entry[w].poison;
         victim_line      = victim_line | way_line[w];
-        wb_victim_match  = wb_victim_match | wb_way_match[w];
         evict_ok         = evict_ok | way_evictable[w];
       end
     end
@@ -652,6 +649,7 @@ module rvm_l2_decide
     // by the hit alone and not by the decision.
     lru_new = hit ? lru_hit : plru_update(
         lru, victim_onehot, t_flit.kind != RVM_REQ_ATOMIC && t_flit.policy == RVM_POL_STREAM);
+
     if ((allocate_victim || write_back) && victim_has_dirty) begin
       t_next_valid      = 1'b1;
       t_next.op         = DOP_EVICT;
