@@ -27,6 +27,22 @@ module rvm_l2_decide_sweep
   localparam int unsigned Sets = CFG.l2_sets;
   localparam int unsigned SetW = $clog2(Sets);
 
+  // Whether a is at least b, from greater and equal flags of bit groups merged in pairs, so the
+  // compare is a tree and not a ripple from the low bit.
+  function automatic logic at_least(input rvm_line_t a, input rvm_line_t b);
+    rvm_line_t greater;
+    rvm_line_t equal;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    for (int span = 1; span < RVM_LINE_W; span *= 2) begin
+      for (int low = 0; low + span < RVM_LINE_W; low += 2 * span) begin
+        greater[low] = greater[low+span] || (equal[low+span] && greater[low]);
+        equal[low]   = equal[low+span] && equal[low];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
+
   logic [Ways-1:0] maint_ways;
   logic            maint_valid;
   logic            maint_dirty;
@@ -39,7 +55,7 @@ module rvm_l2_decide_sweep
   always_comb begin
     logic [Ways-1:0] in_range;
     for (int w = 0; w < Ways; w++) begin
-      in_range[w] = way_line[w] >= sweep_cmd.base && way_line[w] <= sweep_cmd.limit;
+      in_range[w] = at_least(way_line[w], sweep_cmd.base) && at_least(sweep_cmd.limit, way_line[w]);
     end
     maint_ways     = Ways'(1) << maint_way;
     maint_valid    = 1'b0;
