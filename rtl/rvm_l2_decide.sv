@@ -184,42 +184,61 @@ module rvm_l2_decide
     return ((wide >> SliceBits) << (SliceBits + SetW)) | (RVM_LINE_W'(set) << SliceBits) | low;
   endfunction
 
-  // tree pseudo-lru, a node bit of 1 sends the victim search to the upper half
-  function automatic logic [WayW-1:0] plru_victim(input logic [Ways-2:0] bits);
-    int unsigned node;
-    node = 0;
-    for (int level = 0; level < WayW; level++) begin
-      node = 2 * node + 1 + 32'(bits[node]);
-    end
-    return WayW'(node - (Ways - 1));
-  endfunction
-
-  function automatic logic [Ways-2:0] plru_update(input logic [Ways-2:0] bits,
-                                                  input logic [WayW-1:0] way, input logic toward);
+  // Tree pseudo-lru, a node bit of 1 sends the victim search to the upper half. Each way is the
+  // AND of the node bits on its own path, so the choice is one-hot without a decoder.
+  function automatic logic [Ways-1:0] plru_victim(input logic [Ways-2:0] bits);
+    logic        [Ways-1:0] result;
     int unsigned            node;
     logic                   direction;
-    logic        [Ways-2:0] result;
-    result = bits;
-    node   = 0;
-    for (int level = 0; level < WayW; level++) begin
-      direction    = way[WayW-1-level];
-      result[node] = toward ? direction : !direction;
-      node         = 2 * node + 1 + 32'(direction);
+    for (int way = 0; way < Ways; way++) begin
+      result[way] = 1'b1;
+      node        = 0;
+      for (int level = 0; level < WayW; level++) begin
+        direction   = way[WayW-1-level];
+        result[way] = result[way] && bits[node] == direction;
+        node        = 2 * node + 1 + 32'(direction);
+      end
     end
     return result;
   endfunction
 
+  // the tree after an access of a one-hot way, turned from it or toward it
+  function automatic logic [Ways-2:0] plru_update(input logic [Ways-2:0] bits,
+                                                  input logic [Ways-1:0] ways, input logic toward);
+    int unsigned            node;
+    logic                   direction;
+    logic        [Ways-2:0] touched;
+    logic        [Ways-2:0] upper;
+    touched = '0;
+    upper   = '0;
+    for (int way = 0; way < Ways; way++) begin
+      node = 0;
+      for (int level = 0; level < WayW; level++) begin
+        direction     = way[WayW-1-level];
+        touched[node] = touched[node] || ways[way];
+        upper[node]   = upper[node] || (ways[way] && direction);
+        node          = 2 * node + 1 + 32'(direction);
+      end
+    end
+    return (bits & ~touched) | (touched & (toward ? upper : ~upper));
+  endfunction
+
+  logic             [Ways-1:0] tag_match;
   logic             [Ways-1:0] hit_vector;
   logic                        hit;
   logic             [WayW-1:0] hit_way;
   rvm_sector_mask_t            hit_valid;
   rvm_sector_mask_t            hit_poison;
+  logic                        hit_present;
+  logic             [Ways-1:0] cover_ways;
+  logic             [Ways-1:0] overlap_ways;
   logic                        victim_found;
   logic             [WayW-1:0] victim;
   rvm_sector_mask_t            victim_dirty;
+  logic                        victim_has_dirty;
+  rvm_sector_mask_t            victim_poison;
   logic                        evict_ok;
   rvm_line_t                   victim_line;
-  logic                        wb_victim_match;
   logic                        victim_taken;
 
   // every way is looked up in the write-back buffer before the victim is known
@@ -227,18 +246,29 @@ module rvm_l2_decide
     for (int w = 0; w < Ways; w++) way_line[w] = line_of(entry[w].tag, t_set);
   end
 
-  // hit
+  // Hit. A line sits in one way at most, so the hit way and its fields are taken by AND-OR from
+  // the compare vector and not through a priority encoder. They are zero without a hit.
   always_comb begin
+    logic [Ways-1:0] sector_valid;
     for (int w = 0; w < Ways; w++) begin
-      hit_vector[w] = entry[w].valid != '0 && entry[w].tag == tag_of(t_line);
+      tag_match[w]    = entry[w].tag == tag_of(t_line);
+      hit_vector[w]   = entry[w].valid != '0 && tag_match[w];
+      sector_valid[w] = entry[w].valid[t_flit.sector];
+      cover_ways[w]   = (t_flit.sectors & ~entry[w].valid) == '0;
+      overlap_ways[w] = (t_flit.sectors & entry[w].valid) != '0;
     end
-    hit     = hit_vector != '0;
-    hit_way = '0;
-    for (int w = Ways - 1; w >= 0; w--) begin
-      if (hit_vector[w]) hit_way = WayW'(w);
+    hit         = hit_vector != '0;
+    hit_present = (hit_vector & sector_valid) != '0;
+    hit_way     = '0;
+    hit_valid   = '0;
+    hit_poison  = '0;
+    for (int w = 0; w < Ways; w++) begin
+      if (hit_vector[w]) begin
+        hit_way    = hit_way | WayW'(w);
+        hit_valid  = hit_valid | entry[w].valid;
+        hit_poison = hit_poison | entry[w].poison;
+      end
     end
-    hit_valid  = entry[hit_way].valid;
-    hit_poison = entry[hit_way].poison;
   end
 
   // lowest set bit as a one-hot vector, through a prefix OR that synthesis builds as a tree
@@ -256,10 +286,14 @@ module rvm_l2_decide
   always_comb begin
     logic [Ways-1:0] empty;
     logic [Ways-1:0] lru_onehot;
+    logic [Ways-1:0] way_dirty;
+    logic [Ways-1:0] way_evictable;
     for (int w = 0; w < Ways; w++) begin
-      empty[w] = !held_ways[w] && entry[w].valid == '0;
+      empty[w]         = !held_ways[w] && entry[w].valid == '0;
+      way_dirty[w]     = (entry[w].dirty & entry[w].valid) != '0;
+      way_evictable[w] = !way_dirty[w] || (wb_free && !wb_way_match[w]);
     end
-    lru_onehot   = Ways'(1) << plru_victim(lru);
+    lru_onehot   = plru_victim(lru);
     victim_found = 1'b0;
     if (held_ways != '1) begin
       victim_found = 1'b1;
@@ -270,27 +304,34 @@ module rvm_l2_decide
     // a maintenance pass names its way
     if (t_kind == PASS_MAINT) victim_onehot = Ways'(1) << maint_way;
 
-    victim          = '0;
-    victim_dirty    = '0;
-    victim_line     = '0;
-    wb_victim_match = 1'b0;
+    // the eviction check is made per way and selected, so it does not wait for the dirty mask
+    victim           = '0;
+    victim_dirty     = '0;
+    victim_has_dirty = 1'b0;
+    victim_poison    = '0;
+    victim_line      = '0;
+    evict_ok         = 1'b0;
     for (int w = 0; w < Ways; w++) begin
       if (victim_onehot[w]) begin
-        victim          = victim | WayW'(w);
-        victim_dirty    = victim_dirty | (entry[w].dirty & entry[w].valid);
-        victim_line     = victim_line | way_line[w];
-        wb_victim_match = wb_victim_match | wb_way_match[w];
+        victim           = victim | WayW'(w);
+        victim_dirty     = victim_dirty | (entry[w].dirty & entry[w].valid);
+        victim_has_dirty = victim_has_dirty | way_dirty[w];
+        victim_poison    = victim_poison | entry[w].poison;
+        victim_line      = victim_line | way_line[w];
+        evict_ok         = evict_ok | way_evictable[w];
       end
     end
+    evict_ok = evict_ok && victim_found;
   end
-
-  assign evict_ok = victim_found && (victim_dirty == '0 || (wb_free && !wb_victim_match));
 
 
   localparam type decision_t = rvm_l2_slice_types#(CFG, LOCK_W)::decision_t;
 
   decision_t            base;
   decision_t            by_request;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the allocation of the miss decision is used
+  decision_t            by_miss;
+  /* verilator lint_on UNUSEDSIGNAL */
   decision_t            by_lock;
   decision_t            by_install;
   decision_t            by_sweep;
@@ -303,18 +344,18 @@ module rvm_l2_decide
   logic                 write_back;
 
   assign line_tag = tag_of(t_line);
-  assign lru_hit  = plru_update(lru, hit_way, 1'b0);
+  assign lru_hit  = plru_update(lru, hit_vector, 1'b0);
 
   // a pass that changes nothing
   always_comb begin
-    rvm_sector_mask_t hit_sectors;
-    rvm_sector_mask_t miss_sectors;
+    logic force_memory;
 
     base                   = '0;
     base.next_entry        = entry;
-    base.lru_new           = lru;
-    base.mshr_cmd_index    = mshr_match_index;
-    base.mshr_cmd_way      = hit_way;
+    // a miss entry is allocated only for a line without one, so the index follows the match
+    base.mshr_cmd_index    = mshr_match ? mshr_match_index : mshr_free_index;
+    // a request allocates a miss entry for the hit way or the victim
+    base.mshr_cmd_way      = hit ? hit_way : victim;
     base.wb_cmd_index      = wb_match_index;
     base.wb_cmd_line       = t_line;
     base.lock_alloc_clean  = !entry[hit_way].dirty[t_flit.sector];
@@ -332,10 +373,10 @@ module rvm_l2_decide
     base.t_next.job_warp   = t_flit.warp;
     for (int s = 0; s < RVM_SECTORS; s++) base.t_write_data[s] = t_flit.data;
 
-    hit_sectors = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared ? '0
-                : t_flit.sectors & (hit ? hit_valid : '0);
-    miss_sectors = t_flit.sectors & ~hit_sectors;
-    lookup_hit = t_flit.kind == RVM_REQ_READ ? miss_sectors == '0 : hit && hit_valid[t_flit.sector];
+    // a read hits when no sector of it misses
+    force_memory = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared;
+    lookup_hit   = t_flit.kind == RVM_REQ_READ
+        ? t_flit.sectors == '0 || (!force_memory && (hit_vector & cover_ways) != '0) : hit_present;
   end
 
   // decisions by pass kind
@@ -348,14 +389,17 @@ module rvm_l2_decide
       .t_fill_failed     (t_fill_failed),
       .t_flit            (t_flit),
       .hit               (hit),
+      .hit_ways          (hit_vector),
       .hit_way           (hit_way),
       .hit_valid         (hit_valid),
       .hit_poison        (hit_poison),
+      .present           (hit_present),
+      .cover_ways        (cover_ways),
+      .overlap_ways      (overlap_ways),
       .victim_found      (victim_found),
       .victim            (victim),
-      .victim_dirty      (victim_dirty),
+      .victim_has_dirty  (victim_has_dirty),
       .evict_ok          (evict_ok),
-      .lru_hit           (lru_hit),
       .lock_line_hit     (lock_line_hit),
       .amo_line_hit      (amo_line_hit),
       .amo_follow_ways   (amo_follow_ways),
@@ -389,12 +433,68 @@ module rvm_l2_decide
       .decision          (by_request)
   );
 
+  // The request decided as a miss. An allocation is made only on a miss, where the hit fields are
+  // all zero, so it is taken from this copy and does not wait for the tag compare.
+  rvm_l2_decide_request #(
+      .CFG       (CFG),
+      .req_flit_t(req_flit_t),
+      .LOCK_W    (LOCK_W)
+  ) u_miss (
+      .t_replay          (t_replay),
+      .t_fill_failed     (t_fill_failed),
+      .t_flit            (t_flit),
+      .hit               (1'b0),
+      .hit_ways          ('0),
+      .hit_way           ('0),
+      .hit_valid         ('0),
+      .hit_poison        ('0),
+      .present           (1'b0),
+      .cover_ways        (cover_ways),
+      .overlap_ways      (overlap_ways),
+      .victim_found      (victim_found),
+      .victim            (victim),
+      .victim_has_dirty  (victim_has_dirty),
+      .evict_ok          (evict_ok),
+      .lock_line_hit     (lock_line_hit),
+      .amo_line_hit      (amo_line_hit),
+      .amo_follow_ways   (amo_follow_ways),
+      .replay_hit        (replay_hit),
+      .lock_merge_hit    (lock_merge_hit),
+      .lock_merge_index  (lock_merge_index),
+      .lock_sector_hit   (lock_sector_hit),
+      .lock_line_stores  (lock_line_stores),
+      .lock_free_valid   (lock_free_valid),
+      .lock_free_index   (lock_free_index),
+      .mshr_match        (mshr_match),
+      .mshr_match_open   (mshr_match_open),
+      .mshr_match_install(mshr_match_install),
+      .mshr_match_sys    (mshr_match_sys),
+      .mshr_match_full   (mshr_match_full),
+      .mshr_match_readers(mshr_match_readers),
+      .mshr_free         (mshr_free),
+      .mshr_free_index   (mshr_free_index),
+      .wb_match          (wb_match),
+      .wb_match_index    (wb_match_index),
+      .wb_match_open     (wb_match_open),
+      .wb_free           (wb_free),
+      .wb_free_index     (wb_free_index),
+      .wb_match_mask     (wb_match_mask),
+      .wb_match_poison   (wb_match_poison),
+      .wb_match_awaiting (wb_match_awaiting),
+      .sweep_active      (sweep_active),
+      .sys_present       (sys_present),
+      .mshr_sys_pending  (mshr_sys_pending),
+      .base              (base),
+      .decision          (by_miss)
+  );
+
   rvm_l2_decide_lock #(
       .CFG   (CFG),
       .LOCK_W(LOCK_W)
   ) u_lock (
       .t_lock         (t_lock),
       .line_tag       (line_tag),
+      .line_ways      (tag_match),
       .entry          (entry),
       .amo_line_hit   (amo_line_hit),
       .lock_reading   (lock_reading),
@@ -409,7 +509,6 @@ module rvm_l2_decide
       .lock_data      (lock_data),
       .mshr_match     (mshr_match),
       .mshr_free      (mshr_free),
-      .mshr_free_index(mshr_free_index),
       .wb_match       (wb_match),
       .base           (base),
       .decision       (by_lock)
@@ -420,7 +519,7 @@ module rvm_l2_decide
       .LOCK_W(LOCK_W)
   ) u_install (
       .line_tag            (line_tag),
-      .entry               (entry),
+      .line_ways           (tag_match),
       .install_enable      (install_enable),
       .install_failed_bytes(install_failed_bytes),
       .install_way         (install_way),
@@ -470,7 +569,11 @@ module rvm_l2_decide
     merged = base;
     if (t_valid) begin
       unique case (t_kind)
-        PASS_REQ:     merged = by_request;
+        PASS_REQ: begin
+          merged                 = by_request;
+          merged.allocate_victim = !hit && by_miss.allocate_victim;
+          merged.fresh           = by_miss.fresh;
+        end
         PASS_LOCK:    merged = by_lock;
         PASS_INSTALL: merged = by_install;
         PASS_SCRUB:   merged = by_scrub;
@@ -481,7 +584,6 @@ module rvm_l2_decide
 
   always_comb begin
     next_entry              = merged.next_entry;
-    lru_new                 = merged.lru_new;
     lru_write               = merged.lru_write;
     do_replay               = merged.do_replay;
     do_park                 = merged.do_park;
@@ -537,19 +639,25 @@ module rvm_l2_decide
 
     // a new way for the line, and the write-back of the dirty sectors it held
     if (allocate_victim) begin
-      next_entry[victim] = fresh;
-      lru_new = plru_update(lru, victim,
-                            t_flit.kind != RVM_REQ_ATOMIC && t_flit.policy == RVM_POL_STREAM);
+      for (int w = 0; w < Ways; w++) begin
+        if (victim_onehot[w]) next_entry[w] = fresh;
+      end
       lru_write = 1'b1;
     end
-    if ((allocate_victim || write_back) && victim_dirty != '0) begin
+
+    // The tree is taken only with lru_write, which a hit or an allocation sets, so it is selected
+    // by the hit alone and not by the decision.
+    lru_new = hit ? lru_hit : plru_update(
+        lru, victim_onehot, t_flit.kind != RVM_REQ_ATOMIC && t_flit.policy == RVM_POL_STREAM);
+
+    if ((allocate_victim || write_back) && victim_has_dirty) begin
       t_next_valid      = 1'b1;
       t_next.op         = DOP_EVICT;
       t_next.access     = 1'b1;
       t_next.way        = victim;
       t_next.sectors    = '1;
       t_next.line       = victim_line;
-      t_next.poison     = entry[victim].poison;
+      t_next.poison     = victim_poison;
       t_next.wb_line    = 1'b1;
       t_next.wb_index   = wb_free_index;
       t_next.wb_sectors = victim_dirty;
@@ -560,16 +668,6 @@ module rvm_l2_decide
       for (int s = 0; s < RVM_SECTORS; s++) begin
         wb_cmd_line_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] = {RVM_SECTOR_BYTES{victim_dirty[s]}};
       end
-    end
-
-    if (do_replay) begin
-      next_entry   = entry;
-      lru_write    = 1'b0;
-      t_next_valid = 1'b0;
-      mshr_cmd     = 1'b0;
-      wb_cmd       = 1'b0;
-      lock_alloc   = 1'b0;
-      lock_merge   = 1'b0;
     end
 
     // A pass that read a tag error changes nothing and comes back through its source, which the

@@ -14,16 +14,19 @@ module rvm_l2_decide_request
     input req_flit_t t_flit,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // lookup of the set
+    // lookup of the set, with the hit way also one-hot and the fields of the hit zero without one
     input logic                                       hit,
+    input logic             [        CFG.l2_ways-1:0] hit_ways,
     input logic             [$clog2(CFG.l2_ways)-1:0] hit_way,
     input rvm_sector_mask_t                           hit_valid,
     input rvm_sector_mask_t                           hit_poison,
+    input logic                                       present,
+    input logic             [        CFG.l2_ways-1:0] cover_ways,
+    input logic             [        CFG.l2_ways-1:0] overlap_ways,
     input logic                                       victim_found,
     input logic             [$clog2(CFG.l2_ways)-1:0] victim,
-    input rvm_sector_mask_t                           victim_dirty,
+    input logic                                       victim_has_dirty,
     input logic                                       evict_ok,
-    input logic             [        CFG.l2_ways-2:0] lru_hit,
 
     // line hazards
     input logic                   lock_line_hit,
@@ -91,41 +94,55 @@ module rvm_l2_decide_request
 
   always_comb begin
     logic                   full;
-    logic                   present;
     logic                   allocating;
     logic                   force_memory;
     rvm_sector_mask_t       hit_sectors;
     rvm_sector_mask_t       miss_sectors;
+    logic                   hit_any;
+    logic                   miss_any;
     logic             [1:0] sector;
     rvm_sector_mask_t       fill_sectors;
 
-    decision     = base;
-    full         = &t_flit.byte_mask;
-    sector       = t_flit.sector;
-    present      = hit && hit_valid[sector];
-    allocating   = t_flit.policy == RVM_POL_NORMAL || t_flit.policy == RVM_POL_STREAM;
+    decision = base;
+    full = &t_flit.byte_mask;
+    sector = t_flit.sector;
+    allocating = t_flit.policy == RVM_POL_NORMAL || t_flit.policy == RVM_POL_STREAM;
     force_memory = t_flit.scope == RVM_SCOPE_SYS && t_flit.sys_shared;
-    hit_sectors  = force_memory ? '0 : t_flit.sectors & (hit ? hit_valid : '0);
+    hit_sectors = force_memory ? '0 : t_flit.sectors & (hit ? hit_valid : '0);
     miss_sectors = t_flit.sectors & ~hit_sectors;
-    fill_sectors = '1;
+
+    // whether any sector hits or misses, from the ways that hold or overlap the sectors
+    hit_any = !force_memory && (hit_ways & overlap_ways) != '0;
+    miss_any = t_flit.sectors != '0 && (force_memory || (hit_ways & cover_ways) == '0);
+
+    // Bytes forwarded from the write-back buffer into a new miss entry. A fill into a present line
+    // takes none for the sectors valid there, because those are newer and the install would
+    // overwrite them. The mask and poison are formed for every request, because the miss handler
+    // reads them only with the forward.
+    fill_sectors = hit && allocating && !force_memory ? ~hit_valid : '1;
+    decision.mshr_cmd_forward_poison = wb_match_poison & fill_sectors;
+    for (int s = 0; s < RVM_SECTORS; s++) begin
+      decision.mshr_cmd_forward_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] =
+          wb_match_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] & {RVM_SECTOR_BYTES{fill_sectors[s]}};
+    end
 
     unique case (t_flit.kind)
       RVM_REQ_READ: begin
         if (lock_line_hit || amo_line_hit || (!t_replay && replay_hit)) begin
           decision.do_replay = 1'b1;
-        end else if (miss_sectors != '0 && wb_match && wb_match_awaiting) begin
+        end else if (miss_any && wb_match && wb_match_awaiting) begin
           decision.do_replay = 1'b1;
-        end else if (miss_sectors != '0 && mshr_match && (wb_match || !mshr_match_open
+        end else if (miss_any && mshr_match && (wb_match || !mshr_match_open
                      || mshr_match_full || (force_memory && mshr_match_install))) begin
           decision.do_replay = 1'b1;
-        end else if (miss_sectors != '0 && !mshr_match && !mshr_free) begin
+        end else if (miss_any && !mshr_match && !mshr_free) begin
           decision.do_replay = 1'b1;
-        end else if (miss_sectors != '0 && !mshr_match && allocating && !force_memory
+        end else if (miss_any && !mshr_match && allocating && !force_memory
                      && !hit && victim_found && !evict_ok) begin
           decision.do_replay = 1'b1;
         end else begin
           // hit part from the array
-          if (hit_sectors != '0) begin
+          if (hit_any) begin
             decision.t_next_valid       = 1'b1;
             decision.t_next.op          = DOP_READ;
             decision.t_next.access      = 1'b1;
@@ -138,30 +155,19 @@ module rvm_l2_decide_request
             for (int s = 0; s < RVM_SECTORS; s++) begin
               decision.t_next.job_status[s] = hit_poison[s] ? RVM_ERR_DATA : RVM_ERR_NONE;
             end
-            decision.lru_new   = lru_hit;
             decision.lru_write = t_flit.policy == RVM_POL_NORMAL;
           end
           // miss part through an entry
-          if (miss_sectors != '0) begin
+          if (miss_any) begin
             decision.mshr_cmd                = 1'b1;
             decision.mshr_cmd_need           = miss_sectors;
             decision.mshr_cmd_waiter         = 1'b1;
             decision.mshr_cmd_waiter_sectors = miss_sectors;
             if (!mshr_match) begin
               decision.mshr_cmd_alloc = 1'b1;
-              decision.mshr_cmd_index = mshr_free_index;
-              // buffered bytes of the line are copied in, and a fully buffered sector is not
-              // read. a fill into a present line takes none for the sectors valid there,
-              // because those are newer and the install would overwrite them
+              // buffered bytes of the line are copied in, and a fully buffered sector is not read
               if (wb_match) begin
-                fill_sectors = hit && allocating && !force_memory ? ~hit_valid : '1;
-                decision.mshr_cmd_forward = 1'b1;
-                decision.mshr_cmd_forward_poison = wb_match_poison & fill_sectors;
-                for (int s = 0; s < RVM_SECTORS; s++) begin
-                  decision.mshr_cmd_forward_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES] =
-                      wb_match_mask[RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES]
-                      & {RVM_SECTOR_BYTES{fill_sectors[s]}};
-                end
+                decision.mshr_cmd_forward    = 1'b1;
                 decision.mshr_cmd_need       = miss_sectors & ~buffered_full;
                 decision.t_next_valid        = 1'b1;
                 decision.t_next.forward      = 1'b1;
@@ -171,7 +177,6 @@ module rvm_l2_decide_request
               // a miss whose set has every way held by pending misses, locks or atomics
               // is read without allocating, so it does not wait for one of them to finish
               decision.mshr_cmd_install = allocating && !force_memory && (hit || victim_found);
-              decision.mshr_cmd_way     = hit ? hit_way : victim;
               decision.allocate_victim  = allocating && !force_memory && !hit && victim_found;
             end
           end
@@ -190,7 +195,6 @@ module rvm_l2_decide_request
           decision.t_next.lock_merge = 1'b1;
           decision.t_next.job        = 1'b1;
           decision.t_next.job_kind   = RVM_RSP_ACK;
-          decision.lru_new           = lru_hit;
           decision.lru_write         = t_flit.policy == RVM_POL_NORMAL;
         end else if ((lock_line_hit && !(lock_line_stores && !lock_sector_hit && present
                      && !full && !t_flit.sys_shared)) || amo_line_hit
@@ -211,13 +215,15 @@ module rvm_l2_decide_request
             decision.wb_cmd_ack_error = present && !full && hit_poison[sector];
             decision.wb_cmd_poison    = present && !full && hit_poison[sector];
             if (present && full) begin
-              decision.next_entry[hit_way].poison[sector] = 1'b0;
-              decision.t_next_valid                       = 1'b1;
-              decision.t_next.op                          = DOP_WRITE;
-              decision.t_next.access                      = 1'b1;
-              decision.t_next.write                       = 1'b1;
-              decision.t_next.way                         = hit_way;
-              decision.t_next.sectors                     = RVM_SECTORS'(1) << sector;
+              for (int w = 0; w < CFG.l2_ways; w++) begin
+                if (hit_ways[w]) decision.next_entry[w].poison[sector] = 1'b0;
+              end
+              decision.t_next_valid   = 1'b1;
+              decision.t_next.op      = DOP_WRITE;
+              decision.t_next.access  = 1'b1;
+              decision.t_next.write   = 1'b1;
+              decision.t_next.way     = hit_way;
+              decision.t_next.sectors = RVM_SECTORS'(1) << sector;
             end else if (present) begin
               decision.lock_alloc     = 1'b1;
               decision.lock_alloc_way = hit_way;
@@ -242,11 +248,14 @@ module rvm_l2_decide_request
             decision.t_next.job      = 1'b1;
             decision.t_next.job_kind = RVM_RSP_ACK;
             decision.t_next.poison   = hit_poison;
-            decision.lru_new         = lru_hit;
             decision.lru_write       = t_flit.policy == RVM_POL_NORMAL;
             if (full) begin
-              decision.next_entry[hit_way].dirty[sector]  = 1'b1;
-              decision.next_entry[hit_way].poison[sector] = 1'b0;
+              for (int w = 0; w < CFG.l2_ways; w++) begin
+                if (hit_ways[w]) begin
+                  decision.next_entry[w].dirty[sector]  = 1'b1;
+                  decision.next_entry[w].poison[sector] = 1'b0;
+                end
+              end
               decision.t_next.op    = DOP_WRITE;
               decision.t_next.write = 1'b1;
             end else begin
@@ -274,17 +283,21 @@ module rvm_l2_decide_request
           end
         end else if (hit && full) begin
           // line present, sector filled by the write alone
-          decision.next_entry[hit_way].valid[sector]  = 1'b1;
-          decision.next_entry[hit_way].dirty[sector]  = 1'b1;
-          decision.next_entry[hit_way].poison[sector] = 1'b0;
-          decision.t_next_valid                       = 1'b1;
-          decision.t_next.op                          = DOP_WRITE;
-          decision.t_next.access                      = 1'b1;
-          decision.t_next.write                       = 1'b1;
-          decision.t_next.way                         = hit_way;
-          decision.t_next.sectors                     = RVM_SECTORS'(1) << sector;
-          decision.t_next.job                         = 1'b1;
-          decision.t_next.job_kind                    = RVM_RSP_ACK;
+          for (int w = 0; w < CFG.l2_ways; w++) begin
+            if (hit_ways[w]) begin
+              decision.next_entry[w].valid[sector]  = 1'b1;
+              decision.next_entry[w].dirty[sector]  = 1'b1;
+              decision.next_entry[w].poison[sector] = 1'b0;
+            end
+          end
+          decision.t_next_valid    = 1'b1;
+          decision.t_next.op       = DOP_WRITE;
+          decision.t_next.access   = 1'b1;
+          decision.t_next.write    = 1'b1;
+          decision.t_next.way      = hit_way;
+          decision.t_next.sectors  = RVM_SECTORS'(1) << sector;
+          decision.t_next.job      = 1'b1;
+          decision.t_next.job_kind = RVM_RSP_ACK;
         end else if (!allocating) begin
           // uncached miss to the buffer
           if ((wb_match && !wb_match_open) || (!wb_match && !wb_free)) begin
@@ -299,7 +312,7 @@ module rvm_l2_decide_request
             decision.t_next.job_kind = RVM_RSP_ACK;
           end
         end else if (wb_match || (!hit && !evict_ok) || (!full && !mshr_free)
-                     || (full && !hit && victim_dirty != '0 && !lock_free_valid)) begin
+                     || (full && !hit && victim_has_dirty && !lock_free_valid)) begin
           decision.do_replay = 1'b1;
         end else begin
           // a partial write fetches its sector into the present line or a new way
@@ -311,12 +324,10 @@ module rvm_l2_decide_request
           if (!full) begin
             decision.mshr_cmd         = 1'b1;
             decision.mshr_cmd_alloc   = 1'b1;
-            decision.mshr_cmd_index   = mshr_free_index;
             decision.mshr_cmd_install = 1'b1;
-            decision.mshr_cmd_way     = hit ? hit_way : victim;
             decision.mshr_cmd_write   = 1'b1;
             decision.mshr_cmd_need    = RVM_SECTORS'(1) << sector;
-          end else if (victim_dirty != '0) begin
+          end else if (victim_has_dirty) begin
             // the sector is written by a second pass after the victim has been read
             decision.lock_alloc          = 1'b1;
             decision.lock_alloc_way      = victim;
@@ -357,12 +368,14 @@ module rvm_l2_decide_request
             decision.t_next.through   = 1'b1;
             decision.t_next.wb_index  = wb_match ? wb_match_index : wb_free_index;
           end else begin
-            decision.next_entry[hit_way].dirty[sector] = 1'b1;
+            for (int w = 0; w < CFG.l2_ways; w++) begin
+              if (hit_ways[w]) decision.next_entry[w].dirty[sector] = 1'b1;
+            end
           end
           // an atomic right behind another on its sector takes the sector from the unit
           decision.t_next_valid     = 1'b1;
           decision.t_next.op        = DOP_ATOMIC;
-          decision.t_next.access    = !amo_follow_ways[hit_way] || t_flit.sys_shared;
+          decision.t_next.access    = (amo_follow_ways & hit_ways) == '0 || t_flit.sys_shared;
           decision.t_next.way       = hit_way;
           decision.t_next.sectors   = decision.t_next.access ? RVM_SECTORS'(1) << sector : '0;
           decision.t_next.poison    = hit_poison;
@@ -370,7 +383,6 @@ module rvm_l2_decide_request
           decision.t_next.amo_wide  = t_flit.amo_wide;
           decision.t_next.amo_valid = t_flit.amo_valid;
           decision.t_next.amo_word  = t_flit.amo_word;
-          decision.lru_new          = lru_hit;
           decision.lru_write        = t_flit.policy == RVM_POL_NORMAL;
         end else if (t_replay && t_fill_failed) begin
           // a fill of its sector failed while it waited in the replay queue, so it is answered
@@ -385,9 +397,7 @@ module rvm_l2_decide_request
           decision.do_park          = 1'b1;
           decision.mshr_cmd         = 1'b1;
           decision.mshr_cmd_alloc   = 1'b1;
-          decision.mshr_cmd_index   = mshr_free_index;
           decision.mshr_cmd_install = 1'b1;
-          decision.mshr_cmd_way     = hit ? hit_way : victim;
           decision.mshr_cmd_need    = RVM_SECTORS'(1) << sector;
           decision.allocate_victim  = !hit;
         end

@@ -27,19 +27,57 @@ module rvm_l2_decide_sweep
   localparam int unsigned Sets = CFG.l2_sets;
   localparam int unsigned SetW = $clog2(Sets);
 
-  rvm_sector_mask_t maint_dirty;
-  rvm_line_t        maint_line;
+  // Whether a is at least b, from greater and equal flags of bit groups merged in pairs, so the
+  // compare is a tree and not a ripple from the low bit.
+  function automatic logic at_least(input rvm_line_t a, input rvm_line_t b);
+    rvm_line_t greater;
+    rvm_line_t equal;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    for (int span = 1; span < RVM_LINE_W; span *= 2) begin
+      for (int low = 0; low + span < RVM_LINE_W; low += 2 * span) begin
+        greater[low] = greater[low+span] || (equal[low+span] && greater[low]);
+        equal[low]   = equal[low+span] && equal[low];
+      end
+    end
+    return greater[0] || equal[0];
+  endfunction
 
-  assign maint_dirty = entry[maint_way].dirty & entry[maint_way].valid;
-  assign maint_line  = way_line[maint_way];
+  logic [Ways-1:0] maint_ways;
+  logic            maint_valid;
+  logic            maint_dirty;
+  logic            maint_wb_match;
+  logic            maint_in_range;
+
+  // The way register drives every field of the way, so it is decoded first and the fields are
+  // selected by AND-OR, which keeps its fanout to one gate per way. The range is compared in every
+  // way before the select, so the compare does not wait for the way.
+  always_comb begin
+    logic [Ways-1:0] in_range;
+    for (int w = 0; w < Ways; w++) begin
+      in_range[w] = at_least(way_line[w], sweep_cmd.base) && at_least(sweep_cmd.limit, way_line[w]);
+    end
+    maint_ways     = Ways'(1) << maint_way;
+    maint_valid    = 1'b0;
+    maint_dirty    = 1'b0;
+    maint_wb_match = 1'b0;
+    maint_in_range = 1'b0;
+    for (int w = 0; w < Ways; w++) begin
+      if (maint_ways[w]) begin
+        maint_valid    = maint_valid | (entry[w].valid != '0);
+        maint_dirty    = maint_dirty | ((entry[w].dirty & entry[w].valid) != '0);
+        maint_wb_match = maint_wb_match | wb_way_match[w];
+        maint_in_range = maint_in_range | in_range[w];
+      end
+    end
+  end
 
   always_comb begin
     decision = base;
     if (t_kind == PASS_MAINT) begin
       // maintenance: write back the way if it is dirty and in scope, then invalidate it if asked
-      if (entry[maint_way].valid != '0 && (!sweep_cmd.ranged
-          || (maint_line >= sweep_cmd.base && maint_line <= sweep_cmd.limit))) begin
-        if (maint_dirty != '0 && (!wb_free || wb_way_match[maint_way])) begin
+      if (maint_valid && (!sweep_cmd.ranged || maint_in_range)) begin
+        if (maint_dirty && (!wb_free || maint_wb_match)) begin
           decision.maint_retry = 1'b1;
         end else begin
           decision.write_back                  = 1'b1;
