@@ -129,20 +129,21 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 | equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `96f370c`) |
 | port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `96f370c` |
 | mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `96f370c` |
-| protocol models | `model` | 3 of 3 with no error, 15 of 15 faulty variants caught | `a664339` (models unchanged at `96f370c`, and the slice model has none of this round's slice fixes) |
+| protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
 | `.ci/run` | `check` | pass, 35.8 minutes on four cores beside layout runs, 91.8 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `96f370c` |
-| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -449.1 ps; 74 connections between units, none negative, on the reports before the slice and CSR changes | `96f370c`, `fda2224` and `7640511` |
-| layout with the clock uncertainty | `pnr` | fails: 15 of 45 blocks routed and clean at both corners; `rvm_l2_decide_block` routed but 156.6 ps short of setup at WC and `rvm_l2_result_block` 2.6 ps short of hold at BC; 28 not routed | this round's runs, of RTL unchanged at `96f370c` |
-| gate-level checks | `gates-reset`, `gates-top` | each of the 15 routed blocks passes reset from X and its top-level test with its routed netlist in place | this round's runs, of RTL unchanged at `96f370c` |
+| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -349.5 ps with the shorter decision paths alone, not run on the released tree; 74 connections between units, none negative, on the reports before the slice and CSR changes | `cad1ece`, `96f370c`, `fda2224` and `7640511` |
+| layout with the clock uncertainty | `pnr` | fails: 21 of 45 blocks routed and clean at both corners; 24 not routed with the released RTL, `rvm_l2_decide_block` and `rvm_l2_lock_block` among them | runs of RTL unchanged in the released tree |
+| gate-level checks | `gates-reset`, `gates-top` | each of the 21 routed blocks passes reset from X, and 18 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
 What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
-- `rvm_l2_slice` misses the clock by 449.1 ps.
-- 28 blocks are not routed with the clock uncertainty,
-  `rvm_l2_decide_block` misses setup and `rvm_l2_result_block` hold, so they
-  have no gate-level check on a routed netlist, and `make pnr` fails.
+- `rvm_l2_slice` misses the clock (-349.5 ps before the containment
+  changes were merged, not measured on the released tree).
+- 24 blocks are not routed with the clock uncertainty and the released RTL,
+  so they have no gate-level check on a routed netlist, and `make pnr` fails.
+  Three routed blocks have had no top-level test with their netlist in place.
 - `make formal-equiv` and `make model` are not part of `make check`.
 - The 16-SM top is elaborated by Yosys only through the two-SM wrapper.
 
@@ -168,7 +169,7 @@ two-SM build (`small`).
 | top-level tests | 103 of 105 pass (91 two-SM, 14 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.4% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 21 of 21 (18 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
-| protocol models | slice pipeline model: 3,589,959 states in 46 s with no error (commit `a664339`, 16 min for the whole target beside layout runs) and every cover property reached; 15 of 15 faulty variants of the three models caught, six of them of the slice model (registered buffer command, lock order, merge order, double-bit second read, kept correction lock, no write without an error) | no error, each model within 300 s, every variant caught | `model` |
+| protocol models | slice pipeline model: 4,363,187 states in 151 s with no error, its liveness property included (commit `21c41aa`, 37 min for the whole target on two verifier threads beside layout runs); 19 of 19 faulty variants of the three models caught, nine of them of the slice model, the slowest in 207 s (`doc/models.rst`) | no error, each model within 300 s, every variant caught | `model` |
 | equivalence of the L2 MSHR split with the unit before it | 147 of 147 eqy partitions proved at 2 MSHRs and 2 waiters (282 s), 175 of 175 at 4 MSHRs and 4 waiters (335 s), 617 s wall on 2 jobs beside layout runs, 2.2 GB in the largest process; not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 89 s wall and 2.4 CPU-minutes in the two-core `.ci/run` below, the planted copy's build included | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
@@ -292,8 +293,9 @@ top-level test by `make gates-top GATES_FROM=pnr`, with the routed netlist in
 place of its unit in a two-SM model of the same commit). The commit is that of
 the layout run.
 `git diff` shows the files of each block's units unchanged from it to the
-released commit `96f370c`, except `rvm_l2_pkg`, whose one change is a field of
-the slice's stage record, a type that none of these units uses.
+released tree, except `rvm_l2_pkg`, whose changes are a field of the slice's
+stage record and one of the decision record, types that none of these units
+uses.
 
 | block | commit | cells | macros | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -311,7 +313,13 @@ the slice's stage record, a type that none of these units uses.
 | `rvm_l2_replay_block` | `90adfc4` | 6,428 | 8 | 0 | 589.9 ps | 64.6 ps | 976.9 ps | 9.5 ps | pass | `write_order` pass |
 | `rvm_csr_block` | `959bbdd` | 12,831 | 0 | 0 | 416.8 ps | 46.0 ps | 856.3 ps | 2.7 ps | pass | `csr_regs` pass |
 | `rvm_mem_port_block` | `dbe4983` | 14,935 | 0 | 0 | 896.1 ps | 50.9 ps | 1,080.9 ps | 3.8 ps | pass | `port_sector_limit` pass |
-| `rvm_l2_lock_block` | `96f370c` | 20,569 | 0 | 0 | 292.2 ps | 47.2 ps | 856.1 ps | 4.5 ps | pass | `atomic_lock` pass |
+| `rvm_l2_errq_block` | `69a4a70` | 21,873 | 0 | 0 | 457.8 ps | 38.4 ps | 908.0 ps | 1.8 ps | pass | `ecc_double` pass |
+| `rvm_l2_atomic_block` | `69a4a70` | 20,628 | 0 | 0 | 327.7 ps | 51.7 ps | 1,606.6 ps | 9.7 ps | pass | `random_atomics` pass |
+| `rvm_l1_scope_block` | `69a4a70` | 17,922 | 0 | 0 | 967.1 ps | 43.9 ps | 1,193.1 ps | 5.3 ps | pass | `release_latency` pass |
+| `rvm_l2_result_block` | `69a4a70` | 21,758 | 0 | 0 | 432.1 ps | 33.3 ps | 793.7 ps | 6.4 ps | pass | `ecc_double` pass |
+| `rvm_l1_shared_ctrl_block` | `69a4a70` | 20,688 | 0 | 0 | 763.5 ps | 47.1 ps | 1,073.5 ps | 5.0 ps | pass | not run |
+| `rvm_l2_mshr_fill_block` | `69a4a70` | 22,223 | 28 | 0 | 618.6 ps | 55.9 ps | 980.1 ps | 4.9 ps | pass | not run |
+| `rvm_l2_mshr_table_block` | `69a4a70` | 24,758 | 0 | 0 | 79.5 ps | 56.0 ps | 689.5 ps | 6.1 ps | pass | not run |
 
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
@@ -335,9 +343,15 @@ the pipeline's D-to-R order rules out.
 
 Missed targets and tests that fail:
 
-- `rvm_l2_slice` misses the clock by 449.1 ps in `make synth` on the
-  released RTL (commit `96f370c`, total negative slack 234,011.2 ps, 462,272
-  cells). The worst path runs from the issue stage's pass kind through the
+- `rvm_l2_slice` misses the clock in `make synth`. With the decision's
+  shorter paths alone (commit `cad1ece`) it misses by 349.5 ps (total
+  negative slack 94,566.9 ps), from the update unit's `t_set_amo[4]` through
+  the lock table, the decision and the update unit to the scrubber's next
+  set. With the containment changes of the atomic path alone it missed by
+  468.3 ps (TNS 187,997.7 ps, 472,095 cells) on the older path below, which
+  none of their cells is on. The released tree, which holds both, has not
+  been synthesized. At commit `96f370c` it missed by 449.1 ps (TNS
+  234,011.2 ps, 462,272 cells) from the issue stage's pass kind through the
   update unit, the MSHR table's line lookup and the request decision to the
   scrubber's next set. At commit `fda2224`, before the fixes of the
   write-back buffer window, the atomic error results and failed atomic
@@ -355,35 +369,37 @@ Missed targets and tests that fail:
   that were added. Corrections without data then made the scrubber's next
   set depend on the decision. The tree before this change measured
   -182.1 ps with the decoder on the path.
-- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 15 are routed
-  with the clock uncertainty of the SDC and pass every check at both corners
-  and the gate-level checks (Measured results). Layouts of earlier rounds,
-  made without the uncertainty, are not counted. The others:
-  - `rvm_l2_decide_block` (22,718 cells, combinational) routed with no DRC
-    violation but misses setup at WC by 156.6 ps (TNS -97,179.7 ps), its
-    first attempt with the uncertainty. The worst path runs from input
-    `t_line[10]` through the lock lookup's line compare and the request
-    decision to output `next_entry[514]`, 1,445.6 ps against the 1,289 ps
-    that the two quarter-period port delays and the uncertainty leave. No
-    setting of the flow recovers logic depth, so it was not tried again.
-    Without the uncertainty it missed by 42.7 ps in the round before.
-  - `rvm_l2_result_block` (20,798 cells) routed with no DRC violation and
-    meets setup at both corners (539.7 ps at WC), but misses hold at BC by
-    2.6 ps (WC hold 19.0 ps), its first attempt with the uncertainty and the
-    first in any round to finish its detailed route. It has had no gate-level
-    check on the routed netlist.
-  - `rvm_l2_wbuf_block` (2 of 16 entries, 40,254 cells after placement) was
-    stopped in the first optimization iteration of its detailed route
-    (3,848 violations, 12.3 GB) to free memory for the check run, its first
-    attempt. `rvm_l2_amo_path_block` (35,135 cells) was stopped in global
-    route and `rvm_l2_tag_block` (30,695 cells) in global placement, to keep
-    two detailed routes at most, and `rvm_l2_atomic_block` was still in
-    layout at the end of the round. None of these three counts as an
-    attempt.
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 21 are routed
+  with the clock uncertainty of the SDC from RTL unchanged in the released
+  tree and pass every check at both corners and the reset check from X
+  (Measured results). `rvm_l1_shared_ctrl_block`, `rvm_l2_mshr_fill_block`
+  and `rvm_l2_mshr_table_block` have not had their top-level test with the
+  routed netlist in place. `rvm_l2_result_block` met BC hold at its second
+  attempt, with hold repaired 20 ps above the uncertainty (its first ended at
+  -2.6 ps). Layouts of earlier rounds, made without the uncertainty or of
+  RTL changed since, are not counted. The others:
+  - `rvm_l2_decide_block`: its first attempt with the uncertainty, on the
+    RTL before the decision's paths were shortened, missed WC setup by
+    156.6 ps (TNS -97,179.7 ps) from input `t_line[10]` through the hit
+    compare and the request decision to output `next_entry[514]`. The
+    shortened RTL has not been laid out. After the flow's synthesis alone,
+    before placement, its worst slack went from 138.0 ps to 406.6 ps
+    (OpenSTA on the synthesized netlist with `syn/pnr/constraint.sdc`), and
+    the routed slack of the old RTL was about 295 ps below its unplaced
+    figure.
+  - `rvm_l2_lock_block`: routed clean at `96f370c`, but the sector lock's
+    handling of a clean-marked correction changed after it, and the new
+    layout was still in detailed route when this tree was released.
+  - `rvm_coalescer_bytes_block`: its first attempt was in detailed route
+    when this tree was released.
+  - `rvm_l2_wbuf_block` (2 of 16 entries, 40,254 cells after placement):
+    stopped in the first optimization iteration of its detailed route (3,848
+    violations, 12.3 GB) for memory, and its RTL has changed since.
+    `rvm_l2_amo_path_block` (35,135 cells, RTL changed since) was stopped in
+    global route and `rvm_l2_tag_block` (30,695 cells) in global placement,
+    to keep two detailed routes at most. None of these counts as an attempt.
   - Routed in earlier rounds without the uncertainty and not laid out again:
-    `rvm_l2_issue_block`, `rvm_l2_errq_block`, `rvm_l2_rsp_block`,
-    `rvm_l1_scope_block`, `rvm_l1_shared_ctrl_block` and
-    `rvm_l2_mshr_table_block`.
+    `rvm_l2_issue_block` and `rvm_l2_rsp_block`.
   - Not routed in any round, with the earlier cause where a run was made:
     `rvm_l1_admit_block` (stopped in placement after two hours),
     `rvm_l1_hold_block` (133 global-route overflows between its 28 macros
@@ -394,15 +410,18 @@ Missed targets and tests that fail:
     `rvm_l2_line_buffer_block` (pins, clock buffers or memory, settings
     changed since), `rvm_l2_data_block` (a power-grid channel between its
     macros that could not be repaired), and, never laid out,
-    `rvm_coalescer_ctrl_block`, `rvm_coalescer_bytes_block`,
-    `rvm_l1_shared_plan_block`, `rvm_l1_shared_lanes_block`,
-    `rvm_l1_bank_stage_block`, `rvm_l2_mshr_written_block` and
-    `rvm_l2_mshr_fill_block`. The crossbar follows below.
+    `rvm_coalescer_ctrl_block`, `rvm_l1_shared_plan_block` (stopped at the
+    start of its detailed route for memory, not an attempt),
+    `rvm_l1_shared_lanes_block`, `rvm_l1_bank_stage_block` and
+    `rvm_l2_mshr_written_block`. The crossbar follows below.
   Detailed routing of a logic block of about 20,000 cells took 50 to 85
   minutes with three threads beside two other layouts on this machine, and a
   block of 30,000 to 40,000 cells needs about 12 GB in its detailed route, so
-  only one such block can run beside another layout. `rvm_l2_update_block`
-  meets hold at the fast corner by 0.2 ps.
+  only one such block can run beside another layout. Two blocks of about
+  20,000 cells can be in detailed route at once on this machine, beside
+  simulations. `rvm_l2_update_block` meets hold at the fast corner by
+  0.2 ps, `rvm_l2_errq_block` by 1.8 ps, and `rvm_l2_mshr_table_block`
+  setup at the slow corner by 79.5 ps.
 - `rvm_xbar_block` has not been routed in three attempts, and was not run
   in the last two rounds: at 40% utilization
   global routing left 182 overflows, at 30% clock-tree synthesis could not
@@ -442,17 +461,27 @@ Missed targets and tests that fail:
 
 Weaknesses found by reasoning or by probes:
 
-- A system-shared atomic whose read meets a double-bit error is answered
-  `RVM_ERR_DATA` and not written into the array, but its write-through still
-  goes out with WUSER set, so memory's good copy of the sector is replaced by
-  a poisoned one (with a `POISON_WRITE` record).
-- An atomic to a clean sector whose read meets a double-bit error leaves the
-  sector invalidated only through the correction that the read starts. When
-  that correction finds no free lock and is dropped, the sector stays valid
-  and dirty with the bad codeword, the next read poisons it, and an eviction
-  before that read writes it back with WUSER. That no store, lock or eviction
-  reaches the sector between the atomic and its correction is argued from the
-  RTL, not asserted or proved.
+- A system-shared atomic answered `RVM_ERR_DATA` for a double-bit error in a
+  clean sector leaves memory's copy as it was, but still costs one write
+  burst (a beat with no strobe when no store shares the buffer entry) and
+  its write response.
+- While an atomic's correction waits for a free sector lock, its line is
+  held and no atomic is admitted to the slice, so atomics stall until a lock
+  frees. At most four corrections wait. That a clean-marked correction meets
+  no store, lock or eviction of its sector between the atomic and its lock
+  pass is asserted only while it waits, and argued from the RTL from the
+  lock's allocation to its read.
+- The shortened decision paths are shown to keep the slice's behaviour by
+  the unit and top-level tests only. A SAT comparison of the old and the new
+  `rvm_l2_decide` ran out of its 25 minutes undecided. When two ways hit at
+  once, which corrupted tags alone can cause, the hit way is now the OR of
+  their indices rather than the lowest.
+- The slice pipeline model cannot tell a poisoned clean sector from an
+  invalidated one, models fill failures only from poison written to memory,
+  and gives an atomic with a single-bit error no correction
+  (`doc/models.rst`). Its faults are lasting, so it does not contain the
+  case of a correction whose second read finds no error, which
+  `amo_double_locks` reached.
 - An atomic answered `RVM_ERR_DATA` for a failed fill while it waited in the
   replay queue is marked by the fill's error record. A load or store held
   behind it in the queue is not a waiter of the failed miss, so a lasting
@@ -479,9 +508,9 @@ Weaknesses found by reasoning or by probes:
   above a poisoned one is then not corrected by that read, and a new
   double-bit error above a poisoned sector starts no correction, until a
   read of that sector alone or the scrubber finds it.
-- `make model` took 437 s for the L1 pipeline model and 321 s for the slice
-  pipeline model on two cores shared with other runs, over the 300 s target,
-  after the slice model began to void and retry passes with a tag error.
+- `make model` passes within its 300 s limit per model, but with little
+  margin under load: the slowest faulty variant of the slice model took
+  207 s on two verifier threads beside layout runs.
 - `scrub_traffic` (small) now runs its fault traffic until the scrub pass
   counter, read over APB, shows a completed pass in every slice, and fails
   past the bound of `doc/interface.rst` (`292 * l2_sets * l2_ways` cycles,
