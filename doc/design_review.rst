@@ -1207,3 +1207,21 @@ project's own benches that fails on the RTL before the fix.
        a marked atomic is answered ``RVM_ERR_DATA`` without being performed
        or opening another miss.
      - ``amo_fill_fail``, ``make test-l2`` (fill error phase)
+   * - P-5
+     - A system-shared atomic whose read of a clean sector meets a double-bit
+       error is not written into the array, but its write-through still goes
+       to memory with WUSER, so memory's good copy is poisoned.
+     - data loss
+     - The result of a clean sector is not sent. The write-back buffer entry
+       drops the atomic's bytes and keeps only those of earlier stores.
+     - ``sys_amo_double_clean``, ``make test-l2`` (atomic containment phase)
+   * - P-6
+     - An atomic to a clean sector whose read meets a double-bit error marks
+       the sector dirty, and its correction leaves it so when the second read
+       finds no error or no lock is free. The sector is written back later,
+       and poisoned in memory when a later read meets an error of its own.
+     - data loss
+     - A correction with the atomic's clean mark drops the sector whatever
+       its second read finds, and the atomic path keeps such a correction
+       until a lock takes it.
+     - ``amo_double_locks``, ``make test-l2`` (atomic containment phase)
