@@ -718,7 +718,13 @@ phase sends two atomics, system-shared or not and some behind a load miss, to
 a sector with a lasting DECERR or RUSER fault or a fault of one beat. Each
 atomic must be answered ``RVM_ERR_DATA`` after exactly one read and one
 record, the line must read back as the reference without the atomics, and a
-later atomic must be performed.
+later atomic must be performed. Its atomic containment phase sends atomics,
+system-shared or not, to clean sectors whose read meets a double-bit error,
+some while the sector locks are taken by other read-modify-writes and some
+merged with earlier system-shared stores in the write-back buffer. No beat of
+such a line may reach memory with poison, and a later read of the line must
+fetch the sector from memory again. The phase fails unless a merged
+write-through and a correction that found no free lock were both reached.
 
 The atomic unit bench under ``dv/atomic`` (``test-atomic``) runs at the unit's
 default forwarding window and at the slice's window of one cycle. Its
