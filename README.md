@@ -120,20 +120,20 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 
 | check | make target | result | commit |
 |---|---|---|---|
-| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `96f370c` |
-| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `96f370c` |
-| top-level tests, 16-SM and two-SM | `test`, in `check` | 103 of 105; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `96f370c` |
-| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `96f370c` |
-| coverage | `coverage`, in `check` | 99.5% line, 98.9% branch, 87 of 87 cover points | `96f370c` |
-| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 21 of 21, twins pass on three seeds | `96f370c` |
-| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `96f370c`) |
-| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `96f370c` |
-| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `96f370c` |
+| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `35b619b` |
+| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `35b619b` |
+| top-level tests, 16-SM and two-SM | `test`, in `check` | 105 of 107; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `35b619b` |
+| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `35b619b` |
+| coverage | `coverage`, in `check` | 99.4% line, 98.7% branch, 87 of 87 cover points | `35b619b` |
+| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 21 of 21, twins pass on three seeds | `35b619b` |
+| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `35b619b`) |
+| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `35b619b` |
+| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `35b619b` |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
-| `.ci/run` | `check` | pass, 35.8 minutes on four cores beside layout runs, 91.8 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `96f370c` |
+| `.ci/run` | `check` | pass, 26.9 minutes on five cores, 90.0 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `35b619b` (later commits change documents only) |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -349.5 ps with the shorter decision paths alone, not run on the released tree; 74 connections between units, none negative, on the reports before the slice and CSR changes | `cad1ece`, `96f370c`, `fda2224` and `7640511` |
-| layout with the clock uncertainty | `pnr` | fails: 21 of 45 blocks routed and clean at both corners; 24 not routed with the released RTL, `rvm_l2_decide_block` and `rvm_l2_lock_block` among them | runs of RTL unchanged in the released tree |
-| gate-level checks | `gates-reset`, `gates-top` | each of the 21 routed blocks passes reset from X, and 18 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
+| layout with the clock uncertainty | `pnr` | fails: 23 of 45 blocks routed and clean at both corners; 22 not routed with the released RTL, `rvm_l2_decide_block` among them | runs of RTL unchanged in the released tree |
+| gate-level checks | `gates-reset`, `gates-top` | each of the 23 routed blocks passes reset from X, and 19 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
 What fails or was not run:
 
@@ -141,9 +141,9 @@ What fails or was not run:
   not reach the drop of a locked line; `make test-l2` covers the case.
 - `rvm_l2_slice` misses the clock (-349.5 ps before the containment
   changes were merged, not measured on the released tree).
-- 24 blocks are not routed with the clock uncertainty and the released RTL,
+- 22 blocks are not routed with the clock uncertainty and the released RTL,
   so they have no gate-level check on a routed netlist, and `make pnr` fails.
-  Three routed blocks have had no top-level test with their netlist in place.
+  Four routed blocks have had no top-level test with their netlist in place.
 - `make formal-equiv` and `make model` are not part of `make check`.
 - The 16-SM top is elaborated by Yosys only through the two-SM wrapper.
 
@@ -166,8 +166,8 @@ two-SM build (`small`).
 | back-to-back partial stores to one resident line of a slice | 64 to one sector in 92 cycles, 64 to the four sectors in turn in 134 cycles (385 cycles each with the same stimulus on the tree before the sector locks) | none (the test allows 2 cycles per store plus 16) | `test-l2` |
 | load and store pairs to one resident L1 line, two-SM | stores alone 1.16 cycles a request; load then store, store then load and two warps 1.00 | store alone plus 1.5 cycles a pair | `test-top` (`l1_load_store`, small) |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
-| top-level tests | 103 of 105 pass (91 two-SM, 14 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
-| RTL line and branch coverage, two-SM tests | 99.4% line, 98.9% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
+| top-level tests | 105 of 107 pass (93 two-SM, 14 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
+| RTL line and branch coverage, two-SM tests | 99.4% line, 98.7% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 21 of 21 (18 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
 | protocol models | slice pipeline model: 4,363,187 states in 151 s with no error, its liveness property included (commit `21c41aa`, 37 min for the whole target on two verifier threads beside layout runs); 19 of 19 faulty variants of the three models caught, nine of them of the slice model, the slowest in 207 s (`doc/models.rst`) | no error, each model within 300 s, every variant caught | `model` |
 | equivalence of the L2 MSHR split with the unit before it | 147 of 147 eqy partitions proved at 2 MSHRs and 2 waiters (282 s), 175 of 175 at 4 MSHRs and 4 waiters (335 s), 617 s wall on 2 jobs beside layout runs, 2.2 GB in the largest process; not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
@@ -175,7 +175,7 @@ two-SM build (`small`).
 | port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 89 s wall and 2.4 CPU-minutes in the two-core `.ci/run` below, the planted copy's build included | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
 | mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the two-core `.ci/run` below (439 s wall, 14.0 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 293 s wall, 8.4 CPU-minutes, in the two-core `.ci/run` below with an empty compiler cache | about ten minutes on 2 cores | `build-full` |
-| `.ci/run`, clean clone, empty HOME and compiler cache, four cores (`taskset -c 0-3`) beside two or three layout runs, commit `96f370c` | passed: 2,145 s (35.8 minutes) wall, 91.8 CPU-minutes (lint and elaboration 6.4, proofs 0.8, SVA twins 0.5, tests 66.9, coverage report 0.1, port assertion faults 2.7, mutants 14.3); 16-SM model build 304 s, 9.2 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
+| `.ci/run`, clean clone, empty HOME and compiler cache, five cores (`taskset -c 0-4`) beside gate-level checks, commit `35b619b` | passed: 1,611 s (26.9 minutes) wall, 90.0 CPU-minutes (lint and elaboration 4.8, proofs 0.7, SVA twins 0.4, tests 57.6, coverage report 0.1, port assertion faults 2.4, mutants 23.9); 16-SM model build 191 s, 7.9 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | `.ci/run`, clean clone, empty HOME and compiler cache, two cores to itself (`taskset -c 0,1`, layout runs on the other six), commit `fda2224` | passed: 2,805 s (46.8 minutes) wall, 85.7 CPU-minutes (lint and elaboration 6.0, proofs 0.9, SVA twins 0.5, tests 61.9, coverage report 0.1, port assertion faults 2.4, mutants 14.0) | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
@@ -320,6 +320,8 @@ uses.
 | `rvm_l1_shared_ctrl_block` | `69a4a70` | 20,688 | 0 | 0 | 763.5 ps | 47.1 ps | 1,073.5 ps | 5.0 ps | pass | not run |
 | `rvm_l2_mshr_fill_block` | `69a4a70` | 22,223 | 28 | 0 | 618.6 ps | 55.9 ps | 980.1 ps | 4.9 ps | pass | not run |
 | `rvm_l2_mshr_table_block` | `69a4a70` | 24,758 | 0 | 0 | 79.5 ps | 56.0 ps | 689.5 ps | 6.1 ps | pass | not run |
+| `rvm_l2_lock_block` | `1cfd018` | 20,537 | 0 | 0 | 271.8 ps | 50.5 ps | 828.0 ps | 5.4 ps | pass | `atomic_lock` pass |
+| `rvm_coalescer_bytes_block` | `69a4a70` | 19,935 | 0 | 0 | 579.5 ps | 65.3 ps | 1,310.5 ps | 13.4 ps | pass | not run |
 
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
@@ -369,11 +371,11 @@ Missed targets and tests that fail:
   that were added. Corrections without data then made the scrubber's next
   set depend on the decision. The tree before this change measured
   -182.1 ps with the decoder on the path.
-- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 21 are routed
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 23 are routed
   with the clock uncertainty of the SDC from RTL unchanged in the released
   tree and pass every check at both corners and the reset check from X
-  (Measured results). `rvm_l1_shared_ctrl_block`, `rvm_l2_mshr_fill_block`
-  and `rvm_l2_mshr_table_block` have not had their top-level test with the
+  (Measured results). `rvm_l1_shared_ctrl_block`, `rvm_l2_mshr_fill_block`,
+  `rvm_l2_mshr_table_block` and `rvm_coalescer_bytes_block` have not had their top-level test with the
   routed netlist in place. `rvm_l2_result_block` met BC hold at its second
   attempt, with hold repaired 20 ps above the uncertainty (its first ended at
   -2.6 ps). Layouts of earlier rounds, made without the uncertainty or of
@@ -387,11 +389,6 @@ Missed targets and tests that fail:
     (OpenSTA on the synthesized netlist with `syn/pnr/constraint.sdc`), and
     the routed slack of the old RTL was about 295 ps below its unplaced
     figure.
-  - `rvm_l2_lock_block`: routed clean at `96f370c`, but the sector lock's
-    handling of a clean-marked correction changed after it, and the new
-    layout was still in detailed route when this tree was released.
-  - `rvm_coalescer_bytes_block`: its first attempt was in detailed route
-    when this tree was released.
   - `rvm_l2_wbuf_block` (2 of 16 entries, 40,254 cells after placement):
     stopped in the first optimization iteration of its detailed route (3,848
     violations, 12.3 GB) for memory, and its RTL has changed since.
