@@ -546,22 +546,7 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
 
     // memory after a write back all: poison, or the stored bytes
     env.stop_collector();
-    features.maint_command(RVM_MAINT_WB_ALL);
-    begin
-      logic [31:0] status;
-      longint unsigned start = env.cycle;
-      do begin
-        features.drain_into_seen(0);
-        env.csr_read(CSR_MAINT_STATUS, status);
-        if (env.cycle - start > 100000) begin
-          env.fail("write back all still busy after 100000 cycles");
-          break;
-        end
-      end while (status[MAINT_STATUS_BUSY]);
-      maint_errors_seen = features.maint_errors(status);
-      env.wait_cycles(400);
-      features.drain_into_seen(0);
-    end
+    maint_drained(RVM_MAINT_WB_ALL, maint_errors_seen);
     begin
       int bad = 0;
       foreach (stores[n]) begin
@@ -1001,16 +986,16 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
     return bad;
   endfunction
 
-  // invalidate all, draining the record queue while it runs
-  task invalidate_all(output int unsigned errors_counted);
+  // a maintenance operation of the whole L2, draining the record queue while it runs
+  task maint_drained(rvm_maint_op_e op, output int unsigned errors_counted);
     logic [31:0] status;
     longint unsigned start = env.cycle;
-    features.maint_command(RVM_MAINT_INV_ALL);
+    features.maint_command(op);
     do begin
       features.drain_into_seen(0);
       env.csr_read(CSR_MAINT_STATUS, status);
       if (env.cycle - start > 100000) begin
-        env.fail("invalidate all still busy after 100000 cycles");
+        env.fail($sformatf("%s still busy after 100000 cycles", op.name()));
         break;
       end
     end while (status[MAINT_STATUS_BUSY]);
@@ -1313,7 +1298,7 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
       // the victim lines through the L2, then from memory after every line has left the L2
       read_phase($sformatf("epoch %0d, loads after the atomics", e), 0, 1, read_failures);
       reads_l2 += read_failures;
-      invalidate_all(maint_errors_seen);
+      maint_drained(RVM_MAINT_INV_ALL, maint_errors_seen);
       memory_bad += memory_copies($sformatf("epoch %0d, memory after invalidate all", e), 1);
       wuser += wuser_beats($sformatf("epoch %0d, victim sectors", e), 1);
       written += written_after_data(0);
