@@ -15,7 +15,9 @@ counters and tagged items, and states each property twice:
 * as a concurrent SVA assertion otherwise, which Verilator checks on random
   stimulus (``make formal-sva``).
 
-The wrappers never constrain the unit with assumptions apart from reset. A
+Apart from reset, no wrapper constrains its unit with an assumption, except
+that the atomic path's assumes the slice's relation between its two set
+inputs. A
 stimulus that the unit's contract forbids (a flit without a credit, a read
 beat for an ID that is not outstanding) is masked off in the wrapper, so the
 proofs and the simulation see the same legal environment. Reset is low in the
@@ -295,6 +297,19 @@ the longest, at 315 s of its 540 s limit.
      - pdr, unbounded
      - 4 s
      - 1 s
+   * - ``rvm_l2_amo_path``
+     - ``early_set``
+     - 4 sets, 4 ways, 4 slots, 6 history entries, 4 waiting corrections
+     - the early set compare of every valid history entry and waiting
+       correction equals the compare of its set with ``lookup_set``, and
+       ``held_ways`` equals the OR of the one-hot ways of the valid entries
+       whose set is ``lookup_set``. ``lookup_set`` is assumed to equal the previous
+       ``next_set`` whenever the previous cycle was out of reset, and
+       ``rvm_l2_atomic`` is a black box with free outputs. The times are from
+       ``make formal JOBS=2`` at a load average of about 5.
+     - pdr, unbounded
+     - 1 s
+     - 0 s
 
 The three ``rvm_l1_queue`` rows come from ``make formal
 FORMAL_PROOFS="rvm_l1_queue:staged4 rvm_l1_queue:staged3 rvm_l1_queue:direct4"``

@@ -25,6 +25,7 @@ module rvm_l2_amo_path
     // line and way hazards of the pass in the update stage
     input  rvm_line_t                           lookup_line,
     input  logic      [$clog2(CFG.l2_sets)-1:0] lookup_set,
+    input  logic      [$clog2(CFG.l2_sets)-1:0] next_set,
     input  logic      [                    1:0] lookup_sector,
     input  logic                                update_valid,
     input  logic      [$clog2(CFG.l2_ways)-1:0] update_way,
@@ -188,6 +189,8 @@ module rvm_l2_amo_path
   logic                                       fix_valid;
   logic                                       fix_push;
   logic                                       fix_pop;
+  logic               [History-1:0]           recent_match;
+  logic               [  Fixes-1:0]           fix_match;
 
   // the result of an atomic takes the data stage of the pass issued five cycles after it
   // a system-shared atomic also holds one of the held slots from its issue until its response is
@@ -207,11 +210,27 @@ module rvm_l2_amo_path
     held_ways = '0;
     for (int i = 0; i < History; i++) begin
       if (recent[i] && recent_line[i] == lookup_line) line_hit = 1'b1;
-      if (recent[i] && recent_set[i] == lookup_set) held_ways[recent_way[i]] = 1'b1;
+      if (recent[i] && recent_match[i]) held_ways[recent_way[i]] = 1'b1;
     end
     for (int i = 0; i < Fixes; i++) begin
       if (fix_held[i] && fix_held_line[i] == lookup_line) line_hit = 1'b1;
-      if (fix_held[i] && fix_held_set[i] == lookup_set) held_ways[fix_held_way[i]] = 1'b1;
+      if (fix_held[i] && fix_match[i]) held_ways[fix_held_way[i]] = 1'b1;
+    end
+  end
+
+  // The held ways feed the victim choice, so the set compares are made a cycle early against the
+  // set being issued, with the entries as they will be in the update stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recent_match <= '0;
+      fix_match    <= '0;
+    end else begin
+      recent_match[0] <= lookup_set == next_set;
+      for (int i = 1; i < History; i++) recent_match[i] <= recent_set[i-1] == next_set;
+      for (int i = 0; i < Fixes; i++) begin
+        if (FixW'(i) == fix_tail && !fix_held[i]) fix_match[i] <= op_set == next_set;
+        else fix_match[i] <= fix_held_set[i] == next_set;
+      end
     end
   end
 
@@ -546,6 +565,32 @@ module rvm_l2_amo_path
         fix_access = 1'b1;
       end
     end
+  end
+
+  // the early set compares, and the held ways they give
+  logic [CFG.l2_ways-1:0] direct_ways;
+
+  always_comb begin
+    direct_ways = '0;
+    for (int i = 0; i < History; i++) begin
+      if (recent[i] && recent_set[i] == lookup_set) direct_ways[recent_way[i]] = 1'b1;
+    end
+    for (int i = 0; i < Fixes; i++) begin
+      if (fix_held[i] && fix_held_set[i] == lookup_set) direct_ways[fix_held_way[i]] = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) held_ways == direct_ways)
+  else $error("rvm_l2_amo_path: held ways differ from the direct set compares");
+  for (genvar i = 0; i < History; i++) begin : g_recent_match
+    assert property (@(posedge clk) disable iff (!rst_n)
+        recent[i] |-> recent_match[i] == (recent_set[i] == lookup_set))
+    else $error("rvm_l2_amo_path: early set compare of an atomic differs from its set");
+  end
+  for (genvar i = 0; i < Fixes; i++) begin : g_fix_match
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fix_held[i] |-> fix_match[i] == (fix_held_set[i] == lookup_set))
+    else $error("rvm_l2_amo_path: early set compare of a waiting correction differs from its set");
   end
 
   assert property (@(posedge clk) disable iff (!rst_n) fix_push |-> !fix_held[fix_tail])

@@ -11,6 +11,7 @@ module rvm_l2_lock
     // lookups of the pass in the update stage
     input  rvm_line_t                           lookup_line,
     input  logic      [$clog2(CFG.l2_sets)-1:0] lookup_set,
+    input  logic      [$clog2(CFG.l2_sets)-1:0] next_set,
     output logic                                line_hit,
     output logic      [        CFG.l2_ways-1:0] held_ways,
     output logic                                free_valid,
@@ -134,6 +135,8 @@ module rvm_l2_lock
   logic                                     correct_alloc;
   logic               [LOCKS-1:0]           correct_join;
   logic               [LOCKS-1:0]           line_match;
+  logic               [LOCKS-1:0]           set_match;
+  logic                                     taken_match;
 
   // A refill lock that found its line's miss or write-back entry, or no free miss entry, is not
   // offered again until a miss entry, a write-back entry or an install is released, because its
@@ -189,16 +192,32 @@ module rvm_l2_lock
     for (int i = 0; i < LOCKS; i++) begin
       line_match[i] = state[i] != LOCK_FREE && line[i] == lookup_line;
       if (line_match[i]) line_hit = 1'b1;
-      if (state[i] != LOCK_FREE && set[i] == lookup_set) held_ways[way[i]] = 1'b1;
+      if (state[i] != LOCK_FREE && set_match[i]) held_ways[way[i]] = 1'b1;
     end
     if (taken && taken_line == lookup_line) line_hit = 1'b1;
-    if (taken && taken_set == lookup_set) held_ways[taken_way] = 1'b1;
+    if (taken && taken_match) held_ways[taken_way] = 1'b1;
     for (int i = 0; i < LOCKS; i++) begin
       if (state[i] == LOCK_FREE && !(taken && taken_index == LockW'(i))) spare_index = LockW'(i);
     end
   end
 
   assign free_valid = any_free && spare_index != free_index;
+
+  // The held ways feed the victim choice, so the set compares are made a cycle early against the
+  // set being issued, with the entries as they will be in the update stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      set_match   <= '0;
+      taken_match <= 1'b0;
+    end else begin
+      taken_match <= alloc_set == next_set;
+      for (int i = 0; i < LOCKS; i++) begin
+        if (correct_alloc && spare_index == LockW'(i)) set_match[i] <= correct_set == next_set;
+        else if (taken && taken_index == LockW'(i)) set_match[i] <= taken_set == next_set;
+        else set_match[i] <= set[i] == next_set;
+      end
+    end
+  end
 
   // sector lookup
   // Partial stores to other sectors of a line may hold locks side by side, but only while every
@@ -493,6 +512,26 @@ module rvm_l2_lock
   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> free_valid)
   else $error("rvm_l2_lock: lock table overflow");
   assert property (@(posedge clk) disable iff (!rst_n) pick_take |-> pick_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      taken |-> taken_match == (taken_set == lookup_set))
+  else $error("rvm_l2_lock: early set compare of the taken lock differs from its set");
+  logic [CFG.l2_ways-1:0] direct_ways;
+
+  always_comb begin
+    direct_ways = '0;
+    for (int i = 0; i < LOCKS; i++) begin
+      if (state[i] != LOCK_FREE && set[i] == lookup_set) direct_ways[way[i]] = 1'b1;
+    end
+    if (taken && taken_set == lookup_set) direct_ways[taken_way] = 1'b1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) held_ways == direct_ways)
+  else $error("rvm_l2_lock: held ways differ from the direct set compares");
+  for (genvar i = 0; i < LOCKS; i++) begin : g_set_match
+    assert property (@(posedge clk) disable iff (!rst_n)
+        state[i] != LOCK_FREE |-> set_match[i] == (set[i] == lookup_set))
+    else $error("rvm_l2_lock: early set compare of a lock differs from its set");
+  end
   assert property (@(posedge clk) disable iff (!rst_n) taken |-> state[taken_index] == LOCK_FREE)
   else $error("rvm_l2_lock: late lock write into an entry already in use");
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate)

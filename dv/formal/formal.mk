@@ -23,7 +23,8 @@ FORMAL_PROOFS ?= \
 	rvm_l1_tags:sets4 \
 	rvm_l1_queue:staged4 \
 	rvm_l1_queue:staged3 \
-	rvm_l1_queue:direct4
+	rvm_l1_queue:direct4 \
+	rvm_l2_amo_path:early_set
 
 FORMAL_SVA_RTL := rtl/rvm_pkg.sv rtl/rvm_fifo.sv rtl/rvm_age_arb.sv rtl/rvm_sram_pkg.sv rtl/rvm_sram_fault.sv rtl/rvm_sram_1r1w.sv \
 	rtl/rvm_xbar_voq.sv rtl/rvm_xbar_alloc.sv rtl/rvm_xbar_net.sv rtl/rvm_mem_port.sv rtl/rvm_maint.sv \
