@@ -1043,11 +1043,14 @@ Update stage timing
      arbiter's set in every cycle.
    * The hit, miss and replay events leave the slice through a register of
      ``rvm_l2_events``.
-   * The lock table, the atomic path and the decision compare the update
-     stage's set with copies of ``t_set``, one for each, which
-     ``rvm_l2_update`` holds and which take the issued set in every cycle,
-     because ``t_set`` drove more than a hundred loads through one inverter.
-     ``make synth`` merges these copies into one register (see Synthesis).
+   * The lock table and the atomic path compare the sets of their entries
+     with the issued set a cycle early and keep one match bit per entry, so
+     their held ways are formed from registers. An entry written in the
+     issue cycle is compared with the value it takes. The decision compares
+     with a copy of ``t_set`` that ``rvm_l2_update`` holds. Assertions in
+     both units check every match bit and the held ways against the direct
+     compare with the update stage's set, and ``make formal`` proves the
+     atomic path's (``early_set``).
    * The victim is chosen as a one-hot vector, and its dirty mask, line and
      buffer match are selected by AND-OR, because the held ways arrive late.
      Whether the victim is dirty and may be evicted is formed per way and
@@ -1996,12 +1999,12 @@ of ``rvm_l1`` and ``rvm_mss_status`` in these runs were not recorded.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 462,272
-     - 172,143
+     - 474,292
+     - 173,569
      - 136
-     - -449.1
-     - 2,914
-     - ``u_issue/t_kind[2]`` to ``u_scrub/issue_set[6]``
+     - -282.6
+     - 2,747
+     - ``u_issue/t_kind[1]`` to ``u_scrub/issue_set[6]``
    * - ``rvm_l1``
      - 891,632
      - not recorded
@@ -2086,9 +2089,10 @@ following:
      - Path
      - Slack (ps)
    * - ``rvm_l2_slice``
-     - the issue stage's pass kind through the update unit, the MSHR table's
-       line lookup and the request decision to the scrubber's next set
-     - -449.1
+     - the issue stage's pass kind through the update unit's line of the
+       pass, the MSHR table's line lookup, the request decision and the
+       update unit to the scrubber's next set
+     - -282.6
 
 On the released RTL the L1 meets the clock by 184.1 ps with no failing end
 point, on a path from a bank macro's read data through the parity check of
@@ -2125,8 +2129,8 @@ uncertainty.
 The runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` below follow the
 changes of the slice in order, the last one on the released RTL. The counts
 of failing end points come from further OpenSTA reports on their netlists
-with the same constraints (at most 3,000 end points were listed), which were
-not made for the last three runs:
+with the same constraints (at most 3,000 end points were listed in the
+earlier runs), which were not made for the runs marked not counted:
 
 .. list-table:: Runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` with the uncertainty
    :header-rows: 1
@@ -2223,15 +2227,34 @@ not made for the last three runs:
      - not counted
      - ``u_update/t_set_amo[5]`` through the lock table's line lookup and
        the request decision to the scrubber's ``issue_set[6]``
-   * - the released RTL, which adds the write-back buffer's hold of reads
-       until an eviction's line arrives, atomic results with poison left
-       unwritten, the clean mark of an atomic's correction and the failed-fill
-       mark of the replay queue (462,272 cells)
+   * - as above, with the write-back buffer's hold of reads until an
+       eviction's line arrives, atomic results with poison left unwritten,
+       the clean mark of an atomic's correction and the failed-fill mark of
+       the replay queue (462,272 cells)
      - -449.1
      - -234,011.2
      - not counted
      - ``u_issue/t_kind[2]`` through the update unit, the MSHR table's line
        lookup and the request decision to the scrubber's ``issue_set[6]``
+   * - as above, with the decision's one-hot hit and victim selects and tree
+       range compare, atomic results of clean sectors dropped from the
+       write-back buffer, and the atomic path's waiting corrections in its
+       line and way lookups (474,257 cells)
+     - -529.2
+     - -215,775.0
+     - 1,808
+     - ``u_update/t_set_amo[3]`` (one inverter, 108 loads) through the
+       atomic path's held ways, the request decision and the lock table's
+       allocation to the scrubber's ``issue_set[6]``
+   * - the released RTL, with the held ways of the lock table and the atomic
+       path formed from match bits registered against the issued set
+       (474,292 cells)
+     - -282.6
+     - -11,411.8
+     - 460
+     - ``u_issue/t_kind[1]`` through the update unit's line of the pass, the
+       MSHR table's line lookup and the request decision to the scrubber's
+       ``issue_set[6]``
 
 In the third run the merge RAM's read enable and the rest of the stager meet
 the clock. The failing end points are the counts of the atomic pipeline and
@@ -2289,10 +2312,20 @@ copies of ``t_set`` would have to sit in separate modules to survive, and the
 decision has not been shortened further.
 
 Corrections without data made the scrubber's next set depend on the update
-decision, and the worst paths of the last three runs end there. With the
-copies of ``t_set`` together in ``rvm_l2_update`` the worst path started at
-the copy for the atomic path, whose inverter drives the lock table's
-compares, and in the released RTL it starts at the issue stage's pass kind.
+decision, and the worst paths of the last five runs end there. With the
+copies of ``t_set`` together in ``rvm_l2_update``, one inverter of the merged
+copy drove the set compares of the lock table and of the atomic path, whose
+waiting corrections added four entries to its compares, and it reached them
+at 420 to 550 ps. The lock table and the atomic path now register a match bit
+per entry, so their held ways no longer wait for ``t_set``. In the last run
+the failing end points are the scrubber's next set, way and walk state (down
+to -282.6 ps), 444 entry bits of the MSHR table that a command writes (down
+to -46.1 ps) and one fill count of the replay queue (-5.8 ps). The update
+unit's choice of the pass's line by the pass kind reaches the line lookups
+at about 570 ps, because it drives 60 loads. Compared end point by end point
+with the run before the containment changes (-433.6 ps, 1,226 failing end
+points), every unit's worst failing end point is at or above its earlier
+slack.
 
 The FP32 forwarding loop of the atomic unit, from the adder base register
 ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its

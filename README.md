@@ -131,7 +131,7 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 | mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `35b619b` |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
 | `.ci/run` | `check` | pass, 26.9 minutes on five cores, 90.0 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `35b619b` (later commits change documents only) |
-| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -349.5 ps with the shorter decision paths alone, not run on the released tree; 74 connections between units, none negative, on the reports before the slice and CSR changes | `cad1ece`, `96f370c`, `fda2224` and `7640511` |
+| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -282.6 ps; 74 connections between units, none negative, on the reports before the slice and CSR changes | `4d3591f`, `96f370c`, `fda2224` and `7640511` |
 | layout with the clock uncertainty | `pnr` | fails: 23 of 45 blocks routed and clean at both corners; 22 not routed with the released RTL, `rvm_l2_decide_block` among them | runs of RTL unchanged in the released tree |
 | gate-level checks | `gates-reset`, `gates-top` | each of the 23 routed blocks passes reset from X, and 19 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
@@ -139,8 +139,7 @@ What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
-- `rvm_l2_slice` misses the clock (-349.5 ps before the containment
-  changes were merged, not measured on the released tree).
+- `rvm_l2_slice` misses the clock by 282.6 ps.
 - 22 blocks are not routed with the clock uncertainty and the released RTL,
   so they have no gate-level check on a routed netlist, and `make pnr` fails.
   Four routed blocks have had no top-level test with their netlist in place.
@@ -185,16 +184,17 @@ with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
 of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
 (`doc/microarchitecture.rst`, Synthesis). Every figure below is of the
-released RTL. `rvm_l2_slice` and `rvm_csr` were mapped at commit `96f370c`,
-`rvm_mss_status` at commit `fda2224`, and the other six units in one run at
-commit `7640511`, whose files of those units `git diff` shows unchanged at
-`96f370c` but for an assertion of `rvm_l1` that synthesis does not read.
+released RTL. `rvm_l2_slice` was mapped at commit `4d3591f`, `rvm_csr` at
+commit `96f370c`, `rvm_mss_status` at commit `fda2224`, and the other six
+units in one run at commit `7640511`, whose files of those units `git diff`
+shows unchanged at `96f370c` but for an assertion of `rvm_l1` that synthesis
+does not read.
 
 | unit | cells (macros apart) | macros | worst setup slack | total negative slack | worst path |
 |---|---|---|---|---|---|
 | `rvm_l1` | 891,632 | 300 | 184.1 ps | 0 | a bank macro's read data through the bank read's parity check to `u_pipe/u_access/u_beats/late` |
 | `rvm_xbar` | 660,518 | 240 | 15.9 ps | 0 | `u_rsp_net/u_alloc/grant_in[81]` to `grant_in[133]` |
-| `rvm_l2_slice` | 462,272 | 136 | -449.1 ps | -234,011.2 ps | `u_issue/t_kind[2]` through the update unit, the MSHR table's line lookup and the request decision to the scrubber's `issue_set[6]` |
+| `rvm_l2_slice` | 474,292 | 136 | -282.6 ps | -11,411.8 ps | `u_issue/t_kind[1]` through the update unit's line of the pass, the MSHR table's line lookup, the request decision and the update unit to the scrubber's `issue_set[6]` |
 | `rvm_l2_atomic` | 19,501 | 0 | 213.5 ps | 0 | `u_fadd.b[32]` to `r_result[236]` |
 | `rvm_csr` | 12,109 | 0 | 281.5 ps | 0 | `paddr[6]` to `u_counters/value[185]` |
 | `rvm_mem_port` | 11,982 | 0 | 1,147.3 ps | 0 | `rd_id_busy[61]` to `read_table[376]` |
@@ -205,7 +205,7 @@ commit `7640511`, whose files of those units `git diff` shows unchanged at
 The connection check over the nine units' reports of commits `fda2224` and
 `7640511` (`syn/report.py`, as `make synth` runs it, over both runs' results
 in one folder) times 74 connections between units, and none is negative. It
-has not been run again with the slice and CSR reports of `96f370c`. The
+has not been run again with the later slice and CSR reports. The
 tightest is `rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready`
 at 760 ps, then the error-drop count of the slice to `rvm_err_log` at 776 ps.
 The first through the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at
@@ -345,32 +345,16 @@ the pipeline's D-to-R order rules out.
 
 Missed targets and tests that fail:
 
-- `rvm_l2_slice` misses the clock in `make synth`. With the decision's
-  shorter paths alone (commit `cad1ece`) it misses by 349.5 ps (total
-  negative slack 94,566.9 ps), from the update unit's `t_set_amo[4]` through
-  the lock table, the decision and the update unit to the scrubber's next
-  set. With the containment changes of the atomic path alone it missed by
-  468.3 ps (TNS 187,997.7 ps, 472,095 cells) on the older path below, which
-  none of their cells is on. The released tree, which holds both, has not
-  been synthesized. At commit `96f370c` it missed by 449.1 ps (TNS
-  234,011.2 ps, 462,272 cells) from the issue stage's pass kind through the
-  update unit, the MSHR table's line lookup and the request decision to the
-  scrubber's next set. At commit `fda2224`, before the fixes of the
-  write-back buffer window, the atomic error results and failed atomic
-  fills, it was -433.6 ps (TNS -159,710.5 ps) from the update unit's copy of
-  the set for the atomic path (`t_set_amo`) through the lock table's line
-  lookup, and on the tree before the slice's own logic moved into units
-  -431.8 ps. The two attempts of the slice's timing change put the tag SECDED decoder beside the compare (the
-  tag RAM and the correction are off the worst paths, and the pseudo-LRU end
-  points fell from 1,920 to 15) and registered the tree write, the write-back buffer
-  command and the sweep's system-shared flag, at -427.1 ps and then
-  -377.1 ps (TNS -359,966.9 ps over 2,109 end points, 463,626 cells), the
-  best figure, with paths from `t_set` (one inverter drives 88 loads)
-  through the lock table's line lookup, the held ways and the victim choice
-  into the replay queue's fill count. Synthesis merged the copies of `t_set`
-  that were added. Corrections without data then made the scrubber's next
-  set depend on the decision. The tree before this change measured
-  -182.1 ps with the decoder on the path.
+- `rvm_l2_slice` misses the clock in `make synth` by 282.6 ps (total
+  negative slack 11,411.8 ps over 460 end points, 474,292 cells, commit
+  `4d3591f`). The worst path runs from the issue stage's pass kind through
+  the update unit's choice of the pass's line, which drives 60 loads, the MSHR
+  table's line lookup, the request decision and the update unit to the
+  scrubber's next set. The failing end points are the scrubber's next set,
+  way and walk state (from -282.6 ps), 444 entry bits of the MSHR table that a
+  command writes (from -46.1 ps) and one fill count of the replay queue
+  (-5.8 ps). The runs before are listed in `doc/microarchitecture.rst`
+  (Synthesis).
 - `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 23 are routed
   with the clock uncertainty of the SDC from RTL unchanged in the released
   tree and pass every check at both corners and the reset check from X
