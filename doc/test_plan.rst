@@ -555,6 +555,21 @@ Tests
        answer, and the test fails unless a raced atomic was answered
        ``RVM_ERR_DATA``. ``+rvm_rmw_rounds=0`` runs it without the other
        read-modify-writes
+   * - ``amo_set_pressure``, ``amo_set_pressure_double``
+     - 333, 334
+     - three epochs of adds, 4-byte sums, CAS loops and exchanges from
+       warps of both SMs to four lines of one L2 set, while other warps load
+       and store 48 other lines of that set with every policy, so that the
+       slice keeps evicting in the set; the second runs with double flips on
+       0.5% of the L2 data reads. Each epoch ends with DEV loads of every line
+       and an invalidate all. Counters, CAS words and sums must equal the
+       start plus the adds answered without an error, within the adds
+       answered ``RVM_ERR_DATA``; every old value of a CAS, add or exchange
+       is returned once; words of one warp and plain bytes match the model
+       through the L2 and in memory; no other line is written; every WUSER
+       beat has an ``ECC_DOUBLE`` record of its sector. The test fails
+       unless the set saw write-backs and at least twice as many fills as
+       it has ways while atomics were outstanding
 
 Unit testbenches
 ~~~~~~~~~~~~~~~~

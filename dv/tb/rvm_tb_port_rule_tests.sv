@@ -1,4 +1,232 @@
-// mode writes against an idle apply, atomics and forwarding after double errors, failed atomic fills
+// mode writes against an idle apply, atomics and forwarding after double errors, failed atomic fills,
+// atomics in an L2 set under eviction pressure
+
+// atomic requests presented at an SM port and not yet answered, in all and per line
+class rvm_tb_amo_flight;
+  int atomics;
+  int on_line[longint unsigned];
+
+  function void count(rvm_tb_op op, int step);
+    bit lines[longint unsigned];
+    atomics += step;
+    for (int i = 0; i < RVM_LANES; i++)
+      if (op.req.lane_mask[i]) lines[longint'(op.req.lane[i].addr) & ~longint'(127)] = 1;
+    foreach (lines[line]) on_line[line] = (on_line.exists(line) ? on_line[line] : 0) + step;
+  endfunction
+
+  function int on(longint unsigned line);
+    return on_line.exists(line) ? on_line[line] : 0;
+  endfunction
+endclass
+
+// A fixed program whose atomics are counted while outstanding. With forget set, a lane answered
+// DATA leaves its word unknown to the model, because that atomic may or may not have updated it.
+// The program must then drain after each atomic, so that no later atomic was predicted from it.
+class rvm_tb_prog_amo_counted extends rvm_tb_prog;
+  rvm_tb_amo_flight flight;
+  bit forget;
+
+  function new(rvm_tb_amo_flight flight, bit forget);
+    this.flight = flight;
+    this.forget = forget;
+  endfunction
+
+  virtual function rvm_tb_op next(rvm_tb_env env, int sm, int warp, int outstanding,
+                                  longint unsigned now);
+    rvm_tb_op o = super.next(env, sm, warp, outstanding, now);
+    if (o != null && o.req.op == RVM_OP_ATOMIC) flight.count(o, 1);
+    return o;
+  endfunction
+
+  virtual function void complete(rvm_tb_env env, rvm_tb_op op);
+    if (op.req.op != RVM_OP_ATOMIC) return;
+    flight.count(op, -1);
+    if (!forget) return;
+    for (int i = 0; i < RVM_LANES; i++)
+      if (op.req.lane_mask[i] && op.result_err[i] == RVM_ERR_DATA)
+        env.ref_model.amo_unknown[longint'(op.req.lane[i].addr)] = 1;
+  endfunction
+endclass
+
+// compare-and-swap increments per word, as their answers report them
+class rvm_tb_cas_tally;
+  int wins[longint unsigned];
+  int unknown[longint unsigned];
+  logic [63:0] win_olds[longint unsigned][$];
+  int tries;
+  int misses;
+  longint unsigned longest;
+
+  function void add_word(longint unsigned word);
+    wins[word] = 0;
+    unknown[word] = 0;
+    win_olds[word] = {};
+  endfunction
+
+  function void win(longint unsigned word, logic [63:0] old_value);
+    wins[word]++;
+    win_olds[word].push_back(old_value);
+  endfunction
+endclass
+
+// CAS loops between a DEV acquire and a DEV release. Each try compares with the value last seen
+// and swaps in that value plus one, and a failed try takes the old value returned as its guess.
+class rvm_tb_prog_cas_loop extends rvm_tb_prog;
+  rvm_tb_amo_flight flight;
+  rvm_tb_cas_tally tally;
+  rvm_tb_rng rng;
+  longint unsigned words[$];
+  logic [63:0] guess[longint unsigned];
+  longint unsigned word;
+  int lane;
+  int wins_left;
+  int tries_left;
+  bit opened;
+  bit closed;
+  rvm_tb_op waiting;
+  longint unsigned resume_cycle;
+
+  function new(rvm_tb_amo_flight flight, rvm_tb_cas_tally tally, longint unsigned seed,
+               longint unsigned words[$], logic [63:0] start[longint unsigned], int wins,
+               int tries);
+    this.flight = flight;
+    this.tally = tally;
+    rng = new(seed);
+    this.words = words;
+    foreach (words[k]) guess[words[k]] = start[words[k]];
+    word = words[rng.below(words.size())];
+    wins_left = wins;
+    tries_left = tries;
+  endfunction
+
+  virtual function rvm_tb_op next(rvm_tb_env env, int sm, int warp, int outstanding,
+                                  longint unsigned now);
+    rvm_tb_op o;
+    if (waiting != null || now < resume_cycle) return null;
+    if (!opened) begin
+      opened = 1;
+      waiting = make_fence(RVM_SEM_ACQUIRE, RVM_SCOPE_DEV);
+      return waiting;
+    end
+    if (wins_left > 0 && tries_left > 0) begin
+      o = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3,
+                   rng.percent(50) ? RVM_SCOPE_DEV : RVM_SCOPE_WG, RVM_POL_NORMAL);
+      o.req.amo = RVM_AMO_CAS;
+      lane = rng.below(RVM_LANES);
+      set_lane(o, lane, word, guess[word] + 64'd1, guess[word]);
+      tries_left--;
+      flight.count(o, 1);
+      waiting = o;
+      return o;
+    end
+    if (!closed) begin
+      closed = 1;
+      waiting = make_fence(RVM_SEM_RELEASE, RVM_SCOPE_DEV);
+      return waiting;
+    end
+    return null;
+  endfunction
+
+  virtual function void complete(rvm_tb_env env, rvm_tb_op op);
+    if (op != waiting) return;
+    waiting = null;
+    if (op.req.op != RVM_OP_ATOMIC) return;
+    flight.count(op, -1);
+    tally.tries++;
+    if (op.done_cycle - op.accept_cycle > tally.longest)
+      tally.longest = op.done_cycle - op.accept_cycle;
+
+    // other error codes fail at the scoreboard
+    if (op.result_err[lane] == RVM_ERR_DATA) begin
+      tally.unknown[word]++;
+      resume_cycle = env.cycle + rng.below(16);
+    end else if (op.result_err[lane] == RVM_ERR_NONE) begin
+      if (op.result[lane] == guess[word]) begin
+        tally.win(word, op.result[lane]);
+        guess[word] = guess[word] + 64'd1;
+        wins_left--;
+        if (rng.percent(50)) word = words[rng.below(words.size())];
+        resume_cycle = env.cycle + rng.below(24);
+      end else begin
+        tally.misses++;
+        guess[word] = op.result[lane];
+      end
+    end
+  endfunction
+
+  virtual function bit finished();
+    return closed && waiting == null;
+  endfunction
+endclass
+
+// AXI bursts of the lines of one L2 set, seen at the port handshakes
+class rvm_tb_set_watch;
+  rvm_tb_env env;
+  rvm_tb_amo_flight flight;
+  longint unsigned set_line;
+  longint unsigned set_mask;
+  bit amo_line[longint unsigned];
+  bit sector_read[longint unsigned];
+  bit running;
+  bit stop;
+  int unsigned fills;
+  int unsigned fills_in_flight;
+  int unsigned write_backs;
+  int unsigned write_backs_in_flight;
+  int unsigned sector_rereads;
+  int unsigned amo_fills;
+  int unsigned amo_write_backs;
+  int unsigned amo_write_backs_busy;
+
+  // lines agree with set_line in the line address bits of set_mask
+  function new(rvm_tb_env env, rvm_tb_amo_flight flight, longint unsigned set_line,
+               longint unsigned set_mask);
+    this.env = env;
+    this.flight = flight;
+    this.set_line = set_line;
+    this.set_mask = set_mask;
+  endfunction
+
+  function bit in_set(longint unsigned line_addr);
+    return (((line_addr ^ set_line) >> 7) & set_mask) == 0;
+  endfunction
+
+  task run();
+    running = 1;
+    while (!stop) begin
+      @(env.tick);
+      if (env.in_reset) continue;
+      foreach (env.axis[p]) begin
+        rvm_tb_axi a = env.axis[p];
+        if (a.ar_valid_in && a.ar_ready) begin
+          longint unsigned line_addr = longint'(a.ar_in.addr) & ~longint'(127);
+          if (in_set(line_addr)) begin
+            fills++;
+            if (flight.atomics > 0) fills_in_flight++;
+            if (amo_line.exists(line_addr)) amo_fills++;
+            for (int k = 0; k <= int'(a.ar_in.len); k++) begin
+              longint unsigned sector = (longint'(a.ar_in.addr) & ~longint'(31)) + 32 * k;
+              if (sector_read.exists(sector)) sector_rereads++;
+              sector_read[sector] = 1;
+            end
+          end
+        end
+        if (a.aw_valid_in && a.aw_ready) begin
+          longint unsigned line_addr = longint'(a.aw_in.addr) & ~longint'(127);
+          if (in_set(line_addr)) begin
+            write_backs++;
+            if (flight.atomics > 0) write_backs_in_flight++;
+            if (amo_line.exists(line_addr)) begin
+              amo_write_backs++;
+              if (flight.on(line_addr) > 0) amo_write_backs_busy++;
+            end
+          end
+        end
+      end
+    end
+    running = 0;
+  endtask
+endclass
 
 class rvm_tb_port_rule_tests extends rvm_tb_suite;
   rvm_tb_feature_tests features;
@@ -27,6 +255,24 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
   int shown;
   int hidden;
 
+  // words of the set pressure test: kind, value before the epoch, and what the answers showed
+  localparam int WORD_COUNTER = 0;
+  localparam int WORD_SUM = 1;
+  localparam int WORD_CAS = 2;
+  localparam int WORD_EXCH = 3;
+  localparam int WORD_PRIVATE = 4;
+  int word_kind[longint unsigned];
+  logic [63:0] word_start[longint unsigned];
+  int ok_lanes[longint unsigned];
+  int data_lanes[longint unsigned];
+  logic [63:0] ok_olds[longint unsigned][$];
+  logic [31:0] ok_sum[longint unsigned];
+  logic [31:0] data_addends[longint unsigned][$];
+  logic [63:0] exch_written[longint unsigned][$];
+  rvm_tb_cas_tally cas_tally;
+  int words_unchecked;
+  rvm_tb_set_watch set_watch;
+
   function new(rvm_tb_env env, rvm_tb_feature_tests features);
     super.new(env, env.seed * 29 + 11);
     this.features = features;
@@ -41,6 +287,7 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
       "amo_fill_fail": amo_fill_fail();
       "sys_amo_double_clean": sys_amo_double_clean();
       "amo_double_locks": amo_double_locks();
+      "amo_set_pressure", "amo_set_pressure_double": amo_set_pressure();
       default: found = 0;
     endcase
   endtask
@@ -1325,6 +1572,607 @@ class rvm_tb_port_rule_tests extends rvm_tb_suite;
     if (raced_hits == 0)
       env.fail($sformatf("no atomic to a clean sector answered DATA with read-modify-writes of %0d other sectors of its slice in flight",
                          locks));
+    report_hidden();
+    env.check_data_lanes();
+    env.check_slice_records();
+  endtask
+
+  // hash 0 of the specification
+  function int hash0_slice(longint unsigned line);
+    longint unsigned x = (line ^ (line >> (env.slice_bits + env.set_bits))) & 15;
+    return int'(x & ((longint'(1) << env.slice_bits) - 1));
+  endfunction
+
+  function int free_lane(rvm_tb_op o);
+    int lane;
+    do lane = rng.below(RVM_LANES); while (o.req.lane_mask[lane]);
+    return lane;
+  endfunction
+
+  int place_next[];
+  int place_count;
+
+  // warps of every role spread over the SMs in turn, the top two warps of SM 0 kept back
+  function void place(output int sm, output int warp);
+    sm = place_count % env.num_sms;
+    warp = place_next[sm];
+    place_next[sm]++;
+    place_count++;
+    if (warp >= env.num_warps - 2) env.fail($sformatf("set pressure: no warp left on sm%0d", sm));
+  endfunction
+
+  function rvm_tb_op pressure_fence(rvm_sem_e sem, bit write_ok);
+    rvm_tb_op f = make_fence(sem, RVM_SCOPE_DEV);
+    f.status_write_ok = write_ok;
+    return f;
+  endfunction
+
+  // whether the 4-byte adds answered DATA can make up the difference, when there are few of them
+  function bit addends_reach(longint unsigned word, logic [31:0] difference, output bit checked);
+    int n = data_lanes[word];
+    checked = n <= 16;
+    if (!checked) return 1;
+    for (int mask = 0; mask < (1 << n); mask++) begin
+      logic [31:0] total = 0;
+      for (int i = 0; i < n; i++) if (mask[i]) total += data_addends[word][i];
+      if (total == difference) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The value of one 8-byte word of the pressure lines, from a load through the L2 or from memory.
+  // Bytes that no atomic writes must be the model's. An atomic word must show each lane answered
+  // without an error exactly once, and each lane answered DATA at most once.
+  function int check_pressure_word(string where, longint unsigned addr, logic [63:0] value);
+    string wrong = "";
+    bit checked = 1;
+    logic [63:0] want = '0;
+    logic [63:0] start = word_start.exists(addr) ? word_start[addr] : '0;
+    int kind = word_kind.exists(addr) ? word_kind[addr] : -1;
+    int ok = ok_lanes.exists(addr) ? ok_lanes[addr] : 0;
+    int data = data_lanes.exists(addr) ? data_lanes[addr] : 0;
+    for (int b = 0; b < 8; b++) want[8*b+:8] = env.ref_model.current_value(addr + b);
+    case (kind)
+      WORD_COUNTER: begin
+        logic [63:0] added = value - start;
+        if (added < 64'(ok) || added > 64'(ok + data))
+          wrong = $sformatf("counter holds %h, start %h plus %0d adds of 1 answered without an error%s",
+                            value, start, ok, data != 0 ? $sformatf(" and up to %0d answered DATA", data) : "");
+      end
+      WORD_SUM: begin
+        logic [31:0] difference = value[31:0] - start[31:0] - ok_sum[addr];
+        if (value[63:32] != want[63:32])
+          wrong = $sformatf("bytes 4 to 7 beside the sum hold %h, the model's are %h", value[63:32],
+                            want[63:32]);
+        else if (data == 0 && difference != 0)
+          wrong = $sformatf("4-byte sum holds %h, start %h plus %0d adds make %h", value[31:0],
+                            start[31:0], ok, start[31:0] + ok_sum[addr]);
+        else if (data != 0 && !addends_reach(addr, difference, checked))
+          wrong = $sformatf("4-byte sum holds %h, start %h plus %0d adds make %h, and no subset of the %0d adds answered DATA makes up %h",
+                            value[31:0], start[31:0], ok, start[31:0] + ok_sum[addr], data,
+                            difference);
+      end
+      WORD_CAS: begin
+        logic [63:0] added = value - start;
+        int wins = cas_tally.wins[addr];
+        int unknown = cas_tally.unknown[addr];
+        if (added < 64'(wins) || added > 64'(wins + unknown))
+          wrong = $sformatf("CAS word holds %h, start %h plus %0d successful increments%s",
+                            value, start, wins,
+                            unknown != 0 ? $sformatf(" and up to %0d answered DATA", unknown) : "");
+      end
+      WORD_EXCH: begin
+        bit allowed[logic [63:0]];
+        bit seen[logic [63:0]];
+        allowed.delete();
+        seen.delete();
+        allowed[start] = 1;
+        foreach (exch_written[addr][i]) allowed[exch_written[addr][i]] = 1;
+        foreach (ok_olds[addr][i]) begin
+          logic [63:0] v = ok_olds[addr][i];
+          if (wrong == "" && (!allowed.exists(v) || seen.exists(v)))
+            wrong = $sformatf("exchange returned %h %s", v,
+                              seen.exists(v) ? "twice" : "which was never written");
+          seen[v] = 1;
+        end
+        if (wrong == "" && (!allowed.exists(value) || seen.exists(value)))
+          wrong = $sformatf("exchange word holds %h, %s", value,
+                            seen.exists(value) ? "which an exchange also returned" : "which was never written");
+        seen[value] = 1;
+        if (wrong == "" && data == 0 && seen.num() != allowed.num())
+          wrong = $sformatf("exchange word holds %h, and %0d of the %0d values written were lost",
+                            value, allowed.num() - seen.num(), allowed.num());
+      end
+      WORD_PRIVATE: begin
+        if (env.ref_model.amo_unknown.exists(addr)) checked = 0;
+        else if (value != env.ref_model.amo_shadow[addr])
+          wrong = $sformatf("word of one warp holds %h, the model's is %h", value,
+                            env.ref_model.amo_shadow[addr]);
+      end
+      default:
+        if (value != want) wrong = $sformatf("holds %h, the model's bytes are %h", value, want);
+    endcase
+    if (!checked) words_unchecked++;
+    if (wrong == "") return 0;
+    report($sformatf("%s: word %h %s", where, addr, wrong));
+    return 1;
+  endfunction
+
+  // Atomics from every SM to the words of four lines of one L2 set, while other warps load and
+  // store three times as many other lines of that set as it has ways, so the slice keeps choosing
+  // victims in the set that the atomics use. Each sector of an atomic line holds a counter of adds
+  // of one, a 4-byte sum beside four bytes that one warp stores, a word of CAS loops, and an
+  // exchange word or a word of one warp whose old values the model predicts. Every sector of the
+  // other lines has one writer. Each epoch writes the atomic sectors whole first, which also
+  // clears poison, and ends with DEV loads of every line, an invalidate all and a look at memory.
+  // The scrubber runs throughout.
+  task amo_set_pressure();
+`ifdef RVM_TB_FULL
+    int ways = RVM_CFG_DEFAULT.l2_ways;
+`else
+    int ways = RVM_CFG_SMALL.l2_ways;
+`endif
+    int epochs = 3;
+    int amo_lines = 4;
+    int stream_lines = 3 * ways;
+    int adders = 12;
+    int cas_warps = 8;
+    int neighbours = 4;
+    int streamers = 24;
+    int adds = 40;
+    int cas_wins = 20;
+    int cas_tries = 80;
+    int private_ops = 30;
+    int neighbour_ops = 40;
+    int stream_ops = 100;
+
+    // lines that agree in line[s+t+3:0] share the slice of hash 0 and the set index line[s+t-1:s]
+    int field = env.slice_bits + env.set_bits + 4;
+    longint unsigned stride = longint'(1) << (field + 7);
+    longint unsigned base = 40'h20_0000_3A80;
+    bit flips = env.flip_double_ppm != 0;
+    longint unsigned lines[$];
+    longint unsigned counters[$];
+    longint unsigned sums[$];
+    longint unsigned cas_words[$];
+    longint unsigned exch_words[$];
+    longint unsigned private_list[$];
+    int amo_lanes_all = 0;
+    int amo_data_all = 0;
+    int fills_all = 0;
+    int write_backs_all = 0;
+    int amo_write_backs_all = 0;
+    int unanswered = 0;
+    int failed_epochs = 0;
+    int poison_beats = 0;
+    int poison_unexplained = 0;
+    int amo_doubles = 0;
+    int stray_bytes = 0;
+    longint unsigned longest = 0;
+    bit own_line[longint unsigned];
+
+    if (flips && (env.flip_width != 288 || env.flip_single_ppm != 0))
+      env.fail("amo_set_pressure with flips needs +rvm_flip_width=288 and double flips only");
+    if (!flips && env.flip_single_ppm != 0)
+      env.fail("amo_set_pressure takes double flips only");
+    if (env.test_name == "amo_set_pressure_double" && !flips)
+      env.fail("amo_set_pressure_double needs +rvm_flip_double_ppm");
+    env.set_backpressure(5, 90, 85);
+    env.defer_data = flips;
+    env.log_writes = 1;
+    env.csr_write(CSR_SCRUB_INTERVAL, 1);
+
+    for (int k = 0; k < amo_lines + stream_lines; k++) begin
+      lines.push_back(base + stride * k);
+      own_line[base+stride*k] = 1;
+    end
+    for (int a = 0; a < amo_lines; a++) begin
+      for (int q = 0; q < 4; q++) begin
+        longint unsigned sector = lines[a] + 32 * q;
+        counters.push_back(sector);
+        sums.push_back(sector + 8);
+        cas_words.push_back(sector + 16);
+        word_kind[sector] = WORD_COUNTER;
+        word_kind[sector+8] = WORD_SUM;
+        word_kind[sector+16] = WORD_CAS;
+        if (q % 2 == 0) begin
+          exch_words.push_back(sector + 24);
+          word_kind[sector+24] = WORD_EXCH;
+        end else begin
+          private_list.push_back(sector + 24);
+          word_kind[sector+24] = WORD_PRIVATE;
+          env.private_words[sector+24] = 1;
+        end
+      end
+    end
+    env.note($sformatf("set pressure: lines %h + k * %h, slice %0d, set %0d, %0d ways, %0d atomic lines and %0d others",
+                       base, stride, hash0_slice(base >> 7),
+                       (base >> (7 + env.slice_bits)) & ((longint'(1) << env.set_bits) - 1), ways,
+                       amo_lines, stream_lines));
+
+    for (int e = 0; e < epochs; e++) begin
+      rvm_tb_amo_flight flight = new();
+      rvm_tb_op amo_ops[$];
+      rvm_tb_op loads[$];
+      int failures_before = shown + hidden;
+      int amo_lanes = 0;
+      int amo_data = 0;
+      int wrong_l2 = 0;
+      int wrong_memory = 0;
+      int unchecked_before = words_unchecked;
+      int unsigned maint_errors_seen;
+
+      // start values, written whole
+      begin
+        rvm_tb_prog p = new();
+        foreach (counters[m]) begin
+          longint unsigned sector = counters[m];
+          logic [63:0] v[4];
+          logic [63:0] r = rng.next();
+          rvm_tb_op st = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG,
+                                  RVM_POL_NORMAL);
+          v[0] = 64'hFFFF_FFFF_FFFF_FFE0 + 64'(rng.below(32));
+          v[1] = rng.next();
+          v[2] = rng.next();
+          v[3] = {8'h3C, r[55:0]};
+          for (int i = 0; i < 8; i++)
+            set_lane(st, i, sector + 4 * i, 64'(v[i/2] >> (32 * (i % 2))));
+          for (int w = 0; w < 4; w++) word_start[sector+8*w] = v[w];
+          p.add(st);
+        end
+        p.add(pressure_fence(RVM_SEM_RELEASE, 0));
+        env.start_prog(0, env.num_warps - 1, p);
+        env.wait_idle();
+      end
+      foreach (private_list[k]) begin
+        env.ref_model.amo_unknown.delete(private_list[k]);
+        env.ref_model.track_word(private_list[k]);
+        if (env.ref_model.amo_shadow[private_list[k]] != word_start[private_list[k]])
+          env.fail($sformatf("set pressure: the model starts word %h at %h, %h was stored",
+                             private_list[k], env.ref_model.amo_shadow[private_list[k]],
+                             word_start[private_list[k]]));
+      end
+      ok_lanes.delete();
+      data_lanes.delete();
+      ok_olds.delete();
+      ok_sum.delete();
+      data_addends.delete();
+      exch_written.delete();
+      foreach (word_kind[w]) begin
+        ok_lanes[w] = 0;
+        data_lanes[w] = 0;
+        ok_sum[w] = 0;
+        ok_olds[w] = {};
+        data_addends[w] = {};
+        exch_written[w] = {};
+      end
+      cas_tally = new();
+      foreach (cas_words[k]) cas_tally.add_word(cas_words[k]);
+      place_next = new[env.num_sms];
+      foreach (place_next[i]) place_next[i] = 0;
+      place_count = 0;
+
+      set_watch = new(env, flight, base, (longint'(1) << field) - 1);
+      foreach (lines[a]) if (a < amo_lines) set_watch.amo_line[lines[a]] = 1;
+      fork
+        set_watch.run();
+      join_none
+      while (!set_watch.running) env.wait_cycles(1);
+      env.start_collector();
+
+      // adds of one to the counters, 4-byte adds to the sums, exchanges
+      for (int w = 0; w < adders; w++) begin
+        rvm_tb_prog_amo_counted p = new(flight, 0);
+        int sm, warp;
+        p.add(pressure_fence(RVM_SEM_ACQUIRE, 0));
+        for (int n = 0; n < adds; n++) begin
+          int pick = rng.below(100);
+          rvm_scope_e scope = rvm_scope_e'(2'(rng.below(3)));
+          rvm_policy_e policy = rng.percent(20) ? RVM_POL_STREAM : RVM_POL_NORMAL;
+          rvm_tb_op o;
+          if (pick < 45) begin
+            longint unsigned one = counters[rng.below(counters.size())];
+            int lanes = 1 + rng.below(4);
+            o = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3, scope, policy);
+            o.req.amo = RVM_AMO_ADD;
+            for (int i = 0; i < lanes; i++)
+              set_lane(o, free_lane(o),
+                       rng.percent(30) ? one : counters[rng.below(counters.size())], 64'd1);
+          end else if (pick < 80) begin
+            longint unsigned one = sums[rng.below(sums.size())];
+            int lanes = 1 + rng.below(4);
+            o = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd2, scope, policy);
+            o.req.amo = RVM_AMO_ADD;
+            for (int i = 0; i < lanes; i++)
+              set_lane(o, free_lane(o), rng.percent(30) ? one : sums[rng.below(sums.size())],
+                       rng.next());
+          end else begin
+            int lanes = 1 + rng.below(2);
+            o = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, 2'd3, scope, policy);
+            o.req.amo = RVM_AMO_EXCH;
+            for (int i = 0; i < lanes; i++)
+              set_lane(o, free_lane(o), exch_words[rng.below(exch_words.size())],
+                       {8'hE5, 8'(e), 16'(w), 16'(n), 16'(i)});
+          end
+          p.add(o);
+          amo_ops.push_back(o);
+          case (rng.below(10))
+            0: p.add(make_item(ITEM_DELAY, rng.range(150, 500)));
+            1, 2: p.add(make_item(ITEM_DELAY, rng.range(5, 40)));
+            default: ;
+          endcase
+        end
+        p.add(pressure_fence(RVM_SEM_RELEASE, 0));
+        place(sm, warp);
+        env.start_prog(sm, warp, p);
+      end
+
+      for (int w = 0; w < cas_warps; w++) begin
+        rvm_tb_prog_cas_loop p = new(flight, cas_tally, env.seed * 4099 + e * 97 + w, cas_words,
+                                     word_start, cas_wins, cas_tries);
+        int sm, warp;
+        place(sm, warp);
+        env.start_prog(sm, warp, p);
+      end
+
+      // One warp per private word, one atomic at a time. With flips each request has one lane,
+      // because a later lane of a request whose earlier lane was answered DATA may see the word
+      // with or without that lane's update, and the model predicts every lane at acceptance.
+      foreach (private_list[k]) begin
+        rvm_tb_prog_amo_counted p = new(flight, flips);
+        longint unsigned word = private_list[k];
+        int sm, warp;
+        p.add(pressure_fence(RVM_SEM_ACQUIRE, 0));
+        for (int n = 0; n < private_ops; n++) begin
+          rvm_amo_e amo = rvm_amo_e'(4'(rng.below(11)));
+          bit wide = amo != RVM_AMO_FADD && rng.percent(60);
+          int lanes = flips ? 1 : 1 + rng.below(3);
+          rvm_tb_op o = make_req(RVM_OP_ATOMIC, RVM_SPACE_GLOBAL, wide ? 2'd3 : 2'd2,
+                                 rng.percent(50) ? RVM_SCOPE_DEV : RVM_SCOPE_WG, RVM_POL_NORMAL);
+          o.req.amo = amo;
+          for (int i = 0; i < lanes; i++)
+            set_lane(o, free_lane(o), word, rng.next(), rng.percent(50) ? 64'd0 : rng.next());
+          p.add(o);
+          p.add(make_item(ITEM_DRAIN, 0));
+          if (rng.percent(20)) p.add(make_item(ITEM_DELAY, rng.range(10, 200)));
+        end
+        p.add(pressure_fence(RVM_SEM_RELEASE, 0));
+        place(sm, warp);
+        env.start_prog(sm, warp, p);
+      end
+
+      // stores to the bytes beside the sums, and loads of the atomic lines
+      for (int w = 0; w < neighbours; w++) begin
+        rvm_tb_prog p = new();
+        longint unsigned own[$];
+        int sm, warp;
+        for (int m = w; m < counters.size(); m += neighbours) own.push_back(counters[m] + 12);
+        p.add(pressure_fence(RVM_SEM_ACQUIRE, 0));
+        for (int n = 0; n < neighbour_ops; n++) begin
+          if (rng.percent(50)) begin
+            int size_code = rng.below(3);
+            int bytes = 1 << size_code;
+            rvm_tb_op st = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'(size_code), RVM_SCOPE_WG,
+                                    RVM_POL_NORMAL);
+            set_lane(st, rng.below(RVM_LANES),
+                     own[rng.below(own.size())] + bytes * rng.below(4 / bytes), rng.next());
+            p.add(st);
+          end else begin
+            rvm_tb_op ld = line_op(RVM_OP_LOAD, lines[rng.below(amo_lines)],
+                                   rng.percent(50) ? RVM_SCOPE_DEV : RVM_SCOPE_WG);
+            ld.req.policy = rvm_policy_e'(2'(rng.below(3)));
+            p.add(ld);
+          end
+          if (rng.percent(10)) p.add(make_item(ITEM_DELAY, rng.range(10, 100)));
+        end
+        p.add(pressure_fence(RVM_SEM_RELEASE, flips));
+        place(sm, warp);
+        env.start_prog(sm, warp, p);
+      end
+
+      // full and partial stores to own sectors of the other lines, loads of any of them
+      for (int w = 0; w < streamers; w++) begin
+        rvm_tb_prog p = new();
+        longint unsigned own[$];
+        int sm, warp;
+        for (int m = w; m < 4 * stream_lines; m += streamers)
+          own.push_back(lines[amo_lines+m/4] + 32 * (m % 4));
+        p.add(pressure_fence(RVM_SEM_ACQUIRE, 0));
+        for (int n = 0; n < stream_ops; n++) begin
+          int pick = rng.below(100);
+          rvm_policy_e policy = rng.percent(30) ? RVM_POL_STREAM : RVM_POL_NORMAL;
+          longint unsigned sector = own[rng.below(own.size())];
+          if (pick < 30) begin
+            rvm_tb_op st = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'd2, RVM_SCOPE_WG, policy);
+            for (int i = 0; i < 8; i++) set_lane(st, i, sector + 4 * i, rng.next());
+            p.add(st);
+          end else if (pick < 55) begin
+            int size_code = rng.below(4);
+            int bytes = 1 << size_code;
+            int lanes = 1 + rng.below(3);
+            rvm_tb_op st = make_req(RVM_OP_STORE, RVM_SPACE_GLOBAL, 2'(size_code), RVM_SCOPE_WG,
+                                    policy);
+            for (int i = 0; i < lanes; i++)
+              set_lane(st, free_lane(st), sector + bytes * rng.below(32 / bytes), rng.next());
+            p.add(st);
+          end else begin
+            longint unsigned line = rng.percent(40) ? sector & ~longint'(127) :
+                lines[amo_lines+rng.below(stream_lines)];
+            rvm_scope_e scope = rng.percent(70) ? RVM_SCOPE_WG : RVM_SCOPE_DEV;
+            rvm_tb_op ld;
+            if (rng.percent(50)) ld = line_op(RVM_OP_LOAD, line, scope);
+            else begin
+              ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd3, scope, RVM_POL_NORMAL);
+              for (int i = 0; i < 16; i++) set_lane(ld, i, line + 8 * i);
+            end
+            ld.req.policy = rng.percent(15) ? RVM_POL_UNCACHED : policy;
+            p.add(ld);
+          end
+          if (rng.percent(5)) p.add(make_item(ITEM_DELAY, rng.range(20, 100)));
+        end
+        p.add(pressure_fence(RVM_SEM_RELEASE, flips));
+        place(sm, warp);
+        env.start_prog(sm, warp, p);
+      end
+
+      env.wait_idle();
+      set_watch.stop = 1;
+      while (set_watch.running) env.wait_cycles(1);
+
+      // every line through the L2
+      begin
+        rvm_tb_prog p = new();
+        p.add(pressure_fence(RVM_SEM_ACQUIRE, 0));
+        foreach (lines[j]) begin
+          rvm_tb_op ld = make_req(RVM_OP_LOAD, RVM_SPACE_GLOBAL, 2'd3, RVM_SCOPE_DEV,
+                                  RVM_POL_NORMAL);
+          for (int i = 0; i < 16; i++) set_lane(ld, i, lines[j] + 8 * i);
+          ld.no_data_check = 1;
+          loads.push_back(ld);
+          p.add(ld);
+        end
+        env.start_prog(0, env.num_warps - 2, p);
+        env.wait_idle();
+      end
+      env.stop_collector();
+
+      // what the answers of the adders showed
+      foreach (amo_ops[k]) begin
+        rvm_tb_op o = amo_ops[k];
+        if (!o.done) begin
+          unanswered++;
+          continue;
+        end
+        if (o.done_cycle - o.accept_cycle > longest) longest = o.done_cycle - o.accept_cycle;
+        for (int i = 0; i < RVM_LANES; i++) begin
+          longint unsigned word = longint'(o.req.lane[i].addr);
+          if (!o.req.lane_mask[i]) continue;
+          amo_lanes++;
+          if (o.req.amo == RVM_AMO_EXCH) exch_written[word].push_back(o.req.lane[i].data);
+          if (o.result_err[i] == RVM_ERR_NONE) begin
+            ok_lanes[word]++;
+            ok_olds[word].push_back(o.result[i]);
+            if (word_kind[word] == WORD_SUM) ok_sum[word] += o.req.lane[i].data[31:0];
+          end else if (o.result_err[i] == RVM_ERR_DATA) begin
+            data_lanes[word]++;
+            amo_data++;
+            if (word_kind[word] == WORD_SUM) data_addends[word].push_back(o.req.lane[i].data[31:0]);
+          end
+        end
+      end
+      foreach (cas_words[k]) amo_data += cas_tally.unknown[cas_words[k]];
+
+      // old values: each count of a counter or a CAS word returned once
+      foreach (counters[m]) begin
+        longint unsigned word = counters[m];
+        int limit = ok_lanes[word] + data_lanes[word];
+        bit seen[longint unsigned];
+        seen.delete();
+        foreach (ok_olds[word][i]) begin
+          logic [63:0] count = ok_olds[word][i] - word_start[word];
+          if (count >= 64'(limit) || seen.exists(count))
+            report($sformatf("epoch %0d: counter %h returned %h to an add, %s", e, word,
+                             ok_olds[word][i],
+                             seen.exists(count) ? "which an earlier add also returned" :
+                             $sformatf("beyond start %h and %0d adds", word_start[word], limit)));
+          seen[count] = 1;
+        end
+      end
+      foreach (cas_words[k]) begin
+        longint unsigned word = cas_words[k];
+        int limit = cas_tally.wins[word] + cas_tally.unknown[word];
+        bit seen[longint unsigned];
+        seen.delete();
+        foreach (cas_tally.win_olds[word][i]) begin
+          logic [63:0] count = cas_tally.win_olds[word][i] - word_start[word];
+          if (count >= 64'(limit) || seen.exists(count))
+            report($sformatf("epoch %0d: CAS word %h swapped from %h, %s", e, word,
+                             cas_tally.win_olds[word][i],
+                             seen.exists(count) ? "as an earlier CAS also did" :
+                             $sformatf("beyond start %h and %0d increments", word_start[word], limit)));
+          seen[count] = 1;
+        end
+      end
+
+      // every word through the L2, then in memory after an invalidate all
+      foreach (loads[j]) begin
+        if (!loads[j].done) continue;
+        for (int i = 0; i < 16; i++) begin
+          if (loads[j].result_err[i] == RVM_ERR_DATA) begin
+            words_unchecked++;
+            continue;
+          end
+          wrong_l2 += check_pressure_word(
+              $sformatf("epoch %0d, DEV load through the L2 at cycle %0d", e, loads[j].done_cycle),
+              lines[j] + 8 * i, loads[j].result[i]);
+        end
+      end
+      maint_drained(RVM_MAINT_INV_ALL, maint_errors_seen);
+      if (!flips && maint_errors_seen != 0)
+        env.fail($sformatf("epoch %0d: invalidate all counted %0d errors in a run without flips", e,
+                           maint_errors_seen));
+      foreach (lines[j]) begin
+        for (int i = 0; i < 16; i++) begin
+          longint unsigned addr = lines[j] + 8 * i;
+          if (env.mem.poisoned(addr & ~longint'(31))) begin
+            words_unchecked++;
+            continue;
+          end
+          wrong_memory += check_pressure_word(
+              $sformatf("epoch %0d, memory after invalidate all at cycle %0d", e, env.cycle), addr,
+              memory_word(addr, 8));
+        end
+      end
+
+      if (set_watch.write_backs == 0 || set_watch.fills_in_flight < 2 * ways)
+        env.fail($sformatf("epoch %0d: set not under pressure, %0d fills of its lines while atomics were outstanding and %0d write-backs",
+                           e, set_watch.fills_in_flight, set_watch.write_backs));
+      amo_lanes_all += amo_lanes;
+      amo_data_all += amo_data;
+      fills_all += set_watch.fills;
+      write_backs_all += set_watch.write_backs;
+      amo_write_backs_all += set_watch.amo_write_backs;
+      if (cas_tally.longest > longest) longest = cas_tally.longest;
+      if (shown + hidden != failures_before) failed_epochs++;
+      env.note($sformatf("epoch %0d: %0d adder lanes, %0d CAS tries with %0d misses, %0d atomic lanes answered DATA; set lines: %0d fills (%0d while atomics were outstanding, %0d sector re-reads), %0d write-backs of dirty lines, each an eviction (%0d while atomics were outstanding); atomic lines: %0d fills, %0d write-backs (%0d with an atomic to the line outstanding); %0d words wrong through the L2 and %0d in memory, %0d word checks skipped for DATA, poison or a value that DATA lanes leave open; invalidate all counted %0d errors",
+                         e, amo_lanes, cas_tally.tries, cas_tally.misses, amo_data, set_watch.fills,
+                         set_watch.fills_in_flight, set_watch.sector_rereads, set_watch.write_backs,
+                         set_watch.write_backs_in_flight, set_watch.amo_fills, set_watch.amo_write_backs,
+                         set_watch.amo_write_backs_busy, wrong_l2, wrong_memory,
+                         words_unchecked - unchecked_before, maint_errors_seen));
+    end
+    env.csr_write(CSR_SCRUB_INTERVAL, 0);
+
+    // memory is poisoned only where a double error was found
+    foreach (env.written_sector[i]) begin
+      if (!env.written_user[i]) continue;
+      poison_beats++;
+      if (env.count_records(RVM_EV_ECC_DOUBLE, env.written_sector[i], 0) != 0) continue;
+      poison_unexplained++;
+      report($sformatf("W beat of sector %h with WUSER 1 at cycle %0d, and no ECC_DOUBLE record of the sector%s",
+                       env.written_sector[i], env.written_cycle[i],
+                       env.overflow_count != 0 ? $sformatf(" (%0d records dropped at a full queue)",
+                                                           env.overflow_count) : ""));
+    end
+    // no line outside the test's own was ever written
+    foreach (env.mem.data[a]) begin
+      if (own_line.exists(a & ~longint'(127))) continue;
+      stray_bytes++;
+      if (stray_bytes <= 4) report($sformatf("memory byte %h written, outside the lines of the test", a));
+    end
+    foreach (env.seen_records[i])
+      if (env.seen_records[i].event_type == RVM_EV_ECC_DOUBLE &&
+          set_watch.amo_line.exists(longint'(env.seen_records[i].addr) & ~longint'(127)))
+        amo_doubles++;
+    if (unanswered != 0) env.fail($sformatf("%0d atomic requests never answered", unanswered));
+    if (!flips && env.seen_records.size() != 0)
+      env.fail($sformatf("%0d error records in a run without flips", env.seen_records.size()));
+    if (flips && amo_data_all == 0) env.fail("no atomic lane of the set met a double error");
+    env.show_records();
+    env.note($sformatf("set pressure: %0d adder lanes, %0d atomic lanes answered DATA, %0d ECC_DOUBLE records of atomic sectors, longest atomic answer %0d cycles, %0d fills and %0d write-backs of lines of the set, %0d of atomic lines, %0d W beats with WUSER (%0d without an ECC_DOUBLE record), %0d word checks skipped, %0d bytes written outside the test's lines; %0d epochs of %0d failed",
+                       amo_lanes_all, amo_data_all, amo_doubles, longest, fills_all, write_backs_all,
+                       amo_write_backs_all, poison_beats, poison_unexplained, words_unchecked,
+                       stray_bytes, failed_epochs, epochs));
     report_hidden();
     env.check_data_lanes();
     env.check_slice_records();
