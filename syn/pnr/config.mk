@@ -53,10 +53,18 @@ export CORE_AREA = 2 2 $(shell expr $(RVM_DIE) - 2) $(shell expr $(RVM_DIE) - 2)
 # The crossbar's queues and output multiplexers left 182 global-route overflows at 40%. At 30%
 # the macro placer put two VOQ register files against the core's lower edge, and hold buffers at
 # their write-data pins found no room, so the macros are kept off the edge with a wider halo. The
-# response unit's clock buffers found no room beside its macros at 40% in the same way, and the
-# hold queue's global route left 133 overflows at 40% between its 28 macros.
-else ifneq ($(filter $(PNR_BLOCK),rvm_xbar_block rvm_l1_rsp_block rvm_l1_hold_block),)
+# response unit's clock buffers found no room beside its macros at 40% in the same way. The sender's
+# global route left 5,200 overflows at 40%, most on the pin layers M4 and M6 beside the column of
+# register files that the macro placer put against the core's right edge.
+else ifneq ($(filter $(PNR_BLOCK),rvm_xbar_block rvm_l1_rsp_block rvm_l1_sender_block),)
 export CORE_UTILIZATION  ?= 30
+export RTLMP_BOUNDARY_WT  = 0
+export MACRO_PLACE_HALO   = 4 4
+# The hold queue's global route left 133 overflows at 40% between its 28 macros, so it takes the
+# same macro settings. With the wider halo its macros filled 90% of a core sized at 30%, where the
+# macro placer found no placement (MPL-0040), so its core is sized at 20%.
+else ifeq ($(PNR_BLOCK),rvm_l1_hold_block)
+export CORE_UTILIZATION  ?= 20
 export RTLMP_BOUNDARY_WT  = 0
 export MACRO_PLACE_HALO   = 4 4
 # The MSHR unit's detailed route at 40% still had 4,609 violations in its second iteration, and
@@ -65,6 +73,11 @@ else ifneq ($(filter $(PNR_BLOCK),rvm_l1_mshr_block rvm_l1_tags_block),)
 export CORE_UTILIZATION  ?= 30
 else
 export CORE_UTILIZATION  ?= 40
+endif
+# The L2 data array's 64 RAM macros are kept 8 um apart, because with 4 um between them the power
+# grid left a channel between two of them that it could not repair (PDN-0179).
+ifeq ($(PNR_BLOCK),rvm_l2_data_block)
+export MACRO_PLACE_HALO   = 4 4
 endif
 # Blocks whose ports outnumber the pin slots of one layer pair take their pins on two layer pairs
 # (port bits: admission 23,125, access 15,308, L1 decision 12,326, bank stage 10,836, sender 6,411,
@@ -81,6 +94,13 @@ endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
+# The admission unit fills 1% of its 320 um die. It is placed at 20% density, because at 60% the
+# placer filled the die with 571,521 filler cells, and the flow's metric reports are skipped,
+# because with its 23,125 ports they took 12 of the 14 minutes of its resizing step.
+ifeq ($(PNR_BLOCK),rvm_l1_admit_block)
+export PLACE_DENSITY       = 0.20
+export SKIP_REPORT_METRICS = 1
+endif
 
 # timing repair after the clock tree and after global routing
 export PRE_CTS_TCL          = $(PNR_DIR)/repair.tcl

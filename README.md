@@ -132,17 +132,18 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
 | `.ci/run` | `check` | pass, 26.9 minutes on five cores, 90.0 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `35b619b` (later commits change documents only) |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -282.6 ps; 74 connections between units, none negative, on the reports before the slice and CSR changes | `4d3591f`, `96f370c`, `fda2224` and `7640511` |
-| layout with the clock uncertainty | `pnr` | fails: 23 of 45 blocks routed and clean at both corners; 22 not routed with the released RTL, `rvm_l2_decide_block` among them | runs of RTL unchanged in the released tree |
-| gate-level checks | `gates-reset`, `gates-top` | each of the 23 routed blocks passes reset from X, and 19 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
+| layout with the clock uncertainty | `pnr` | fails: 27 of 45 blocks routed and clean at both corners; 18 not routed with the released RTL, `rvm_l2_wbuf_block` among them | runs of RTL unchanged in the released tree |
+| gate-level checks | `gates-reset`, `gates-top` | each of the 27 routed blocks passes reset from X, and 20 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
 What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
 - `rvm_l2_slice` misses the clock by 282.6 ps.
-- 22 blocks are not routed with the clock uncertainty and the released RTL,
+- 18 blocks are not routed with the clock uncertainty and the released RTL,
   so they have no gate-level check on a routed netlist, and `make pnr` fails.
-  Four routed blocks have had no top-level test with their netlist in place.
+  Four routed blocks have had no top-level test with their netlist in place,
+  and three cannot have one.
 - `make formal-equiv` and `make model` are not part of `make check`.
 - The 16-SM top is elaborated by Yosys only through the two-SM wrapper.
 
@@ -295,7 +296,8 @@ the layout run.
 `git diff` shows the files of each block's units unchanged from it to the
 released tree, except `rvm_l2_pkg`, whose changes are a field of the slice's
 stage record and one of the decision record, types that none of these units
-uses.
+uses. A block laid out at a reduced size, and `rvm_l2_line_buffer_block`,
+cannot replace its unit in the two-SM model (Known issues).
 
 | block | commit | cells | macros | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
 |---|---|---|---|---|---|---|---|---|---|---|
@@ -320,8 +322,12 @@ uses.
 | `rvm_l1_shared_ctrl_block` | `69a4a70` | 20,688 | 0 | 0 | 763.5 ps | 47.1 ps | 1,073.5 ps | 5.0 ps | pass | not run |
 | `rvm_l2_mshr_fill_block` | `69a4a70` | 22,223 | 28 | 0 | 618.6 ps | 55.9 ps | 980.1 ps | 4.9 ps | pass | not run |
 | `rvm_l2_mshr_table_block` | `69a4a70` | 24,758 | 0 | 0 | 79.5 ps | 56.0 ps | 689.5 ps | 6.1 ps | pass | not run |
-| `rvm_l2_lock_block` | `1cfd018` | 20,537 | 0 | 0 | 271.8 ps | 50.5 ps | 828.0 ps | 5.4 ps | pass | `atomic_lock` pass |
 | `rvm_coalescer_bytes_block` | `69a4a70` | 19,935 | 0 | 0 | 579.5 ps | 65.3 ps | 1,310.5 ps | 13.4 ps | pass | not run |
+| `rvm_l2_rsp_block` | `3003319` | 29,636 | 0 | 0 | 675.4 ps | 44.0 ps | 1,011.2 ps | 4.3 ps | pass | none, reduced |
+| `rvm_l2_line_buffer_block` | `3003319` | 19,155 | 24 | 0 | 898.8 ps | 63.1 ps | 1,425.6 ps | 2.4 ps | pass | none, two sizes |
+| `rvm_l2_decide_block` | `4d3591f` | 20,663 | 0 | 0 | 17.3 ps | 66.1 ps | 665.1 ps | 5.6 ps | pass (no flops) | `random` pass |
+| `rvm_l2_lock_block` | `4d3591f` | 20,799 | 0 | 0 | 279.9 ps | 49.6 ps | 812.6 ps | 5.4 ps | pass | `atomic_lock` pass |
+| `rvm_l2_amo_path_block` | `4d3591f` | 37,613 | 0 | 0 | 229.7 ps | 45.8 ps | 913.2 ps | 7.1 ps | pass | none, reduced |
 
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
@@ -355,42 +361,44 @@ Missed targets and tests that fail:
   command writes (from -46.1 ps) and one fill count of the replay queue
   (-5.8 ps). The runs before are listed in `doc/microarchitecture.rst`
   (Synthesis).
-- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 23 are routed
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 27 are routed
   with the clock uncertainty of the SDC from RTL unchanged in the released
   tree and pass every check at both corners and the reset check from X
   (Measured results). `rvm_l1_shared_ctrl_block`, `rvm_l2_mshr_fill_block`,
-  `rvm_l2_mshr_table_block` and `rvm_coalescer_bytes_block` have not had their top-level test with the
-  routed netlist in place. `rvm_l2_result_block` met BC hold at its second
-  attempt, with hold repaired 20 ps above the uncertainty (its first ended at
-  -2.6 ps). Layouts of earlier rounds, made without the uncertainty or of
-  RTL changed since, are not counted. The others:
-  - `rvm_l2_decide_block`: its first attempt with the uncertainty, on the
-    RTL before the decision's paths were shortened, missed WC setup by
-    156.6 ps (TNS -97,179.7 ps) from input `t_line[10]` through the hit
-    compare and the request decision to output `next_entry[514]`. The
-    shortened RTL has not been laid out. After the flow's synthesis alone,
-    before placement, its worst slack went from 138.0 ps to 406.6 ps
-    (OpenSTA on the synthesized netlist with `syn/pnr/constraint.sdc`), and
-    the routed slack of the old RTL was about 295 ps below its unplaced
-    figure.
+  `rvm_l2_mshr_table_block` and `rvm_coalescer_bytes_block` have not had
+  their top-level test with the routed netlist in place.
+  `rvm_l2_result_block` met BC hold at its second attempt, with hold repaired
+  20 ps above the uncertainty (its first ended at -2.6 ps). Layouts of
+  earlier rounds, made without the uncertainty or of RTL changed since, are
+  not counted. The others:
   - `rvm_l2_wbuf_block` (2 of 16 entries, 40,254 cells after placement):
     stopped in the first optimization iteration of its detailed route (3,848
     violations, 12.3 GB) for memory, and its RTL has changed since.
-    `rvm_l2_amo_path_block` (35,135 cells, RTL changed since) was stopped in
-    global route and `rvm_l2_tag_block` (30,695 cells) in global placement,
-    to keep two detailed routes at most. None of these counts as an attempt.
+    `rvm_l2_tag_block` (30,695 cells) was stopped in global placement, to
+    keep two detailed routes at most. Neither counts as an attempt.
   - Routed in earlier rounds without the uncertainty and not laid out again:
-    `rvm_l2_issue_block` and `rvm_l2_rsp_block`.
+    `rvm_l2_issue_block`.
+  - `rvm_l1_sender_block`: its global route ended in congestion
+    (GRT-0116) at 40% utilization, and it now takes the crossbar's macro
+    settings at 30%, which have not been run.
+  - `rvm_l1_hold_block`: the macro placer found no placement of its 28
+    macros at 30% utilization with a 4 µm halo (MPL-0040). Its core is now
+    sized at 20%, which has not been run through the flow.
+  - `rvm_l1_decide_block`: its 12,326 pins did not fit the edge of its
+    170 µm die (PPL-0024), and its die is now 400 µm, which has not been
+    run through the flow.
+  - `rvm_l1_rsp_block`: stopped in detailed route to keep memory for the
+    routes beside it, not an attempt.
+  - `rvm_l2_data_block`: a power-grid channel between two of its 64 macros
+    that the grid could not repair (PDN-0179). Its macros now keep an 8 µm
+    distance, which has not been run through the flow.
   - Not routed in any round, with the earlier cause where a run was made:
-    `rvm_l1_admit_block` (stopped in placement after two hours),
-    `rvm_l1_hold_block` (133 global-route overflows between its 28 macros
-    at 40%, then given the crossbar's macro settings and not run again),
+    `rvm_l1_admit_block` (stopped in placement after two hours, where the
+    placer filled its die with filler cells at 60% density; it is now
+    placed at 20%, not run),
     `rvm_l1_mshr_block` and `rvm_l1_tags_block` (killed for lack of memory
-    in detailed route), `rvm_l1_access_block`, `rvm_l1_sender_block`,
-    `rvm_l1_rsp_block`, `rvm_l1_decide_block` and
-    `rvm_l2_line_buffer_block` (pins, clock buffers or memory, settings
-    changed since), `rvm_l2_data_block` (a power-grid channel between its
-    macros that could not be repaired), and, never laid out,
+    in detailed route), `rvm_l1_access_block` (pins, clock buffers or
+    memory, settings changed since), and, never laid out,
     `rvm_coalescer_ctrl_block`, `rvm_l1_shared_plan_block` (stopped at the
     start of its detailed route for memory, not an attempt),
     `rvm_l1_shared_lanes_block`, `rvm_l1_bank_stage_block` and
@@ -401,8 +409,11 @@ Missed targets and tests that fail:
   only one such block can run beside another layout. Two blocks of about
   20,000 cells can be in detailed route at once on this machine, beside
   simulations. `rvm_l2_update_block` meets hold at the fast corner by
-  0.2 ps, `rvm_l2_errq_block` by 1.8 ps, and `rvm_l2_mshr_table_block`
-  setup at the slow corner by 79.5 ps.
+  0.2 ps, `rvm_l2_errq_block` by 1.8 ps and `rvm_l2_line_buffer_block` by
+  2.4 ps, and `rvm_l2_decide_block` meets setup at the slow corner by
+  17.3 ps and `rvm_l2_mshr_table_block` by 79.5 ps. `rvm_l2_amo_path_block` (37,613 cells)
+  went through the flow in about 55 minutes with six threads, at 13 GB in
+  its detailed route.
 - `rvm_xbar_block` has not been routed in three attempts, and was not run
   in the last two rounds: at 40% utilization
   global routing left 182 overflows, at 30% clock-tree synthesis could not
@@ -526,11 +537,9 @@ Weaknesses found by reasoning or by probes:
   lost. A tag read logs one record, for the lowest way with a double-bit error
   or else the lowest with a single-bit error, so a further single-bit error
   in the same read is corrected without a record of its own.
-- The sector locks have been through the reset check only (Yosys netlist of
-  `rvm_l2_lock_block`). A maintenance
-  operation starts one cycle after its APB command, because the start leaves
-  `rvm_csr` from a flop, and its hold rises in the second cycle after the
-  command.
+- A maintenance operation starts one cycle after its APB command, because
+  the start leaves `rvm_csr` from a flop, and its hold rises in the second
+  cycle after the command.
 - Any edit of `syn/pnr/blocks.txt` remaps every gate-level netlist and
   rebuilds every gate-level model. `make gates-cells` does not change two
   inputs of a cell in one time step in no set order, because the library's
