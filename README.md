@@ -120,17 +120,17 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 
 | check | make target | result | commit |
 |---|---|---|---|
-| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `35b619b` |
-| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `35b619b` |
-| top-level tests, 16-SM and two-SM | `test`, in `check` | 105 of 107; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `35b619b` |
-| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `35b619b` |
-| coverage | `coverage`, in `check` | 99.4% line, 98.7% branch, 87 of 87 cover points | `35b619b` |
-| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 21 of 21, twins pass on three seeds | `35b619b` |
-| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `35b619b`) |
-| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `35b619b` |
-| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `35b619b` |
+| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `78cda01` |
+| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `78cda01` |
+| top-level tests, 16-SM and two-SM | `test`, in `check` | 107 of 109; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `78cda01` |
+| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `78cda01` |
+| coverage | `coverage`, in `check` | 99.4% line, 98.7% branch, 87 of 87 cover points | `78cda01` |
+| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 22 of 22, twins pass on three seeds | `78cda01` |
+| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `78cda01`) |
+| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `78cda01` |
+| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `78cda01` |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
-| `.ci/run` | `check` | pass, 26.9 minutes on five cores, 90.0 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `35b619b` (later commits change documents only) |
+| `.ci/run` | `check` | pass, 34.2 minutes on five cores beside layout runs, 111.0 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `78cda01` (later commits change documents and layout settings only) |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -282.6 ps; 74 connections between units, none negative, on the reports before the slice and CSR changes | `4d3591f`, `96f370c`, `fda2224` and `7640511` |
 | layout with the clock uncertainty | `pnr` | fails: 27 of 45 blocks routed and clean at both corners; 18 not routed with the released RTL, `rvm_l2_wbuf_block` among them | runs of RTL unchanged in the released tree |
 | gate-level checks | `gates-reset`, `gates-top` | each of the 27 routed blocks passes reset from X, and 20 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
@@ -166,16 +166,16 @@ two-SM build (`small`).
 | back-to-back partial stores to one resident line of a slice | 64 to one sector in 92 cycles, 64 to the four sectors in turn in 134 cycles (385 cycles each with the same stimulus on the tree before the sector locks) | none (the test allows 2 cycles per store plus 16) | `test-l2` |
 | load and store pairs to one resident L1 line, two-SM | stores alone 1.16 cycles a request; load then store, store then load and two warps 1.00 | store alone plus 1.5 cycles a pair | `test-top` (`l1_load_store`, small) |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
-| top-level tests | 105 of 107 pass (93 two-SM, 14 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
+| top-level tests | 107 of 109 pass (95 two-SM, 14 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.4% line, 98.7% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
-| proofs | 21 of 21 (18 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
+| proofs | 22 of 22 (19 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
 | protocol models | slice pipeline model: 4,363,187 states in 151 s with no error, its liveness property included (commit `21c41aa`, 37 min for the whole target on two verifier threads beside layout runs); 19 of 19 faulty variants of the three models caught, nine of them of the slice model, the slowest in 207 s (`doc/models.rst`) | no error, each model within 300 s, every variant caught | `model` |
 | equivalence of the L2 MSHR split with the unit before it | 147 of 147 eqy partitions proved at 2 MSHRs and 2 waiters (282 s), 175 of 175 at 4 MSHRs and 4 waiters (335 s), 617 s wall on 2 jobs beside layout runs, 2.2 GB in the largest process; not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 89 s wall and 2.4 CPU-minutes in the two-core `.ci/run` below, the planted copy's build included | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
 | mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the two-core `.ci/run` below (439 s wall, 14.0 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 293 s wall, 8.4 CPU-minutes, in the two-core `.ci/run` below with an empty compiler cache | about ten minutes on 2 cores | `build-full` |
-| `.ci/run`, clean clone, empty HOME and compiler cache, five cores (`taskset -c 0-4`) beside gate-level checks, commit `35b619b` | passed: 1,611 s (26.9 minutes) wall, 90.0 CPU-minutes (lint and elaboration 4.8, proofs 0.7, SVA twins 0.4, tests 57.6, coverage report 0.1, port assertion faults 2.4, mutants 23.9); 16-SM model build 191 s, 7.9 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
+| `.ci/run`, clean clone, empty HOME and compiler cache, five cores (`taskset -c 0-4`) beside a layout run of six threads and gate-level checks, commit `78cda01` | passed: 2,049 s (34.2 minutes) wall, 111.0 CPU-minutes (lint and elaboration 6.8, proofs 0.9, SVA twins 0.6, tests 73.8, coverage report 0.1, port assertion faults 2.5, mutants 26.3); 16-SM model build 244 s, 9.5 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | `.ci/run`, clean clone, empty HOME and compiler cache, two cores to itself (`taskset -c 0,1`, layout runs on the other six), commit `fda2224` | passed: 2,805 s (46.8 minutes) wall, 85.7 CPU-minutes (lint and elaboration 6.0, proofs 0.9, SVA twins 0.5, tests 61.9, coverage report 0.1, port assertion faults 2.4, mutants 14.0) | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
@@ -500,6 +500,10 @@ Weaknesses found by reasoning or by probes:
   above a poisoned one is then not corrected by that read, and a new
   double-bit error above a poisoned sector starts no correction, until a
   read of that sector alone or the scrubber finds it.
+- The last `.ci/run` used 111.0 of its 120 CPU-minutes, on five cores beside
+  a layout run of six threads, and its top-level tests 73.8 CPU-minutes,
+  against 57.6 in the run before beside gate-level checks alone. It has not
+  been run on an idle machine or on two cores this round.
 - `make model` passes within its 300 s limit per model, but with little
   margin under load: the slowest faulty variant of the slice model took
   207 s on two verifier threads beside layout runs.
