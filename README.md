@@ -383,7 +383,8 @@ Missed targets and tests that fail:
     settings at 30%, which have not been run.
   - `rvm_l1_hold_block`: the macro placer found no placement of its 28
     macros at 30% utilization with a 4 µm halo (MPL-0040). Its core is now
-    sized at 20%, which has not been run through the flow.
+    sized at 20%, with which the floorplan steps pass, and it has not been
+    run further.
   - `rvm_l1_decide_block`: its 12,326 pins did not fit the edge of its
     170 µm die (PPL-0024), and its die is now 400 µm, which has not been
     run through the flow.
@@ -391,7 +392,8 @@ Missed targets and tests that fail:
     routes beside it, not an attempt.
   - `rvm_l2_data_block`: a power-grid channel between two of its 64 macros
     that the grid could not repair (PDN-0179). Its macros now keep an 8 µm
-    distance, which has not been run through the flow.
+    distance, with which the power-grid step passes, and it has not been run
+    further.
   - Not routed in any round, with the earlier cause where a run was made:
     `rvm_l1_admit_block` (stopped in placement after two hours, where the
     placer filled its die with filler cells at 60% density; it is now
