@@ -397,7 +397,7 @@ Missed targets and tests that fail:
   - Not routed in any round, with the earlier cause where a run was made:
     `rvm_l1_admit_block` (stopped in placement after two hours, where the
     placer filled its die with filler cells at 60% density; it is now
-    placed at 20%, not run),
+    placed at 20%, not yet run to the end),
     `rvm_l1_mshr_block` and `rvm_l1_tags_block` (killed for lack of memory
     in detailed route), `rvm_l1_access_block` (pins, clock buffers or
     memory, settings changed since), and, never laid out,
