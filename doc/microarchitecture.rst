@@ -1935,8 +1935,8 @@ few gates in the assigns of the top are charged 60 ps. A port bit that no cell
 uses, or that a tie cell drives, has no path. The result is the slack of the
 whole path from the launching to the capturing flop with one uncertainty, and
 ``make synth`` fails on a negative one, as on a negative slack inside a unit.
-The check runs only when every unit of the top was synthesized in the same run,
-and says so otherwise.
+The check reads the port reports found in the build folder, whatever run made
+them, and fails when a unit of the top has none.
 
 The table gives the results of ``make synth`` with the setup uncertainty.
 The path delay is the arrival time at the end point, so a path that starts at

@@ -130,7 +130,7 @@ def check_connections(build, units):
     missing = sorted(modules - {"rvm_reset_sync"} - set(units))
     if missing:
         print(f"connections: not checked, because {', '.join(missing)} was not synthesized")
-        return True
+        return None
     clock = None
     ports = {}
     throughs = {}
@@ -223,10 +223,13 @@ def main():
         setup = float(match(r"^\s*(-?[0-9.]+)\s+[0-9.]+\s+library setup time$", loop_text, loop_path))
         print(f"fp32 loop of rvm_l2_atomic: {arrival + abs(setup):.0f} ps including setup")
     failed = [row[0] for row in rows[1:] if float(row[4]) < 0]
-    if not check_connections(build, units):
+    connections = check_connections(build, units)
+    if connections is False:
         failed.append("a connection between units")
     if failed:
         fail(f"negative setup slack in {', '.join(failed)}")
+    if connections is None:
+        fail("connections between units not checked")
 
 
 if __name__ == "__main__":
