@@ -4,7 +4,6 @@ module rvm_l1_access
 #(
     parameter rvm_cfg_t CFG = RVM_CFG_DEFAULT,
     parameter int unsigned BEAT_DEPTH = 8,
-    localparam type pass_t = rvm_l1_pipe_types#(CFG)::pass_t,
     localparam type plan_t = rvm_l1_pipe_types#(CFG)::plan_t,
     localparam int unsigned Ways = CFG.l1_ways,
     localparam int unsigned Banks = CFG.l1_banks,
@@ -16,23 +15,22 @@ module rvm_l1_access
     input logic [         2:0] carve_ways,
     input logic                pipe_busy,
 
-    // waiver: the pass and plan structs come whole and only some of their fields are read here
+    // waiver: the head, pass and plan structs come whole and only some of their fields are read here
     // verilator lint_off UNUSEDSIGNAL
 
     // tag parity found in H
-    input pass_t            h_pass,
-    input logic  [Ways-1:0] tag_bad,
+    input rvm_l1_pass_head_t            h_head,
+    input logic              [Ways-1:0] tag_bad,
 
     // passes in D and R
-    input logic                                 d_valid,
-    input plan_t                                d_plan,
-    input logic                                 r_valid,
-    input pass_t                                r_pass,
+    input logic              d_valid,
+    input plan_t             d_plan,
+    input logic              r_valid,
+    input rvm_l1_bank_pass_t r_pass,
     // verilator lint_on UNUSEDSIGNAL
-    input logic             [RVM_LINE_BITS-1:0] r_data,
-    input logic                                 r_hit,
-    input rvm_sector_mask_t                     r_failed,
-    input plan_t                                r_plan,
+    input logic              r_hit,
+    input rvm_sector_mask_t  r_failed,
+    input plan_t             r_plan,
 
     // shared-memory result of the pass in R
     input logic           [RVM_PRT_W-1:0]       shared_prt,
@@ -220,9 +218,10 @@ module rvm_l1_access
           r_beat = r_hit && !r_parity;
           r_beat_data.data[RVM_LINE_BITS-1:0] = bank_read_data;
         end
+        // a fill's plan carries its line, as H plans the install from it
         PASS_FILL: begin
           r_beat = 1'b1;
-          r_beat_data.data[RVM_LINE_BITS-1:0] = r_data;
+          r_beat_data.data[RVM_LINE_BITS-1:0] = r_plan.data;
           r_beat_data.sector_err = r_failed;
         end
         PASS_SHARED: begin
@@ -263,9 +262,9 @@ module rvm_l1_access
     tag_err.event_type = RVM_EV_L1_PARITY;
     tag_err.unit = RVM_UNIT_L1;
     tag_err.index = sm_id;
-    tag_err.warp_valid = h_pass.kind != PASS_FILL;
-    tag_err.warp = h_pass.req.warp;
-    tag_err.addr = {h_pass.req.line, 7'd0};
+    tag_err.warp_valid = h_head.kind != PASS_FILL;
+    tag_err.warp = h_head.warp;
+    tag_err.addr = {h_head.line, 7'd0};
     tag_err.syndrome = 8'(tag_bad);
   end
 

@@ -7,14 +7,12 @@ module rvm_l1_admit
     parameter int unsigned LOAD_SPARE = 3,
     parameter int unsigned BEAT_DEPTH = 8,
     localparam type pass_t = rvm_l1_pipe_types#(CFG)::pass_t,
-    localparam type plan_t = rvm_l1_pipe_types#(CFG)::plan_t,
     localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
     localparam int unsigned WaiterW = $clog2(RVM_SECTORS * CFG.l1_waiters),
     localparam int unsigned FreeW = $clog2(CFG.l1_mshrs + 1),
     localparam int unsigned SendFreeW = $clog2(SEND_DEPTH + LOAD_SPARE + 2),
     localparam int unsigned BeatCountW = $clog2(BEAT_DEPTH + 1),
-    localparam int unsigned HoldCountW = $clog2(SEND_DEPTH + LOAD_SPARE + 1),
-    localparam int unsigned RowW = $clog2(CFG.l1_ways * CFG.l1_sets)
+    localparam int unsigned HoldCountW = $clog2(SEND_DEPTH + LOAD_SPARE + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,25 +32,19 @@ module rvm_l1_admit
     input  logic                    replay_last,
 
     // shared memory passes
-    input  logic                                        shared_pass_valid,
-    output logic                                        admit_shared,
-    output logic                                        shared_accept,
-    output logic                                        shared_accept_store,
-    input  logic                                        shared_ready,
-    input  logic                                        shared_busy,
-    input  logic                                        shared_rmw,
-    input  logic           [   RVM_PRT_W-1:0]           shared_prt,
-    input  rvm_warp_t                                   shared_warp,
-    input  logic                                        shared_store,
-    input  rvm_lane_mask_t                              shared_served,
-    input  logic                                        shared_last,
-    input  logic           [CFG.l1_banks-1:0]           shared_enable,
-    input  logic           [CFG.l1_banks-1:0][RowW-1:0] shared_row,
-    input  logic           [CFG.l1_banks-1:0][    31:0] shared_write_data,
-    input  logic           [CFG.l1_banks-1:0][     3:0] shared_byte_enable,
-    output plan_t                                       shared_plan,
-    output logic                                        shared_gather,
-    output logic                                        shared_retire,
+    input  logic                           shared_pass_valid,
+    output logic                           admit_shared,
+    output logic                           shared_accept,
+    output logic                           shared_accept_store,
+    input  logic                           shared_ready,
+    input  logic                           shared_busy,
+    input  logic                           shared_rmw,
+    input  logic           [RVM_PRT_W-1:0] shared_prt,
+    input  rvm_warp_t                      shared_warp,
+    input  rvm_lane_mask_t                 shared_served,
+    input  logic                           shared_last,
+    output logic                           shared_gather,
+    output logic                           shared_retire,
 
     // room downstream
     input logic [     FreeW-1:0] mshr_free_count,
@@ -66,22 +58,22 @@ module rvm_l1_admit
     input logic                  records_idle,
 
     // stages
-    output logic  admit,
-    output pass_t next_pass,
-    input  logic  t_valid,
-    /* verilator lint_off UNUSEDSIGNAL */  // the passes come whole, and admission reads a few fields
-    input  pass_t t_pass,
-    input  logic  c_valid,
-    input  pass_t c_pass,
-    input  logic  h_valid,
-    input  pass_t h_pass,
-    input  logic  d_valid,
-    input  pass_t d_pass,
-    input  logic  d_hit,
-    input  logic  r_valid,
-    input  pass_t r_pass,
+    output logic              admit,
+    output pass_t             next_pass,
+    input  logic              t_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // heads and bank passes are shared with the access unit
+    input  rvm_l1_pass_head_t t_head,
+    input  logic              c_valid,
+    input  rvm_l1_pass_head_t c_head,
+    input  logic              h_valid,
+    input  rvm_l1_pass_head_t h_head,
+    input  logic              d_valid,
+    input  rvm_l1_bank_pass_t d_pass,
+    input  logic              d_hit,
+    input  logic              r_valid,
+    input  rvm_l1_bank_pass_t r_pass,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic  r_hit,
+    input  logic              r_hit,
     output logic  tags_used,
     output logic  compare_valid,
     output logic  mshr_read_valid,
@@ -206,20 +198,20 @@ module rvm_l1_admit
   assign beats_ahead = BeatCountW'(t_valid) + BeatCountW'(c_valid) + BeatCountW'(h_valid)
       + BeatCountW'(d_valid) + BeatCountW'(r_valid) + beat_count + retry_count;
   assign loads_ahead = FreeW'(takes_mshr(
-      t_valid, t_pass.kind
+      t_valid, t_head.kind
   )) + FreeW'(takes_mshr(
-      c_valid, c_pass.kind
+      c_valid, c_head.kind
   )) + FreeW'(takes_mshr(
-      h_valid, h_pass.kind
+      h_valid, h_head.kind
   )) + FreeW'(takes_mshr(
       d_valid, d_pass.kind
   ));
   assign pushes_ahead = SendFreeW'(takes_flit(
-      t_valid, t_pass.kind
+      t_valid, t_head.kind
   )) + SendFreeW'(takes_flit(
-      c_valid, c_pass.kind
+      c_valid, c_head.kind
   )) + SendFreeW'(takes_flit(
-      h_valid, h_pass.kind
+      h_valid, h_head.kind
   ));
   assign mshr_room = mshr_free_count > loads_ahead;
 
@@ -229,11 +221,11 @@ module rvm_l1_admit
   // The sender has one entry more than that. A refetch may take it, so it can pass held flits
   // even when they fill the count, as it must for them to move on.
   assign loads_undecided = SendFreeW'(may_hit(
-      t_valid, t_pass.kind, t_pass.retry
+      t_valid, t_head.kind, t_head.retry
   )) + SendFreeW'(may_hit(
-      c_valid, c_pass.kind, c_pass.retry
+      c_valid, c_head.kind, c_head.retry
   )) + SendFreeW'(may_hit(
-      h_valid, h_pass.kind, h_pass.retry
+      h_valid, h_head.kind, h_head.retry
   ));
   assign spare_taken = loads_undecided > SendFreeW'(LOAD_SPARE) ? SendFreeW'(LOAD_SPARE)
       : loads_undecided;
@@ -246,15 +238,15 @@ module rvm_l1_admit
   // stay empty. Shared passes wait for the zeroing sweep of the shared rows, and while one waits
   // nothing is admitted, so that the sweep gets every bank cycle.
   assign sweep_first = sweeping && shared_pass_valid;
-  assign slot_free = !(t_valid && t_pass.rmw) && !(c_valid && c_pass.rmw) && !sweep_first;
+  assign slot_free = !(t_valid && t_head.rmw) && !(c_valid && c_head.rmw) && !sweep_first;
   assign room = beats_ahead < BeatCountW'(BeatDepth) && slot_free;
 
   assign lreq_global = lreq.space == RVM_SPACE_GLOBAL;
 
   // one retry at a time goes from the queue to H, and only once no held flit older than its load
   // is left to pass
-  assign retry_ahead = (t_valid && t_pass.retry) || (c_valid && c_pass.retry)
-      || (h_valid && h_pass.retry);
+  assign retry_ahead = (t_valid && t_head.retry) || (c_valid && c_head.retry)
+      || (h_valid && h_head.retry);
 
   // a retry moves a counted pass back into T, so it needs no beat room, and a retry that waits
   // for a free MSHR lets the replays through, because only they free one
@@ -293,29 +285,21 @@ module rvm_l1_admit
   end
 
   // reads and compares of T and C
-  assign tags_used = t_valid && t_pass.kind != PASS_SHARED;
-  assign compare_valid = c_valid && c_pass.kind != PASS_SHARED;
-  assign mshr_read_valid = c_valid && c_pass.kind == PASS_FILL;
+  assign tags_used = t_valid && t_head.kind != PASS_SHARED;
+  assign compare_valid = c_valid && c_head.kind != PASS_SHARED;
+  assign mshr_read_valid = c_valid && c_head.kind == PASS_FILL;
   assign pipe_busy = t_valid || c_valid || h_valid || d_valid || r_valid || merge_pending;
 
   // a store or atomic decided while a load hit of its line waits for its parity check in D or R, or
   // while a failed load waits for its refetch, is held until that refetch has left, so the refetch
   // reads the line as it was before the write. Every later flit stays behind the held one.
-  assign guarded = (h_pass.kind == PASS_STORE || h_pass.kind == PASS_ATOMIC)
-      && ((d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.req.line == h_pass.req.line)
-          || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.req.line == h_pass.req.line)
+  assign guarded = (h_head.kind == PASS_STORE || h_head.kind == PASS_ATOMIC)
+      && ((d_valid && d_pass.kind == PASS_LOAD && d_hit && d_pass.req.line == h_head.line)
+          || (r_valid && r_pass.kind == PASS_LOAD && r_hit && r_pass.req.line == h_head.line)
           || refetch_owed);
-  assign refetch = h_valid && h_pass.kind == PASS_LOAD && h_pass.retry;
+  assign refetch = h_valid && h_head.kind == PASS_LOAD && h_head.retry;
 
-  // shared memory plan and gather
-  always_comb begin
-    shared_plan.enable = shared_enable;
-    shared_plan.write = shared_store && !h_pass.rmw ? shared_enable : '0;
-    shared_plan.row = shared_row;
-    shared_plan.data = shared_write_data;
-    shared_plan.byte_enable = shared_byte_enable;
-  end
-
+  // shared memory gather
   assign shared_gather = r_valid && r_pass.kind == PASS_SHARED;
   assign shared_retire = r_valid && r_pass.kind == PASS_SHARED && r_pass.last;
 
@@ -364,7 +348,7 @@ module rvm_l1_admit
 
   // events
   assign events.hit = hit;
-  assign events.miss = h_valid && h_pass.kind == PASS_LOAD && cacheable && !h_pass.retry && !hit;
+  assign events.miss = h_valid && h_head.kind == PASS_LOAD && cacheable && !h_head.retry && !hit;
   assign events.parity = parity_event;
 
   assign idle = !t_valid && !c_valid && !h_valid && !d_valid && !r_valid && !merge_pending && beat_count == '0

@@ -6,6 +6,7 @@ module rvm_l1_decide
     localparam type pass_t = rvm_l1_pipe_types#(CFG)::pass_t,
     localparam type plan_t = rvm_l1_pipe_types#(CFG)::plan_t,
     localparam int unsigned IndexW = $clog2(CFG.l1_mshrs),
+    localparam int unsigned RowW = $clog2(CFG.l1_ways * CFG.l1_sets),
     localparam int unsigned Ways = CFG.l1_ways,
     localparam int unsigned WayW = $clog2(CFG.l1_ways),
     localparam int unsigned SetW = $clog2(CFG.l1_sets)
@@ -14,10 +15,16 @@ module rvm_l1_decide
     input logic       rst_n,
     input logic [2:0] carve_ways,
 
-    // pass in H
-    input logic  h_valid,
-    input pass_t h_pass,
-    input plan_t shared_plan,
+    // pass in H, and the bank plan of a shared pass
+    input logic                                  h_valid,
+    /* verilator lint_off UNUSEDSIGNAL */  // the pass comes whole, and the pipeline reads the rest
+    input pass_t                                 h_pass,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                                  shared_store,
+    input logic  [CFG.l1_banks-1:0]              shared_enable,
+    input logic  [CFG.l1_banks-1:0][RowW-1:0]    shared_row,
+    input logic  [CFG.l1_banks-1:0][    31:0]    shared_write_data,
+    input logic  [CFG.l1_banks-1:0][     3:0]    shared_byte_enable,
 
     // tag compare registered in C, and the state of the set
     input logic [Ways-1:0]                  way_tag_equal,
@@ -35,13 +42,12 @@ module rvm_l1_decide
     output logic                             touch_last,
 
     // outcome toward D
-    output logic                                 cacheable,
-    output logic                                 hit,
-    output logic             [         Ways-1:0] tag_bad,
-    output rvm_sector_mask_t                     fill_failed,
-    output pass_t                                h_out,
-    output logic             [RVM_LINE_BITS-1:0] h_out_data,
-    output plan_t                                h_plan,
+    output logic                         cacheable,
+    output logic                         hit,
+    output logic              [Ways-1:0] tag_bad,
+    output rvm_sector_mask_t             fill_failed,
+    output rvm_l1_bank_pass_t            h_out,
+    output plan_t                        h_plan,
 
     // miss handling
     output rvm_line_t                            mshr_lookup_line,
@@ -73,9 +79,12 @@ module rvm_l1_decide
     input  rvm_lane_mask_t                       mshr_read_lanes,
     input  rvm_sector_mask_t                     mshr_read_sectors,
 
-    // request flit
-    output logic         send_valid,
-    output rvm_l1_send_t send
+    // request flit, whose other fields are the pass's own
+    output logic                                 send_valid,
+    output rvm_req_kind_e                        send_kind,
+    output logic             [RVM_FLIT_ID_W-1:0] send_id,
+    output rvm_sector_mask_t                     send_sectors,
+    output logic                                 send_wide
 );
 
   localparam int unsigned Banks = CFG.l1_banks;
@@ -94,6 +103,8 @@ module rvm_l1_decide
   rvm_sector_mask_t            extend;
   logic                        install;
   logic             [WayW-1:0] install_way;
+  logic    [RVM_LINE_BITS-1:0] line_data;
+  plan_t                       shared_plan;
 
   // match
   assign h_tags = h_pass.kind != PASS_SHARED;
@@ -162,23 +173,9 @@ module rvm_l1_decide
     mshr_seal_open = 1'b0;
     mshr_release = 1'b0;
     send_valid = 1'b0;
-    send.line = h_pass.req.line;
-    send.warp = h_pass.req.warp;
-    send.scope = h_pass.req.scope;
-    send.policy = h_pass.req.policy;
-    send.sys_shared = h_pass.req.sys_shared;
-    send.amo = h_pass.req.amo;
-    send.wide = h_pass.req.size == RVM_SIZE_8;
-    send.amo_valid = h_pass.req.amo_valid;
-    send.amo_word = h_pass.amo_word;
-    send.amo_lane = h_pass.req.amo_lane;
-    send.prt = h_pass.req.prt;
-    send.lanes = h_pass.req.lanes;
-    send.byte_mask = h_pass.req.byte_mask;
-    send.data = h_pass.req.data[RVM_LINE_BITS-1:0];
-    send.kind = RVM_REQ_READ;
-    send.id = RVM_FLIT_ID_W'(mshr_free_index);
-    send.sectors = h_pass.req.sectors;
+    send_kind = RVM_REQ_READ;
+    send_id = RVM_FLIT_ID_W'(mshr_free_index);
+    send_sectors = h_pass.req.sectors;
     if (h_valid) begin
       case (h_pass.kind)
         PASS_LOAD: begin
@@ -186,8 +183,8 @@ module rvm_l1_decide
             if (cacheable && !h_pass.retry && mshr_open_valid && !mshr_open_full) begin
               mshr_merge = 1'b1;
               send_valid = extend != '0;
-              send.id = RVM_FLIT_ID_W'(mshr_open_index);
-              send.sectors = extend;
+              send_id = RVM_FLIT_ID_W'(mshr_open_index);
+              send_sectors = extend;
             end else begin
               mshr_seal_open = cacheable && !h_pass.retry && mshr_open_valid;
               mshr_alloc = 1'b1;
@@ -198,7 +195,7 @@ module rvm_l1_decide
         PASS_STORE, PASS_ATOMIC: begin
           mshr_close_line = 1'b1;
           send_valid = 1'b1;
-          send.kind = h_pass.kind == PASS_STORE ? RVM_REQ_WRITE : RVM_REQ_ATOMIC;
+          send_kind = h_pass.kind == PASS_STORE ? RVM_REQ_WRITE : RVM_REQ_ATOMIC;
         end
         PASS_FILL: mshr_release = h_pass.last;
         default:   ;
@@ -206,29 +203,49 @@ module rvm_l1_decide
     end
   end
 
+  assign send_wide = h_pass.req.size == RVM_SIZE_8;
+
   assign mshr_lookup_line = h_pass.req.line;
   assign mshr_release_index = h_pass.mshr;
   assign mshr_waiter_prt = h_pass.req.prt;
   assign mshr_waiter_lanes = h_pass.req.lanes;
   assign mshr_waiter_sectors = h_pass.req.sectors;
 
-  // bank plan for D
+  // pass and bank plan for D
   always_comb begin
-    h_out = h_pass;
-    h_out_data = h_pass.req.data[RVM_LINE_BITS-1:0];
+    h_out.kind = h_pass.kind;
+    h_out.rmw = h_pass.rmw;
+    h_out.last = h_pass.last;
+    h_out.req.prt = h_pass.req.prt;
+    h_out.req.warp = h_pass.req.warp;
+    h_out.req.scope = h_pass.req.scope;
+    h_out.req.policy = h_pass.req.policy;
+    h_out.req.sys_shared = h_pass.req.sys_shared;
+    h_out.req.lanes = h_pass.req.lanes;
+    h_out.req.line = h_pass.req.line;
+    h_out.req.sectors = h_pass.req.sectors;
+    line_data = h_pass.req.data[RVM_LINE_BITS-1:0];
     if (h_pass.kind == PASS_FILL) begin
       h_out.req.prt = mshr_read_prt;
       h_out.req.lanes = mshr_read_lanes;
       h_out.req.sectors = mshr_read_sectors;
-      h_out_data = mshr_read_line;
+      line_data = mshr_read_line;
     end
+  end
+
+  always_comb begin
+    shared_plan.enable = shared_enable;
+    shared_plan.write = shared_store && !h_pass.rmw ? shared_enable : '0;
+    shared_plan.row = shared_row;
+    shared_plan.data = shared_write_data;
+    shared_plan.byte_enable = shared_byte_enable;
   end
 
   always_comb begin
     h_plan = '0;
     for (int bank = 0; bank < Banks; bank++) begin
       h_plan.row[bank] = {(hit || h_pass.kind == PASS_STORE) ? match_way : install_way, h_set};
-      h_plan.data[bank] = h_out_data[32*bank+:32];
+      h_plan.data[bank] = line_data[32*bank+:32];
       h_plan.byte_enable[bank] = 4'hf;
     end
     if (h_valid) begin

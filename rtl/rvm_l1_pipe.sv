@@ -114,15 +114,16 @@ module rvm_l1_pipe
   pass_t                                                 c_pass;
   logic                                                  h_valid;
   pass_t                                                 h_pass;
+  rvm_l1_pass_head_t                                     t_head;
+  rvm_l1_pass_head_t                                     c_head;
+  rvm_l1_pass_head_t                                     h_head;
   logic                                                  d_valid;
-  pass_t                                                 d_pass;
-  logic             [RVM_LINE_BITS-1:0]                  d_data;
+  rvm_l1_bank_pass_t                                     d_pass;
   logic                                                  d_hit;
   rvm_sector_mask_t                                      d_failed;
   plan_t                                                 d_plan;
   logic                                                  r_valid;
-  pass_t                                                 r_pass;
-  logic             [RVM_LINE_BITS-1:0]                  r_data;
+  rvm_l1_bank_pass_t                                     r_pass;
   logic                                                  r_hit;
   rvm_sector_mask_t                                      r_failed;
   plan_t                                                 r_plan;
@@ -134,6 +135,10 @@ module rvm_l1_pipe
 
   // flits held behind a load hit that is not yet checked
   logic                                                  decided_valid;
+  rvm_req_kind_e                                         decided_kind;
+  logic             [RVM_FLIT_ID_W-1:0]                  decided_id;
+  rvm_sector_mask_t                                      decided_sectors;
+  logic                                                  decided_wide;
   rvm_l1_send_t                                          decided;
   logic                                                  guarded;
   logic                                                  refetch;
@@ -155,7 +160,6 @@ module rvm_l1_pipe
   rvm_lane_mask_t                                        shared_served;
   logic                                                  shared_last;
   logic                                                  shared_rmw;
-  plan_t                                                 shared_plan;
   logic             [    RVM_LANES-1:0][           63:0] shared_data;
   rvm_err_e         [    RVM_LANES-1:0]                  shared_err;
   logic                                                  shared_parity;
@@ -185,8 +189,7 @@ module rvm_l1_pipe
   logic                                                  cacheable;
   logic                                                  hit;
   rvm_sector_mask_t                                      fill_failed;
-  pass_t                                                 h_out;
-  logic             [RVM_LINE_BITS-1:0]                  h_out_data;
+  rvm_l1_bank_pass_t                                     h_out;
   plan_t                                                 h_plan;
 
   // banks
@@ -226,14 +229,8 @@ module rvm_l1_pipe
       .shared_rmw         (shared_rmw),
       .shared_prt         (shared_prt),
       .shared_warp        (shared_warp),
-      .shared_store       (shared_store),
       .shared_served      (shared_served),
       .shared_last        (shared_last),
-      .shared_enable      (shared_enable),
-      .shared_row         (shared_row),
-      .shared_write_data  (shared_write_data),
-      .shared_byte_enable (shared_byte_enable),
-      .shared_plan        (shared_plan),
       .shared_gather      (shared_gather),
       .shared_retire      (shared_retire),
       .mshr_free_count    (mshr_free_count),
@@ -248,11 +245,11 @@ module rvm_l1_pipe
       .admit              (admit),
       .next_pass          (next_pass),
       .t_valid            (t_valid),
-      .t_pass             (t_pass),
+      .t_head             (t_head),
       .c_valid            (c_valid),
-      .c_pass             (c_pass),
+      .c_head             (c_head),
       .h_valid            (h_valid),
-      .h_pass             (h_pass),
+      .h_head             (h_head),
       .d_valid            (d_valid),
       .d_pass             (d_pass),
       .d_hit              (d_hit),
@@ -313,13 +310,11 @@ module rvm_l1_pipe
       .rst_n     (rst_n),
       .in_valid  (h_valid),
       .in_pass   (h_out),
-      .in_data   (h_out_data),
       .in_hit    (hit),
       .in_failed (fill_failed),
       .in_plan   (h_plan),
       .out_valid (d_valid),
       .out_pass  (d_pass),
-      .out_data  (d_data),
       .out_hit   (d_hit),
       .out_failed(d_failed),
       .out_plan  (d_plan)
@@ -332,13 +327,11 @@ module rvm_l1_pipe
       .rst_n     (rst_n),
       .in_valid  (d_valid),
       .in_pass   (d_pass),
-      .in_data   (d_data),
       .in_hit    (d_hit),
       .in_failed (d_failed),
       .in_plan   (d_plan),
       .out_valid (r_valid),
       .out_pass  (r_pass),
-      .out_data  (r_data),
       .out_hit   (r_hit),
       .out_failed(r_failed),
       .out_plan  (r_plan)
@@ -349,6 +342,29 @@ module rvm_l1_pipe
   assign mshr_read_index  = c_pass.mshr;
   assign mshr_read_waiter = c_pass.waiter;
   assign mshr_early_line  = c_pass.req.line;
+
+  // the fields of T, C and H that admission and the access unit read
+  assign t_head = '{
+          kind: t_pass.kind,
+          retry: t_pass.retry,
+          rmw: t_pass.rmw,
+          warp: t_pass.req.warp,
+          line: t_pass.req.line
+      };
+  assign c_head = '{
+          kind: c_pass.kind,
+          retry: c_pass.retry,
+          rmw: c_pass.rmw,
+          warp: c_pass.req.warp,
+          line: c_pass.req.line
+      };
+  assign h_head = '{
+          kind: h_pass.kind,
+          retry: h_pass.retry,
+          rmw: h_pass.rmw,
+          warp: h_pass.req.warp,
+          line: h_pass.req.line
+      };
 
   rvm_l1_tags #(
       .CFG(CFG)
@@ -385,7 +401,11 @@ module rvm_l1_pipe
       .carve_ways         (carve_ways),
       .h_valid            (h_valid),
       .h_pass             (h_pass),
-      .shared_plan        (shared_plan),
+      .shared_store       (shared_store),
+      .shared_enable      (shared_enable),
+      .shared_row         (shared_row),
+      .shared_write_data  (shared_write_data),
+      .shared_byte_enable (shared_byte_enable),
       .way_tag_equal      (way_tag_equal),
       .way_tag_error      (way_tag_error),
       .way_valid          (way_valid),
@@ -402,7 +422,6 @@ module rvm_l1_pipe
       .tag_bad            (tag_bad),
       .fill_failed        (fill_failed),
       .h_out              (h_out),
-      .h_out_data         (h_out_data),
       .h_plan             (h_plan),
       .mshr_lookup_line   (mshr_lookup_line),
       .mshr_open_valid    (mshr_open_valid),
@@ -433,8 +452,32 @@ module rvm_l1_pipe
       .mshr_read_lanes    (mshr_read_lanes),
       .mshr_read_sectors  (mshr_read_sectors),
       .send_valid         (decided_valid),
-      .send               (decided)
+      .send_kind          (decided_kind),
+      .send_id            (decided_id),
+      .send_sectors       (decided_sectors),
+      .send_wide          (decided_wide)
   );
+
+  // the flit takes the rest of its fields from the pass in H
+  assign decided = '{
+          kind: decided_kind,
+          id: decided_id,
+          sectors: decided_sectors,
+          line: h_pass.req.line,
+          warp: h_pass.req.warp,
+          scope: h_pass.req.scope,
+          policy: h_pass.req.policy,
+          sys_shared: h_pass.req.sys_shared,
+          amo: h_pass.req.amo,
+          wide: decided_wide,
+          amo_valid: h_pass.req.amo_valid,
+          amo_word: h_pass.amo_word,
+          amo_lane: h_pass.req.amo_lane,
+          prt: h_pass.req.prt,
+          lanes: h_pass.req.lanes,
+          byte_mask: h_pass.req.byte_mask,
+          data: h_pass.req.data[RVM_LINE_BITS-1:0]
+      };
 
   rvm_l1_hold #(
       .T    (rvm_l1_send_t),
@@ -467,13 +510,12 @@ module rvm_l1_pipe
       .sm_id          (sm_id),
       .carve_ways     (carve_ways),
       .pipe_busy      (pipe_busy),
-      .h_pass         (h_pass),
+      .h_head         (h_head),
       .tag_bad        (tag_bad),
       .d_valid        (d_valid),
       .d_plan         (d_plan),
       .r_valid        (r_valid),
       .r_pass         (r_pass),
-      .r_data         (r_data),
       .r_hit          (r_hit),
       .r_failed       (r_failed),
       .r_plan         (r_plan),

@@ -31,6 +31,34 @@ package rvm_l1_pipe_pkg;
     logic [RVM_LINE_BITS-1:0]  data;
   } rvm_l1_send_t;
 
+  // what D and R read of a pass
+  typedef struct packed {
+    logic [RVM_PRT_W-1:0] prt;
+    rvm_warp_t            warp;
+    rvm_scope_e           scope;
+    rvm_policy_e          policy;
+    logic                 sys_shared;
+    rvm_lane_mask_t       lanes;
+    rvm_line_t            line;
+    rvm_sector_mask_t     sectors;
+  } rvm_l1_bank_req_t;
+
+  typedef struct packed {
+    rvm_l1_pass_e     kind;
+    logic             rmw;
+    logic             last;
+    rvm_l1_bank_req_t req;
+  } rvm_l1_bank_pass_t;
+
+  // what admission and the access unit read of a pass in T, C or H
+  typedef struct packed {
+    rvm_l1_pass_e kind;
+    logic         retry;
+    logic         rmw;
+    rvm_warp_t    warp;
+    rvm_line_t    line;
+  } rvm_l1_pass_head_t;
+
   // pass and bank plan of the pipeline, sized by the configuration. The class only scopes these
   // types inside the package, so its name need not match the file.
   // verilator lint_off DECLFILENAME
