@@ -112,9 +112,14 @@ module rvm_l1
   logic                                              rsp_idle;
 
   // pipeline and miss handling
-  logic                                              pipe_beat_valid;
-  logic                                              pipe_beat_ready;
-  rvm_l1_beat_t                                      pipe_beat;
+  logic                                              store_beat_valid;
+  logic                                              store_beat_ready;
+  rvm_l1_pipe_pkg::rvm_l1_store_beat_t               store_beat;
+  logic                                              amo_beat_valid;
+  logic                                              amo_beat_ready;
+  rvm_l1_pipe_pkg::rvm_l1_amo_beat_t                 amo_beat;
+  logic                                              beat_offered;
+  logic                                              beat_locked;
   rvm_line_t                                         mshr_early_line;
   rvm_line_t                                         mshr_lookup_line;
   logic                                              mshr_open_valid;
@@ -244,9 +249,17 @@ module rvm_l1
       .lreq_valid         (lreq_valid),
       .lreq_ready         (lreq_ready),
       .lreq               (lreq),
-      .beat_valid         (pipe_beat_valid),
-      .beat_ready         (pipe_beat_ready),
-      .beat               (pipe_beat),
+      .beat_valid         (beat_valid),
+      .beat_ready         (beat_ready),
+      .beat               (beat),
+      .store_beat_valid   (store_beat_valid),
+      .store_beat_ready   (store_beat_ready),
+      .store_beat         (store_beat),
+      .amo_beat_valid     (amo_beat_valid),
+      .amo_beat_ready     (amo_beat_ready),
+      .amo_beat           (amo_beat),
+      .beat_offered       (beat_offered),
+      .beat_locked        (beat_locked),
       .mshr_early_line    (mshr_early_line),
       .mshr_lookup_line   (mshr_lookup_line),
       .mshr_open_valid    (mshr_open_valid),
@@ -376,12 +389,14 @@ module rvm_l1
       .amo_rsp_status (amo_rsp_status),
       .amo_rsp_data   (amo_rsp_data),
       .amo_rsp_warp   (amo_rsp_warp),
-      .pipe_beat_valid(pipe_beat_valid),
-      .pipe_beat_ready(pipe_beat_ready),
-      .pipe_beat      (pipe_beat),
-      .beat_valid     (beat_valid),
-      .beat_ready     (beat_ready),
-      .beat           (beat),
+      .store_beat_valid(store_beat_valid),
+      .store_beat_ready(store_beat_ready),
+      .store_beat     (store_beat),
+      .amo_beat_valid (amo_beat_valid),
+      .amo_beat_ready (amo_beat_ready),
+      .amo_beat       (amo_beat),
+      .beat_offered   (beat_offered),
+      .beat_locked    (beat_locked),
       .idle           (sender_idle)
   );
 

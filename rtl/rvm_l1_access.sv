@@ -45,11 +45,19 @@ module rvm_l1_access
     output logic                   merge_pending,
     output logic                   retry_push,
 
-    // beats toward the response assembly
+    // beats toward the response assembly, those of the queue and those of the sender
     output logic                          beat_valid,
     input  logic                          beat_ready,
     output rvm_l1_beat_t                  beat,
     output logic         [BeatCountW-1:0] beat_count,
+    input  logic                          store_beat_valid,
+    output logic                          store_beat_ready,
+    input  rvm_l1_store_beat_t            store_beat,
+    input  logic                          amo_beat_valid,
+    output logic                          amo_beat_ready,
+    input  rvm_l1_amo_beat_t              amo_beat,
+    output logic                          beat_offered,
+    output logic                          beat_locked,
 
     // parity records
     output logic          err_valid,
@@ -86,6 +94,16 @@ module rvm_l1_access
   logic                               r_beat;
   rvm_l1_beat_t                       r_beat_data;
   logic                               beat_push_ready;
+  logic                               queue_beat_valid;
+  logic                               queue_beat_ready;
+  rvm_l1_beat_t                       queue_beat;
+  rvm_l1_beat_t                       store_beat_out;
+  rvm_l1_beat_t                       amo_beat_out;
+  logic         [      2:0]           request;
+  logic         [      2:0]           grant;
+  logic         [      1:0]           last_grant;
+  logic                               locked;
+  logic         [      2:0]           locked_grant;
 
   logic                               tag_err_push;
   rvm_err_rec_t                       tag_err;
@@ -246,11 +264,69 @@ module rvm_l1_access
       .push_valid(r_beat),
       .push_ready(beat_push_ready),
       .push_data (r_beat_data),
-      .pop_valid (beat_valid),
-      .pop_ready (beat_ready),
-      .pop_data  (beat),
+      .pop_valid (queue_beat_valid),
+      .pop_ready (queue_beat_ready),
+      .pop_data  (queue_beat),
       .count     (beat_count)
   );
+
+  // sender beats
+  always_comb begin
+    store_beat_out = '0;
+    store_beat_out.prt = store_beat.prt;
+    store_beat_out.kind = RVM_BEAT_STORE;
+    store_beat_out.lanes = store_beat.lanes;
+  end
+
+  always_comb begin
+    amo_beat_out = '0;
+    amo_beat_out.prt = amo_beat.prt;
+    amo_beat_out.kind = RVM_BEAT_LANES;
+    amo_beat_out.lanes = amo_beat.lanes;
+    amo_beat_out.amo_lane = amo_beat.amo_lane;
+    amo_beat_out.amo_valid = amo_beat.amo_valid;
+    amo_beat_out.data[127:0] = amo_beat.data;
+    for (int index = 0; index < 2; index++) begin
+      if (amo_beat.amo_valid[index]) amo_beat_out.lane_err[amo_beat.amo_lane[index]] = amo_beat.status;
+    end
+  end
+
+  // beat arbiter, round robin over the queue, stores and atomics, held while the beat waits
+  assign request = {amo_beat_valid, store_beat_valid, queue_beat_valid};
+
+  always_comb begin
+    if (locked) begin
+      grant = locked_grant;
+    end else begin
+      case (last_grant)
+        2'd0: grant = request[1] ? 3'b010 : request[2] ? 3'b100 : request[0] ? 3'b001 : 3'b000;
+        2'd1: grant = request[2] ? 3'b100 : request[0] ? 3'b001 : request[1] ? 3'b010 : 3'b000;
+        default: grant = request[0] ? 3'b001 : request[1] ? 3'b010 : request[2] ? 3'b100 : 3'b000;
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_grant   <= 2'd2;
+      locked       <= 1'b0;
+      locked_grant <= '0;
+    end else begin
+      locked <= beat_valid && !beat_ready;
+      if (beat_valid) locked_grant <= grant;
+      if (beat_valid && beat_ready) begin
+        last_grant <= grant[0] ? 2'd0 : grant[1] ? 2'd1 : 2'd2;
+      end
+    end
+  end
+
+  assign beat_valid = grant != '0;
+  assign beat = grant[0] ? queue_beat : grant[1] ? store_beat_out : amo_beat_out;
+  assign queue_beat_ready = beat_ready && grant[0];
+  assign store_beat_ready = beat_ready && grant[1];
+  assign amo_beat_ready = beat_ready && grant[2];
+  assign beat_offered = beat_valid;
+  assign beat_locked = locked;
 
   assign retry_push   = r_valid && r_pass.kind == PASS_LOAD && r_hit && r_parity;
 
@@ -346,6 +422,8 @@ module rvm_l1_access
 `ifndef SYNTHESIS
   assert property (@(posedge clk) disable iff (!rst_n) r_beat |-> beat_push_ready)
   else $error("rvm_l1_access: beat queue overflow");
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid)
+  else $error("rvm_l1_access: beat withdrawn");
   assert property (@(posedge clk) disable iff (!rst_n) merge_valid |-> r_plan.write == '0)
   else $error("rvm_l1_access: read-modify-write pass wrote in D");
   assert property (@(posedge clk) disable iff (!rst_n) carve_ways != carve_seen |-> !pipe_busy)

@@ -21,10 +21,18 @@ module rvm_l1_pipe
     output logic         lreq_ready,
     input  rvm_l1_lreq_t lreq,
 
-    // beats toward the response assembly
-    output logic         beat_valid,
-    input  logic         beat_ready,
-    output rvm_l1_beat_t beat,
+    // beats toward the response assembly, with the sender's stores and atomics among them
+    output logic               beat_valid,
+    input  logic               beat_ready,
+    output rvm_l1_beat_t       beat,
+    input  logic               store_beat_valid,
+    output logic               store_beat_ready,
+    input  rvm_l1_store_beat_t store_beat,
+    input  logic               amo_beat_valid,
+    output logic               amo_beat_ready,
+    input  rvm_l1_amo_beat_t   amo_beat,
+    output logic               beat_offered,
+    output logic               beat_locked,
 
     // miss handling, line compare in T, lookup and changes in H
     output rvm_line_t                        mshr_early_line,
@@ -533,6 +541,14 @@ module rvm_l1_pipe
       .beat_ready     (beat_ready),
       .beat           (beat),
       .beat_count     (beat_count),
+      .store_beat_valid(store_beat_valid),
+      .store_beat_ready(store_beat_ready),
+      .store_beat     (store_beat),
+      .amo_beat_valid (amo_beat_valid),
+      .amo_beat_ready (amo_beat_ready),
+      .amo_beat       (amo_beat),
+      .beat_offered   (beat_offered),
+      .beat_locked    (beat_locked),
       .err_valid      (err_valid),
       .err_ready      (err_ready),
       .err            (err),

@@ -31,6 +31,22 @@ package rvm_l1_pipe_pkg;
     logic [RVM_LINE_BITS-1:0]  data;
   } rvm_l1_send_t;
 
+  // beats of the sender toward the beat arbiter of the access unit: a store's answer, and an
+  // atomic's return before its status is spread over its lanes
+  typedef struct packed {
+    logic [RVM_PRT_W-1:0] prt;
+    rvm_lane_mask_t       lanes;
+  } rvm_l1_store_beat_t;
+
+  typedef struct packed {
+    logic [RVM_PRT_W-1:0] prt;
+    rvm_lane_mask_t       lanes;
+    logic [1:0][4:0]      amo_lane;
+    logic [1:0]           amo_valid;
+    rvm_err_e             status;
+    logic [127:0]         data;
+  } rvm_l1_amo_beat_t;
+
   // what D and R read of a pass
   typedef struct packed {
     logic [RVM_PRT_W-1:0] prt;

@@ -33,13 +33,15 @@ module rvm_l1_sender
     input  logic      [    127:0] amo_rsp_data  [2],
     output rvm_warp_t             amo_rsp_warp  [2],
 
-    // beats from the pipeline and toward the response assembly
-    input  logic         pipe_beat_valid,
-    output logic         pipe_beat_ready,
-    input  rvm_l1_beat_t pipe_beat,
-    output logic         beat_valid,
-    input  logic         beat_ready,
-    output rvm_l1_beat_t beat,
+    // store and atomic beats toward the beat arbiter, which holds a beat that waits
+    output logic                                store_beat_valid,
+    input  logic                                store_beat_ready,
+    output rvm_l1_pipe_pkg::rvm_l1_store_beat_t store_beat,
+    output logic                                amo_beat_valid,
+    input  logic                                amo_beat_ready,
+    output rvm_l1_pipe_pkg::rvm_l1_amo_beat_t   amo_beat,
+    input  logic                                beat_offered,
+    input  logic                                beat_locked,
 
     output logic idle
 );
@@ -52,10 +54,7 @@ module rvm_l1_sender
 
   typedef rvm_l1_pipe_pkg::rvm_l1_send_t entry_t;
 
-  typedef struct packed {
-    logic [RVM_PRT_W-1:0] prt;
-    rvm_lane_mask_t       lanes;
-  } store_done_t;
+  typedef rvm_l1_pipe_pkg::rvm_l1_store_beat_t store_done_t;
 
   entry_t                                                     head;
   logic                                                       head_valid;
@@ -74,10 +73,7 @@ module rvm_l1_sender
   logic                                                       write_last;
   logic                                                       store_done_valid;
   logic                                                       store_done_ready;
-  logic                                                       store_beat_valid;
-  logic                                                       store_beat_ready;
   store_done_t                                                store_done;
-  store_done_t                                                store_beat;
   logic                                                       empty_store;
   logic                                                       queue_ready;
   logic             [                1:0]                     store_count;
@@ -93,17 +89,7 @@ module rvm_l1_sender
   logic             [          Slots-1:0][        127:0]      slot_data;
   logic                                                       slot_free_valid;
   logic             [          SlotW-1:0]                     slot_free;
-  logic                                                       amo_beat_valid;
-  logic                                                       amo_beat_ready;
   logic             [          SlotW-1:0]                     amo_beat_slot;
-  rvm_l1_beat_t                                               amo_beat;
-  rvm_l1_beat_t                                               store_beat_out;
-
-  logic             [                2:0]                     request;
-  logic             [                2:0]                     grant;
-  logic             [                1:0]                     last_grant;
-  logic                                                       locked;
-  logic             [                2:0]                     locked_grant;
   logic             [          SlotW-1:0]                     locked_slot;
   logic             [          SlotW-1:0]                     returned_slot;
 
@@ -246,13 +232,6 @@ module rvm_l1_sender
       .count     (store_count)
   );
 
-  always_comb begin
-    store_beat_out = '0;
-    store_beat_out.prt = store_beat.prt;
-    store_beat_out.kind = RVM_BEAT_STORE;
-    store_beat_out.lanes = store_beat.lanes;
-  end
-
   // atomic return slots, taken when the flit leaves
   always_comb begin
     slot_free_valid = 1'b0;
@@ -305,65 +284,29 @@ module rvm_l1_sender
     end
   end
 
-  assign amo_beat_slot = locked ? locked_slot : returned_slot;
+  // the arbiter holds a beat that waits, so the slot shown stays the one offered
+  assign amo_beat_slot = beat_locked ? locked_slot : returned_slot;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_slot <= '0;
+    end else if (beat_offered) begin
+      locked_slot <= amo_beat_slot;
+    end
+  end
 
   for (genvar port = 0; port < 2; port++) begin : g_amo_warp
     assign amo_rsp_warp[port] = slot_warp[amo_rsp_slot[port]];
   end
 
   always_comb begin
-    amo_beat = '0;
     amo_beat.prt = slot_prt[amo_beat_slot];
-    amo_beat.kind = RVM_BEAT_LANES;
     amo_beat.lanes = slot_lanes[amo_beat_slot];
     amo_beat.amo_lane = slot_amo_lane[amo_beat_slot];
     amo_beat.amo_valid = slot_amo_valid[amo_beat_slot];
-    amo_beat.data[127:0] = slot_data[amo_beat_slot];
-    for (int index = 0; index < 2; index++) begin
-      if (slot_amo_valid[amo_beat_slot][index]) begin
-        amo_beat.lane_err[slot_amo_lane[amo_beat_slot][index]] = slot_status[amo_beat_slot];
-      end
-    end
+    amo_beat.status = slot_status[amo_beat_slot];
+    amo_beat.data = slot_data[amo_beat_slot];
   end
-
-  // beat arbiter, round robin over pipeline, stores and atomics, held while the beat waits
-  assign request = {amo_beat_valid, store_beat_valid, pipe_beat_valid};
-
-  always_comb begin
-    if (locked) begin
-      grant = locked_grant;
-    end else begin
-      case (last_grant)
-        2'd0: grant = request[1] ? 3'b010 : request[2] ? 3'b100 : request[0] ? 3'b001 : 3'b000;
-        2'd1: grant = request[2] ? 3'b100 : request[0] ? 3'b001 : request[1] ? 3'b010 : 3'b000;
-        default: grant = request[0] ? 3'b001 : request[1] ? 3'b010 : request[2] ? 3'b100 : 3'b000;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_grant   <= 2'd2;
-      locked       <= 1'b0;
-      locked_grant <= '0;
-      locked_slot  <= '0;
-    end else begin
-      locked <= beat_valid && !beat_ready;
-      if (beat_valid) begin
-        locked_grant <= grant;
-        locked_slot  <= amo_beat_slot;
-      end
-      if (beat_valid && beat_ready) begin
-        last_grant <= grant[0] ? 2'd0 : grant[1] ? 2'd1 : 2'd2;
-      end
-    end
-  end
-
-  assign beat_valid = grant != '0;
-  assign beat = grant[0] ? pipe_beat : grant[1] ? store_beat_out : amo_beat;
-  assign pipe_beat_ready = beat_ready && grant[0];
-  assign store_beat_ready = beat_ready && grant[1];
-  assign amo_beat_ready = beat_ready && grant[2];
 
   assign idle = !head_valid && store_count == '0 && slot_busy == '0;
 
@@ -386,8 +329,6 @@ module rvm_l1_sender
   assert property (@(posedge clk) disable iff (!rst_n) !(amo_rsp_valid == 2'b11
                    && amo_rsp_slot[0] == amo_rsp_slot[1]))
   else $error("rvm_l1_sender: two responses to one slot");
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid && !beat_ready |=> beat_valid)
-  else $error("rvm_l1_sender: beat withdrawn");
 `endif
 
 endmodule
