@@ -17,10 +17,11 @@ module rvm_l1_admit
     input logic clk,
     input logic rst_n,
 
-    // line requests from the coalescer
-    input  logic         lreq_valid,
-    output logic         lreq_ready,
-    input  rvm_l1_lreq_t lreq,
+    // line requests from the coalescer, and the word of each lane's offset within its sector
+    input  logic                                  lreq_valid,
+    output logic                                  lreq_ready,
+    input  rvm_l1_line_req_t                      lreq,
+    input  logic             [RVM_LANES-1:0][2:0] lane_word,
 
     // completed misses, one pass per waiter
     input  logic                    replay_valid,
@@ -169,7 +170,7 @@ module rvm_l1_admit
     endcase
     lreq_pass.rmw = lreq.op == RVM_OP_STORE && partial_word;
     for (int slot = 0; slot < 2; slot++) begin
-      lreq_pass.amo_word[slot] = lreq.shared_offset[lreq.amo_lane[slot]][4:2];
+      lreq_pass.amo_word[slot] = lane_word[lreq.amo_lane[slot]];
     end
     lreq_pass.req = lreq;
   end

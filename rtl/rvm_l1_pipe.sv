@@ -174,6 +174,10 @@ module rvm_l1_pipe
   logic                                                  shared_gather;
   logic                                                  shared_retire;
 
+  // line request as the stages carry it
+  rvm_l1_line_req_t                                      lreq_line;
+  logic             [    RVM_LANES-1:0][            2:0] lane_word;
+
   // tags in H
   logic             [         SetW-1:0]                  h_set;
   logic             [         TagW-1:0]                  h_tag;
@@ -209,6 +213,13 @@ module rvm_l1_pipe
   logic                                                  parity_event;
   logic                                                  records_idle;
 
+  // the shared-memory unit takes the offsets and store data from the request itself
+  assign lreq_line = rvm_l1_line_req(lreq);
+
+  for (genvar lane = 0; lane < RVM_LANES; lane++) begin : g_lane_word
+    assign lane_word[lane] = lreq.shared_offset[lane][4:2];
+  end
+
   // admission and the stage registers
   rvm_l1_admit #(
       .CFG       (CFG),
@@ -220,7 +231,8 @@ module rvm_l1_pipe
       .rst_n              (rst_n),
       .lreq_valid         (lreq_valid),
       .lreq_ready         (lreq_ready),
-      .lreq               (lreq),
+      .lreq               (lreq_line),
+      .lane_word          (lane_word),
       .replay_valid       (replay_valid),
       .replay_ready       (replay_ready),
       .replay_index       (replay_index),

@@ -31,6 +31,27 @@ package rvm_l1_pipe_pkg;
     logic [RVM_LINE_BITS-1:0]  data;
   } rvm_l1_send_t;
 
+  // request as T, C and H carry it, without the shared-memory offsets and the upper data half,
+  // which only the shared-memory unit reads, from the coalescer's request itself
+  typedef struct packed {
+    logic [RVM_PRT_W-1:0]      prt;
+    rvm_warp_t                 warp;
+    rvm_op_e                   op;
+    rvm_space_e                space;
+    rvm_size_e                 size;
+    rvm_scope_e                scope;
+    rvm_policy_e               policy;
+    logic                      sys_shared;
+    rvm_amo_e                  amo;
+    rvm_lane_mask_t            lanes;
+    rvm_line_t                 line;
+    rvm_sector_mask_t          sectors;
+    logic [RVM_LINE_BYTES-1:0] byte_mask;
+    logic [1:0][4:0]           amo_lane;
+    logic [1:0]                amo_valid;
+    logic [RVM_LINE_BITS-1:0]  data;
+  } rvm_l1_line_req_t;
+
   // beats of the sender toward the beat arbiter of the access unit: a store's answer, and an
   // atomic's return before its status is spread over its lanes
   typedef struct packed {
@@ -75,6 +96,29 @@ package rvm_l1_pipe_pkg;
     rvm_line_t    line;
   } rvm_l1_pass_head_t;
 
+  /* verilator lint_off UNUSEDSIGNAL */  // the offsets and the upper data half are left out
+  function automatic rvm_l1_line_req_t rvm_l1_line_req(input rvm_l1_lreq_t lreq);
+    return '{
+        prt: lreq.prt,
+        warp: lreq.warp,
+        op: lreq.op,
+        space: lreq.space,
+        size: lreq.size,
+        scope: lreq.scope,
+        policy: lreq.policy,
+        sys_shared: lreq.sys_shared,
+        amo: lreq.amo,
+        lanes: lreq.lanes,
+        line: lreq.line,
+        sectors: lreq.sectors,
+        byte_mask: lreq.byte_mask,
+        amo_lane: lreq.amo_lane,
+        amo_valid: lreq.amo_valid,
+        data: lreq.data[RVM_LINE_BITS-1:0]
+    };
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // pass and bank plan of the pipeline, sized by the configuration. The class only scopes these
   // types inside the package, so its name need not match the file.
   // verilator lint_off DECLFILENAME
@@ -95,7 +139,7 @@ package rvm_l1_pipe_pkg;
       logic [WaiterW-1:0] waiter;
       logic               first;
       logic               last;
-      rvm_l1_lreq_t       req;
+      rvm_l1_line_req_t   req;
     } pass_t;
 
     typedef struct packed {
