@@ -39,10 +39,9 @@ export MACRO_PLACE_HALO = 2 2
 RVM_DIE_rvm_reset_sync_block  = 20
 RVM_DIE_rvm_mss_status_block  = 20
 RVM_DIE_rvm_l2_decide_block   = 140
-RVM_DIE_rvm_l1_decide_block   = 400
-RVM_DIE_rvm_l1_pass_stage_block = 90
-RVM_DIE_rvm_l1_bank_stage_block = 150
-RVM_DIE_rvm_l1_admit_block    = 320
+RVM_DIE_rvm_l1_decide_block   = 100
+RVM_DIE_rvm_l1_bank_stage_block = 60
+RVM_DIE_rvm_l1_admit_block    = 55
 RVM_DIE_rvm_l2_update_block   = 70
 RVM_DIE_rvm_l2_result_block   = 110
 RVM_DIE_rvm_l2_events_block   = 40
@@ -80,10 +79,10 @@ ifeq ($(PNR_BLOCK),rvm_l2_data_block)
 export MACRO_PLACE_HALO   = 4 4
 endif
 # Blocks whose ports outnumber the pin slots of one layer pair take their pins on two layer pairs
-# (port bits: admission 23,125, access 15,308, L1 decision 12,326, bank stage 10,836, sender 6,411,
-# result stage 7,023, pass stage 5,706, L2 decision 5,538, L2 MSHR fill 3,095, update stage 2,518,
-# L1 port glue 1,623, L2 events 1,259).
-RVM_PIN_HEAVY = rvm_l1_access_block rvm_l1_sender_block rvm_l1_rsp_block rvm_l1_decide_block \
+# (port bits: access 8,943, result stage 7,023, L1 decision 5,687, L2 decision 5,538, bank stage
+# 3,268, admission 3,103, L2 MSHR fill 3,095, pass stage 2,570, update stage 2,518, L1 port glue
+# 1,623, L2 events 1,259).
+RVM_PIN_HEAVY = rvm_l1_access_block rvm_l1_rsp_block rvm_l1_decide_block \
                 rvm_l1_ports_block rvm_l1_admit_block rvm_l1_pass_stage_block \
                 rvm_l1_bank_stage_block rvm_l2_decide_block rvm_l2_mshr_fill_block \
                 rvm_l2_update_block rvm_l2_result_block rvm_l2_events_block
@@ -94,13 +93,6 @@ endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
-# The admission unit fills 1% of its 320 um die. It is placed at 20% density, because at 60% the
-# placer filled the die with 571,521 filler cells, and the flow's metric reports are skipped,
-# because with its 23,125 ports they took 12 of the 14 minutes of its resizing step.
-ifeq ($(PNR_BLOCK),rvm_l1_admit_block)
-export PLACE_DENSITY       = 0.20
-export SKIP_REPORT_METRICS = 1
-endif
 
 # timing repair after the clock tree and after global routing
 export PRE_CTS_TCL          = $(PNR_DIR)/repair.tcl
