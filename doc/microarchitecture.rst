@@ -21,11 +21,20 @@ Stages
 
    The admission control and the retry queue are the unit ``rvm_l1_admit``.
    The stage registers are units of their own, ``rvm_l1_pass_stage`` for T,
-   C and H and ``rvm_l1_bank_stage`` for D and R, which also carries the line
-   data, hit, failed sectors and bank plan. Each loads its pass when the stage
-   before it is valid, as the stages did inside ``rvm_l1_pipe``, which now
-   only connects these units to the tag, decision, hold, access and
-   shared-memory units. The gating of the SM port, the decoding of the two
+   C and H and ``rvm_l1_bank_stage`` for D and R. Each loads its pass when
+   the stage before it is valid, and ``rvm_l1_pipe`` only connects these
+   units to the tag, decision, hold, access and shared-memory units. A pass
+   in T, C and H carries the line request without the shared-memory offsets
+   and the upper half of the store data, which only the shared-memory unit
+   reads, from the coalescer's request itself. D and R carry only the 91 bits
+   of the pass that admission, the access unit and shared memory read, with
+   the hit, the failed sectors and the bank plan, and a fill's line data
+   travels in its bank plan. Admission and the access unit take the kind,
+   retry and read-modify-write flags, warp and line of T, C and H from heads
+   that ``rvm_l1_pipe`` wires, and the decision unit puts out only the kind,
+   ID, sectors and width of a request flit, whose other fields the pipeline
+   takes from the pass in H. The ports of each unit thus carry only what it
+   reads, which sets the pin count of its layout block. The gating of the SM port, the decoding of the two
    response ports, the drained and idle flags and the queue of error records
    are the unit ``rvm_l1_ports``, so ``rvm_l1`` only connects its units.
 
@@ -2393,10 +2402,14 @@ stopped at 4,913 buffers under a cap of three fifths.
 
 A few blocks take settings of their own in ``syn/pnr/config.mk``. The blocks
 whose ports outnumber the pin slots of one layer pair on a core sized from
-their cells (``rvm_l1_access_block``, ``rvm_l1_sender_block``,
-``rvm_l1_rsp_block`` and ``rvm_l1_decide_block``, with 15,308, 6,411, 7,209
-and 12,326 pins) place their pins on M4 and M6 and on M5 and M7, and the
-decision unit, which has no macros, takes a fixed 170 µm die. The crossbar block and ``rvm_l1_rsp_block`` run
+their cells (for example ``rvm_l1_access_block``, ``rvm_l1_rsp_block`` and
+``rvm_l1_decide_block``, with 8,943, 7,209 and 5,687 pins) place their pins
+on M4 and M6 and on M5 and M7, and a block whose pins need a longer edge even
+then takes a fixed square die (the L1 decision unit 100 µm, the admission
+unit 55 µm and the bank stage 60 µm). The die is kept close to what the pins
+need, because the memory of the detailed route grows with the die's area,
+full or empty: with the whole pass on its ports, the admission unit filled
+1% of a 320 µm die, and its detailed route grew past 17 GB. The crossbar block and ``rvm_l1_rsp_block`` run
 at 30% utilization with the macro placer's boundary weight at zero and a
 4 µm halo, so that their register files are not pushed against the core
 edge, where hold buffers (crossbar) and clock buffers (response unit) found
@@ -2667,16 +2680,16 @@ every cell, the RAM macros included.
      - 2,348
      - 28
    * - ``rvm_l1_admit_block``
-     - 9,346
+     - 6,278
      - 698
      - 0
    * - ``rvm_l1_pass_stage_block``
-     - 12,042
-     - 2,852
+     - 5,421
+     - 1,284
      - 0
    * - ``rvm_l1_bank_stage_block``
-     - 22,872
-     - 5,417
+     - 6,895
+     - 1,633
      - 0
    * - ``rvm_l1_ports_block``
      - 2,456

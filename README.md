@@ -238,19 +238,19 @@ the slice's own units from the Yosys mapping of `make gates-reset`.
 | `rvm_coalescer_ctrl_block` | `rvm_coalescer_ctrl`, `rvm_fifo` | two-SM, 36,028 cells |
 | `rvm_coalescer_bytes_block` | `rvm_coalescer_bytes` | one of eight byte lanes, 18,168 cells |
 | `rvm_l1_tags_block` | `rvm_l1_tags`, `rvm_sram_1r1w` | two-SM |
-| `rvm_l1_decide_block` | `rvm_l1_decide` | two-SM |
+| `rvm_l1_decide_block` | `rvm_l1_decide` | two-SM, 5,976 cells |
 | `rvm_l1_hold_block` | `rvm_l1_hold`, `rvm_sram_1r1w` | two-SM, depth 9 |
-| `rvm_l1_access_block` | `rvm_l1_access`, `rvm_l1_banks`, `rvm_l1_queue`, `rvm_fifo`, `rvm_sram_1p`, `rvm_sram_1r1w` | 64 of 256 sets |
+| `rvm_l1_access_block` | `rvm_l1_access`, `rvm_l1_banks`, `rvm_l1_queue`, `rvm_fifo`, `rvm_sram_1p`, `rvm_sram_1r1w` | 64 of 256 sets, 35,830 cells |
 | `rvm_l1_shared_ctrl_block` | `rvm_l1_shared_ctrl` | two-SM, 18,840 cells |
 | `rvm_l1_shared_plan_block` | `rvm_l1_shared_plan` | 8 of 32 banks, one of four slices, 22,493 cells |
 | `rvm_l1_shared_lanes_block` | `rvm_l1_shared_lanes` | 8 of 32 lanes, one of four slices, 25,989 cells |
-| `rvm_l1_admit_block` | `rvm_l1_admit`, `rvm_fifo` | two-SM, 9,346 cells |
-| `rvm_l1_pass_stage_block` | `rvm_l1_pass_stage` | two-SM (T, C and H stages), 12,042 cells |
-| `rvm_l1_bank_stage_block` | `rvm_l1_bank_stage` | two-SM (D and R stages), 22,872 cells |
+| `rvm_l1_admit_block` | `rvm_l1_admit`, `rvm_fifo` | two-SM, 6,278 cells |
+| `rvm_l1_pass_stage_block` | `rvm_l1_pass_stage` | two-SM (T, C and H stages), 5,421 cells |
+| `rvm_l1_bank_stage_block` | `rvm_l1_bank_stage` | two-SM (D and R stages), 6,895 cells |
 | `rvm_l1_ports_block` | `rvm_l1_ports`, `rvm_fifo` | two-SM, 2,456 cells |
 | `rvm_mss_status_block` | `rvm_mss_status` | two-SM, 3 cells |
 | `rvm_l1_mshr_block` | `rvm_l1_mshr`, `rvm_sram_1r1w` | 4 of 32 MSHRs |
-| `rvm_l1_sender_block` | `rvm_l1_sender`, `rvm_l1_queue`, `rvm_fifo`, `rvm_sram_1r1w` | depth 10, 8 of 32 atomic slots |
+| `rvm_l1_sender_block` | `rvm_l1_sender`, `rvm_l1_queue`, `rvm_fifo`, `rvm_sram_1r1w` | depth 10, 8 of 32 atomic slots, 20,822 cells |
 | `rvm_l1_scope_block` | `rvm_l1_scope` | two-SM, 48 warps |
 | `rvm_l1_rsp_block` | `rvm_l1_rsp`, `rvm_l1_queue`, `rvm_sram_1r1w` | 4 of 32 lanes |
 | `rvm_l2_tag_block` | `rvm_l2_tag`, `rvm_secded_enc`, `rvm_secded_dec`, `rvm_sram_1r1w` | two-SM |
@@ -341,8 +341,12 @@ in the same time step, and finds no difference (seeds 1, 7 and 12,345). On netli
 CSR block, memory port, sweep, scrubber, lock, replay queue and record queue
 in place, on the RTL before the sector locks of the slice and the registered
 maintenance start of `rvm_csr`. Reset from X with the directed sequence
-passes on the flow-synthesized netlists (not routed) of 28 blocks. The check
-of `rvm_l1_access_block` leaves the bank read words of `beat` unchecked, as it
+passed on the flow-synthesized netlists (not routed) of 28 blocks before the
+ports of the L1 pipeline units were narrowed. Of the narrowed units it passes
+for the bank stage and the sender, and for admission and the decision unit
+as they were before the pass of T, C and H lost its shared-memory offsets, and
+it fails for `rvm_l1_access_block` (Known issues). The check of
+`rvm_l1_access_block` leaves the bank read words of `beat` unchecked, as it
 does `bank_read_data`, because a directed sequence that never reads the banks
 can hand the R stage a load hit whose macros still hold the power-up X, which
 the pipeline's D-to-R order rules out.
@@ -441,13 +445,23 @@ Missed targets and tests that fail:
   unit is instantiated at two sizes, cannot replace their unit in the two-SM
   model, so they have no top-level test with their netlist in place.
   `make gates-unit`, which builds a unit bench with the netlist in place,
-  passes for `rvm_l1_access_block` and `rvm_l1_sender_block` (the flow's
-  synthesized netlists) and `rvm_l1_mshr_block` (Yosys netlist), not yet on
-  routed netlists. With a netlist in place the L1 bench leaves out its counts
+  passed for `rvm_l1_access_block` and `rvm_l1_sender_block` (the flow's
+  synthesized netlists, before their ports were narrowed) and
+  `rvm_l1_mshr_block` (Yosys netlist), and has not been run on the narrowed
+  units or on routed netlists. With a netlist in place the L1 bench leaves out its counts
   of closes, merge writes and sender bypasses, and the bypass check, because
   they read signals inside these units. `rvm_l1_rsp_block`,
   `rvm_l2_amo_path_block`, `rvm_l2_wbuf_block` and `rvm_l2_rsp_block` have
   no simulation with their netlist in place.
+- Reset from X fails on the flow-synthesized netlist of the narrowed
+  `rvm_l1_access_block`. The directed sequence's part that sets every other
+  input to 1 now sets the 91-bit R pass to a load of sector 0 together with
+  a valid R hit, so the R stage reads bank rows that no write has touched,
+  and the retry push, the error record and the beat outputs go X. Before, the
+  same 1 fell on an unused data bit. The pipeline's D-to-R order rules such
+  a pass out. The check needs the banks written first, which the `write:`
+  field of `syn/pnr/blocks.txt` cannot express for a write inside the D
+  plan.
 - `rvm_l2_mshr_fill_block` passes reset from X on its Yosys netlist
   (`make gates-reset`) with its waiter and fill RAMs written first (`write:`
   in `syn/pnr/blocks.txt`). The flow's netlists of the block have not been
