@@ -1950,10 +1950,9 @@ them, and fails when a unit of the top has none.
 The table gives the results of ``make synth`` with the setup uncertainty.
 The path delay is the arrival time at the end point, so a path that starts at
 an input includes its 694.5 ps input delay. Every row is of the released
-RTL. ``rvm_l2_slice`` and ``rvm_csr`` were mapped in the last run,
-``rvm_mss_status`` in the run before, and the other units in an earlier run on
-RTL of those units that the release leaves unchanged. The area and path delay
-of ``rvm_l1`` and ``rvm_mss_status`` in these runs were not recorded.
+RTL. ``rvm_l1`` was mapped after the ports of its pipeline units were
+narrowed, and the other units in one run before, on RTL of those units that
+the release leaves unchanged.
 
 .. list-table:: Results of ``make synth``
    :header-rows: 1
@@ -2008,33 +2007,33 @@ of ``rvm_l1`` and ``rvm_mss_status`` in these runs were not recorded.
      - 2,278
      - ``u_fadd.b[32]`` to ``r_result[236]``
    * - ``rvm_l2_slice``
-     - 474,292
+     - 474,156
      - 173,569
      - 136
      - -282.6
      - 2,747
      - ``u_issue/t_kind[1]`` to ``u_scrub/issue_set[6]``
    * - ``rvm_l1``
-     - 891,632
-     - not recorded
+     - 834,572
+     - 170,261
      - 300
-     - 184.1
-     - not recorded
+     - 181.9
+     - 2,273
      - a bank macro's read data to ``u_pipe/u_access/u_beats/late``
    * - ``rvm_mss_status``
      - 21
-     - not recorded
+     - 2
      - 0
      - 963.5
-     - not recorded
+     - 842
      - ``slice_init_done[9]`` to ``l2_ready``
 
 The connection check over the reports of the table, gathered in one folder
 (``syn/report.py``), times 74 connections between units and finds none
 negative. The tightest is ``rvm_mss_status.l2_ready`` into ``rvm_l1`` and on
 to ``sm_req_ready`` at 760 ps, then ``rvm_l2_slice.err_dropped`` to
-``rvm_err_log`` at 776 ps, and the tightest through the crossbar is
-``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,070 ps.
+``rvm_err_log`` at 810 ps, and the tightest through the crossbar is
+``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,048 ps.
 
 The area includes the macros. A run of ``rvm_l1`` before its pipeline's stage
 registers, admission and ports became units of their own gave 802,729 cells
@@ -2103,7 +2102,7 @@ following:
        update unit to the scrubber's next set
      - -282.6
 
-On the released RTL the L1 meets the clock by 184.1 ps with no failing end
+On the released RTL the L1 meets the clock by 181.9 ps with no failing end
 point, on a path from a bank macro's read data through the parity check of
 the bank read to the ``late`` flag of the beat queue. In the run before its
 units were split, the worst path ran from ``b_remaining`` of the coalescer

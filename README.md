@@ -131,7 +131,7 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 | mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `78cda01` |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
 | `.ci/run` | `check` | pass, 34.2 minutes on five cores beside layout runs, 111.0 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `78cda01` (later commits change documents and layout settings only) |
-| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -282.6 ps; 74 connections between units, none negative, on the reports before the slice and CSR changes | `4d3591f`, `96f370c`, `fda2224` and `7640511` |
+| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -282.6 ps; 74 connections between units, none negative | `rvm_l1` at `b23bad9`, the other units at `70a23e8` |
 | layout with the clock uncertainty | `pnr` | fails: 27 of 45 blocks routed and clean at both corners; 18 not routed with the released RTL, `rvm_l2_wbuf_block` among them | runs of RTL unchanged in the released tree |
 | gate-level checks | `gates-reset`, `gates-top` | each of the 27 routed blocks passes reset from X, and 20 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
@@ -185,17 +185,15 @@ with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
 of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
 (`doc/microarchitecture.rst`, Synthesis). Every figure below is of the
-released RTL. `rvm_l2_slice` was mapped at commit `4d3591f`, `rvm_csr` at
-commit `96f370c`, `rvm_mss_status` at commit `fda2224`, and the other six
-units in one run at commit `7640511`, whose files of those units `git diff`
-shows unchanged at `96f370c` but for an assertion of `rvm_l1` that synthesis
-does not read.
+released RTL. `rvm_l1` was mapped at commit `b23bad9`, and the other eight
+units in one run at commit `70a23e8`, whose files of those units `git diff`
+shows unchanged in the release.
 
 | unit | cells (macros apart) | macros | worst setup slack | total negative slack | worst path |
 |---|---|---|---|---|---|
-| `rvm_l1` | 891,632 | 300 | 184.1 ps | 0 | a bank macro's read data through the bank read's parity check to `u_pipe/u_access/u_beats/late` |
+| `rvm_l1` | 834,572 | 300 | 181.9 ps | 0 | a bank macro's read data through the bank read's parity check to `u_pipe/u_access/u_beats/late` |
 | `rvm_xbar` | 660,518 | 240 | 15.9 ps | 0 | `u_rsp_net/u_alloc/grant_in[81]` to `grant_in[133]` |
-| `rvm_l2_slice` | 474,292 | 136 | -282.6 ps | -11,411.8 ps | `u_issue/t_kind[1]` through the update unit's line of the pass, the MSHR table's line lookup, the request decision and the update unit to the scrubber's `issue_set[6]` |
+| `rvm_l2_slice` | 474,156 | 136 | -282.6 ps | -11,411.8 ps | `u_issue/t_kind[1]` through the update unit's line of the pass, the MSHR table's line lookup, the request decision and the update unit to the scrubber's `issue_set[6]` |
 | `rvm_l2_atomic` | 19,501 | 0 | 213.5 ps | 0 | `u_fadd.b[32]` to `r_result[236]` |
 | `rvm_csr` | 12,109 | 0 | 281.5 ps | 0 | `paddr[6]` to `u_counters/value[185]` |
 | `rvm_mem_port` | 11,982 | 0 | 1,147.3 ps | 0 | `rd_id_busy[61]` to `read_table[376]` |
@@ -203,14 +201,15 @@ does not read.
 | `rvm_maint` | 523 | 0 | 1,459.3 ps | 0 | `errors[0]` to `errors[1]` |
 | `rvm_mss_status` | 21 | 0 | 963.5 ps | 0 | `slice_init_done[9]` to `l2_ready` |
 
-The connection check over the nine units' reports of commits `fda2224` and
-`7640511` (`syn/report.py`, as `make synth` runs it, over both runs' results
-in one folder) times 74 connections between units, and none is negative. It
-has not been run again with the later slice and CSR reports. The
-tightest is `rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready`
-at 760 ps, then the error-drop count of the slice to `rvm_err_log` at 776 ps.
-The first through the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at
-1,070 ps. The port reports were timed again on the same netlists (`make
+The connection check over these nine units' reports (`syn/report.py`, as
+`make synth` runs it, over both runs' results in one folder) times 74
+connections between units, and none is negative. The tightest is
+`rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready` at 760 ps,
+then the error-drop count of the slice to `rvm_err_log` at 810 ps and the
+maintenance unit's sweep command into the slice at 823 ps. The first through
+the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,048 ps. The
+crossbar took 37 minutes and 3.4 GB, `rvm_l1` 29 minutes and 3.0 GB, and the
+slice 7 minutes and 1.6 GB, beside layout runs. The port reports were timed again on the same netlists (`make
 synth-timing-<unit>`) after the check had met twelve bits of `rvm_l1.net_rsp`
 that reach only an unused input of `rvm_l1_ports`; they had no path, and STA
 gave them the input delay as a negative slack (-103 ps on that connection).
@@ -356,8 +355,8 @@ the pipeline's D-to-R order rules out.
 Missed targets and tests that fail:
 
 - `rvm_l2_slice` misses the clock in `make synth` by 282.6 ps (total
-  negative slack 11,411.8 ps over 460 end points, 474,292 cells, commit
-  `4d3591f`). The worst path runs from the issue stage's pass kind through
+  negative slack 11,411.8 ps over 460 end points, 474,156 cells and 136
+  macros, commit `70a23e8`). The worst path runs from the issue stage's pass kind through
   the update unit's choice of the pass's line, which drives 60 loads, the MSHR
   table's line lookup, the request decision and the update unit to the
   scrubber's next set. The failing end points are the scrubber's next set,
