@@ -93,6 +93,12 @@ endif
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
+# The L1 decision unit's cells sit between pins on every edge of a die sized by the pins. Global
+# placement at 60% still overflowed by 69% after 24 routability passes on its 180 um die with the
+# ports before they were narrowed, and converged at 20%, so it is placed at 20%.
+ifeq ($(PNR_BLOCK),rvm_l1_decide_block)
+export PLACE_DENSITY      = 0.20
+endif
 
 # timing repair after the clock tree and after global routing
 export PRE_CTS_TCL          = $(PNR_DIR)/repair.tcl
