@@ -120,30 +120,31 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 
 | check | make target | result | commit |
 |---|---|---|---|
-| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `78cda01` |
-| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `78cda01` |
-| top-level tests, 16-SM and two-SM | `test`, in `check` | 107 of 109; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `78cda01` |
-| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `78cda01` |
-| coverage | `coverage`, in `check` | 99.4% line, 98.7% branch, 87 of 87 cover points | `78cda01` |
-| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 22 of 22, twins pass on three seeds | `78cda01` |
-| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `78cda01`) |
-| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `78cda01` |
-| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `78cda01` |
+| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `b23bad9` |
+| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `b23bad9` |
+| top-level tests, 16-SM and two-SM | `test`, in `check` | 107 of 109; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `b23bad9` |
+| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `b23bad9` |
+| coverage | `coverage`, in `check` | 99.4% line, 98.7% branch, 87 of 87 cover points | `b23bad9` |
+| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 22 of 22, twins pass on three seeds | `b23bad9` |
+| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `b23bad9`) |
+| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `b23bad9` |
+| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `b23bad9` (M20's equivalence shown again on the changed decision unit) |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
-| `.ci/run` | `check` | pass, 34.2 minutes on five cores beside layout runs, 111.0 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `78cda01` (later commits change documents and layout settings only) |
+| `.ci/run` | `check` | pass, 64.0 minutes on five cores beside three layout runs, 114.8 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `b23bad9` (later commits change documents and layout settings only) |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -282.6 ps; 74 connections between units, none negative | `rvm_l1` at `b23bad9`, the other units at `70a23e8` |
-| layout with the clock uncertainty | `pnr` | fails: 27 of 45 blocks routed and clean at both corners; 18 not routed with the released RTL, `rvm_l2_wbuf_block` among them | runs of RTL unchanged in the released tree |
-| gate-level checks | `gates-reset`, `gates-top` | each of the 27 routed blocks passes reset from X, and 20 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
+| layout with the clock uncertainty | `pnr` | fails: 31 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 13 not routed with the released RTL | runs of RTL unchanged in the released tree |
+| gate-level checks | `gates-reset`, `gates-top` | each of the 31 routed blocks passes reset from X, and 23 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
 What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
 - `rvm_l2_slice` misses the clock by 282.6 ps.
-- 18 blocks are not routed with the clock uncertainty and the released RTL,
-  so they have no gate-level check on a routed netlist, and `make pnr` fails.
+- 14 blocks are not routed with the clock uncertainty and the released RTL,
+  `rvm_l1_hold_block` among them as a miss after two attempts, so they have
+  no gate-level check on a routed netlist, and `make pnr` fails.
   Four routed blocks have had no top-level test with their netlist in place,
-  and three cannot have one.
+  and four cannot have one.
 - `make formal-equiv` and `make model` are not part of `make check`.
 - The 16-SM top is elaborated by Yosys only through the two-SM wrapper.
 
@@ -175,7 +176,7 @@ two-SM build (`small`).
 | port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 89 s wall and 2.4 CPU-minutes in the two-core `.ci/run` below, the planted copy's build included | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
 | mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the two-core `.ci/run` below (439 s wall, 14.0 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 293 s wall, 8.4 CPU-minutes, in the two-core `.ci/run` below with an empty compiler cache | about ten minutes on 2 cores | `build-full` |
-| `.ci/run`, clean clone, empty HOME and compiler cache, five cores (`taskset -c 0-4`) beside a layout run of six threads and gate-level checks, commit `78cda01` | passed: 2,049 s (34.2 minutes) wall, 111.0 CPU-minutes (lint and elaboration 6.8, proofs 0.9, SVA twins 0.6, tests 73.8, coverage report 0.1, port assertion faults 2.5, mutants 26.3); 16-SM model build 244 s, 9.5 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
+| `.ci/run`, clean clone, empty HOME and compiler cache, five cores (`taskset -c 0-4`) beside three layout runs of nine threads in all, gate-level model builds and synthesis, commit `b23bad9` | passed: 3,842 s (64.0 minutes) wall, 114.8 CPU-minutes (lint and elaboration 5.9, proofs 1.0, SVA twins 0.6, tests 76.0, coverage report 0.1, port assertion faults 3.1, mutants 28.0); 16-SM model build 348 s, 9.3 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | `.ci/run`, clean clone, empty HOME and compiler cache, two cores to itself (`taskset -c 0,1`, layout runs on the other six), commit `fda2224` | passed: 2,805 s (46.8 minutes) wall, 85.7 CPU-minutes (lint and elaboration 6.0, proofs 0.9, SVA twins 0.5, tests 61.9, coverage report 0.1, port assertion faults 2.4, mutants 14.0) | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
@@ -295,7 +296,9 @@ the layout run.
 `git diff` shows the files of each block's units unchanged from it to the
 released tree, except `rvm_l2_pkg`, whose changes are a field of the slice's
 stage record and one of the decision record, types that none of these units
-uses. A block laid out at a reduced size, and `rvm_l2_line_buffer_block`,
+uses, and `rvm_l1_pipe_pkg`, whose changes are new types and the request of
+the L1 pass, which only the admission and pass stage blocks laid out at
+`b23bad9` use. A block laid out at a reduced size, and `rvm_l2_line_buffer_block`,
 cannot replace its unit in the two-SM model (Known issues).
 
 | block | commit | cells | macros | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
@@ -310,7 +313,6 @@ cannot replace its unit in the two-SM model (Known issues).
 | `rvm_maint_block` | `dbe4983` | 781 | 0 | 0 | 1,384.1 ps | 57.5 ps | 1,704.2 ps | 8.3 ps | pass | `maint_wb_all` pass |
 | `rvm_l2_events_block` | `dbe4983` | 1,124 | 0 | 0 | 347.3 ps | 64.4 ps | 846.3 ps | 4.0 ps | pass | `scrub_tag_double` pass |
 | `rvm_l2_update_block` | `dbe4983` | 3,764 | 0 | 0 | 565.1 ps | 52.6 ps | 929.7 ps | 0.2 ps | pass | `write_order` pass |
-| `rvm_l1_pass_stage_block` | `dbe4983` | 23,437 | 0 | 0 | 1,096.2 ps | 72.1 ps | 1,521.1 ps | 10.1 ps | pass | `l1_load_store` pass |
 | `rvm_l2_replay_block` | `90adfc4` | 6,428 | 8 | 0 | 589.9 ps | 64.6 ps | 976.9 ps | 9.5 ps | pass | `write_order` pass |
 | `rvm_csr_block` | `959bbdd` | 12,831 | 0 | 0 | 416.8 ps | 46.0 ps | 856.3 ps | 2.7 ps | pass | `csr_regs` pass |
 | `rvm_mem_port_block` | `dbe4983` | 14,935 | 0 | 0 | 896.1 ps | 50.9 ps | 1,080.9 ps | 3.8 ps | pass | `port_sector_limit` pass |
@@ -327,6 +329,11 @@ cannot replace its unit in the two-SM model (Known issues).
 | `rvm_l2_decide_block` | `4d3591f` | 20,663 | 0 | 0 | 17.3 ps | 66.1 ps | 665.1 ps | 5.6 ps | pass (no flops) | `random` pass |
 | `rvm_l2_lock_block` | `4d3591f` | 20,799 | 0 | 0 | 279.9 ps | 49.6 ps | 812.6 ps | 5.4 ps | pass | `atomic_lock` pass |
 | `rvm_l2_amo_path_block` | `4d3591f` | 37,613 | 0 | 0 | 229.7 ps | 45.8 ps | 913.2 ps | 7.1 ps | pass | none, reduced |
+| `rvm_l2_issue_block` | `70a23e8` | 18,100 | 0 | 0 | 326.5 ps | 40.1 ps | 857.3 ps | 3.6 ps | pass | `random` pass |
+| `rvm_l1_shared_lanes_block` | `70a23e8` | 28,236 | 0 | 0 | 119.3 ps | 57.3 ps | 700.2 ps | 7.6 ps | pass | `shared_banks` pass |
+| `rvm_l2_wbuf_block` | `70a23e8` | 42,111 | 0 | 0 | 433.0 ps | 54.3 ps | 859.2 ps | 9.1 ps | pass | none, reduced |
+| `rvm_l1_admit_block` | `b23bad9` | 9,719 | 0 | 0 | 242.6 ps | 61.5 ps | 780.5 ps | 2.7 ps | pass | `l1_load_store` pass, in one model with the pass stage's netlist |
+| `rvm_l1_pass_stage_block` | `b23bad9` | 10,490 | 0 | 0 | 1,135.4 ps | 54.0 ps | 1,546.4 ps | 7.9 ps | pass | `l1_load_store` pass, in one model with the admission netlist |
 
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
@@ -364,7 +371,7 @@ Missed targets and tests that fail:
   command writes (from -46.1 ps) and one fill count of the replay queue
   (-5.8 ps). The runs before are listed in `doc/microarchitecture.rst`
   (Synthesis).
-- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 27 are routed
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 31 are routed
   with the clock uncertainty of the SDC from RTL unchanged in the released
   tree and pass every check at both corners and the reset check from X
   (Measured results). `rvm_l1_shared_ctrl_block`, `rvm_l2_mshr_fill_block`,
@@ -374,51 +381,49 @@ Missed targets and tests that fail:
   20 ps above the uncertainty (its first ended at -2.6 ps). Layouts of
   earlier rounds, made without the uncertainty or of RTL changed since, are
   not counted. The others:
-  - `rvm_l2_wbuf_block` (2 of 16 entries, 40,254 cells after placement):
-    stopped in the first optimization iteration of its detailed route (3,848
-    violations, 12.3 GB) for memory, and its RTL has changed since.
-    `rvm_l2_tag_block` (30,695 cells) was stopped in global placement, to
-    keep two detailed routes at most. Neither counts as an attempt.
-  - Routed in earlier rounds without the uncertainty and not laid out again:
-    `rvm_l2_issue_block`.
-  - `rvm_l1_sender_block`: its global route ended in congestion
-    (GRT-0116) at 40% utilization, and it now takes the crossbar's macro
-    settings at 30%, which have not been run.
-  - `rvm_l1_hold_block`: the macro placer found no placement of its 28
-    macros at 30% utilization with a 4 µm halo (MPL-0040). Its core is now
-    sized at 20%, with which the floorplan steps pass, and it has not been
-    run further.
-  - `rvm_l1_decide_block`: its 12,326 pins did not fit the edge of its
-    170 µm die (PPL-0024), and its die is now 400 µm, which has not been
-    run through the flow.
-  - `rvm_l1_rsp_block`: stopped in detailed route to keep memory for the
-    routes beside it, not an attempt.
+  - `rvm_l1_hold_block` misses after two attempts. At 30% utilization with a
+    4 µm halo the macro placer found no placement of its 28 macros
+    (MPL-0040). At 20% it routed with no DRC violation, but 529 cells in a
+    4 µm channel between its register files (row-end, filler and one placed
+    buffer) have no VSS connection to the power grid (PSM-0069), so the flow
+    stopped before its final report. The block's report script and
+    `check.py`, run on a copy with the fill step's SDC as the final one, give
+    10,430 cells, WC setup 438.9 ps and BC hold 17.4 ps. A next attempt needs
+    the macros placed without such narrow channels.
+  - `rvm_l1_shared_plan_block` was in detailed route (its tenth iteration,
+    about 530 violations) when these results were written. Its earlier run
+    was killed for memory, which is not an attempt.
+  - `rvm_l1_decide_block`, `rvm_l1_bank_stage_block`,
+    `rvm_l1_sender_block` and `rvm_l1_access_block` have not been laid out
+    with their narrowed ports. Their runs with the ports before no longer
+    count: the sender's global route ended in congestion (GRT-0116) at 40%
+    and again at 30%, the bank stage's 10,836 pins did not fit its 150 µm
+    die, and the decision unit was stopped. The admission unit on its
+    320 µm die, before the narrowing, grew past 17 GB in the first iteration
+    of its detailed route with one thread.
   - `rvm_l2_data_block`: a power-grid channel between two of its 64 macros
     that the grid could not repair (PDN-0179). Its macros now keep an 8 µm
     distance, with which the power-grid step passes, and it has not been run
     further.
-  - Not routed in any round, with the earlier cause where a run was made:
-    `rvm_l1_admit_block` (stopped in placement after two hours, where the
-    placer filled its die with filler cells at 60% density; it is now
-    placed at 20%, not yet run to the end),
-    `rvm_l1_mshr_block` and `rvm_l1_tags_block` (killed for lack of memory
-    in detailed route), `rvm_l1_access_block` (pins, clock buffers or
-    memory, settings changed since), and, never laid out,
-    `rvm_coalescer_ctrl_block`, `rvm_l1_shared_plan_block` (stopped at the
-    start of its detailed route for memory, not an attempt),
-    `rvm_l1_shared_lanes_block`, `rvm_l1_bank_stage_block` and
-    `rvm_l2_mshr_written_block`. The crossbar follows below.
+  - `rvm_l1_rsp_block`, `rvm_l1_mshr_block` and `rvm_l1_tags_block` were
+    killed for memory in detailed route, which is not an attempt.
+    `rvm_l2_tag_block` was stopped in global placement to keep memory for
+    other routes. `rvm_coalescer_ctrl_block` and `rvm_l2_mshr_written_block`
+    have never been laid out. The crossbar follows below.
   Detailed routing of a logic block of about 20,000 cells took 50 to 85
   minutes with three threads beside two other layouts on this machine, and a
-  block of 30,000 to 40,000 cells needs about 12 GB in its detailed route, so
-  only one such block can run beside another layout. Two blocks of about
-  20,000 cells can be in detailed route at once on this machine, beside
-  simulations. `rvm_l2_update_block` meets hold at the fast corner by
-  0.2 ps, `rvm_l2_errq_block` by 1.8 ps and `rvm_l2_line_buffer_block` by
-  2.4 ps, and `rvm_l2_decide_block` meets setup at the slow corner by
-  17.3 ps and `rvm_l2_mshr_table_block` by 79.5 ps. `rvm_l2_amo_path_block` (37,613 cells)
-  went through the flow in about 55 minutes with six threads, at 13 GB in
-  its detailed route.
+  block of 30,000 to 40,000 cells needs about 12 GB in its detailed route
+  (`rvm_l2_wbuf_block`, 42,111 cells after routing, 14.2 GB in 82 minutes), so
+  only one such block can run beside another layout. The memory of a
+  detailed route grows most in its last iterations on stubborn tiles:
+  `rvm_l1_shared_lanes_block` (28,236 cells) went from 8 GB to 19.8 GB in its
+  sixth iteration with five violations left. `rvm_l2_update_block` meets
+  hold at the fast corner by 0.2 ps, `rvm_l2_errq_block` by 1.8 ps,
+  `rvm_l2_line_buffer_block` by 2.4 ps and `rvm_l1_admit_block` by 2.7 ps,
+  and `rvm_l2_decide_block` meets setup at the slow corner by 17.3 ps and
+  `rvm_l2_mshr_table_block` by 79.5 ps. `rvm_l2_amo_path_block` (37,613
+  cells) went through the flow in about 55 minutes with six threads, at
+  13 GB in its detailed route.
 - `rvm_xbar_block` has not been routed in three attempts, and was not run
   in the last two rounds: at 40% utilization
   global routing left 182 overflows, at 30% clock-tree synthesis could not
@@ -515,10 +520,10 @@ Weaknesses found by reasoning or by probes:
   above a poisoned one is then not corrected by that read, and a new
   double-bit error above a poisoned sector starts no correction, until a
   read of that sector alone or the scrubber finds it.
-- The last `.ci/run` used 111.0 of its 120 CPU-minutes, on five cores beside
-  a layout run of six threads, and its top-level tests 73.8 CPU-minutes,
-  against 57.6 in the run before beside gate-level checks alone. It has not
-  been run on an idle machine or on two cores this round.
+- The last `.ci/run` used 114.8 of its 120 CPU-minutes and 64.0 minutes, on
+  five cores beside three layout runs of nine threads in all, and its
+  top-level tests 76.0 CPU-minutes, against 61.9 in the two-core run at
+  `fda2224`. It has not been run on an idle machine or on two cores since.
 - `make model` passes within its 300 s limit per model, but with little
   margin under load: the slowest faulty variant of the slice model took
   207 s on two verifier threads beside layout runs.
