@@ -97,17 +97,8 @@ module rvm_l1_admit
   localparam int unsigned Banks = CFG.l1_banks;
   localparam int unsigned BeatDepth = BEAT_DEPTH;
 
-  // what a parity retry keeps of its load
-  typedef struct packed {
-    logic [RVM_PRT_W-1:0] prt;
-    rvm_warp_t            warp;
-    rvm_scope_e           scope;
-    rvm_policy_e          policy;
-    logic                 sys_shared;
-    rvm_lane_mask_t       lanes;
-    rvm_line_t            line;
-    rvm_sector_mask_t     sectors;
-  } retry_t;
+  // a parity retry keeps the request of its load as R carries it
+  typedef rvm_l1_bank_req_t retry_t;
 
   // admission
   logic                    admit_retry;
@@ -305,16 +296,7 @@ module rvm_l1_admit
   assign shared_retire = r_valid && r_pass.kind == PASS_SHARED && r_pass.last;
 
   // retry of a load hit that read a bad word
-  assign retry_entry = '{
-          prt: r_pass.req.prt,
-          warp: r_pass.req.warp,
-          scope: r_pass.req.scope,
-          policy: r_pass.req.policy,
-          sys_shared: r_pass.req.sys_shared,
-          lanes: r_pass.req.lanes,
-          line: r_pass.req.line,
-          sectors: r_pass.req.sectors
-      };
+  assign retry_entry = r_pass.req;
 
   rvm_fifo #(
       .T    (retry_t),

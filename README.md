@@ -130,7 +130,7 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 | port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `b23bad9` |
 | mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `b23bad9` (M20's equivalence shown again on the changed decision unit) |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
-| `.ci/run` | `check` | pass, 64.0 minutes on five cores beside three layout runs, 114.8 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `b23bad9` (later commits change documents and layout settings only) |
+| `.ci/run` | `check` | pass, 64.0 minutes on five cores beside three layout runs, 114.8 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `b23bad9` (later commits change documents, layout settings and the declaration of the admission unit's retry entry, which elaborates to the same netlist) |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -282.6 ps; 74 connections between units, none negative | `rvm_l1` at `b23bad9`, the other units at `70a23e8` |
 | layout with the clock uncertainty | `pnr` | fails: 31 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 13 not routed with the released RTL | runs of RTL unchanged in the released tree |
 | gate-level checks | `gates-reset`, `gates-top` | each of the 31 routed blocks passes reset from X, and 23 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
@@ -298,7 +298,9 @@ released tree, except `rvm_l2_pkg`, whose changes are a field of the slice's
 stage record and one of the decision record, types that none of these units
 uses, and `rvm_l1_pipe_pkg`, whose changes are new types and the request of
 the L1 pass, which only the admission and pass stage blocks laid out at
-`b23bad9` use. A block laid out at a reduced size, and `rvm_l2_line_buffer_block`,
+`b23bad9` use, and `rvm_l1_admit`, whose retry entry was declared as the
+pass request of R after its layout. Yosys elaborates the unit before and
+after that change to the same netlist. A block laid out at a reduced size, and `rvm_l2_line_buffer_block`,
 cannot replace its unit in the two-SM model (Known issues).
 
 | block | commit | cells | macros | DRC | WC setup | WC hold | BC setup | BC hold | reset from X | top-level test |
