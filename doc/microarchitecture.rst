@@ -1906,13 +1906,13 @@ top, one module per instance, so abc maps each submodule on its own. The FP32
 adder is the exception: it is flattened into the atomic unit, so its
 forwarding loop is mapped in one piece. The macro models are not read. The
 ASAP7 macros are black boxes that take their timing from their liberty files,
-and the logic is mapped to the RVT standard cells of the slow corner (SS). OpenSTA then times the netlist
-without wires, so the figures are taken before placement. The atomic unit is
-also reported alone, although it is part of the slice, so that its FP32
-forwarding loop can be read. The reset synchronizer holds only the reset chain
-and is not reported. The units are synthesized one after another. The largest
-take 13 minutes at a peak of 1.4 GB (``rvm_l2_slice``), 102 minutes at 1.5 GB
-(``rvm_l1``) and 170 minutes at 2.4 GB (``rvm_xbar``) on a loaded machine.
+and the logic is mapped to the RVT standard cells of the slow corner (SS).
+OpenSTA then times the netlist without wires, so the figures are taken before
+placement. The atomic unit is also reported alone, although it is part of the
+slice, so that its FP32 forwarding loop can be read. The reset synchronizer
+holds only the reset chain and is not reported. Each unit is a target of its
+own (``synth-<unit>``), so ``make -j`` maps several side by side where memory
+allows, and ``make synth-timing-<unit>`` times a mapped unit again.
 
 .. list-table:: Timing constraints of ``make synth``
    :header-rows: 1
@@ -1947,402 +1947,173 @@ whole path from the launching to the capturing flop with one uncertainty, and
 The check reads the port reports found in the build folder, whatever run made
 them, and fails when a unit of the top has none.
 
-The table gives the results of ``make synth`` with the setup uncertainty.
-The path delay is the arrival time at the end point, so a path that starts at
-an input includes its 694.5 ps input delay. Every row is of the released
-RTL. ``rvm_l1`` was mapped after the ports of its pipeline units were
-narrowed, and the other units in one run before, on RTL of those units that
-the release leaves unchanged.
+Results
+   The table gives the results of ``make synth`` on the released RTL.
+   ``rvm_l1`` was mapped at commit ``b23bad9`` and the other units in one run
+   at commit ``70a23e8``, whose files of those units are unchanged in the
+   release. The area includes the macros. The path delay is the arrival time
+   at the end point, so a path that starts at an input includes its 694.5 ps
+   input delay.
 
-.. list-table:: Results of ``make synth``
-   :header-rows: 1
+   .. list-table:: Results of ``make synth``
+      :header-rows: 1
 
-   * - Unit
-     - Cells
-     - Area (µm²)
-     - Macros
-     - Worst slack (ps)
-     - Path delay (ps)
-     - Worst path
-   * - ``rvm_err_log``
-     - 5,114
-     - 545
-     - 0
-     - 920
-     - 1,546
-     - ``in_valid[22]`` to ``last_grant[3]``
-   * - ``rvm_csr``
-     - 12,109
-     - 1,796
-     - 0
-     - 282
-     - 2,183
-     - ``paddr[6]`` to ``u_counters/value[185]``
-   * - ``rvm_maint``
-     - 523
-     - 78
-     - 0
-     - 1,459
-     - 1,006
-     - ``errors[0]`` to ``errors[1]``
-   * - ``rvm_mem_port``
-     - 11,982
-     - 1,808
-     - 0
-     - 1,147
-     - 1,319
-     - ``rd_id_busy[61]`` to ``read_table[376]``
-   * - ``rvm_xbar``
-     - 660,518
-     - 104,477
-     - 240
-     - 16
-     - 2,445
-     - ``u_rsp_net/u_alloc/grant_in[81]`` to ``u_rsp_net/u_alloc/grant_in[133]``
-   * - ``rvm_l2_atomic``
-     - 19,501
-     - 2,794
-     - 0
-     - 214
-     - 2,278
-     - ``u_fadd.b[32]`` to ``r_result[236]``
-   * - ``rvm_l2_slice``
-     - 474,156
-     - 173,569
-     - 136
-     - -282.6
-     - 2,747
-     - ``u_issue/t_kind[1]`` to ``u_scrub/issue_set[6]``
-   * - ``rvm_l1``
-     - 834,572
-     - 170,261
-     - 300
-     - 181.9
-     - 2,273
-     - a bank macro's read data to ``u_pipe/u_access/u_beats/late``
-   * - ``rvm_mss_status``
-     - 21
-     - 2
-     - 0
-     - 963.5
-     - 842
-     - ``slice_init_done[9]`` to ``l2_ready``
+      * - Unit
+        - Cells
+        - Area (µm²)
+        - Macros
+        - Worst slack (ps)
+        - Failing end points
+        - Path delay (ps)
+        - Worst path
+      * - ``rvm_err_log``
+        - 5,114
+        - 545
+        - 0
+        - 919.6
+        - 0
+        - 1,546
+        - ``in_valid[22]`` to ``last_grant[3]``
+      * - ``rvm_csr``
+        - 12,109
+        - 1,796
+        - 0
+        - 281.5
+        - 0
+        - 2,183
+        - ``paddr[6]`` to ``u_counters/value[185]``
+      * - ``rvm_maint``
+        - 523
+        - 78
+        - 0
+        - 1,459.3
+        - 0
+        - 1,006
+        - ``errors[0]`` to ``errors[1]``
+      * - ``rvm_mem_port``
+        - 11,982
+        - 1,808
+        - 0
+        - 1,147.3
+        - 0
+        - 1,319
+        - ``rd_id_busy[61]`` to ``read_table[376]``
+      * - ``rvm_xbar``
+        - 660,518
+        - 104,477
+        - 240
+        - 15.9
+        - 0
+        - 2,445
+        - ``u_rsp_net/u_alloc/grant_in[81]`` to
+          ``u_rsp_net/u_alloc/grant_in[133]``
+      * - ``rvm_l2_atomic``
+        - 19,501
+        - 2,794
+        - 0
+        - 213.5
+        - 0
+        - 2,278
+        - ``u_fadd.b[32]`` to ``r_result[236]``
+      * - ``rvm_l2_slice``
+        - 474,156
+        - 173,569
+        - 136
+        - -282.6
+        - 460
+        - 2,747
+        - ``u_issue/t_kind[1]`` to ``u_scrub/issue_set[6]``
+      * - ``rvm_l1``
+        - 834,572
+        - 170,261
+        - 300
+        - 181.9
+        - 0
+        - 2,273
+        - a bank macro's read data to ``u_pipe/u_access/u_beats/late``
+      * - ``rvm_mss_status``
+        - 21
+        - 2
+        - 0
+        - 963.5
+        - 0
+        - 842
+        - ``slice_init_done[9]`` to ``l2_ready``
 
-The connection check over the reports of the table, gathered in one folder
-(``syn/report.py``), times 74 connections between units and finds none
-negative. The tightest is ``rvm_mss_status.l2_ready`` into ``rvm_l1`` and on
-to ``sm_req_ready`` at 760 ps, then ``rvm_l2_slice.err_dropped`` to
-``rvm_err_log`` at 810 ps, and the tightest through the crossbar is
-``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,048 ps.
+   The connection check over the reports of the table, gathered in one folder
+   (``syn/report.py``), times 74 connections between units and finds none
+   negative. The tightest is ``rvm_mss_status.l2_ready`` into ``rvm_l1`` and
+   on to ``sm_req_ready`` at 760 ps, then ``rvm_l2_slice.err_dropped`` to
+   ``rvm_err_log`` at 810 ps, and the tightest through the crossbar is
+   ``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,048 ps.
 
-The area includes the macros. A run of ``rvm_l1`` before its pipeline's stage
-registers, admission and ports became units of their own gave 802,729 cells
-(171,492 µm²) and met the clock by 72 ps. An earlier run, with a hold queue of
-four entries, a sender of five, a retry queue that held the whole pass and no
-uncertainty, gave 1,039,073 cells and met the clock by 400 ps. The largest
-parts of the L1 are the following (standard cells including submodules, and
-macros), counted in the run before the set's valid bits were registered in C,
-which had 804,166 cells:
+L1
+   The worst path of ``rvm_l1`` runs from a bank macro's read data through the
+   parity check of the bank read to the ``late`` flag of the beat queue. The
+   following choices keep the longer paths around the hit decision short:
 
-.. list-table:: Parts of ``rvm_l1`` in ``make synth``
-   :header-rows: 1
+   * The set's valid bits are read in C and registered for H (L1,
+     Forwarding).
+   * The open MSHR's index and sectors are OR trees over the match flags
+     rather than a priority search (L1, Forwarding).
+   * The sender's flit queue writes its RAM from a stage register, so the push
+     from the hit decision does not drive the write enables of its macros
+     (RAMs).
+   * An allocation in the response table sets only ``in_use``, because a
+     released entry already has a zero count and a clear last-line flag. An
+     assertion in ``rvm_l1_rsp`` checks that every free entry is in that
+     state.
 
-   * - Part
-     - Cells
-     - Macros
-   * - ``rvm_l1_pipe`` (whole)
-     - 292,085
-     - 209
-   * - ``rvm_l1_shared`` (bank planner and lane crossbar of shared memory)
-     - 141,613
-     - 0
-   * - ``rvm_l1_pipe`` own logic (stage registers and admission)
-     - 73,442
-     - 0
-   * - ``rvm_l1_access`` (with the beat queue, 12,216, and the bank wrappers, 8,672)
-     - 34,882
-     - 177
-   * - ``rvm_l1_tags`` (valid bits, replacement tree, tag compare)
-     - 29,772
-     - 4
-   * - ``rvm_l1_mshr`` (whole)
-     - 186,943
-     - 8
-   * - MSHR fill sectors, eight arrays of 4,096 bits that the wrapper keeps in flip-flops
-     - 169,232
-     - 0
-   * - ``rvm_coalescer``
-     - 154,397
-     - 0
-   * - ``rvm_l1_rsp`` (with the response queue, 12,736)
-     - 106,769
-     - 55
-   * - ``rvm_l1_sender`` (with the flit queue, 7,124)
-     - 48,968
-     - 28
-   * - ``rvm_l1_scope``
-     - 13,478
-     - 0
+Crossbar
+   The worst path of ``rvm_xbar`` runs inside the response network's
+   allocator, from one grant register through the age compare, an output
+   arbiter and both accept steps to another grant register (Crossbar,
+   Timing).
 
-The smaller parts are ``rvm_l1_decide`` (5,879 cells), ``rvm_l1_hold`` (3,485
-cells, 28 macros), the retry queue (3,012) and the error record queue (1,282).
+L2 slice
+   ``rvm_l2_slice`` misses the clock by 282.6 ps, with a total negative slack
+   of 11,411.8 ps. Its worst path runs from the issue stage's pass kind
+   through the update unit's choice of the pass's line, the MSHR table's line
+   lookup, the request decision and the update unit to the scrubber's next
+   set. That choice of the line drives 60 loads and reaches the line lookups
+   at about 570 ps. A correction carries no data, so the scrubber's next set
+   depends on the update decision. The failing end points are the following:
 
-``rvm_l2_slice`` does not meet the clock, and its failing path is the
-following:
+   .. list-table:: Failing end points of ``rvm_l2_slice`` in ``make synth``
+      :header-rows: 1
 
-.. list-table:: Failing paths of ``make synth``
-   :header-rows: 1
+      * - End points
+        - Worst slack (ps)
+      * - the scrubber's next set, way and walk state
+        - -282.6
+      * - 444 entry bits of the MSHR table that a command writes
+        - -46.1
+      * - one fill count of the replay queue
+        - -5.8
 
-   * - Unit
-     - Path
-     - Slack (ps)
-   * - ``rvm_l2_slice``
-     - the issue stage's pass kind through the update unit's line of the
-       pass, the MSHR table's line lookup, the request decision and the
-       update unit to the scrubber's next set
-     - -282.6
+   The update stage is kept short by the choices described with the slice (L2
+   slice, Update stage timing, Tag ECC, Write-back buffer command and Late
+   commands). The lock table and the atomic path compare the sets of their
+   entries with the issued set a cycle early and keep one match bit per entry,
+   so their held ways are formed from registers and do not wait for ``t_set``.
+   The decision uses the tag entries as they are read, and their SECDED
+   syndromes are computed beside the compare rather than corrected into it.
+   The write-back buffer, the miss handler's counts, a new lock, the replay
+   queue's tail and fill and the atomic unit's slot counts apply the
+   decision's command a cycle later, so the decision makes no round trip
+   through them in one cycle. Yosys merges registers of one module that take
+   the same input, so a copy of ``t_set`` that is meant to split its load must
+   sit in a module of its own.
 
-On the released RTL the L1 meets the clock by 181.9 ps with no failing end
-point, on a path from a bank macro's read data through the parity check of
-the bank read to the ``late`` flag of the beat queue. In the run before its
-units were split, the worst path ran from ``b_remaining`` of the coalescer
-through the line grouping of the B stage, which put ``prt_alloc_valid`` out
-at about 2,080 ps, to the ``in_use`` flag that the allocation sets in the
-response table, and met the clock by 72 ps.
-
-The L1 used to miss the clock by 482 ps (total negative slack 15,937 ps) on
-a path from the ``requested`` flags of the MSHR unit through a ripple of 16
-OR3 and OA21 pairs (about 1,060 ps), the hit decision and the hold queue to
-the sender queue's write pointer, where one inverter drove 29 loads, most of
-them macro write enables (696 ps). The open MSHR is now found by OR trees over
-the match flags, and the sender's flit queue writes its RAM from a stage
-register (RAMs). Before that, registering the set's valid bits in C had
-taken the select of the valid bits off the worst path, which had failed by
-552 ps (total 23,707 ps). A run with these two changes alone failed by 41 ps
-(total 402 ps over 14 end points). In it, the sender queue's write pointer
-had 1,340 ps and the hold queue's wait counts 244 ps, and every failing end
-point was a count or last-line flag of the response table, which the
-allocation cleared. A released entry already has a zero count and a clear
-last-line flag, so the allocation now sets only ``in_use``, and an assertion
-checks that every free entry is in that state.
-
-The ``rvm_xbar`` figures are those of the registered-grant allocator. Its
-worst path runs inside the response network's allocator, from one grant
-register through the age compare, an output arbiter and both accept steps to
-another grant register, and meets the clock by 16 ps before wires. The
-synthesis took 2 hours 50 minutes at a peak of 2.4 GB on a loaded machine.
-The two-stage allocator that it replaced missed by 437 ps without the
-uncertainty.
-
-The runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` below follow the
-changes of the slice in order, the last one on the released RTL. The counts
-of failing end points come from further OpenSTA reports on their netlists
-with the same constraints (at most 3,000 end points were listed in the
-earlier runs), which were not made for the runs marked not counted:
-
-.. list-table:: Runs of ``make synth SYNTH_UNITS=rvm_l2_slice`` with the uncertainty
-   :header-rows: 1
-
-   * - RTL
-     - Worst slack (ps)
-     - TNS (ps)
-     - Failing end points
-     - Worst path
-   * - before this round
-     - -400.7
-     - -889,138
-     - more than 3,000
-     - ``u_issue/t_lock[0]`` through the install pass and the stager's take
-       to the read enable of ``u_mshr/u_merge``
-   * - registered take and install outcome, lock line at issue, reserved
-       ways registered from the arbiter's set
-     - -489.0
-     - -261,794
-     - more than 3,000
-     - ``u_mshr/stage_index[1]`` through the install set and the arbiter's
-       set to ``u_mshr/way_reserved[10]``
-   * - as above, with the reservation compare on a set copy, the staged
-       fields copied at the take and the MSHR allocation writes moved off the
-       decision
-     - -200.4
-     - -73,343
-     - 1,460
-     - ``u_issue/t_set[1]`` through the atomic pipeline's held ways and the
-       victim choice to ``u_amo/outstanding[3]``
-   * - as above, with the miss handler's counts, a new lock, the replay
-       push, the atomic drop and the system-shared flag applied one cycle
-       late (L2 slice, Late commands)
-     - -63.8
-     - -44,737
-     - 881
-     - ``u_amo/u_atomic/d_valid`` through the result select to the address
-       pin of a data bank macro
-   * - as above, with each bank's row gated by its own enable, merge
-       registers loaded without an enable, entries chosen by the free index
-       of the lookup and the way of the tag record found one-hot
-     - -6.5
-     - -10.1
-     - 2
-     - ``u_issue/t_set[6]`` through the lock compare and the update decision
-       to the write-back error count ``wb_errors[17]``
-   * - as above, with the write-back error counts cleared by the final
-       response and the sector locks of partial stores (Partial stores to
-       one line)
-     - -87.3
-     - -9,932.2
-     - not counted
-     - a tag RAM macro's read data through the tag SECDED decode and the
-       update decision to ``u_sweep/set_sys_late``
-   * - as above, with the correction wait list in the lock lookups and the
-       refill branch of the lock pass (L2 slice, Corrections)
-     - -182.1
-     - -240,238.7
-     - 2,206
-     - a tag RAM macro's read data through the tag SECDED decode and the
-       update decision to ``u_sweep/set_sys_late``
-   * - as above, with the decision split by pass kind, the tag entries
-       decided as read and a failing pass voided (L2 slice, Tag ECC), the
-       tree written one cycle late and the write-back buffer's command
-       register loaded without an enable
-     - -427.1
-     - -511,322.8
-     - 2,388
-     - ``u_issue/t_set[3]`` through the lock table's line lookup, the held
-       ways, the victim choice and the range compare of the maintenance
-       decision to ``u_sweep/set_sys_late``
-   * - as above, with copies of ``t_set`` for the lock, atomic and decision
-       lookups, a one-hot victim, the maintenance way taken from its
-       register, the system-shared flag formed from the tag unit's write
-       register, and the buffer busy bits and MSHR count applied a cycle late
-     - -377.1
-     - -359,966.9
-     - 2,109
-     - ``t_set_amo[3]`` through the lock table's line lookup, the held ways,
-       the victim choice and the request decision to ``u_replay/fill[4]``
-   * - the last tree before the slice's own logic moved into units, with
-       corrections without data (L2 slice, Corrections) and the MSHR unit
-       split into its entry table, written bytes and fill units (460,015
-       cells)
-     - -431.8
-     - -158,981.6
-     - not counted
-     - ``u_issue/t_kind[2]`` through the MSHR table's line lookup and the
-       request decision to the scrubber's ``issue_set[6]``
-   * - the slice's own logic in ``rvm_l2_update``, ``rvm_l2_result``,
-       ``rvm_l2_events`` and ``rvm_l2_drain`` (460,142 cells)
-     - -433.6
-     - -159,710.5
-     - not counted
-     - ``u_update/t_set_amo[5]`` through the lock table's line lookup and
-       the request decision to the scrubber's ``issue_set[6]``
-   * - as above, with the write-back buffer's hold of reads until an
-       eviction's line arrives, atomic results with poison left unwritten,
-       the clean mark of an atomic's correction and the failed-fill mark of
-       the replay queue (462,272 cells)
-     - -449.1
-     - -234,011.2
-     - not counted
-     - ``u_issue/t_kind[2]`` through the update unit, the MSHR table's line
-       lookup and the request decision to the scrubber's ``issue_set[6]``
-   * - as above, with the decision's one-hot hit and victim selects and tree
-       range compare, atomic results of clean sectors dropped from the
-       write-back buffer, and the atomic path's waiting corrections in its
-       line and way lookups (474,257 cells)
-     - -529.2
-     - -215,775.0
-     - 1,808
-     - ``u_update/t_set_amo[3]`` (one inverter, 108 loads) through the
-       atomic path's held ways, the request decision and the lock table's
-       allocation to the scrubber's ``issue_set[6]``
-   * - the released RTL, with the held ways of the lock table and the atomic
-       path formed from match bits registered against the issued set
-       (474,292 cells)
-     - -282.6
-     - -11,411.8
-     - 460
-     - ``u_issue/t_kind[1]`` through the update unit's line of the pass, the
-       MSHR table's line lookup and the request decision to the scrubber's
-       ``issue_set[6]``
-
-In the third run the merge RAM's read enable and the rest of the stager meet
-the clock. The failing end points are the counts of the atomic pipeline and
-replay queue that follow the update decision (``u_amo/outstanding``
--200 ps, ``u_replay/count`` -177 ps), ``u_sweep/set_has_sys`` (-145 ps), the
-MSHR waiter counts and entry bits that a command updates (``u_mshr/waiters``
--116 ps, the others above -40 ps), the data bank addresses from the atomic
-result (-67 ps) and the lock table's allocation (-54 ps). Their paths run
-from the tag RAM through its SECDED decode, or from ``t_set`` through the
-held-way lookups, into a victim choice and decision of about 1.3 ns. The
-update decision and the write-back buffer do not make a round trip in one
-cycle, because the buffer applies the decision's command a cycle later (L2
-slice, Write-back buffer command).
-
-The fourth run (440,475 cells) has no failing path through the update
-decision into the counts above. Its failing end points are the data bank
-addresses (-63.8 ps), which one gate of the result select drove to all 64
-macro pins without a buffer, the merge registers of the write-back buffer's
-line buffer (-47.9 ps), the MSHR entry bits written on allocation (-32.8 ps),
-the slice output ``err_dropped`` (-21.3 ps, from the tag RAM through the way
-of the tag record) and the write-back busy and error bits of the slice
-(-9.4 ps). The fifth run, with the fixes listed in its row, leaves two end
-points failing, the write-back error counts cleared at allocation, and those
-counts are now cleared by the final response. The sixth run adds the lookups
-of the sector locks to the update stage, and its failing end points are the
-sweep's late system-shared flag (-87.3 ps), ``err_dropped`` (-65.5 ps) and
-the write-back buffer's queue registers (-59.0 ps), each reached from the
-tag RAM through the SECDED decode and the update decision. The seventh run
-(446,800 cells) adds the correction wait list to the lookups and the refill
-branch to the lock pass. The same decision now reaches 2,206 failing end
-points, 1,920 of them the tag unit's LRU bits (down to -151.8 ps), then the
-write-back buffer's queue (down to -155.9 ps) and the tag forwarding entry.
-The wait list has since been removed, and corrections now take their lock
-from the result stage (L2 slice, Corrections). The slice has not been
-synthesized with that change.
-
-The eighth and ninth runs (the last of them 463,626 cells) are of the slice
-before corrections without data. Taking the corrected tag bits off the
-decision removed the tag RAM from the worst paths, and the pending tree leaves
-15 end points where the tree of every set had 1,920 (-82.4 ps in the ninth
-run). Both runs miss by more than the run before them, on paths that start at
-``t_set``. In the first of them one inverter drives more than a hundred loads
-of the lock table's line lookup (340 ps). Synthesis merged the copies of
-``t_set`` into one register, because they sit in one module and take the same
-input, so that inverter (281 ps, 88 loads) is still on the worst path of the
-ninth run. There the held ways reach the victim choice at about 950 ps, the
-one-hot victim's prefix OR and its field select take about 450 ps more, and
-the request decision, the merge of the kind decisions and the replay squash
-follow. The failing end points of the ninth run are the replay queue's fill
-count and head (down to -377.1 ps), the MSHR entry fields written on
-allocation (1,024 end points, down to -266.4 ps), the new lock's fields in the
-lock table (down to -231.7 ps), the tag unit's write register (624 end points,
-down to -137.7 ps) and the write-back buffer's merge read (-145.8 ps). The
-copies of ``t_set`` would have to sit in separate modules to survive, and the
-decision has not been shortened further.
-
-Corrections without data made the scrubber's next set depend on the update
-decision, and the worst paths of the last five runs end there. With the
-copies of ``t_set`` together in ``rvm_l2_update``, one inverter of the merged
-copy drove the set compares of the lock table and of the atomic path, whose
-waiting corrections added four entries to its compares, and it reached them
-at 420 to 550 ps. The lock table and the atomic path now register a match bit
-per entry, so their held ways no longer wait for ``t_set``. In the last run
-the failing end points are the scrubber's next set, way and walk state (down
-to -282.6 ps), 444 entry bits of the MSHR table that a command writes (down
-to -46.1 ps) and one fill count of the replay queue (-5.8 ps). The update
-unit's choice of the pass's line by the pass kind reaches the line lookups
-at about 570 ps, because it drives 60 loads. Compared end point by end point
-with the run before the containment changes (-433.6 ps, 1,226 failing end
-points), every unit's worst failing end point is at or above its earlier
-slack.
-
-The FP32 forwarding loop of the atomic unit, from the adder base register
-``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
-budget of 2.5 ns. The next base is chosen by one 2:1 select whose control comes
-from registers. Integer results are unpacked from the integer lane, never from
-the written word, which also carries the packed adder sum. The far path forms
-sum, sum+1 and sum+2 with three separate adders, the +2 through one carry-save
-row. The close path (leading-zero count and normalizing shift) is the longest
-part of the loop.
+FP32 atomics
+   The FP32 forwarding loop of the atomic unit, from the adder base register
+   ``x_fadd_base`` back to itself, takes 2,259 ps including setup, within its
+   budget of 2.5 ns. The next base is chosen by one 2:1 select whose control
+   comes from registers. Integer results are unpacked from the integer lane,
+   never from the written word, which also carries the packed adder sum. The
+   far path forms sum, sum+1 and sum+2 with three separate adders, the +2
+   through one carry-save row. The close path (leading-zero count and
+   normalizing shift) is the longest part of the loop.
 
 Layout
 ------

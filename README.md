@@ -208,13 +208,10 @@ connections between units, and none is negative. The tightest is
 `rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready` at 760 ps,
 then the error-drop count of the slice to `rvm_err_log` at 810 ps and the
 maintenance unit's sweep command into the slice at 823 ps. The first through
-the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,048 ps. The
-crossbar took 37 minutes and 3.4 GB, `rvm_l1` 29 minutes and 3.0 GB, and the
-slice 7 minutes and 1.6 GB, beside layout runs. The port reports were timed again on the same netlists (`make
-synth-timing-<unit>`) after the check had met twelve bits of `rvm_l1.net_rsp`
-that reach only an unused input of `rvm_l1_ports`; they had no path, and STA
-gave them the input delay as a negative slack (-103 ps on that connection).
-Such a bit now counts as unused.
+the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,048 ps. The port
+reports come from `make synth-timing-<unit>` on these netlists. Mapping took
+37 minutes and 3.4 GB for the crossbar, 29 minutes and 3.0 GB for `rvm_l1`
+and 7 minutes and 1.6 GB for the slice, beside layout runs.
 
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
@@ -371,8 +368,8 @@ Missed targets and tests that fail:
   scrubber's next set. The failing end points are the scrubber's next set,
   way and walk state (from -282.6 ps), 444 entry bits of the MSHR table that a
   command writes (from -46.1 ps) and one fill count of the replay queue
-  (-5.8 ps). The runs before are listed in `doc/microarchitecture.rst`
-  (Synthesis).
+  (-5.8 ps). The design choices that keep the slice at this figure are
+  described in `doc/microarchitecture.rst` (Synthesis).
 - `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 31 are routed
   with the clock uncertainty of the SDC from RTL unchanged in the released
   tree and pass every check at both corners and the reset check from X
@@ -590,13 +587,10 @@ Weaknesses found by reasoning or by probes:
   after such a store when the load ahead of it met the error. With the
   listed flip rate `ecc_double` almost always leaves its sector clean, so its
   poisoned write-back and reload are rarely reached.
-- The L1 meets the clock by 72.2 ps in `make synth`, on paths from the
-  coalescer's line grouping, whose allocation signal leaves at about
-  2,080 ps, into the response table's `in_use` flags. The hold queue's push
-  still drives the write enables of its 28 macros through one inverter, which
-  the mapping does not size for the macro pins (244 ps of slack in the
-  run before the response table change). The staged write of the sender's
-  flit queue adds about 2,500 flip-flops per L1.
+- The hold queue's push drives the write enables of its 28 macros without a
+  stage register, and in `make synth` it reaches them through one inverter
+  that the mapping does not size for the macro pins. The staged write of the sender's flit queue adds
+  about 2,500 flip-flops per L1.
 - The L1's flit, hold, beat and response queues sit in RAMs, tiled into 156
   `fakeregfile_32x46` macros per L1 (49, 51, 28 and 28, counted in
   `make synth`), probably more area than the flip-flops they replace, and
