@@ -551,12 +551,9 @@ Timing
    the first acceptance (which runs beside the second arbiter: entry offer,
    arrival-order accept, output accepted), the second entry offer and accept,
    and the grant registers. The link logic, the RAM read address and the
-   credit count are in P and start from the grant registers. The two-stage
-   allocator that this design replaced missed the clock by 437 ps in
-   ``make synth`` (see Synthesis), on a path that also held the head
-   selection, the pass choice and the queue's link logic. ``make synth`` has
-   not yet completed on the registered-grant allocator, so its slack is not
-   known.
+   credit count are in P and start from the grant registers. The crossbar's
+   worst path in ``make synth`` is a grant-to-grant path of this allocator
+   (Synthesis).
 
 Cost
    Each output compares the candidate ages of all input pairs (120 five-bit

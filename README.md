@@ -596,7 +596,7 @@ Weaknesses found by reasoning or by probes:
   `make synth`), probably more area than the flip-flops they replace, and
   their reads add the macro's clock-to-output delay to the queue heads. The
   eight 4,096-bit fill arrays of the L1 MSHRs sit exactly at the wrapper's
-  threshold and stay in flip-flops, 169,232 cells or about a fifth of the L1.
+  threshold and stay in flip-flops.
 - A line refetched after a parity error on a load hit is not installed, and
   flits behind a held store wait about two cycles. The older fill of a sealed
   L1 MSHR can install after the newer fill of the MSHR that replaced it,
