@@ -558,10 +558,10 @@ Timing
 Cost
    Each output compares the candidate ages of all input pairs (120 five-bit
    compares per output, 32 outputs on the response network and 16 on the
-   request network), and each entry gains a one-hot destination and
-   ``is_second``, each queue four registers. The AND-OR output select replaces
-   the 16-to-1 multiplexers on a binary index, which took about 451,000 of the
-   782,940 cells of the two-stage crossbar.
+   request network), and each entry holds a one-hot destination and
+   ``is_second``, each queue four registers. Each output selects its flit by
+   an AND-OR over the one-hot grants, which is smaller than a 16-to-1
+   multiplexer on a binary index.
 
 Stall output
    ``stall`` of the request network reports the allocation of the cycle before:
