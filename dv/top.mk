@@ -85,7 +85,7 @@ run-top:
 	limit=$(TOP_TEST_TIMEOUT); [ $$cfg = full ] && limit=$(TOP_FULL_TEST_TIMEOUT); \
 	timeout $$limit $$bin +test=$$name +seed=$$seed \
 	  +verilator+seed+$$seed +verilator+rand+reset+2 "$$@" > $$log 2>&1; rc=$$?; \
-	grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log; \
+	grep -E '^(release latency|L2-hit throughput|streaming reads|load wait):' $$log; \
 	if [ $$rc = 0 ] && grep -q "^test-top: $$name PASS" $$log; then echo "PASS $$name ($$cfg)"; \
 	else tail -n 20 $$log; echo "FAIL $$name ($$cfg, exit $$rc), log $$log"; exit 1; fi
 
@@ -140,7 +140,7 @@ test-top:
 	  case " $(TOP_CONFIGS) " in *" $$cfg "*) ;; *) skip=$$((skip+1)); echo "NOT RUN $$name ($$cfg)"; continue;; esac; \
 	  if [ $$cfg = small ]; then log=$(TOP_SMALL_LOGS)/$$name.log; else log=$(TOP_FULL_LOGS)/$$name.log; fi; \
 	  rc=$$(cat $$log.rc 2>/dev/null || echo missing); \
-	  grep -E '^(release latency|L2-hit throughput|streaming reads):' $$log 2>/dev/null | sed "s/^/  $$name ($$cfg): /"; \
+	  grep -E '^(release latency|L2-hit throughput|streaming reads|load wait):' $$log 2>/dev/null | sed "s/^/  $$name ($$cfg): /"; \
 	  if [ "$$rc" = 0 ] && grep -q "^test-top: $$name PASS" $$log; then \
 	    pass=$$((pass+1)); echo "PASS $$name ($$cfg, seed $$seed)"; \
 	  else \

@@ -265,6 +265,7 @@ class rvm_tb_axi;
         env.fail($sformatf("axi%0d %0d read sectors outstanding", index, outstanding_sectors));
       reads.push_back(rd);
       reads_accepted++;
+      env.note_read_address(longint'(ar_in.addr), now);
     end
 
     // read data

@@ -88,6 +88,14 @@ class rvm_tb_env;
   longint unsigned read_beats_total;
   longint unsigned requests_accepted;
 
+  // longest wait of a load from acceptance to its last beat
+  longint unsigned load_wait_max;
+  string load_wait_worst;
+
+  // cycle of the last AR of each line, while log_reads is set
+  bit log_reads;
+  longint unsigned read_address_cycle[longint unsigned];
+
   // response flits into each L1, from the probe nets
   int unsigned l1_flits[];
 
@@ -238,8 +246,24 @@ class rvm_tb_env;
   endfunction
 
   function void note_done(rvm_tb_op op);
-    if (op.req.op == RVM_OP_LOAD && !op.malformed)
-      load_bytes += $countones(op.active) * size_bytes(op.req.size);
+    if (op.req.op != RVM_OP_LOAD || op.malformed) return;
+    load_bytes += $countones(op.active) * size_bytes(op.req.size);
+    if (op.done_cycle - op.accept_cycle > load_wait_max) begin
+      load_wait_max = op.done_cycle - op.accept_cycle;
+      load_wait_worst = $sformatf("%s line %h accepted at cycle %0d", op.describe(), first_line(op),
+                                  op.accept_cycle);
+    end
+  endfunction
+
+  // line of the lowest lane of a request
+  function longint unsigned first_line(rvm_tb_op op);
+    for (int i = 0; i < RVM_LANES; i++)
+    if (op.req.lane_mask[i]) return longint'(op.req.lane[i].addr) & ~longint'(127);
+    return 0;
+  endfunction
+
+  function void note_read_address(longint unsigned addr, longint unsigned now);
+    if (log_reads) read_address_cycle[addr&~longint'(127)] = now;
   endfunction
 
   function void note_fence_done(rvm_tb_op op, longint unsigned now);

@@ -161,6 +161,7 @@ package rvm_tb_pkg;
   `include "dv/tb/rvm_tb_ref.sv"
   `include "dv/tb/rvm_tb_scoreboard.sv"
   `include "dv/tb/rvm_tb_prog_random.sv"
+  `include "dv/tb/rvm_tb_prog_stream.sv"
   `include "dv/tb/rvm_tb_env.sv"
   `include "dv/tb/rvm_tb_prog_mp_consumer.sv"
   `include "dv/tb/rvm_tb_lock_state.sv"

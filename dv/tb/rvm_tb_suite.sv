@@ -3,6 +3,11 @@ virtual class rvm_tb_suite;
   rvm_tb_env env;
   rvm_tb_rng rng;
 
+  // start of a read bandwidth window
+  longint unsigned window_cycle;
+  longint unsigned window_beats;
+  bit watching_waits;
+
   function new(rvm_tb_env env, longint unsigned rng_seed);
     this.env = env;
     rng = new(rng_seed);
@@ -207,6 +212,91 @@ virtual class rvm_tb_suite;
     foreach (env.written_sector[i])
     if (env.written_sector[i] == sector && env.written_cycle[i] > after) found = i;
     return found;
+  endfunction
+
+  function void start_read_window();
+    window_cycle = env.cycle;
+    window_beats = env.read_beats_total;
+  endfunction
+
+  // AXI read beats since the window start, in percent of the read bandwidth of every port
+  function real read_bandwidth();
+    return 100.0 * real'(env.read_beats_total - window_beats) /
+        (real'(env.cycle - window_cycle) * real'(env.num_ports));
+  endfunction
+
+  // the oldest unanswered load, and the number of loads accepted before a cycle
+  function rvm_tb_op oldest_load(longint unsigned cutoff, output int older);
+    rvm_tb_op oldest;
+    older = 0;
+    foreach (env.sb.inflight[s]) begin
+      foreach (env.sb.inflight[s][k]) begin
+        rvm_tb_op op = env.sb.inflight[s][k];
+        if (op.req.op != RVM_OP_LOAD || op.malformed) continue;
+        if (op.accept_cycle < cutoff) older++;
+        if (oldest == null || op.accept_cycle < oldest.accept_cycle) oldest = op;
+      end
+    end
+    return oldest;
+  endfunction
+
+  // A load still unanswered past the bound is reported every 64 cycles, one cycle ahead of the
+  // scoreboard watchdog, which then ends the run.
+  task watch_load_waits();
+    watching_waits = 1;
+    while (watching_waits) begin
+      rvm_tb_op op;
+      int late;
+      env.wait_cycles(1);
+      if (env.cycle % 64 != 0 || env.cycle <= WATCHDOG_CYCLES) continue;
+      op = oldest_load(env.cycle - WATCHDOG_CYCLES, late);
+      if (late == 0) continue;
+      report_late_load(op, late);
+      watching_waits = 0;
+    end
+  endtask
+
+  function void report_late_load(rvm_tb_op op, int late);
+    longint unsigned line = env.first_line(op);
+    string address = "ARs not logged";
+    if (env.log_reads && !env.read_address_cycle.exists(line)) address = "no AR of its line";
+    else if (env.log_reads)
+      address = $sformatf("last AR of its line at cycle %0d", env.read_address_cycle[line]);
+    $display("load wait: %s line %h accepted at cycle %0d, not answered at cycle %0d, %s",
+             op.describe(), line, op.accept_cycle, env.cycle, address);
+    $display(
+        "load wait: %0d loads past the bound, %0d requests accepted, longest answered wait %0d cycles",
+        late, env.requests_accepted, env.load_wait_max);
+    if (window_cycle != 0 && env.cycle > window_cycle)
+      $display(
+          "streaming reads: %0.1f%% of AXI read bandwidth from cycle %0d to %0d",
+          read_bandwidth(),
+          window_cycle,
+          env.cycle
+      );
+    env.fail($sformatf(
+             "load not answered within %0d cycles: %s line %h accepted at cycle %0d",
+             WATCHDOG_CYCLES,
+             op.describe(),
+             line,
+             op.accept_cycle
+             ));
+  endfunction
+
+  function void check_load_waits();
+    if (env.load_wait_worst == "") begin
+      env.fail("no load answered");
+      return;
+    end
+    $display("load wait: longest %0d cycles (bound %0d), %s", env.load_wait_max, WATCHDOG_CYCLES,
+             env.load_wait_worst);
+    if (env.load_wait_max > WATCHDOG_CYCLES)
+      env.fail($sformatf(
+               "load answered %0d cycles after acceptance, bound %0d: %s",
+               env.load_wait_max,
+               WATCHDOG_CYCLES,
+               env.load_wait_worst
+               ));
   endfunction
 
   // a write-back-all that makes the given slice hash active, before any traffic

@@ -65,6 +65,7 @@ class rvm_tb_tests extends rvm_tb_suite;
       "fill_race_atomic": fill_race_atomic();
       "perf_l2_hit": perf_l2_hit();
       "perf_stream": perf_stream();
+      "stream_wait": stream_wait();
       default: found = 1'b0;
     endcase
   endtask
@@ -1877,7 +1878,6 @@ class rvm_tb_tests extends rvm_tb_suite;
   endtask
 
   task perf_stream();
-    longint unsigned start_beats, start_cycle;
     real pct;
     env.set_backpressure(0, 100, 100);
     foreach (env.sms[i]) env.sms[i].max_outstanding = 4;
@@ -1896,15 +1896,63 @@ class rvm_tb_tests extends rvm_tb_suite;
         env.start_prog(s, w, p);
       end
     end
+    fork
+      watch_load_waits();
+    join_none
     env.wait_cycles(2000);
-    start_beats = env.read_beats_total;
-    start_cycle = env.cycle;
+    start_read_window();
     env.wait_cycles(6000);
-    pct = 100.0 * real'(env.read_beats_total - start_beats) /
-        (real'(env.cycle - start_cycle) * real'(env.num_ports));
+    pct = read_bandwidth();
     $display("streaming reads: %0.1f%% of AXI read bandwidth (target 90%%)", pct);
     if (pct < 90.0) env.fail($sformatf("streaming reads missed, %0.1f%% against 90%%", pct));
     env.end_progs();
     env.wait_idle();
+    watching_waits = 0;
+    check_load_waits();
+  endtask
+
+  // Both SMs present a STREAM line load in every cycle in which their port takes one, each load
+  // the next line of one sequence, for 24,000 cycles or +rvm_stream_cycles. The memory port's
+  // read admission is then the bottleneck, and every load must still be answered within the
+  // bound.
+  task stream_wait();
+    rvm_tb_prog_stream stream = new(40'h07_C000_0000);
+    int cycles = 24000;
+    real pct;
+    void'($value$plusargs("rvm_stream_cycles=%d", cycles));
+    if (cycles <= 2000) begin
+      env.fail("+rvm_stream_cycles must exceed the 2000 cycles before the window");
+      return;
+    end
+    env.set_backpressure(0, 100, 100);
+    foreach (env.axis[p]) begin
+      env.axis[p].latency = AXI_LATENCY;
+      env.axis[p].latency_random = AXI_LATENCY_RANDOM;
+      env.axis[p].interleave = 0;
+      env.axis[p].b_latency_min = 2;
+      env.axis[p].b_latency_max = 10;
+    end
+    env.log_reads = 1;
+    foreach (env.sms[s]) begin
+      env.sms[s].max_outstanding = 16;
+      for (int w = 0; w < 12; w++) env.start_prog(s, w, stream);
+    end
+    fork
+      watch_load_waits();
+    join_none
+    env.wait_cycles(2000);
+    start_read_window();
+    env.wait_cycles(cycles - 2000);
+    stream.stopped = 1;
+    pct = read_bandwidth();
+    env.wait_idle();
+    watching_waits = 0;
+    $display("streaming reads: %0.1f%% of AXI read bandwidth in cycles 2000 to %0d, %0d lines",
+             pct, cycles, stream.lines);
+    foreach (env.axis[p]) begin
+      int sectors = env.axis[p].outstanding_sectors_max;
+      env.note($sformatf("axi%0d: at most %0d read sectors outstanding", p, sectors));
+    end
+    check_load_waits();
   endtask
 endclass
