@@ -193,6 +193,13 @@ Flit budget
    loads that may still hit. Every pass between T and H that may send a flit
    therefore has an entry, and stores and atomics never hold more than six.
 
+Atomic returns
+   An atomic takes the lowest free return slot of the sender (``l1_amo_slots``)
+   when its flit leaves, and gives it back when its beat is taken. Returned
+   atomics are answered round robin from the slot after the last one answered,
+   so a returned atomic waits for at most 31 others, although a freed slot
+   takes the next atomic at once.
+
 Counting
    The per-warp write counter is incremented when the coalescer emits a write
    or atomic line request, so a release also covers writes still waiting for

@@ -966,6 +966,10 @@ Corner cases
        before the change
      - ``test-l1`` test 17
      - none
+   * - 3,000 atomics to an SM port that takes half the beats, so that
+       returned atomics wait for the port, each answered within 1,000 cycles
+     - ``test-l1`` test 21
+     - none
 
 Port assertion faults
 ---------------------

@@ -92,6 +92,8 @@ module rvm_l1_sender
   logic             [          SlotW-1:0]                     amo_beat_slot;
   logic             [          SlotW-1:0]                     locked_slot;
   logic             [          SlotW-1:0]                     returned_slot;
+  logic             [          SlotW-1:0]                     slot_rotate;
+  logic             [          Slots-1:0]                     slot_upper;
 
   // queue of flits decided in H
   rvm_l1_queue #(
@@ -233,6 +235,8 @@ module rvm_l1_sender
   );
 
   // atomic return slots, taken when the flit leaves
+  assign slot_upper = {Slots{1'b1}} << slot_rotate;
+
   always_comb begin
     slot_free_valid = 1'b0;
     slot_free = '0;
@@ -247,6 +251,19 @@ module rvm_l1_sender
         amo_beat_valid = 1'b1;
         returned_slot  = SlotW'(slot);
       end
+    end
+    for (int slot = Slots - 1; slot >= 0; slot--) begin
+      if (slot_returned[slot] && slot_upper[slot]) returned_slot = SlotW'(slot);
+    end
+  end
+
+  // Returned slots are answered round robin from the slot after the last one answered. A freed
+  // low slot takes the next atomic, so a lowest-first choice could pass a waiting slot for good.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_rotate <= '0;
+    end else if (amo_beat_valid && amo_beat_ready) begin
+      slot_rotate <= amo_beat_slot + 1'b1;
     end
   end
 
@@ -329,6 +346,27 @@ module rvm_l1_sender
   assert property (@(posedge clk) disable iff (!rst_n) !(amo_rsp_valid == 2'b11
                    && amo_rsp_slot[0] == amo_rsp_slot[1]))
   else $error("rvm_l1_sender: two responses to one slot");
+
+  // atomic beats of other slots answered while each returned slot waits
+  logic [Slots-1:0][SlotW:0] passed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed <= '0;
+    end else begin
+      for (int slot = 0; slot < Slots; slot++) begin
+        if (!slot_returned[slot]) passed[slot] <= '0;
+        else if (amo_beat_valid && amo_beat_ready && amo_beat_slot != SlotW'(slot)) begin
+          passed[slot] <= passed[slot] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar slot = 0; slot < Slots; slot++) begin : g_wait_check
+    assert property (@(posedge clk) disable iff (!rst_n) passed[slot] < (SlotW + 1)'(Slots))
+    else $error("rvm_l1_sender: returned slot %0d passed by %0d others", slot, Slots);
+  end
 `endif
 
 endmodule

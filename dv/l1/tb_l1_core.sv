@@ -14,6 +14,12 @@ module tb_l1_core;
   // With fewer than eight MSHRs the misses of test 19 cannot fill the sender up to the refetch
   // entry, so more stores stay in it instead.
   localparam int unsigned FewMshrStores = CFG.l1_mshrs < 8 ? 8 - CFG.l1_mshrs : 0;
+  // Test 21 sends this many atomics to an SM port that takes half the beats, and each must be
+  // answered within the limit. A returned atomic is answered before the other 31 slots have all
+  // been answered once, about 62 cycles at that rate, and the flit queue and the round trip add
+  // a few tens of cycles.
+  localparam int unsigned AmoStream = 3000;
+  localparam int unsigned AmoWaitLimit = 1000;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -200,6 +206,9 @@ module tb_l1_core;
 
   always @(posedge clk) beat_ready <= ($urandom_range(0, 99) >= backpressure);
 
+  // longest wait of an atomic from its line request to its beat
+  int amo_wait_most;
+
   always @(posedge clk) begin
     if (rst_n && beat_valid && beat_ready) begin
       automatic int p = int'(beat.prt);
@@ -261,6 +270,7 @@ module tb_l1_core;
             checks++;
           end
           EXP_ATOMIC: begin
+            if (cycle - o.issued > amo_wait_most) amo_wait_most = cycle - o.issued;
             if (beat.kind != RVM_BEAT_LANES) begin
               $display("ERROR prt %0d expected LANES beat", p);
               errors++;
@@ -1120,6 +1130,24 @@ module tb_l1_core;
                SendDepth);
       if (spare_cycles == spare_before) begin
         $display("ERROR test 20: no miss took an entry past the count of line requests");
+        errors++;
+      end
+    end
+
+    $display("test 21: a stream of atomics against a slow SM port");
+    begin
+      automatic int start = cycle;
+      set_carve(3'd4);
+      amo_wait_most = 0;
+      backpressure = 50;
+      for (int i = 0; i < AmoStream; i++) do_atomic(pick_line(6));
+      backpressure = 0;
+      wait_idle();
+      $display("%0d atomics in %0d cycles, longest wait %0d cycles", AmoStream, cycle - start,
+               amo_wait_most);
+      if (amo_wait_most > AmoWaitLimit) begin
+        $display("ERROR test 21: an atomic waited %0d cycles, more than %0d", amo_wait_most,
+                 AmoWaitLimit);
         errors++;
       end
     end
