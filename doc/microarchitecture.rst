@@ -178,6 +178,13 @@ Parity refetch
    waits, and a retry that waits for a free MSHR lets completed MSHRs replay,
    because only a replay frees one.
 
+Parity records
+   The access unit keeps the tag parity records found in H and the data and
+   shared-memory parity records found in R in two queues of two entries. The
+   records leave in the order in which they were made, and a data record
+   leaves ahead of a tag record of the same cycle. A record that finds its
+   queue full is dropped and counted in ``err_dropped``.
+
 Flit budget
    The sender and the hold queue hold ten flits together. Line requests are
    admitted against nine of them, and the tenth is the retry's. A store, an

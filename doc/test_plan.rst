@@ -970,6 +970,11 @@ Corner cases
        returned atomics wait for the port, each answered within 1,000 cycles
      - ``test-l1`` test 21
      - none
+   * - a tag parity record made while shared-memory parity records arrive
+       faster than the record port takes them (one record in twelve cycles),
+       which must leave among the first four records after its load
+     - ``test-l1`` test 22
+     - none
 
 Port assertion faults
 ---------------------

@@ -71,6 +71,9 @@ module rvm_l1_access
   localparam int unsigned SetW = $clog2(CFG.l1_sets);
   localparam int unsigned RowW = $clog2(CFG.l1_ways * CFG.l1_sets);
   localparam int unsigned WordsPerSector = Banks / RVM_SECTORS;
+  localparam int unsigned RecordDepth = 4;
+  localparam int unsigned RecordCountW = $clog2(RecordDepth + 1);
+  localparam int unsigned RecordIndexW = $clog2(RecordDepth);
 
   logic                               merge_valid;
   logic                               merge_write;
@@ -410,10 +413,46 @@ module rvm_l1_access
   assign err_dropped = RVM_ERR_DROP_W'(tag_err_push && !tag_err_room)
       + RVM_ERR_DROP_W'(data_err_push && !data_err_room);
 
+  // order of the records in both queues, oldest first, a bit set for a tag record
+  logic                    tag_err_kept;
+  logic                    data_err_kept;
+  logic                    record_pop;
+  logic [ RecordDepth-1:0] record_order;
+  logic [ RecordDepth-1:0] record_order_next;
+  logic [RecordCountW-1:0] record_count;
+
+  // Records leave in the order they were made, a data record ahead of a tag record of the same
+  // cycle. A fixed preference for one queue would let a stream of its records hold the other.
+  assign tag_err_kept = tag_err_push && tag_err_room;
+  assign data_err_kept = data_err_push && data_err_room;
+  assign record_pop = err_valid && err_ready;
+
+  always_comb begin
+    logic [RecordIndexW-1:0] place;
+    record_order_next = record_pop ? record_order >> 1 : record_order;
+    place = RecordIndexW'(record_count - RecordCountW'(record_pop));
+    if (data_err_kept) begin
+      record_order_next[place] = 1'b0;
+      place = place + 1'b1;
+    end
+    if (tag_err_kept) record_order_next[place] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      record_order <= '0;
+      record_count <= '0;
+    end else begin
+      record_order <= record_order_next;
+      record_count <= record_count - RecordCountW'(record_pop) + RecordCountW'(data_err_kept)
+          + RecordCountW'(tag_err_kept);
+    end
+  end
+
   assign err_valid = tag_err_valid || data_err_valid;
-  assign err = data_err_valid ? data_err_head : tag_err_head;
-  assign data_err_ready = err_ready && data_err_valid;
-  assign tag_err_ready = err_ready && !data_err_valid;
+  assign err = record_order[0] ? tag_err_head : data_err_head;
+  assign data_err_ready = err_ready && data_err_valid && !record_order[0];
+  assign tag_err_ready = err_ready && tag_err_valid && record_order[0];
 
   assign merge_pending = merge_write;
 
@@ -432,6 +471,12 @@ module rvm_l1_access
   else $error("rvm_l1_access: bank access under a merge write");
   assert property (@(posedge clk) disable iff (!rst_n) parity_total <= 3'd4)
   else $error("rvm_l1_access: parity event count overflow");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   record_count == RecordCountW'(tag_err_count) + RecordCountW'(data_err_count))
+  else $error("rvm_l1_access: record order count differs from the queues");
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   record_count != '0 |-> (record_order[0] ? tag_err_valid : data_err_valid))
+  else $error("rvm_l1_access: oldest record not at the head of its queue");
 `endif
 
 endmodule

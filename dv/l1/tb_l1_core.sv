@@ -20,6 +20,9 @@ module tb_l1_core;
   // a few tens of cycles.
   localparam int unsigned AmoStream = 3000;
   localparam int unsigned AmoWaitLimit = 1000;
+  // The tag record of test 22 may follow the two data records queued ahead of it and one that
+  // entered the queue while its load went from T to H.
+  localparam int unsigned TagRecordLimit = 4;
 
   logic clk = 0;
   logic rst_n = 0;
@@ -47,6 +50,7 @@ module tb_l1_core;
   logic [3:0] sysinv_slice = 0;
   logic err_valid;
   logic err_ready = 1;
+  int record_gap = 0;
   rvm_err_rec_t err;
   logic pipe_idle, mshr_idle, sender_idle;
 
@@ -205,6 +209,9 @@ module tb_l1_core;
   endfunction
 
   always @(posedge clk) beat_ready <= ($urandom_range(0, 99) >= backpressure);
+
+  // with a record gap the record port takes one record every record_gap cycles
+  always @(posedge clk) err_ready <= record_gap == 0 || cycle % record_gap == 0;
 
   // longest wait of an atomic from its line request to its beat
   int amo_wait_most;
@@ -1152,6 +1159,49 @@ module tb_l1_core;
       end
     end
 
+    $display("test 22: a tag parity record among a stream of shared-memory parity records, slow record port");
+    begin
+      automatic logic [32:0] line = 33'h6a17;
+      automatic int tags_before = tag_records;
+      automatic int records_before;
+      automatic int admitted_at;
+      set_carve(3'd2);
+      wait_idle();
+      do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+      wait_idle();
+`ifdef RVM_GATES_L1_ACCESS
+      flip_banks(3, Rows / 2, 1, 17, 1'b0);
+`else
+      for (int row = Rows / 2; row < Rows; row++) u_pipe.u_access.u_banks.g_bank[3].u_ram.memory[row][17] ^= 1'b1;
+`endif
+      shm_bad_bank = 3;
+      record_gap = 12;
+      for (int i = 0; i < 240; i++) begin
+        if (i == 40) begin
+          u_pipe.u_tags.u_ram.memory[line[SetW-1:0]][0] ^= 1'b1;
+          do_load(line, RVM_POL_NORMAL, RVM_SCOPE_WG, 4'hf);
+          records_before = records_seen;
+          admitted_at = cycle;
+        end
+        do_shared_one(0, RVM_SIZE_4, 3, 12, 0);
+      end
+      record_gap = 0;
+      wait_idle();
+      shm_bad_bank = -1;
+      if (tag_records != tags_before + 1) begin
+        $display("ERROR test 22: %0d tag parity records, expected 1", tag_records - tags_before);
+        errors++;
+      end else begin
+        $display("the tag parity record left as record %0d after its load, %0d cycles later",
+                 tag_record_at - records_before, tag_record_cycle - admitted_at);
+        if (tag_record_at - records_before > TagRecordLimit) begin
+          $display("ERROR test 22: %0d records left before the tag parity record, more than %0d",
+                   tag_record_at - records_before - 1, TagRecordLimit - 1);
+          errors++;
+        end
+      end
+    end
+
     if (parity_events != l1_parity_records + shm_parity_records + dropped_records) begin
       $display("ERROR %0d parity events for %0d records and %0d dropped", parity_events,
                l1_parity_records + shm_parity_records, dropped_records);
@@ -1213,8 +1263,16 @@ module tb_l1_core;
     $fatal(1, "core bench watchdog");
   end
 
+  // a tag record has syndrome bit 7 clear, a data record has it set
+  int records_seen, tag_records, tag_record_at, tag_record_cycle;
   always @(posedge clk) begin
     if (rst_n && err_valid && err_ready) begin
+      records_seen++;
+      if (err.event_type == RVM_EV_L1_PARITY && !err.syndrome[7]) begin
+        tag_records++;
+        tag_record_at = records_seen;
+        tag_record_cycle = cycle;
+      end
       if (err.event_type == RVM_EV_L1_PARITY) l1_parity_records++;
       else if (err.event_type == RVM_EV_SHM_PARITY) shm_parity_records++;
       else begin
