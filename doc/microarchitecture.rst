@@ -1449,6 +1449,26 @@ Allocation
    command index only enables them, and the waiter record address takes the
    count of the matched entry, which is the entry that every merge names.
 
+Read issue
+   The table chooses one read into its request register whenever the
+   register is empty or the port takes the read it holds. It searches the
+   entries round robin, from the entry after the last one chosen, for an
+   entry that needs a sector it has not requested, and the read covers the
+   first run of contiguous such sectors. Because a miss takes the first free
+   entry, the low entries are freed and taken again all the time, and the
+   round robin keeps the high entries from waiting behind them. Every other
+   entry is chosen at most once ahead of a waiting entry, so its read is
+   chosen within 32 reads that the port takes. The mask of the entries after
+   the last one chosen is kept in flip-flops, so the search starts at
+   registers as before.
+
+   An assertion in ``rvm_l2_mshr_table`` checks that no waiting entry is
+   passed over by 32 reads. ``make test-l2`` (stream phase) sends 2,500
+   full-line streaming loads of new lines with the read port ready in one
+   cycle of eight. It fails if an entry waits more than 256 cycles (32 reads
+   of eight cycles) from the first cycle in which it needs a sector it has
+   not requested until it has requested every one.
+
 Pick
    The picker takes a finished entry, round robin over the entry index, and
    marks it owned, which closes it to merging. A merge accepted in the cycle of

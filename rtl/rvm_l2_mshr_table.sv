@@ -236,21 +236,33 @@ module rvm_l2_mshr_table
   // read requests, one run of contiguous missing sectors at a time
   logic                          issue_found;
   logic             [IndexW-1:0] issue_index;
+  logic             [ Mshrs-1:0] issue_waiting;
+  logic             [ Mshrs-1:0] issue_after;
   rvm_sector_mask_t              issue_run;
   logic             [       1:0] issue_first;
   logic             [       1:0] issue_beats;
   logic                          issue_take;
 
+  // Entries are searched round robin from the one after the last read issued. A miss takes the
+  // lowest free entry, so under a stream of misses a fixed order would always find a low entry
+  // waiting and never reach the highest. The mask of the entries after the last one is kept in
+  // flops to keep the search shallow.
   always_comb begin
     rvm_sector_mask_t pending;
     logic             running;
+    for (int m = 0; m < Mshrs; m++) begin
+      issue_waiting[m] = valid[m] && (need[m] & ~requested[m]) != '0;
+    end
     issue_found = 1'b0;
     issue_index = '0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
-      if (valid[m] && (need[m] & ~requested[m]) != '0) begin
+      if (issue_waiting[m]) begin
         issue_found = 1'b1;
         issue_index = IndexW'(m);
       end
+    end
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (issue_waiting[m] && issue_after[m]) issue_index = IndexW'(m);
     end
     pending     = need[issue_index] & ~requested[issue_index];
     issue_run   = '0;
@@ -271,6 +283,11 @@ module rvm_l2_mshr_table
   end
 
   assign issue_take = issue_found && !issue_hold && (!rd_req_valid || rd_req_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_after <= '1;
+    else if (issue_take) issue_after <= {Mshrs{1'b1}} << issue_index << 1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -404,6 +421,25 @@ module rvm_l2_mshr_table
   ));
   assert property (@(posedge clk) disable iff (!rst_n) reserved_set == lookup_set)
   else $error("rvm_l2_mshr_table: reservation set differs from the set of the update stage");
+
+  // an entry with a read to issue is passed over at most once by every other entry
+  logic [Mshrs-1:0][IndexW:0] passed_over;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      passed_over <= '0;
+    end else begin
+      for (int m = 0; m < Mshrs; m++) begin
+        if (!issue_waiting[m] || (issue_take && issue_index == IndexW'(m))) passed_over[m] <= '0;
+        else if (issue_take) passed_over[m] <= passed_over[m] + 1'b1;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < Mshrs; m++) begin : gen_issue_bound
+    assert property (@(posedge clk) disable iff (!rst_n) passed_over[m] < (IndexW + 1)'(Mshrs))
+    else $error("rvm_l2_mshr_table: entry %0d passed over by more reads than there are entries", m);
+  end
 
   // a late count or mask lands on the entry of its command, before the entry is staged or freed
   assert property (@(posedge clk) disable iff (!rst_n) late_valid |-> valid[late_index])

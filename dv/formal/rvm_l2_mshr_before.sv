@@ -1,5 +1,6 @@
 // reference copy of rtl/rvm_l2_mshr.sv at commit 9b2afd97bfa9ee6acb402560bab9fc993e6dfa83,
-// the unit before its split into table, written-byte and fill units, renamed to sit beside it
+// the unit before its split into table, written-byte and fill units, renamed to sit beside it.
+// The round-robin read issue of the table is applied here as well.
 module rvm_l2_mshr_before
   import rvm_pkg::*;
 #(
@@ -420,6 +421,8 @@ module rvm_l2_mshr_before
   // read requests, one run of contiguous missing sectors at a time
   logic                          issue_found;
   logic             [IndexW-1:0] issue_index;
+  logic             [ Mshrs-1:0] issue_waiting;
+  logic             [ Mshrs-1:0] issue_after;
   rvm_sector_mask_t              issue_run;
   logic             [       1:0] issue_first;
   logic             [       1:0] issue_beats;
@@ -428,13 +431,19 @@ module rvm_l2_mshr_before
   always_comb begin
     rvm_sector_mask_t pending;
     logic             running;
+    for (int m = 0; m < Mshrs; m++) begin
+      issue_waiting[m] = valid[m] && (need[m] & ~requested[m]) != '0;
+    end
     issue_found = 1'b0;
     issue_index = '0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
-      if (valid[m] && (need[m] & ~requested[m]) != '0) begin
+      if (issue_waiting[m]) begin
         issue_found = 1'b1;
         issue_index = IndexW'(m);
       end
+    end
+    for (int m = Mshrs - 1; m >= 0; m--) begin
+      if (issue_waiting[m] && issue_after[m]) issue_index = IndexW'(m);
     end
     pending     = need[issue_index] & ~requested[issue_index];
     issue_run   = '0;
@@ -455,6 +464,11 @@ module rvm_l2_mshr_before
   end
 
   assign issue_take = issue_found && !issue_hold && (!rd_req_valid || rd_req_ready);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) issue_after <= '1;
+    else if (issue_take) issue_after <= {Mshrs{1'b1}} << issue_index << 1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

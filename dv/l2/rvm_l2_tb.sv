@@ -145,12 +145,15 @@ module rvm_l2_tb;
 
   // read channel
   // ready signals change only at clock edges
-  logic rd_ready_random;
-  logic wr_req_ready_random;
-  logic wr_data_ready_random;
+  // a nonzero read_interval makes the read port ready in one cycle of that many
+  logic        rd_ready_random;
+  logic        wr_req_ready_random;
+  logic        wr_data_ready_random;
+  int unsigned read_interval;
 
   always @(posedge clk) begin
-    rd_ready_random      <= $urandom_range(0, 3) != 0;
+    rd_ready_random      <= read_interval != 0 ? cycle % read_interval == 0
+                                               : $urandom_range(0, 3) != 0;
     wr_req_ready_random  <= $urandom_range(0, 3) != 0;
     wr_data_ready_random <= $urandom_range(0, 3) != 0;
   end
@@ -2094,6 +2097,7 @@ module rvm_l2_tb;
 `include "rvm_l2_timing_tests.svh"
 `include "rvm_l2_gap_tests.svh"
 `include "rvm_l2_wbuf_window_tests.svh"
+`include "rvm_l2_wait_tests.svh"
 
   task automatic check_all_lines();
     rvm_line_t lines[$];
@@ -2232,6 +2236,8 @@ module rvm_l2_tb;
     $display("sweep phase done: %0d checks, %0d errors", checks, errors);
     fill_error_phase();
     $display("fill error phase done: %0d checks, %0d errors", checks, errors);
+    stream_phase();
+    $display("stream phase done: %0d checks, %0d errors", checks, errors);
 
     $display(
         "l2 slice test: %0d checks, %0d errors, %0d cycles, %0d memory reads, %0d memory writes",

@@ -1,0 +1,70 @@
+  // read issue order of the miss handler
+  localparam int unsigned StreamInterval = 8;
+  localparam int unsigned StreamReads = 2500;
+  localparam int unsigned StreamFirstTag = 4000;
+
+  // The port takes a read in one cycle of StreamInterval, and the table chooses the next read at
+  // each acceptance. Every other entry is chosen at most once ahead of a waiting one, so no entry
+  // waits longer than l2_mshrs acceptances.
+  localparam int unsigned StreamBound = CFG.l2_mshrs * StreamInterval;
+
+  bit          stream_watch;
+  bit          issue_waiting   [CFG.l2_mshrs];
+  int unsigned issue_wait_start[CFG.l2_mshrs];
+  int unsigned issue_wait_max;
+  int unsigned issue_wait_entry;
+  int unsigned issue_waits;
+
+  // cycles from the first cycle in which an entry needs a sector it has not requested to the
+  // cycle in which the table has requested every sector it needs
+  always @(posedge clk) begin
+    if (!rst_n || !stream_watch) begin
+      foreach (issue_waiting[m]) issue_waiting[m] = 1'b0;
+    end else begin
+      for (int m = 0; m < CFG.l2_mshrs; m++) begin
+        bit pending;
+        pending = dut.u_mshr.u_table.valid[m]
+                && (dut.u_mshr.u_table.need[m] & ~dut.u_mshr.u_table.requested[m]) != '0;
+        if (pending && !issue_waiting[m]) begin
+          issue_waiting[m]    = 1'b1;
+          issue_wait_start[m] = cycle;
+        end else if (!pending && issue_waiting[m]) begin
+          issue_waiting[m] = 1'b0;
+          issue_waits++;
+          if (cycle - issue_wait_start[m] > issue_wait_max) begin
+            issue_wait_max   = cycle - issue_wait_start[m];
+            issue_wait_entry = m;
+          end
+        end
+      end
+    end
+  end
+
+  // Full-line streaming loads of fresh lines, as many as the read identifiers allow, so that
+  // every entry is taken and the lowest free entries are refilled at once.
+  task automatic stream_phase();
+    int unsigned start;
+
+    read_interval    = StreamInterval;
+    issue_wait_max   = 0;
+    issue_wait_entry = 0;
+    issue_waits      = 0;
+    stream_watch     = 1'b1;
+    start            = cycle;
+    for (int n = 0; n < StreamReads; n++) begin
+      issue_read(line_in_set(n % Sets, StreamFirstTag + n / Sets), 4'hf, RVM_POL_STREAM);
+    end
+    drain();
+    stream_watch  = 1'b0;
+    read_interval = 0;
+
+    $display("stream: %0d loads in %0d cycles, %0d reads chosen, longest wait %0d cycles (entry %0d), bound %0d",
+             StreamReads, cycle - start, issue_waits, issue_wait_max, issue_wait_entry,
+             StreamBound);
+    checks++;
+    if (issue_waits < StreamReads || issue_wait_max > StreamBound) begin
+      $display("error: stream: an entry waited %0d cycles for its read, bound %0d",
+               issue_wait_max, StreamBound);
+      errors++;
+    end
+  endtask
