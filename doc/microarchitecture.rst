@@ -1360,7 +1360,10 @@ Path to memory
    entries. A write that meets a closed, sent or awaiting entry waits in the
    replay queue for the entry's write response, and atomics wait for every
    entry of their line. Closed entries are sent round robin from the entry
-   after the last one sent. A miss that hits the buffer copies the buffered
+   after the last one sent. After its final write response an entry sends
+   the acknowledgments of its stores, and entries with acknowledgments to
+   send take turns round robin from the entry after the last one that sent
+   all of its own. A miss that hits the buffer copies the buffered
    bytes, under their byte mask, into its MSHR line buffer. Fully buffered
    sectors are not read, partial ones are read and merged under the buffered
    bytes. Bytes merged after the forward's lookup are newer than the miss and

@@ -376,19 +376,30 @@ module rvm_l2_wbuf
   assign wr_data.poison = burst_poison[beat];
   assign wr_data.last   = beat == burst_last;
 
-  // acknowledgments
+  // acknowledgments, entries round robin from the one after the last that sent all of its own
   logic              ack_found;
   logic [IndexW-1:0] ack_index;
+  logic [IndexW-1:0] ack_start;
+  logic              ack_last;
 
   always_comb begin
     ack_found = 1'b0;
     ack_index = '0;
-    for (int e = Entries - 1; e >= 0; e--) begin
+    for (int k = Entries - 1; k >= 0; k--) begin
+      logic [IndexW-1:0] e;
+      e = ack_start + IndexW'(k);
       if (state[e] == WB_ACK) begin
         ack_found = 1'b1;
-        ack_index = IndexW'(e);
+        ack_index = e;
       end
     end
+  end
+
+  assign ack_last = ack_found && ack_ready && ack_next[ack_index] + 1'b1 == ack_count[ack_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ack_start <= '0;
+    else if (ack_last) ack_start <= ack_index + 1'b1;
   end
 
   assign ack_valid = ack_found;
@@ -498,9 +509,7 @@ module rvm_l2_wbuf
       end
       if (ack_found && ack_ready) begin
         ack_next[ack_index] <= ack_next[ack_index] + 1'b1;
-        if (ack_next[ack_index] + 1'b1 == ack_count[ack_index]) begin
-          state[ack_index] <= held[ack_index] ? WB_HELD : WB_FREE;
-        end
+        if (ack_last) state[ack_index] <= held[ack_index] ? WB_HELD : WB_FREE;
       end
       if (hold_release) begin
         state[hold_release_index] <= WB_FREE;
@@ -515,8 +524,7 @@ module rvm_l2_wbuf
 
   assign released = (wr_rsp_valid && response_final && ack_count[wr_rsp.entry] == '0
                     && !held[wr_rsp.entry])
-      || (ack_found && ack_ready && ack_next[ack_index] + 1'b1 == ack_count[ack_index]
-          && !held[ack_index])
+      || (ack_last && !held[ack_index])
       || hold_release;
 
   always_comb begin
@@ -688,6 +696,26 @@ module rvm_l2_wbuf
   else $error("rvm_l2_wbuf: release of an entry that is not held");
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_atomic |-> !cmd_write_valid
                    && !cmd_ack_valid);
+
+  // an entry that waits to acknowledge sees at most the slots of every other entry go first
+  localparam int unsigned AckBound = (Entries - 1) * ACK_SLOTS;
+  int unsigned acks_passed[Entries];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acks_passed <= '{default: 0};
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (state[e] != WB_ACK || (ack_found && ack_index == IndexW'(e))) acks_passed[e] <= 0;
+        else if (ack_found && ack_ready) acks_passed[e] <= acks_passed[e] + 1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < Entries; e++) begin : gen_ack_bound
+    assert property (@(posedge clk) disable iff (!rst_n) acks_passed[e] <= AckBound)
+    else $error("rvm_l2_wbuf: entry %0d acknowledged after more than the others hold", e);
+  end
 
   // no two entries of one line are outstanding on the port
   for (genvar a = 0; a < Entries; a++) begin : gen_unique
