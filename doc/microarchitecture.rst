@@ -1385,7 +1385,9 @@ Poison
 System sweep
    A system invalidation invalidates every system-shared line and closes every
    pending system-shared MSHR to merging and installing. The shortcut that
-   acknowledges at once when nothing is to be swept counts those MSHRs. A
+   acknowledges at once when nothing is to be swept counts those MSHRs. The
+   responder sends the acknowledgments owed to the SMs round robin, from the
+   SM after the last one answered. A
    SYS-scope load of a system-shared line reads memory and neither allocates
    nor updates the L2 line.
 

@@ -148,14 +148,19 @@ module rvm_l2_rsp
   logic [$clog2(Sources)-1:0] last_grant;
   logic                       sysinv_found;
   logic [       RVM_SM_W-1:0] sysinv_dst;
+  logic [       RVM_SM_W-1:0] sysinv_start;
 
+  // system invalidation acknowledgments, SMs round robin from the one after the last answered
   always_comb begin
     sysinv_found = 1'b0;
     sysinv_dst   = '0;
-    for (int i = CFG.num_sms - 1; i >= 0; i--) begin
-      if (sysinv_pending[i]) begin
+    for (int k = CFG.num_sms - 1; k >= 0; k--) begin
+      int unsigned sm;
+      sm = 32'(sysinv_start) + 32'(k);
+      if (sm >= CFG.num_sms) sm = sm - CFG.num_sms;
+      if (sysinv_pending[sm]) begin
         sysinv_found = 1'b1;
-        sysinv_dst   = RVM_SM_W'(i);
+        sysinv_dst   = RVM_SM_W'(sm);
       end
     end
   end
@@ -183,12 +188,16 @@ module rvm_l2_rsp
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      credits    <= CreditW'(CFG.xbar_buf_depth);
-      last_grant <= '0;
+      credits      <= CreditW'(CFG.xbar_buf_depth);
+      last_grant   <= '0;
+      sysinv_start <= '0;
     end else begin
       credits <= credits - CreditW'(grant != '0) + CreditW'(rsp_credit);
       for (int s = 0; s < Sources; s++) begin
         if (grant[s]) last_grant <= ($clog2(Sources))'(s);
+      end
+      if (grant[3]) begin
+        sysinv_start <= sysinv_dst == RVM_SM_W'(CFG.num_sms - 1) ? '0 : sysinv_dst + 1'b1;
       end
     end
   end
@@ -290,6 +299,25 @@ module rvm_l2_rsp
   else $error("rvm_l2_rsp: credit returned with none outstanding");
   assert property (@(posedge clk) disable iff (!rst_n) (grant & ~request) == '0)
   else $error("rvm_l2_rsp: grant without a request");
+
+  // an SM owed an acknowledgment sees every other SM answered at most once ahead of it
+  int unsigned sysinv_passed[CFG.num_sms];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sysinv_passed <= '{default: 0};
+    end else begin
+      for (int i = 0; i < CFG.num_sms; i++) begin
+        if (!sysinv_pending[i] || sysinv_sent[i]) sysinv_passed[i] <= 0;
+        else if (grant[3]) sysinv_passed[i] <= sysinv_passed[i] + 1;
+      end
+    end
+  end
+
+  for (genvar i = 0; i < CFG.num_sms; i++) begin : gen_sysinv_bound
+    assert property (@(posedge clk) disable iff (!rst_n) sysinv_passed[i] < CFG.num_sms)
+    else $error("rvm_l2_rsp: acknowledgment to SM %0d passed over by more than the other SMs", i);
+  end
 `endif
 
 endmodule
