@@ -934,6 +934,17 @@ Atomic result slot
    atomics in 411 cycles for 64-bit add, 32-bit add, FP32 add and
    compare-and-swap each.
 
+   Such a stream leaves no issue cycle to the other passes, so the issue
+   stage counts the bubble cycles in which a lock pass, an install, a sweep
+   or maintenance pass, or a woken replay that does not follow, waits. After
+   32 of them it holds the following atomics, new and replayed, until a cycle
+   without a bubble. The atomics already issued make at most five more
+   bubbles, so the waiting pass takes a cycle within 37 bubble cycles, after
+   which the stream goes on. An assertion in ``rvm_l2_issue`` checks that
+   bound, and ``make test-l2`` (atomic stream phase) sends a load miss and
+   1,500 single-lane atomics to one word right behind it, and fails unless
+   the miss's install waits at most 37 cycles.
+
    The unit admits an atomic while fewer than sixteen are counted from issue
    to response, which covers the eight cycles from issue to the response
    queue at one per cycle and the wait for the response network.

@@ -80,6 +80,8 @@ module rvm_l2_issue
   localparam int unsigned SliceBits = $clog2(CFG.num_slices);
   localparam int unsigned WakeTimeout = 63;
   localparam int unsigned AmoWindow = 6;
+  localparam int unsigned BubbleWait = 32;
+  localparam int unsigned BubbleWaitW = $clog2(BubbleWait + 1);
 
   logic                                    in_valid;
   req_flit_t                               in_flit;
@@ -99,6 +101,10 @@ module rvm_l2_issue
   logic                                    follow_replay;
   logic                                    follow_new;
   logic                                    a_new;
+  logic                                    passes_waiting;
+  logic        [          BubbleWaitW-1:0] bubble_waited;
+  logic                                    bubble_yield;
+  logic                                    hold_requests;
 
   /* verilator lint_off UNUSEDSIGNAL */  // the set is a slice of the line address
   function automatic logic [SetW-1:0] set_of(input rvm_line_t line);
@@ -154,6 +160,23 @@ module rvm_l2_issue
   assign follow_new = in_flit.kind == RVM_REQ_ATOMIC && !in_flit.sys_shared
                     && in_flit.line == amo_bubble_line && in_flit.sector == amo_bubble_sector;
 
+  // Every atomic closes the issue cycle five later to all but an atomic that follows it, so an
+  // unbroken stream of following atomics would keep the other passes out for good. Once one of
+  // them has waited BubbleWait such cycles, followers are held until a cycle without a bubble.
+  assign passes_waiting = lock_valid || (install_valid && !install_inflight) || sweep_valid
+                        || maint_valid || (replay_valid && !follow_replay
+                        && (replay_chain || (!replay_inflight && replay_wake)));
+  assign bubble_yield = bubble_waited == BubbleWaitW'(BubbleWait);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bubble_waited <= '0;
+    else if (!amo_bubble) bubble_waited <= '0;
+    else if (passes_waiting && !bubble_yield) bubble_waited <= bubble_waited + 1'b1;
+  end
+
+  // replays and new requests wait for the end of the bubbles once another pass has waited
+  assign hold_requests = amo_bubble && bubble_yield;
+
   // an urgent scrub read takes the slot ahead of locks, installs, replays and new requests
   assign go_any = init_done && pipe_ready && !scrub_urgent;
   assign go = go_any && !amo_bubble;
@@ -162,11 +185,11 @@ module rvm_l2_issue
   assign a_sweep = go && !a_lock && !a_install && sweep_valid;
   assign a_maint = go && !a_lock && !a_install && !a_sweep && maint_valid;
   assign a_replay = go_any && (!amo_bubble || follow_replay) && !a_lock && !a_install && !a_sweep
-                  && !a_maint && replay_valid && amo_replay_ok && job_room
+                  && !a_maint && replay_valid && amo_replay_ok && job_room && !hold_requests
                   && (replay_chain || (!replay_inflight && replay_wake));
   assign a_new = go_any && (!amo_bubble || follow_new) && !a_lock && !a_install && !a_sweep
                && !a_maint && !a_replay && in_valid && amo_new_ok && job_room && replay_room
-               && !hold_new;
+               && !hold_new && !hold_requests;
   assign a_scrub = init_done && pipe_ready && !amo_bubble && !a_lock && !a_install && !a_sweep
                  && !a_maint && !a_replay && !a_new && scrub_valid;
 
@@ -268,6 +291,18 @@ module rvm_l2_issue
   assert property (@(posedge clk) disable iff (!rst_n) amo_bubble && tag_read |-> amo_issue
       && !amo_issue_sys)
   else $error("rvm_l2_issue: a pass other than a following atomic took an atomic result slot");
+
+  // a pass kept out by bubbles gets a free cycle once the followers already issued have passed
+  int unsigned bubbles_passed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) bubbles_passed <= 0;
+    else if (!amo_bubble || !passes_waiting) bubbles_passed <= 0;
+    else bubbles_passed <= bubbles_passed + 1;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) bubbles_passed <= BubbleWait + 5)
+  else $error("rvm_l2_issue: a pass waited behind atomic bubbles past the limit");
 `endif
 
 endmodule

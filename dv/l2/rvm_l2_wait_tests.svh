@@ -68,3 +68,55 @@
       errors++;
     end
   endtask
+
+  // A stream of single-lane atomics to one word keeps every issue cycle a bubble. Once an install
+  // has waited 32 such cycles, followers are held, and the atomics already issued leave at most
+  // five more bubbles before the cycle the install takes.
+  localparam int unsigned BubbleAtomics = 1500;
+  localparam int unsigned InstallBound = 32 + 5;
+
+  bit          bubble_watch;
+  int unsigned install_wait_run;
+  int unsigned install_wait_max;
+  int unsigned installs_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n || !bubble_watch) begin
+      install_wait_run = 0;
+    end else begin
+      if (dut.install_valid && !dut.a_install && !dut.u_issue.install_inflight) install_wait_run++;
+      else install_wait_run = 0;
+      if (install_wait_run > install_wait_max) install_wait_max = install_wait_run;
+      if (dut.a_install) installs_seen++;
+    end
+  end
+
+  task automatic atomic_stream_phase();
+    rvm_line_t hot;
+    rvm_line_t cold;
+    int unsigned start;
+
+    hot  = line_in_set(60, StreamFirstTag + 200);
+    cold = line_in_set(61, StreamFirstTag + 200);
+    issue_read(hot, 4'hf, RVM_POL_NORMAL);
+    drain();
+    install_wait_max = 0;
+    installs_seen    = 0;
+    bubble_watch     = 1'b1;
+    start            = cycle;
+    issue_read(cold, 4'hf, RVM_POL_NORMAL);
+    for (int n = 0; n < BubbleAtomics; n++) begin
+      issue_atomic(hot, 2'd2, RVM_AMO_ADD, 1'b1, 2'b01, {3'd0, 3'd4}, 256'(n + 1));
+    end
+    drain();
+    bubble_watch = 1'b0;
+
+    $display("atomic stream: %0d atomics in %0d cycles, %0d installs, longest install wait %0d cycles, bound %0d",
+             BubbleAtomics, cycle - start, installs_seen, install_wait_max, InstallBound);
+    checks++;
+    if (installs_seen == 0 || install_wait_max > InstallBound) begin
+      $display("error: atomic stream: an install waited %0d cycles behind atomics, bound %0d",
+               install_wait_max, InstallBound);
+      errors++;
+    end
+  endtask
