@@ -593,7 +593,9 @@ Stages
    replay, a new request from the input queue and a scrub read. An urgent
    scrub read goes ahead of all of them (see Patrol scrubber), and the issue
    cycle of an atomic result is open only to an atomic that follows its owner
-   (see Atomic result slot). The update stage compares the tag entries as
+   (see Atomic result slot). Replays and new requests are held while the
+   miss handler's stager has waited long for its read (see Miss path, Stage).
+   The update stage compares the tag entries as
    read, looks up the MSHRs, the write-back buffer, the replay queue, the
    locks and the atomic pipeline, chooses the victim and decides (see
    Decision modules). The data stage reads or writes the sectors of the pass
@@ -1510,9 +1512,12 @@ Stage
    slots and requests the install pass. The read enables of the line RAMs come
    from the stager's registers, not from the take. A merge read of the line
    buffer has its banks first, so the stager's read waits for a cycle without
-   one. The slot of the last issued install stays selected after the pass,
-   because the result stage of an install that writes back failed bytes reads
-   the line two cycles after the update stage.
+   one. Stores can merge into other entries in every cycle, so once the read
+   has waited 16 cycles the issue stage holds replays and new requests until
+   it is made, three cycles later at most. The slot of the last issued
+   install stays selected after the pass, because the result stage of an
+   install that writes back failed bytes reads the line two cycles after the
+   update stage.
 
    The line, set, way and system flag of the staged entry, and whether it
    still installs, are copied into the stager's registers at the take, so the
@@ -1531,6 +1536,12 @@ Stage
    state, so a late outcome never meets it. An entry spends five cycles in the
    stager at the least (take, read, load, install issue, outcome), as long as
    the walker needs for a line of one four-sector waiter.
+
+   ``make test-l2`` (merge stream phase) reads one line from memory and then
+   stops the read port, so that the misses of four more lines wait for their
+   reads, and sends 1,500 full-sector stores to the other sectors of those
+   lines back to back. It fails if the stager waits more than 19 cycles for a
+   read.
 
 Walk
    The walker reads the first waiter record in the cycle it takes the entry

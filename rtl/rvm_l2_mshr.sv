@@ -50,6 +50,9 @@ module rvm_l2_mshr
     input logic                                       close_sys,
     input logic                                       issue_hold,
 
+    // the stager's read has waited long for the line buffer, and requests are held
+    output logic stage_urgent,
+
     // memory port
     output logic            rd_req_valid,
     input  logic            rd_req_ready,
@@ -292,6 +295,7 @@ module rvm_l2_mshr
       .rd_rsp_data         (rd_rsp.data),
       .merge_reading       (merge_reading),
       .stage_read          (stage_read),
+      .stage_urgent        (stage_urgent),
       .merge_read_data     (merge_read_data),
       .install_valid       (install_valid),
       .install_issue       (install_issue),

@@ -55,6 +55,7 @@ module rvm_l2_mshr_fill
     // line buffer of the merged writes
     input  logic                               merge_reading,
     output logic                               stage_read,
+    output logic                               stage_urgent,
     input  rvm_sector_data_t [RVM_SECTORS-1:0] merge_read_data,
 
     // install pass, one line at a time
@@ -89,6 +90,8 @@ module rvm_l2_mshr_fill
   localparam int unsigned SetW = $clog2(CFG.l2_sets);
   localparam int unsigned WayW = $clog2(CFG.l2_ways);
   localparam int unsigned DrainCycles = 2;
+  localparam int unsigned StageWait = 16;
+  localparam int unsigned StageWaitW = $clog2(StageWait + 1);
   localparam int unsigned Records = 4;
   localparam int unsigned RecordCountW = $clog2(Records + 1);
 
@@ -121,6 +124,7 @@ module rvm_l2_mshr_fill
   stage_state_e                                                  stage_state;
   logic                                                          stage_slot;
   logic                                                          stage_reading;
+  logic             [           StageWaitW-1:0]                  stage_waited;
   rvm_line_t                                                     stage_line;
   logic             [                 SetW-1:0]                  stage_set;
   logic             [                 WayW-1:0]                  stage_way;
@@ -190,6 +194,16 @@ module rvm_l2_mshr_fill
   // read of the line buffer takes its banks first, so the stager waits in STAGE_READ until a
   // cycle without one.
   assign stage_read = stage_reading && !merge_reading;
+
+  // Stores can merge into other entries in every cycle, so once the read has waited StageWait
+  // cycles the issue stage holds requests until it is made.
+  assign stage_urgent = stage_waited == StageWaitW'(StageWait);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_waited <= '0;
+    else if (!stage_reading || !merge_reading) stage_waited <= '0;
+    else if (!stage_urgent) stage_waited <= stage_waited + 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

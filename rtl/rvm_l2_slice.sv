@@ -94,6 +94,7 @@ module rvm_l2_slice
   logic             [   RVM_SECTORS+2:0]             record_room;
   logic                                              pipe_ready;
   logic                                              mshr_issue_hold;
+  logic                                              mshr_stage_urgent;
   logic                                              wb_issue_hold;
 
 
@@ -509,6 +510,7 @@ module rvm_l2_slice
       .scrub_valid      (scrub_valid),
       .scrub_urgent     (scrub_urgent),
       .scrub_set        (scrub_set),
+      .stage_urgent     (mshr_stage_urgent),
       .job_count        (job_count),
       .jobs_later       (jobs_later),
       .mshr_released    (mshr_released),
@@ -1169,6 +1171,7 @@ module rvm_l2_slice
       .forward_data        (wb_forward_data),
       .close_sys           (mshr_close_sys),
       .issue_hold          (mshr_issue_hold),
+      .stage_urgent        (mshr_stage_urgent),
       .rd_req_valid        (rd_req_valid),
       .rd_req_ready        (rd_req_ready),
       .rd_req              (rd_req),

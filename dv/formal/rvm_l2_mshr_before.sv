@@ -1,6 +1,6 @@
 // reference copy of rtl/rvm_l2_mshr.sv at commit 9b2afd97bfa9ee6acb402560bab9fc993e6dfa83,
 // the unit before its split into table, written-byte and fill units, renamed to sit beside it.
-// The round-robin read issue of the table is applied here as well.
+// The round-robin read issue of the table and the stager's request hold are applied here as well.
 module rvm_l2_mshr_before
   import rvm_pkg::*;
 #(
@@ -53,6 +53,9 @@ module rvm_l2_mshr_before
     input logic                                       close_sys,
     input logic                                       issue_hold,
 
+    // the stager's read has waited long for the line buffer, and requests are held
+    output logic stage_urgent,
+
     // memory port
     output logic            rd_req_valid,
     input  logic            rd_req_ready,
@@ -100,6 +103,8 @@ module rvm_l2_mshr_before
   localparam int unsigned WayW = $clog2(CFG.l2_ways);
   localparam int unsigned WaiterRecW = RVM_SM_W + RVM_FLIT_ID_W + RVM_SECTORS;
   localparam int unsigned DrainCycles = 2;
+  localparam int unsigned StageWait = 16;
+  localparam int unsigned StageWaitW = $clog2(StageWait + 1);
   localparam int unsigned Records = 4;
   localparam int unsigned RecordCountW = $clog2(Records + 1);
 
@@ -240,6 +245,7 @@ module rvm_l2_mshr_before
   logic             [               IndexW-1:0]                  stage_index;
   logic                                                          stage_slot;
   logic                                                          stage_reading;
+  logic             [           StageWaitW-1:0]                  stage_waited;
   rvm_line_t                                                     stage_line;
   logic             [                 SetW-1:0]                  stage_set;
   logic             [                 WayW-1:0]                  stage_way;
@@ -318,6 +324,16 @@ module rvm_l2_mshr_before
   // read of the line buffer takes its banks first, so the stager waits in STAGE_READ until a
   // cycle without one.
   assign stage_read = stage_reading && !merge_reading;
+
+  // Stores can merge into other entries in every cycle, so once the read has waited StageWait
+  // cycles the issue stage holds requests until it is made.
+  assign stage_urgent = stage_waited == StageWaitW'(StageWait);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stage_waited <= '0;
+    else if (!stage_reading || !merge_reading) stage_waited <= '0;
+    else if (!stage_urgent) stage_waited <= stage_waited + 1'b1;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -55,6 +55,9 @@ module rvm_l2_mshr_equiv
     input logic                                  close_sys,
     input logic                                  issue_hold,
 
+    // requests held for the stager's read
+    output logic stage_urgent,
+
     // memory port
     output logic            rd_req_valid,
     input  logic            rd_req_ready,
@@ -160,6 +163,7 @@ module rvm_l2_mshr_equiv
         .forward_data        (forward_data),
         .close_sys           (close_sys),
         .issue_hold          (issue_hold),
+        .stage_urgent        (stage_urgent),
         .rd_req_valid        (rd_req_valid),
         .rd_req_ready        (rd_req_ready),
         .rd_req              (rd_req),
@@ -236,6 +240,7 @@ module rvm_l2_mshr_equiv
         .forward_data        (forward_data),
         .close_sys           (close_sys),
         .issue_hold          (issue_hold),
+        .stage_urgent        (stage_urgent),
         .rd_req_valid        (rd_req_valid),
         .rd_req_ready        (rd_req_ready),
         .rd_req              (rd_req),

@@ -2238,6 +2238,8 @@ module rvm_l2_tb;
     $display("fill error phase done: %0d checks, %0d errors", checks, errors);
     stream_phase();
     $display("stream phase done: %0d checks, %0d errors", checks, errors);
+    merge_stream_phase();
+    $display("merge stream phase done: %0d checks, %0d errors", checks, errors);
     atomic_stream_phase();
     $display("atomic stream phase done: %0d checks, %0d errors", checks, errors);
 

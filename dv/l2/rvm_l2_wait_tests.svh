@@ -69,6 +69,66 @@
     end
   endtask
 
+  // The stager reads a line only in a cycle without a merge read of the line buffer. Requests are
+  // held once it has waited StageWait (16) cycles, so the read is made three cycles later: the
+  // held issue cycle, the update stage without a merge and the merge read that does not follow.
+  localparam int unsigned MergeStores = 1500;
+  localparam int unsigned MergeLines = 4;
+  localparam int unsigned MergeBound = 16 + 3;
+
+  bit          merge_watch;
+  int unsigned stage_read_run;
+  int unsigned stage_read_max;
+
+  always @(posedge clk) begin
+    if (!rst_n || !merge_watch) begin
+      stage_read_run = 0;
+    end else begin
+      if (dut.u_mshr.u_fill.stage_reading) stage_read_run++;
+      else stage_read_run = 0;
+      if (stage_read_run > stage_read_max) stage_read_max = stage_read_run;
+    end
+  end
+
+  // A load of one line is read from memory while the port then takes no read, so the misses of
+  // further lines keep waiting for theirs. Full-sector stores to the other sectors of those lines
+  // follow back to back and merge into their entries while the first line's entry is staged.
+  task automatic merge_stream_phase();
+    rvm_line_t   staged;
+    rvm_line_t   lines  [MergeLines];
+    int unsigned reads_start;
+
+    staged         = line_in_set(8, StreamFirstTag + 100);
+    stage_read_max = 0;
+    merge_watch    = 1'b1;
+    reads_start    = memory_reads;
+    issue_read(staged, 4'hf, RVM_POL_NORMAL);
+    while (memory_reads == reads_start) @(posedge clk);
+    read_interval = 1 << 30;
+    for (int n = 0; n < MergeLines; n++) begin
+      lines[n] = line_in_set(n, StreamFirstTag + 100);
+      issue_read(lines[n], 4'b0001, RVM_POL_NORMAL);
+    end
+    for (int n = 0; n < MergeStores; n++) begin
+      issue_write(lines[n % MergeLines], 2'(1 + (n / MergeLines) % 3), '1, random_data(),
+                  RVM_POL_NORMAL);
+    end
+    read_interval = 0;
+    drain();
+    merge_watch = 1'b0;
+    foreach (lines[n]) issue_read(lines[n], 4'hf, RVM_POL_NORMAL);
+    drain();
+
+    $display("merge stream: %0d stores, longest stager read %0d cycles, bound %0d", MergeStores,
+             stage_read_max, MergeBound);
+    checks++;
+    if (stage_read_max > MergeBound) begin
+      $display("error: merge stream: the stager waited %0d cycles for its read, bound %0d",
+               stage_read_max, MergeBound);
+      errors++;
+    end
+  endtask
+
   // A stream of single-lane atomics to one word keeps every issue cycle a bubble. Once an install
   // has waited 32 such cycles, followers are held, and the atomics already issued leave at most
   // five more bubbles before the cycle the install takes.
