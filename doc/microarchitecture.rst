@@ -1466,6 +1466,9 @@ Allocation
    and readers of an entry are updated from the entry's own values, so the
    command index only enables them, and the waiter record address takes the
    count of the matched entry, which is the entry that every merge names.
+   At most one entry that is not installed holds a line, so the lookup forms
+   the matched index as the OR of the indices that hit, and an assertion in
+   ``rvm_l2_mshr_table`` checks that no two hit.
 
 Read issue
    The table chooses one read into its request register whenever the

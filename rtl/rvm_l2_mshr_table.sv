@@ -148,6 +148,10 @@ module rvm_l2_mshr_table
   end
 
   // lookup
+  // At most one entry that is not installed holds a line, so the matched index is the OR of the
+  // indices that hit, which is shallower than a priority search.
+  logic [Mshrs-1:0] lookup_hits;
+
   always_comb begin
     match       = 1'b0;
     match_index = '0;
@@ -155,9 +159,10 @@ module rvm_l2_mshr_table
     free_index  = '0;
     sys_pending = 1'b0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
-      if (valid[m] && !installed[m] && line[m] == lookup_line) begin
+      lookup_hits[m] = valid[m] && !installed[m] && line[m] == lookup_line;
+      if (lookup_hits[m]) begin
         match       = 1'b1;
-        match_index = IndexW'(m);
+        match_index = match_index | IndexW'(m);
       end
       if (!valid[m]) begin
         free_valid = 1'b1;
@@ -416,6 +421,8 @@ module rvm_l2_mshr_table
                    |-> match_waiters < CountW'(Waiters));
   assert property (@(posedge clk) disable iff (!rst_n) cmd_valid && cmd_alloc |-> !match)
   else $error("rvm_l2_mshr_table: second entry for a line that is not installed");
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lookup_hits))
+  else $error("rvm_l2_mshr_table: two entries that are not installed hold the looked-up line");
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
       rd_req
   ));

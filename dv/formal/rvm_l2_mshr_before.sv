@@ -1,6 +1,7 @@
 // reference copy of rtl/rvm_l2_mshr.sv at commit 9b2afd97bfa9ee6acb402560bab9fc993e6dfa83,
 // the unit before its split into table, written-byte and fill units, renamed to sit beside it.
-// The round-robin read issue of the table and the stager's request hold are applied here as well.
+// The round-robin read issue of the table, the OR of the indices that hit in its lookup and the
+// stager's request hold are applied here as well.
 module rvm_l2_mshr_before
   import rvm_pkg::*;
 #(
@@ -175,6 +176,8 @@ module rvm_l2_mshr_before
   end
 
   // lookup
+  logic [Mshrs-1:0] lookup_hits;
+
   always_comb begin
     match       = 1'b0;
     match_index = '0;
@@ -182,9 +185,10 @@ module rvm_l2_mshr_before
     free_index  = '0;
     sys_pending = 1'b0;
     for (int m = Mshrs - 1; m >= 0; m--) begin
-      if (valid[m] && !installed[m] && line[m] == lookup_line) begin
+      lookup_hits[m] = valid[m] && !installed[m] && line[m] == lookup_line;
+      if (lookup_hits[m]) begin
         match       = 1'b1;
-        match_index = IndexW'(m);
+        match_index = match_index | IndexW'(m);
       end
       if (!valid[m]) begin
         free_valid = 1'b1;
