@@ -106,7 +106,10 @@ export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)/repair.tcl
 # Hold is repaired with 10 ps in hand above the SDC's hold uncertainty, because routing takes a
 # few picoseconds off the fast corner's hold after the last repair (rvm_l2_replay_block ended at
 # -5.8 ps with no margin). The result stage lost 12.6 ps of BC hold between the last repair and the
-# routed result (-2.6 ps) with that margin, so it repairs with 20 ps.
+# routed result (-2.6 ps) with that margin, so it repairs with 20 ps. The tag unit ended at -7.5 ps on
+# a register file's write address, whose clock pin arrives 111.6 ps late inside the macro, so it
+# repairs with 25 ps.
 RVM_HOLD_MARGIN_rvm_l2_result_block = 20
+RVM_HOLD_MARGIN_rvm_l2_tag_block    = 25
 export HOLD_SLACK_MARGIN    = $(or $(RVM_HOLD_MARGIN_$(PNR_BLOCK)),10)
 export SETUP_SLACK_MARGIN   = 0
