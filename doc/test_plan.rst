@@ -301,7 +301,24 @@ Tests
        cycles after the write was accepted
    * - ``perf_l2_hit``, ``perf_stream``
      - 201, 202
-     - L2-hit and streaming bandwidth in the full configuration
+     - L2-hit and streaming bandwidth in the full configuration.
+       ``perf_stream`` also prints the longest wait of a load from acceptance
+       to its last beat and fails when a load waits more than 20,000 cycles
+       or is never answered. Its stream lasts 8,000 cycles, too short to show
+       a load that waits without bound
+   * - ``stream_wait``
+     - 152, 222 (full)
+     - every SM presents a WG STREAM load of one whole line in every cycle in
+       which its port takes one, the lines following one another from
+       0x7C0000000 (0x2A0000000 in the full run) and taken in turn by the
+       SMs, over 12 warps per SM with at most 16 loads outstanding per warp.
+       The stream lasts 24,000 cycles and then drains. Memory reads start
+       144 to 176 cycles after the AR without interleaved bursts, and write
+       responses come after 2 to 10 cycles, so the port's read admission is
+       the bottleneck. The longest load wait and the read bandwidth are
+       printed, and the test fails when a load waits more than 20,000 cycles
+       or is never answered. ``+rvm_stream_cycles=N`` sets the stream length
+       and ``+rvm_stream_base=A`` its first line
    * - ``release_burst``, ``random``, ``random_faults``, ``random_atomics``,
        ``mp_dev``, ``sb_dev``, ``atomics`` (full)
      - 203, 211 to 216

@@ -1911,15 +1911,19 @@ class rvm_tb_tests extends rvm_tb_suite;
     check_load_waits();
   endtask
 
-  // Both SMs present a STREAM line load in every cycle in which their port takes one, each load
-  // the next line of one sequence, for 24,000 cycles or +rvm_stream_cycles. The memory port's
-  // read admission is then the bottleneck, and every load must still be answered within the
-  // bound.
+  // Every SM presents a STREAM line load in every cycle in which its port takes one, each load
+  // the next line of one sequence from +rvm_stream_base, for 24,000 cycles or +rvm_stream_cycles.
+  // The memory port's read admission is then the bottleneck, and every load must still be
+  // answered within the bound.
   task stream_wait();
-    rvm_tb_prog_stream stream = new(40'h07_C000_0000);
+    rvm_tb_prog_stream stream;
+    longint unsigned base = 40'h07_C000_0000;
+    longint unsigned stop_cycle;
     int cycles = 24000;
     real pct;
+    void'($value$plusargs("rvm_stream_base=%h", base));
     void'($value$plusargs("rvm_stream_cycles=%d", cycles));
+    stream = new(base);
     if (cycles <= 2000) begin
       env.fail("+rvm_stream_cycles must exceed the 2000 cycles before the window");
       return;
@@ -1945,10 +1949,11 @@ class rvm_tb_tests extends rvm_tb_suite;
     env.wait_cycles(cycles - 2000);
     stream.stopped = 1;
     pct = read_bandwidth();
+    stop_cycle = env.cycle;
     env.wait_idle();
     watching_waits = 0;
-    $display("streaming reads: %0.1f%% of AXI read bandwidth in cycles 2000 to %0d, %0d lines",
-             pct, cycles, stream.lines);
+    $display("streaming reads: %0.1f%% of AXI read bandwidth from cycle %0d to %0d, %0d lines",
+             pct, window_cycle, stop_cycle, stream.lines);
     foreach (env.axis[p]) begin
       int sectors = env.axis[p].outstanding_sectors_max;
       env.note($sformatf("axi%0d: at most %0d read sectors outstanding", p, sectors));
