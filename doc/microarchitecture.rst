@@ -1599,7 +1599,7 @@ Read admission
    admit a read that takes the memory over ``rd_sectors``. With 160 sectors a
    port keeps 40 line reads outstanding, which over a latency of 144 to 176
    cycles, plus the wait for the shared R channel, bounds streaming reads.
-   ``make run-top TEST=perf_stream CFG=full`` measures 92.5% of the AXI read
+   ``make run-top TEST=perf_stream CFG=full`` measures 92.1% of the AXI read
    bandwidth of the eight ports.
 
 Maintenance and hash change
