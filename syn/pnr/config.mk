@@ -66,9 +66,9 @@ else ifeq ($(PNR_BLOCK),rvm_l1_hold_block)
 export CORE_UTILIZATION  ?= 20
 export RTLMP_BOUNDARY_WT  = 0
 export MACRO_PLACE_HALO   = 4 4
-# The MSHR unit's detailed route at 40% still had 4,609 violations in its second iteration, and
-# the tag unit's 7,088 after its first.
-else ifneq ($(filter $(PNR_BLOCK),rvm_l1_mshr_block rvm_l1_tags_block),)
+# The MSHR unit's detailed route at 40% still had 4,609 violations in its second iteration, the
+# tag unit's 7,088 after its first, and the shared bank plan's 493 after its thirteenth.
+else ifneq ($(filter $(PNR_BLOCK),rvm_l1_mshr_block rvm_l1_tags_block rvm_l1_shared_plan_block),)
 export CORE_UTILIZATION  ?= 30
 else
 export CORE_UTILIZATION  ?= 40
