@@ -626,6 +626,15 @@ Replay wake-up
    retries the head after 63 cycles without such an event. An entry issued
    right behind the head (see Replay rate) needs no wake-up.
 
+   A head that goes back while no MSHR, write-back buffer entry or lock is
+   free keeps the next free entry of that kind for itself until its next
+   pass. A new request in the update stage meanwhile finds no free entry of
+   that kind and replays, because the request issued in the cycle of a release
+   reaches the update stage one cycle ahead of the woken head and would take
+   the entry, and a stream of requests timed to the releases could keep the
+   head waiting without bound. Lock passes, installs and replays can still
+   take a free entry.
+
 Replay rate
    The queue keeps its payload in a RAM that is read one cycle ahead. An issue
    reads the entry behind the one issued, and while the head is in the update

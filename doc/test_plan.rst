@@ -758,6 +758,38 @@ such a line may reach memory with poison, and a later read of the line must
 fetch the sector from memory again. The phase fails unless a merged
 write-through and a correction that found no free lock were both reached.
 
+Its wait phases each keep one request or pass waiting behind a stream of new
+requests that lasts far longer than the stated bound, and fail when the wait
+goes past it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - phase
+     - stimulus and checks
+   * - stream
+     - 2,500 full-line streaming loads of new lines with the read port ready
+       in one cycle of eight. Every MSHR must have requested every sector it
+       needs within 256 cycles (one read acceptance for each of the 32 MSHRs)
+       of first needing one.
+   * - merge stream
+     - a load is read from memory, the read port then takes no read, loads
+       miss on four other lines, and 1,500 full-sector stores merge into their
+       MSHRs back to back. The stager must make its line buffer read within
+       19 cycles of wanting it (16 before requests are held, plus three).
+   * - atomic stream
+     - a load miss followed by 1,500 single-lane atomics to one resident word,
+       so that every issue cycle is an atomic bubble. The miss's install must
+       issue within 37 cycles of being ready (32 bubbles, plus five).
+   * - write-back entry wait
+     - uncached stores to new lines, whose write responses are held, take
+       every write-back buffer entry until one waits in the replay queue. In
+       each of 120 rounds another uncached store is sent, and the
+       oldest write response is released as that store reaches the request
+       port, so that the store is in the update stage in the cycle after the
+       release. The replay head's wait must span at most two releases.
+
 The atomic unit bench under ``dv/atomic`` (``test-atomic``) runs at the unit's
 default forwarding window and at the slice's window of one cycle. Its
 ``unread_followers`` case, and one run of the mixed single-lane FP32 chains,

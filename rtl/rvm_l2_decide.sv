@@ -67,6 +67,11 @@ module rvm_l2_decide
     output rvm_line_t        [   CFG.l2_ways-1:0] way_line,
     input  logic             [   CFG.l2_ways-1:0] wb_way_match,
 
+    // kinds of free entry that the replay head waits for
+    input logic replay_wants_mshr,
+    input logic replay_wants_wb,
+    input logic replay_wants_lock,
+
     // lock of a lock pass, and a free lock for a new read-modify-write
     input logic                                       lock_free_valid,
     input logic             [             LOCK_W-1:0] lock_free_index,
@@ -246,6 +251,17 @@ module rvm_l2_decide
     for (int w = 0; w < Ways; w++) way_line[w] = line_of(entry[w].tag, t_set);
   end
 
+  // free entries open to the pass, a new request leaves those the replay head waits for
+  logic new_request;
+  logic mshr_free_pass;
+  logic wb_free_pass;
+  logic lock_free_pass;
+
+  assign new_request    = t_kind == PASS_REQ && !t_replay;
+  assign mshr_free_pass = mshr_free && !(new_request && replay_wants_mshr);
+  assign wb_free_pass   = wb_free && !(new_request && replay_wants_wb);
+  assign lock_free_pass = lock_free_valid && !(new_request && replay_wants_lock);
+
   // Hit. A line sits in one way at most, so the hit way and its fields are taken by AND-OR from
   // the compare vector and not through a priority encoder. They are zero without a hit.
   always_comb begin
@@ -291,7 +307,7 @@ module rvm_l2_decide
     for (int w = 0; w < Ways; w++) begin
       empty[w]         = !held_ways[w] && entry[w].valid == '0;
       way_dirty[w]     = (entry[w].dirty & entry[w].valid) != '0;
-      way_evictable[w] = !way_dirty[w] || (wb_free && !wb_way_match[w]);
+      way_evictable[w] = !way_dirty[w] || (wb_free_pass && !wb_way_match[w]);
     end
     lru_onehot   = plru_victim(lru);
     victim_found = 1'b0;
@@ -408,7 +424,7 @@ module rvm_l2_decide
       .lock_merge_index  (lock_merge_index),
       .lock_sector_hit   (lock_sector_hit),
       .lock_line_stores  (lock_line_stores),
-      .lock_free_valid   (lock_free_valid),
+      .lock_free_valid   (lock_free_pass),
       .lock_free_index   (lock_free_index),
       .mshr_match        (mshr_match),
       .mshr_match_open   (mshr_match_open),
@@ -416,12 +432,12 @@ module rvm_l2_decide
       .mshr_match_sys    (mshr_match_sys),
       .mshr_match_full   (mshr_match_full),
       .mshr_match_readers(mshr_match_readers),
-      .mshr_free         (mshr_free),
+      .mshr_free         (mshr_free_pass),
       .mshr_free_index   (mshr_free_index),
       .wb_match          (wb_match),
       .wb_match_index    (wb_match_index),
       .wb_match_open     (wb_match_open),
-      .wb_free           (wb_free),
+      .wb_free           (wb_free_pass),
       .wb_free_index     (wb_free_index),
       .wb_match_mask     (wb_match_mask),
       .wb_match_poison   (wb_match_poison),
@@ -463,7 +479,7 @@ module rvm_l2_decide
       .lock_merge_index  (lock_merge_index),
       .lock_sector_hit   (lock_sector_hit),
       .lock_line_stores  (lock_line_stores),
-      .lock_free_valid   (lock_free_valid),
+      .lock_free_valid   (lock_free_pass),
       .lock_free_index   (lock_free_index),
       .mshr_match        (mshr_match),
       .mshr_match_open   (mshr_match_open),
@@ -471,12 +487,12 @@ module rvm_l2_decide
       .mshr_match_sys    (mshr_match_sys),
       .mshr_match_full   (mshr_match_full),
       .mshr_match_readers(mshr_match_readers),
-      .mshr_free         (mshr_free),
+      .mshr_free         (mshr_free_pass),
       .mshr_free_index   (mshr_free_index),
       .wb_match          (wb_match),
       .wb_match_index    (wb_match_index),
       .wb_match_open     (wb_match_open),
-      .wb_free           (wb_free),
+      .wb_free           (wb_free_pass),
       .wb_free_index     (wb_free_index),
       .wb_match_mask     (wb_match_mask),
       .wb_match_poison   (wb_match_poison),

@@ -362,6 +362,9 @@ module rvm_l2_slice
 
   // lock table for read-modify-writes and corrections
   logic                                        lock_free_valid;
+  logic                                        replay_wants_mshr;
+  logic                                        replay_wants_wb;
+  logic                                        replay_wants_lock;
   logic             [         LockW-1:0]       lock_free_index;
   logic                                        lock_pick_valid;
   logic             [         LockW-1:0]       lock_pick;
@@ -605,6 +608,12 @@ module rvm_l2_slice
       .replay_pop            (replay_pop),
       .replay_chain          (replay_chain),
       .replay_head_issued    (replay_head_issued),
+      .mshr_free             (mshr_free),
+      .wb_free               (wb_free),
+      .lock_free_valid       (lock_free_valid),
+      .replay_wants_mshr     (replay_wants_mshr),
+      .replay_wants_wb       (replay_wants_wb),
+      .replay_wants_lock     (replay_wants_lock),
       .mshr_released         (mshr_released),
       .wb_released           (wb_released),
       .lock_pass_sector      (lock_pass_sector),
@@ -681,6 +690,9 @@ module rvm_l2_slice
       .wb_match_awaiting      (wb_match_awaiting),
       .way_line               (way_line),
       .wb_way_match           (wb_way_match),
+      .replay_wants_mshr      (replay_wants_mshr),
+      .replay_wants_wb        (replay_wants_wb),
+      .replay_wants_lock      (replay_wants_lock),
       .lock_free_valid        (lock_free_valid),
       .lock_free_index        (lock_free_index),
       .lock_reading           (lock_pass_reading),

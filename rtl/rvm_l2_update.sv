@@ -84,6 +84,14 @@ module rvm_l2_update
     output logic      replay_chain,
     output logic      replay_head_issued,
 
+    // free entries that the replay head waits for
+    input  logic mshr_free,
+    input  logic wb_free,
+    input  logic lock_free_valid,
+    output logic replay_wants_mshr,
+    output logic replay_wants_wb,
+    output logic replay_wants_lock,
+
     // lock table
     input  logic                   mshr_released,
     input  logic                   wb_released,
@@ -186,6 +194,21 @@ module rvm_l2_update
   assign replay_pop  = t_valid && t_kind == PASS_REQ && !(do_replay || do_park) && t_replay
                      && !replay_squash;
   assign replay_head_issued = t_valid && t_kind == PASS_REQ && t_replay;
+
+  // A head that went back for want of a free miss entry, write-back entry or lock keeps the next
+  // one of that kind from new requests until its next pass. A new request in the update stage in
+  // the cycle after a release would otherwise take the entry ahead of the woken head every time.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_wants_mshr <= 1'b0;
+      replay_wants_wb   <= 1'b0;
+      replay_wants_lock <= 1'b0;
+    end else if (replay_head_issued && !replay_squash) begin
+      replay_wants_mshr <= do_replay && !mshr_free;
+      replay_wants_wb   <= do_replay && !wb_free;
+      replay_wants_lock <= do_replay && !lock_free_valid;
+    end
+  end
 
   // an atomic behind the head issues right behind it when both are atomics of one line
   assign replay_chain = replay_behind && t_flit.kind == RVM_REQ_ATOMIC

@@ -118,6 +118,8 @@ module rvm_l2_tb;
   logic            [127:0] burst_strobe;
   int unsigned             write_latency;
   bresp_t                  bresps         [         $];
+  bit                      bresp_hold;
+  logic                    bresp_release;
   rvm_mem_wr_req_t         write_burst    [         $];
   logic            [  1:0] write_beat;
   bit                      write_line_busy[rvm_line_t];
@@ -257,7 +259,7 @@ module rvm_l2_tb;
     end
     if (rst_n) begin
       for (int i = 0; i < bresps.size(); i++) begin
-        if (bresps[i].due <= cycle) begin
+        if (bresp_hold ? i == 0 && bresp_release : bresps[i].due <= cycle) begin
           line_image_t image;
           wr_rsp_valid <= 1'b1;
           wr_rsp.entry <= bresps[i].entry;
@@ -2242,6 +2244,8 @@ module rvm_l2_tb;
     $display("merge stream phase done: %0d checks, %0d errors", checks, errors);
     atomic_stream_phase();
     $display("atomic stream phase done: %0d checks, %0d errors", checks, errors);
+    wbuf_wait_phase();
+    $display("write-back entry wait phase done: %0d checks, %0d errors", checks, errors);
 
     $display(
         "l2 slice test: %0d checks, %0d errors, %0d cycles, %0d memory reads, %0d memory writes",

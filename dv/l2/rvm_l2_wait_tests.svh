@@ -180,3 +180,88 @@
       errors++;
     end
   endtask
+
+  // Uncached stores whose write responses are held take every write-back entry until one waits
+  // in the replay queue. Each round then sends one more store and releases the oldest response as
+  // that store reaches the request port, so the store is in the update stage in the cycle after
+  // the release. The replay head takes the first entry released after a pass of its
+  // own has found none free, so its wait spans at most two releases.
+  localparam int unsigned WaitRounds = 120;
+  localparam int unsigned WaitRoundCycles = 24;
+  localparam int unsigned WaitReleaseBound = 2;
+
+  bit          wait_attack;
+  bit          wait_watch;
+  int unsigned head_wait_run;
+  int unsigned head_wait_releases;
+  int unsigned head_wait_max;
+  int unsigned head_release_max;
+  int unsigned wait_rounds;
+
+  assign bresp_release = wait_attack && req_valid && req.kind == RVM_REQ_WRITE
+                       && req.policy == RVM_POL_UNCACHED;
+
+  always @(posedge clk) begin
+    if (!rst_n || !wait_watch || dut.replay_pop || dut.u_replay.fill_now == '0) begin
+      head_wait_run      = 0;
+      head_wait_releases = 0;
+    end else begin
+      head_wait_run++;
+      if (dut.wb_released) head_wait_releases++;
+      if (head_wait_run > head_wait_max) head_wait_max = head_wait_run;
+      if (head_wait_releases > head_release_max) head_release_max = head_wait_releases;
+    end
+  end
+
+  task automatic wbuf_wait_phase();
+    int unsigned start;
+    int unsigned next;
+
+    start            = cycle;
+    next             = 0;
+    wait_rounds      = 0;
+    head_wait_max    = 0;
+    head_release_max = 0;
+    bresp_hold       = 1'b1;
+    wait_watch       = 1'b1;
+
+    // uncached stores to new lines until one finds every entry taken and waits
+    for (int n = 0; n < 4 * CFG.l2_wb_entries && dut.u_replay.fill_now == '0; n++, next++) begin
+      issue_write(line_in_set(next % Sets, StreamFirstTag + 300 + next / Sets), 2'd0, '1,
+                  random_data(), RVM_POL_UNCACHED);
+      repeat (8) @(posedge clk);
+    end
+    if (dut.u_replay.fill_now == '0) begin
+      $display("error: write-back entry wait: no store waited for an entry");
+      errors++;
+    end
+    wait_attack = 1'b1;
+    for (int round = 0; round < WaitRounds && cycle - start < Watchdog; round++, next++) begin
+      repeat (WaitRoundCycles) @(posedge clk);
+      // a head woken by its timer in the release cycle would issue ahead of the store
+      while (dut.u_replay.fill_now != '0 && cycle - start < Watchdog
+             && (dut.u_issue.replay_wake || dut.u_issue.wake_timer > 48)) begin
+        @(posedge clk);
+      end
+      issue_write(line_in_set(next % Sets, StreamFirstTag + 300 + next / Sets), 2'd0, '1,
+                  random_data(), RVM_POL_UNCACHED);
+      wait_rounds++;
+    end
+    wait_attack = 1'b0;
+    bresp_hold  = 1'b0;
+    drain();
+    wait_watch = 1'b0;
+
+    $display("write-back entry wait: %0d rounds, longest replay head wait %0d cycles over %0d releases, bound %0d releases",
+             wait_rounds, head_wait_max, head_release_max, WaitReleaseBound);
+    checks++;
+    if (wait_rounds != WaitRounds) begin
+      $display("error: write-back entry wait: %0d of %0d rounds sent", wait_rounds, WaitRounds);
+      errors++;
+    end
+    if (head_release_max > WaitReleaseBound) begin
+      $display("error: write-back entry wait: the replay head waited over %0d releases, bound %0d",
+               head_release_max, WaitReleaseBound);
+      errors++;
+    end
+  endtask
