@@ -265,3 +265,54 @@
       errors++;
     end
   endtask
+
+  // The scrubber walks at the shortest interval while single-lane atomics to one word follow one
+  // another back to back, so the way of their line is held in every cycle. The scrubber must move
+  // on from every sector within two scrub read bounds. The present scrubber starts the wait of a
+  // retried read again, so it fails here, and the phase runs only with +atomic_scrub.
+  localparam int unsigned ScrubAtomics = 8000;
+  localparam int unsigned ScrubSet = 2;
+  localparam int unsigned ScrubStepBound = 2 * ReadBound;
+
+  bit          scrub_stream_watch;
+  int unsigned scrub_step_run;
+  int unsigned scrub_step_max;
+
+  always @(posedge clk) begin
+    if (!rst_n || !scrub_stream_watch || dut.u_scrub.step || !dut.u_scrub.walking) begin
+      scrub_step_run = 0;
+    end else begin
+      scrub_step_run++;
+      if (scrub_step_run > scrub_step_max) scrub_step_max = scrub_step_run;
+    end
+  end
+
+  task automatic atomic_scrub_phase();
+    rvm_line_t   hot;
+    int unsigned start;
+
+    hot = line_in_set(ScrubSet, StreamFirstTag + 400);
+    issue_read(hot, 4'hf, RVM_POL_NORMAL);
+    drain();
+    scrub_step_max = 0;
+    scrub_interval = 16'd1;
+    start = cycle;
+    while (dut.u_scrub.issue_set != ScrubSet && cycle - start < Watchdog) @(posedge clk);
+    scrub_stream_watch = 1'b1;
+    start              = cycle;
+    for (int n = 0; n < ScrubAtomics; n++) begin
+      issue_atomic(hot, 2'd1, RVM_AMO_ADD, 1'b0, 2'b01, {3'd0, 3'd2}, 256'(n + 1));
+    end
+    drain();
+    scrub_stream_watch = 1'b0;
+    scrub_interval     = '0;
+
+    $display("atomic scrub: %0d atomics in %0d cycles, longest scrubber stop %0d cycles, bound %0d",
+             ScrubAtomics, cycle - start, scrub_step_max, ScrubStepBound);
+    checks++;
+    if (scrub_step_max > ScrubStepBound) begin
+      $display("error: atomic scrub: the scrubber stayed %0d cycles at one sector, bound %0d",
+               scrub_step_max, ScrubStepBound);
+      errors++;
+    end
+  endtask
