@@ -502,8 +502,9 @@ Equivalence of split units
 
 ``make formal-equiv`` proves that a unit split into smaller units behaves in
 every cycle as the unit did before the split. A reference copy of the unit as
-it was before the split is kept in ``dv/formal`` under a name of its own
-(``rvm_l2_mshr_before``), and a wrapper (``rvm_l2_mshr_equiv``) instantiates
+it was before the split, with every later change of its behaviour applied, is
+kept in ``dv/formal`` under a name of its own (``rvm_l2_mshr_before``), and a
+wrapper (``rvm_l2_mshr_equiv``) instantiates
 either the copy or the present unit at a reduced size. eqy reads both sides
 with ``read_slang`` and ``SYNTHESIS`` defined, flattens them and maps the RAM
 models to registers.
@@ -534,15 +535,17 @@ defines them.
      - run
    * - ``rvm_l2_mshr`` (``rvm_l2_mshr_table``, ``rvm_l2_mshr_written``,
        ``rvm_l2_mshr_fill``)
-     - ``rvm_l2_mshr_before``, from commit ``9b2afd9``
+     - ``rvm_l2_mshr_before``, from commit ``9b2afd9`` with the table's
+       round-robin read issue, its lookup by the OR of the indices that hit
+       and the stager's request hold applied
      - 2 MSHRs, 2 waiters, 2 sets, 2 ways (``rvm_l2_mshr_split``)
-     - 147 of 147 proved
-     - 261 s wall, 437 cpu-seconds, 2.2 GB in its largest process
+     - 150 of 150 proved
+     - 331 s wall
    * - ``rvm_l2_mshr``, as above
      - as above
      - 4 MSHRs, 4 waiters, 2 sets, 2 ways (``rvm_l2_mshr_split4``)
-     - 175 of 175 proved
-     - 351 s wall, 543 cpu-seconds, 2.2 GB in its largest process
+     - 178 of 178 proved
+     - 370 s wall
 
 The slice never names an entry past the last one, so the wrapper drives
 ``cmd_index``, ``forward_index`` and ``rd_rsp.mshr`` with as many bits as
@@ -552,10 +555,13 @@ proved with bitwuzla, because yices did not finish them in 120 s. Every other
 partition takes yices with a limit of 120 s. A partition that fails, times
 out or ends undecided fails the target.
 
-Each row is one ``make JOBS=2 formal-equiv FORMAL_EQUIV=<name>`` on a
-machine shared with layout runs and a synthesis (load average 12 to 18).
-``make JOBS=2 formal-equiv`` runs both, which took 617 s of wall time in one
-run (282 s and 335 s). About 70 s of the smaller run is spent reading,
+The first row is one ``make JOBS=2 formal-equiv FORMAL_EQUIV=rvm_l2_mshr_split``
+and the second is taken from one ``make JOBS=2 formal-equiv``, which runs
+both, on a machine shared with layout runs, simulations and a synthesis (load
+average 13 to 28). Under the heavier load of that full run the ``line_data``
+partition of the smaller proof did not finish within its 120 s, which fails
+the target, so a run on a loaded machine may have to be repeated. About 70 s
+of the smaller run is spent reading,
 combining and partitioning the two sides, and its slowest partitions are
 ``line_data`` (about 120 s, most of it in the ``xprop`` step) and the line
 buffer's ``last_data`` (about 70 s). At four to six minutes each run is too
