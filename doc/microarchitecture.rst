@@ -594,7 +594,9 @@ Stages
    scrub read goes ahead of all of them (see Patrol scrubber), and the issue
    cycle of an atomic result is open only to an atomic that follows its owner
    (see Atomic result slot). Replays and new requests are held while the
-   miss handler's stager has waited long for its read (see Miss path, Stage).
+   miss handler's stager has waited long for its read (see Miss path, Stage)
+   and after an urgent scrub read has found its way held (see Patrol
+   scrubber).
    The update stage compares the tag entries as
    read, looks up the MSHRs, the write-back buffer, the replay queue, the
    locks and the atomic pipeline, chooses the victim and decides (see
@@ -1367,7 +1369,12 @@ Patrol scrubber
    need no such rule, because the scrubber is held while they run. A lock pass
    or install that loses the slot waits one cycle, as it does for a stopped
    pipeline. The wait count is kept over a hold, and the atomic bubble can still
-   stop the pipeline for five cycles after the read became urgent. A scrub read that
+   stop the pipeline for five cycles after the read became urgent. An urgent
+   read that finds its way held keeps its count, so it is urgent again after
+   its spacing, and replays and new requests are held until the scrubber
+   moves on. An atomic issued in the read's update cycle would otherwise hold
+   the way at every retry, and a stream of atomics to the way would keep the
+   scrubber at that sector. A scrub read that
    finds an error starts the same correction as a request read. The scrub
    data operation is its own code, so the records it makes are counted by the
    scrub counters and not by the request ECC counters.

@@ -793,9 +793,7 @@ goes past it.
      - the scrubber walks at the shortest interval while 8,000 single-lane
        atomics follow one another to one word of a line in the third set. The
        scrubber must move on from every sector within 146 cycles (twice the
-       73-cycle read bound of the scrub progress phase). The phase runs only
-       with the plusarg ``+atomic_scrub``, because it fails on the present
-       RTL: a scrub read whose way the atomics hold is retried without bound.
+       73-cycle read bound of the scrub progress phase).
 
 The atomic unit bench under ``dv/atomic`` (``test-atomic``) runs at the unit's
 default forwarding window and at the slice's window of one cycle. Its

@@ -41,6 +41,7 @@ module rvm_l2_issue
     input logic      [                              1:0] amo_bubble_sector,
     input logic                                          scrub_valid,
     input logic                                          scrub_urgent,
+    input logic                                          scrub_request_hold,
     input logic      [          $clog2(CFG.l2_sets)-1:0] scrub_set,
     input logic                                          stage_urgent,
 
@@ -175,9 +176,9 @@ module rvm_l2_issue
     else if (passes_waiting && !bubble_yield) bubble_waited <= bubble_waited + 1'b1;
   end
 
-  // replays and new requests wait for a stager read that merges have held off long, and for the
-  // end of the bubbles once another pass has waited
-  assign hold_requests = stage_urgent || (amo_bubble && bubble_yield);
+  // replays and new requests wait for a stager read that merges have held off long, for a retried
+  // urgent scrub read, and for the end of the bubbles once another pass has waited
+  assign hold_requests = stage_urgent || scrub_request_hold || (amo_bubble && bubble_yield);
 
   // an urgent scrub read takes the slot ahead of locks, installs, replays and new requests
   assign go_any = init_done && pipe_ready && !scrub_urgent;

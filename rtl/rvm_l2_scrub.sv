@@ -13,6 +13,7 @@ module rvm_l2_scrub
     output logic                           issue_valid,
     output logic [$clog2(CFG.l2_sets)-1:0] issue_set,
     output logic                           issue_urgent,
+    output logic                           request_hold,
     input  logic                           issue,
 
     // position of the pass in the update stage
@@ -55,6 +56,7 @@ module rvm_l2_scrub
   logic                 step;
   logic                 redo;
   logic [    WaitW-1:0] waited;
+  logic                 retried;
 
   assign issue_set = position[PositionW-1-:SetW];
   assign way = position[2+:WayW];
@@ -64,14 +66,25 @@ module rvm_l2_scrub
                       && (!redo || lock_free);
   assign issue_urgent = issue_valid && waited == WaitW'(UrgentWait);
 
+  // An urgent read that found its way held by a lock or an atomic keeps its wait, and replays and
+  // new requests are held until it moves on. An atomic issued in the read's own update cycle
+  // would otherwise hold the way again at every retry.
+  assign request_hold = walking && init_done && !hold && retried;
+
   // a read moves on at its result, unless its correction found no free lock
   assign step = (pass_valid && !pass_retry && !pass_read) || (result_valid && !result_redo);
 
-  // cycles the due read has waited, kept over a hold
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) retried <= 1'b0;
+    else if (step || interval == '0) retried <= 1'b0;
+    else if (pass_valid && pass_retry && waited == WaitW'(UrgentWait)) retried <= 1'b1;
+  end
+
+  // cycles the due read has waited, kept over a hold and a retry
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       waited <= '0;
-    end else if (issue || interval == '0) begin
+    end else if (step || interval == '0) begin
       waited <= '0;
     end else if (issue_valid && waited != WaitW'(UrgentWait)) begin
       waited <= waited + 1'b1;

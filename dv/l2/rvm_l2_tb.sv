@@ -2246,11 +2246,8 @@ module rvm_l2_tb;
     $display("atomic stream phase done: %0d checks, %0d errors", checks, errors);
     wbuf_wait_phase();
     $display("write-back entry wait phase done: %0d checks, %0d errors", checks, errors);
-    // a known failure of the scrubber, run on request only
-    if ($test$plusargs("atomic_scrub")) begin
-      atomic_scrub_phase();
-      $display("atomic scrub phase done: %0d checks, %0d errors", checks, errors);
-    end
+    atomic_scrub_phase();
+    $display("atomic scrub phase done: %0d checks, %0d errors", checks, errors);
 
     $display(
         "l2 slice test: %0d checks, %0d errors, %0d cycles, %0d memory reads, %0d memory writes",

@@ -267,9 +267,9 @@
   endtask
 
   // The scrubber walks at the shortest interval while single-lane atomics to one word follow one
-  // another back to back, so the way of their line is held in every cycle. The scrubber must move
-  // on from every sector within two scrub read bounds. The present scrubber starts the wait of a
-  // retried read again, so it fails here, and the phase runs only with +atomic_scrub.
+  // another back to back, so the way of their line is held in every cycle. A retried urgent read
+  // holds requests until it moves on, so the scrubber leaves every sector within one urgent read
+  // and a retry once the atomics in flight have left, taken here as two scrub read bounds.
   localparam int unsigned ScrubAtomics = 8000;
   localparam int unsigned ScrubSet = 2;
   localparam int unsigned ScrubStepBound = 2 * ReadBound;
