@@ -2026,8 +2026,9 @@ them, and fails when a unit of the top has none.
 
 Results
    The table gives the results of ``make synth`` on the released RTL.
-   ``rvm_l1`` was mapped at commit ``b23bad9`` and the other units in one run
-   at commit ``70a23e8``, whose files of those units are unchanged in the
+   ``rvm_l2_slice`` was mapped at commit ``1c5305f``, ``rvm_l1`` at
+   ``55f3528``, the six small units at ``7ea713c`` and ``rvm_xbar`` at
+   ``70a23e8``. The files of each unit are unchanged from that commit to the
    release. The area includes the macros. The path delay is the arrival time
    at the end point, so a path that starts at an input includes its 694.5 ps
    input delay.
@@ -2093,20 +2094,20 @@ Results
         - 2,278
         - ``u_fadd.b[32]`` to ``r_result[236]``
       * - ``rvm_l2_slice``
-        - 474,156
-        - 173,569
+        - 474,000
+        - 173,590
         - 136
-        - -282.6
-        - 460
-        - 2,747
-        - ``u_issue/t_kind[1]`` to ``u_scrub/issue_set[6]``
+        - -105.6
+        - 11
+        - 2,570
+        - ``u_issue/t_kind[1]`` to ``u_scrub/issue_set[2]``
       * - ``rvm_l1``
-        - 834,572
-        - 170,261
+        - 838,992
+        - 170,718
         - 300
-        - 181.9
+        - 183.2
         - 0
-        - 2,273
+        - 2,272
         - a bank macro's read data to ``u_pipe/u_access/u_beats/late``
       * - ``rvm_mss_status``
         - 21
@@ -2117,9 +2118,12 @@ Results
         - 842
         - ``slice_init_done[9]`` to ``l2_ready``
 
-   The connection check over the reports of the table, gathered in one folder
-   (``syn/report.py``), times 74 connections between units and finds none
-   negative. The tightest is ``rvm_mss_status.l2_ready`` into ``rvm_l1`` and
+   The connection check (``syn/report.py``) needs the port reports of every
+   unit in one folder. It was last run over ``rvm_l1`` at ``b23bad9`` and
+   the other units at ``70a23e8``, and has not been run with the
+   ``rvm_l1`` and ``rvm_l2_slice`` reports of the table, because the
+   crossbar was not mapped again. That run timed 74 connections between
+   units and found none negative. The tightest is ``rvm_mss_status.l2_ready`` into ``rvm_l1`` and
    on to ``sm_req_ready`` at 760 ps, then ``rvm_l2_slice.err_dropped`` to
    ``rvm_err_log`` at 810 ps, and the tightest through the crossbar is
    ``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,048 ps.
@@ -2148,12 +2152,12 @@ Crossbar
    Timing).
 
 L2 slice
-   ``rvm_l2_slice`` misses the clock by 282.6 ps, with a total negative slack
-   of 11,411.8 ps. Its worst path runs from the issue stage's pass kind
-   through the update unit's choice of the pass's line, the MSHR table's line
-   lookup, the request decision and the update unit to the scrubber's next
-   set. That choice of the line drives 60 loads and reaches the line lookups
-   at about 570 ps. A correction carries no data, so the scrubber's next set
+   ``rvm_l2_slice`` misses the clock by 105.6 ps, with a total negative slack
+   of 653.7 ps. Its worst path runs from the issue stage's pass kind
+   through the update unit's choice of the pass's line, the write-back
+   buffer's line lookup, the request decision and the update unit to the
+   scrubber's next set. That choice of the line drives 58 loads and reaches the line lookups
+   at about 575 ps. A correction carries no data, so the scrubber's next set
    depends on the update decision. The failing end points are the following:
 
    .. list-table:: Failing end points of ``rvm_l2_slice`` in ``make synth``
@@ -2161,12 +2165,14 @@ L2 slice
 
       * - End points
         - Worst slack (ps)
-      * - the scrubber's next set, way and walk state
-        - -282.6
-      * - 444 entry bits of the MSHR table that a command writes
-        - -46.1
-      * - one fill count of the replay queue
-        - -5.8
+      * - the scrubber's next set (7 bits)
+        - -105.6
+      * - the scrubber's walk state (2 bits)
+        - -84.2
+      * - the scrubber's way (1 bit)
+        - -30.3
+      * - the scrubber's wait count (1 bit)
+        - -25.9
 
    The update stage is kept short by the choices described with the slice (L2
    slice, Update stage timing, Tag ECC, Write-back buffer command and Late

@@ -126,25 +126,27 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 | elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `b23bad9` |
 | coverage | `coverage`, in `check` | 99.4% line, 98.7% branch, 87 of 87 cover points | `b23bad9` |
 | proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 22 of 22, twins pass on three seeds | `b23bad9` |
-| equivalence of the L2 MSHR split | `formal-equiv` | 147 of 147 and 175 of 175 partitions at 2 and 4 MSHRs | `ac4477e` (MSHR files unchanged at `b23bad9`) |
+| equivalence of the L2 MSHR split | `formal-equiv` | 150 of 150 and 178 of 178 partitions at 2 and 4 MSHRs, the reference copy carrying the same read issue order, lookup and stager hold | `c6a9635` (MSHR files unchanged since) |
 | port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `b23bad9` |
 | mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `b23bad9` (M20's equivalence shown again on the changed decision unit) |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
 | `.ci/run` | `check` | pass, 64.0 minutes on five cores beside three layout runs, 114.8 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `b23bad9` (later commits change documents, layout settings and the declaration of the admission unit's retry entry, which elaborates to the same netlist) |
-| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -282.6 ps; 74 connections between units, none negative | `rvm_l1` at `b23bad9`, the other units at `70a23e8` |
-| layout with the clock uncertainty | `pnr` | fails: 31 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 13 not routed with the released RTL | runs of RTL unchanged in the released tree |
-| gate-level checks | `gates-reset`, `gates-top` | each of the 31 routed blocks passes reset from X, and 23 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
+| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -105.6 ps; the connection check between units not run on these reports (at the units' earlier commits: 74 connections, none negative) | `rvm_l2_slice` at `1c5305f`, `rvm_l1` at `55f3528`, six small units at `7ea713c`, `rvm_xbar` at `70a23e8` |
+| layout with the clock uncertainty | `pnr` | fails: 25 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 19 not routed with the released RTL | runs of RTL unchanged in the released tree |
+| gate-level checks | `gates-reset`, `gates-top` | each of the 25 routed blocks passes reset from X, and 21 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
 What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
-- `rvm_l2_slice` misses the clock by 282.6 ps.
-- 14 blocks are not routed with the clock uncertainty and the released RTL,
+- `rvm_l2_slice` misses the clock by 105.6 ps.
+- 20 blocks are not routed with the clock uncertainty and the released RTL,
   `rvm_l1_hold_block` among them as a miss after two attempts, so they have
   no gate-level check on a routed netlist, and `make pnr` fails.
-  Four routed blocks have had no top-level test with their netlist in place,
-  and four cannot have one.
+  Two routed blocks have had no top-level test with their netlist in place,
+  and two cannot have one.
+- One wait of the L2 has no bound: stores that merge into an open MSHR in
+  every cycle hold off its install (Known issues).
 - `make formal-equiv` and `make model` are not part of `make check`.
 - The 16-SM top is elaborated by Yosys only through the two-SM wrapper.
 
@@ -160,7 +162,8 @@ two-SM build (`small`).
 | request-network saturation throughput, 16x16 | 0.887 flit per input per cycle | none | `test-xbar` |
 | longest head-of-queue wait over every phase, 16x16, counting request cycles with a slice credit | 40 cycles request, 42 response | stated bound 287 | `test-xbar` |
 | L2-hit load throughput, 16 SMs, 2 MiB resident, 20,000 cycles | 493.3 B per cycle, 96.3% of 512 B | 85% of 512 B per cycle | `test-top` (`perf_l2_hit`, full) |
-| streaming reads, memory latency 144 plus up to 32 cycles | 92.2% of the AXI read bandwidth of 8 ports | 90% | `test-top` (`perf_stream`, full) |
+| streaming reads, memory latency 144 plus up to 32 cycles | 92.1% of the AXI read bandwidth of 8 ports, longest load wait 688 cycles | 90% | `test-top` (`perf_stream`, full) |
+| longest load wait under a 24,000-cycle stream of whole-line loads, memory latency 144 to 176 cycles | 574 cycles at two SMs (489 to 579 over seeds 1 to 5) and 574 at 16 SMs, 93.0% of the AXI read bandwidth | every request answered within 20,000 cycles | `test-top` (`stream_wait`, small and full) |
 | device release after the later of the last acknowledgment and the last read return, 48 warps of one SM together under load | 2 cycles at most | 12 cycles | `test-top` (`release_burst`, full and small) |
 | adds to one 64-bit word with two-lane flits | 4,096 lanes from two SMs in 4,445 cycles; 8,192 lanes from 16 SMs in 8,534 cycles | one lane per cycle (the tests allow 2,000 cycles over the lane count) | `test-top` (`hot_atomics` small, `hot_atomics_all_sms` full) |
 | single-lane atomics to one 64-bit word, every warp of every SM | 64-bit add: 4,128 lanes from two SMs in 4,457 cycles, 4,608 from 16 SMs in 4,940; FP32 add: 4,128 in 4,156 and 4,608 in 4,636; CAS loops exact | one atomic per cycle (the tests allow 2,000 cycles over the count) | `test-top` (`hot_atomics_single_lane`, small and full) |
@@ -171,7 +174,7 @@ two-SM build (`small`).
 | RTL line and branch coverage, two-SM tests | 99.4% line, 98.7% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 22 of 22 (19 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
 | protocol models | slice pipeline model: 4,363,187 states in 151 s with no error, its liveness property included (commit `21c41aa`, 37 min for the whole target on two verifier threads beside layout runs); 19 of 19 faulty variants of the three models caught, nine of them of the slice model, the slowest in 207 s (`doc/models.rst`) | no error, each model within 300 s, every variant caught | `model` |
-| equivalence of the L2 MSHR split with the unit before it | 147 of 147 eqy partitions proved at 2 MSHRs and 2 waiters (282 s), 175 of 175 at 4 MSHRs and 4 waiters (335 s), 617 s wall on 2 jobs beside layout runs, 2.2 GB in the largest process; not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
+| equivalence of the L2 MSHR split with the unit before it, with the same later changes applied to both | 150 of 150 eqy partitions proved at 2 MSHRs and 2 waiters (331 s, run alone after the full run timed out one partition at load 28), 178 of 178 at 4 MSHRs and 4 waiters (370 s); not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 89 s wall and 2.4 CPU-minutes in the two-core `.ci/run` below, the planted copy's build included | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
 | mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the two-core `.ci/run` below (439 s wall, 14.0 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
@@ -186,15 +189,16 @@ with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
 of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
 (`doc/microarchitecture.rst`, Synthesis). Every figure below is of the
-released RTL. `rvm_l1` was mapped at commit `b23bad9`, and the other eight
-units in one run at commit `70a23e8`, whose files of those units `git diff`
-shows unchanged in the release.
+released RTL. `rvm_l2_slice` was mapped at commit `1c5305f`, `rvm_l1` at
+`55f3528`, the six small units at `7ea713c` (with the same figures as at
+`70a23e8`) and `rvm_xbar` at `70a23e8`. `git diff` shows the files of each
+unit unchanged from that commit to the release.
 
 | unit | cells (macros apart) | macros | worst setup slack | total negative slack | worst path |
 |---|---|---|---|---|---|
-| `rvm_l1` | 834,572 | 300 | 181.9 ps | 0 | a bank macro's read data through the bank read's parity check to `u_pipe/u_access/u_beats/late` |
+| `rvm_l1` | 838,992 | 300 | 183.2 ps | 0 | a bank macro's read data through the bank read's parity check to `u_pipe/u_access/u_beats/late` |
 | `rvm_xbar` | 660,518 | 240 | 15.9 ps | 0 | `u_rsp_net/u_alloc/grant_in[81]` to `grant_in[133]` |
-| `rvm_l2_slice` | 474,156 | 136 | -282.6 ps | -11,411.8 ps | `u_issue/t_kind[1]` through the update unit's line of the pass, the MSHR table's line lookup, the request decision and the update unit to the scrubber's `issue_set[6]` |
+| `rvm_l2_slice` | 474,000 | 136 | -105.6 ps | -653.7 ps | `u_issue/t_kind[1]` through the update unit's line of the pass, the write-back buffer's line lookup, the request decision and the update unit to the scrubber's `issue_set[2]` |
 | `rvm_l2_atomic` | 19,501 | 0 | 213.5 ps | 0 | `u_fadd.b[32]` to `r_result[236]` |
 | `rvm_csr` | 12,109 | 0 | 281.5 ps | 0 | `paddr[6]` to `u_counters/value[185]` |
 | `rvm_mem_port` | 11,982 | 0 | 1,147.3 ps | 0 | `rd_id_busy[61]` to `read_table[376]` |
@@ -202,16 +206,16 @@ shows unchanged in the release.
 | `rvm_maint` | 523 | 0 | 1,459.3 ps | 0 | `errors[0]` to `errors[1]` |
 | `rvm_mss_status` | 21 | 0 | 963.5 ps | 0 | `slice_init_done[9]` to `l2_ready` |
 
-The connection check over these nine units' reports (`syn/report.py`, as
-`make synth` runs it, over both runs' results in one folder) times 74
-connections between units, and none is negative. The tightest is
-`rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready` at 760 ps,
-then the error-drop count of the slice to `rvm_err_log` at 810 ps and the
-maintenance unit's sweep command into the slice at 823 ps. The first through
-the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,048 ps. The port
-reports come from `make synth-timing-<unit>` on these netlists. Mapping took
-37 minutes and 3.4 GB for the crossbar, 29 minutes and 3.0 GB for `rvm_l1`
-and 7 minutes and 1.6 GB for the slice, beside layout runs.
+The connection check (`syn/report.py`, as `make synth` runs it) needs the
+port reports of all nine units in one folder. It was last run over `rvm_l1`
+at `b23bad9` and the other units at `70a23e8`, and found none of 74
+connections between units negative (the tightest `rvm_mss_status.l2_ready`
+into `rvm_l1` and on to `sm_req_ready` at 760 ps, the first through the
+crossbar `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,048 ps). It has not been
+run with the `rvm_l1` and `rvm_l2_slice` reports of the table above, because
+the crossbar, whose mapping takes 37 minutes and 3.4 GB, was not mapped
+again. Mapping took 14 minutes for `rvm_l1` and about 10 minutes for the
+slice, beside layout runs.
 
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
@@ -281,7 +285,8 @@ trees of two blocks, which the port timing leaves out, and 20 ps for the
 difference between the router's parasitics and sign-off extraction. The hold
 figure is the same 30 ps of skew between blocks, because a short path from a
 neighbour's flop fails at the fast corner. The flow repairs hold with 10 ps in
-hand above it. Layouts made before the SDC had an uncertainty no longer count,
+hand above it (20 ps for `rvm_l2_result_block` and 25 ps for
+`rvm_l2_tag_block`). Layouts made before the SDC had an uncertainty no longer count,
 so each block is laid out again from the RTL, and no ECO was made.
 
 Routed with this SDC (`make pnr-layout` and `syn/pnr/check.py`, slacks after
@@ -306,12 +311,10 @@ cannot replace its unit in the two-SM model (Known issues).
 | `rvm_l2_drain_block` | `dbe4983` | 463 | 0 | 0 | 880.4 ps | 64.8 ps | 1,098.6 ps | 12.0 ps | pass | `maint_wb_all` pass |
 | `rvm_l1_ports_block` | `dbe4983` | 3,002 | 0 | 0 | 740.2 ps | 48.2 ps | 1,047.0 ps | 7.3 ps | pass | `coalescing` pass |
 | `rvm_mss_status_block` | `dbe4983` | 18 | 0 | 0 | 988.6 ps | 107.1 ps | 1,155.6 ps | 26.5 ps | pass | `event_counters` pass |
-| `rvm_l2_scrub_block` | `dbe4983` | 352 | 0 | 0 | 1,007.2 ps | 46.8 ps | 1,161.8 ps | 6.5 ps | pass | `scrub_single` pass |
 | `rvm_l2_sweep_block` | `dbe4983` | 1,100 | 0 | 0 | 920.6 ps | 48.6 ps | 1,120.5 ps | 4.1 ps | pass | `maint_inv_range` pass |
 | `rvm_err_log_block` | `dbe4983` | 1,580 | 0 | 0 | 1,452.3 ps | 48.9 ps | 1,733.6 ps | 5.7 ps | pass | `err_storm` pass |
 | `rvm_maint_block` | `dbe4983` | 781 | 0 | 0 | 1,384.1 ps | 57.5 ps | 1,704.2 ps | 8.3 ps | pass | `maint_wb_all` pass |
 | `rvm_l2_events_block` | `dbe4983` | 1,124 | 0 | 0 | 347.3 ps | 64.4 ps | 846.3 ps | 4.0 ps | pass | `scrub_tag_double` pass |
-| `rvm_l2_update_block` | `dbe4983` | 3,764 | 0 | 0 | 565.1 ps | 52.6 ps | 929.7 ps | 0.2 ps | pass | `write_order` pass |
 | `rvm_l2_replay_block` | `90adfc4` | 6,428 | 8 | 0 | 589.9 ps | 64.6 ps | 976.9 ps | 9.5 ps | pass | `write_order` pass |
 | `rvm_csr_block` | `959bbdd` | 12,831 | 0 | 0 | 416.8 ps | 46.0 ps | 856.3 ps | 2.7 ps | pass | `csr_regs` pass |
 | `rvm_mem_port_block` | `dbe4983` | 14,935 | 0 | 0 | 896.1 ps | 50.9 ps | 1,080.9 ps | 3.8 ps | pass | `port_sector_limit` pass |
@@ -320,19 +323,15 @@ cannot replace its unit in the two-SM model (Known issues).
 | `rvm_l1_scope_block` | `69a4a70` | 17,922 | 0 | 0 | 967.1 ps | 43.9 ps | 1,193.1 ps | 5.3 ps | pass | `release_latency` pass |
 | `rvm_l2_result_block` | `69a4a70` | 21,758 | 0 | 0 | 432.1 ps | 33.3 ps | 793.7 ps | 6.4 ps | pass | `ecc_double` pass |
 | `rvm_l1_shared_ctrl_block` | `69a4a70` | 20,688 | 0 | 0 | 763.5 ps | 47.1 ps | 1,073.5 ps | 5.0 ps | pass | not run |
-| `rvm_l2_mshr_fill_block` | `69a4a70` | 22,223 | 28 | 0 | 618.6 ps | 55.9 ps | 980.1 ps | 4.9 ps | pass | not run |
-| `rvm_l2_mshr_table_block` | `69a4a70` | 24,758 | 0 | 0 | 79.5 ps | 56.0 ps | 689.5 ps | 6.1 ps | pass | not run |
 | `rvm_coalescer_bytes_block` | `69a4a70` | 19,935 | 0 | 0 | 579.5 ps | 65.3 ps | 1,310.5 ps | 13.4 ps | pass | not run |
-| `rvm_l2_rsp_block` | `3003319` | 29,636 | 0 | 0 | 675.4 ps | 44.0 ps | 1,011.2 ps | 4.3 ps | pass | none, reduced |
 | `rvm_l2_line_buffer_block` | `3003319` | 19,155 | 24 | 0 | 898.8 ps | 63.1 ps | 1,425.6 ps | 2.4 ps | pass | none, two sizes |
-| `rvm_l2_decide_block` | `4d3591f` | 20,663 | 0 | 0 | 17.3 ps | 66.1 ps | 665.1 ps | 5.6 ps | pass (no flops) | `random` pass |
 | `rvm_l2_lock_block` | `4d3591f` | 20,799 | 0 | 0 | 279.9 ps | 49.6 ps | 812.6 ps | 5.4 ps | pass | `atomic_lock` pass |
 | `rvm_l2_amo_path_block` | `4d3591f` | 37,613 | 0 | 0 | 229.7 ps | 45.8 ps | 913.2 ps | 7.1 ps | pass | none, reduced |
-| `rvm_l2_issue_block` | `70a23e8` | 18,100 | 0 | 0 | 326.5 ps | 40.1 ps | 857.3 ps | 3.6 ps | pass | `random` pass |
 | `rvm_l1_shared_lanes_block` | `70a23e8` | 28,236 | 0 | 0 | 119.3 ps | 57.3 ps | 700.2 ps | 7.6 ps | pass | `shared_banks` pass |
-| `rvm_l2_wbuf_block` | `70a23e8` | 42,111 | 0 | 0 | 433.0 ps | 54.3 ps | 859.2 ps | 9.1 ps | pass | none, reduced |
 | `rvm_l1_admit_block` | `b23bad9` | 9,719 | 0 | 0 | 242.6 ps | 61.5 ps | 780.5 ps | 2.7 ps | pass | `l1_load_store` pass, in one model with the pass stage's netlist |
 | `rvm_l1_pass_stage_block` | `b23bad9` | 10,490 | 0 | 0 | 1,135.4 ps | 54.0 ps | 1,546.4 ps | 7.9 ps | pass | `l1_load_store` pass, in one model with the admission netlist |
+| `rvm_l1_decide_block` | `7bb7dc7` | 11,880 | 0 | 0 | 208.0 ps | 59.7 ps | 784.8 ps | 1.7 ps | pass (no flops) | `fill_race` pass |
+| `rvm_l1_bank_stage_block` | `b192c54` | 13,445 | 0 | 0 | 1,123.6 ps | 65.4 ps | 1,549.1 ps | 7.7 ps | pass | `l1_parity` pass |
 
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
@@ -360,26 +359,34 @@ the pipeline's D-to-R order rules out.
 
 Missed targets and tests that fail:
 
-- `rvm_l2_slice` misses the clock in `make synth` by 282.6 ps (total
-  negative slack 11,411.8 ps over 460 end points, 474,156 cells and 136
-  macros, commit `70a23e8`). The worst path runs from the issue stage's pass kind through
-  the update unit's choice of the pass's line, which drives 60 loads, the MSHR
-  table's line lookup, the request decision and the update unit to the
-  scrubber's next set. The failing end points are the scrubber's next set,
-  way and walk state (from -282.6 ps), 444 entry bits of the MSHR table that a
-  command writes (from -46.1 ps) and one fill count of the replay queue
-  (-5.8 ps). The design choices that keep the slice at this figure are
-  described in `doc/microarchitecture.rst` (Synthesis).
-- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 31 are routed
+- `rvm_l2_slice` misses the clock in `make synth` by 105.6 ps (total
+  negative slack 653.7 ps over 11 end points, 474,000 cells and 136 macros,
+  commit `1c5305f`). The worst path runs from the issue stage's pass kind
+  through the update unit's choice of the pass's line, which drives 58 loads,
+  the write-back buffer's line lookup, the request decision and the update
+  unit to the scrubber's next set. The failing end points are the scrubber's
+  next set, walk state, way and wait count. The design choices that keep the
+  slice at this figure are described in `doc/microarchitecture.rst`
+  (Synthesis).
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 25 are routed
   with the clock uncertainty of the SDC from RTL unchanged in the released
   tree and pass every check at both corners and the reset check from X
-  (Measured results). `rvm_l1_shared_ctrl_block`, `rvm_l2_mshr_fill_block`,
-  `rvm_l2_mshr_table_block` and `rvm_coalescer_bytes_block` have not had
-  their top-level test with the routed netlist in place.
-  `rvm_l2_result_block` met BC hold at its second attempt, with hold repaired
-  20 ps above the uncertainty (its first ended at -2.6 ps). Layouts of
-  earlier rounds, made without the uncertainty or of RTL changed since, are
-  not counted. The others:
+  (Measured results). `rvm_l1_shared_ctrl_block` and
+  `rvm_coalescer_bytes_block` have not had their top-level test with the
+  routed netlist in place. `rvm_l2_result_block` met BC hold at its second
+  attempt, with hold repaired 20 ps above the uncertainty (its first ended at
+  -2.6 ps). Layouts of earlier rounds, made without the uncertainty or of RTL
+  changed since, are not counted. The others:
+  - The bounded waits of the L2 (read issue order of the MSHR table,
+    acknowledgment order of the write-back buffer and of the responder's
+    system invalidations, the issue stage's hold of following atomics, the
+    stager's read hold, the replay head's reserved entry kinds and the
+    scrubber's retry hold) changed `rvm_l2_mshr_table`, `rvm_l2_mshr_fill`,
+    `rvm_l2_wbuf`, `rvm_l2_rsp`, `rvm_l2_issue`, `rvm_l2_decide`,
+    `rvm_l2_update` and `rvm_l2_scrub`, so their eight blocks, routed before,
+    have not been laid out with the released RTL. The same holds for the
+    L1 sender and access unit, whose atomic return order and parity record
+    order changed.
   - `rvm_l1_hold_block` misses after two attempts. At 30% utilization with a
     4 µm halo the macro placer found no placement of its 28 macros
     (MPL-0040). At 20% it routed with no DRC violation, but 529 cells in a
@@ -389,26 +396,24 @@ Missed targets and tests that fail:
     `check.py`, run on a copy with the fill step's SDC as the final one, give
     10,430 cells, WC setup 438.9 ps and BC hold 17.4 ps. A next attempt needs
     the macros placed without such narrow channels.
-  - `rvm_l1_shared_plan_block` was in detailed route (its tenth iteration,
-    about 530 violations) when these results were written. Its earlier run
-    was killed for memory, which is not an attempt.
-  - `rvm_l1_decide_block`, `rvm_l1_bank_stage_block`,
-    `rvm_l1_sender_block` and `rvm_l1_access_block` have not been laid out
-    with their narrowed ports. Their runs with the ports before no longer
-    count: the sender's global route ended in congestion (GRT-0116) at 40%
-    and again at 30%, the bank stage's 10,836 pins did not fit its 150 µm
-    die, and the decision unit was stopped. The admission unit on its
-    320 µm die, before the narrowing, grew past 17 GB in the first iteration
-    of its detailed route with one thread.
-  - `rvm_l2_data_block`: a power-grid channel between two of its 64 macros
-    that the grid could not repair (PDN-0179). Its macros now keep an 8 µm
-    distance, with which the power-grid step passes, and it has not been run
-    further.
-  - `rvm_l1_rsp_block`, `rvm_l1_mshr_block` and `rvm_l1_tags_block` were
-    killed for memory in detailed route, which is not an attempt.
-    `rvm_l2_tag_block` was stopped in global placement to keep memory for
-    other routes. `rvm_coalescer_ctrl_block` and `rvm_l2_mshr_written_block`
-    have never been laid out. The crossbar follows below.
+  - `rvm_l2_tag_block`, first attempt (`b192c54`, hold repaired 10 ps above
+    the uncertainty): routed with no DRC violation, 35,273 cells and 12
+    macros, WC setup 819.1 ps, but BC hold -7.5 ps on a register file's write
+    address, whose clock pin arrives 111.6 ps late inside the macro. The
+    second attempt, which repairs hold 25 ps above the uncertainty, was
+    killed for memory in its detailed route, which is not an attempt.
+  - `rvm_l1_shared_plan_block`, first attempt at 40% utilization: its
+    detailed route was stopped in its thirteenth iteration after 110 minutes
+    with 493 violations, falling by about 15 an iteration. The second
+    attempt, at 30%, was stopped for memory before its detailed route.
+  - `rvm_l1_sender_block` (with its released RTL) was killed for memory twice
+    in its detailed route, and `rvm_l1_tags_block` once, which is not an
+    attempt. `rvm_l1_access_block`, `rvm_l2_data_block` (stopped in
+    synthesis), `rvm_l1_rsp_block`, `rvm_l1_mshr_block`,
+    `rvm_coalescer_ctrl_block` and `rvm_l2_mshr_written_block` have not been
+    laid out. The crossbar follows below. The data array's macros keep an
+    8 µm distance, with which its power-grid step passed in an earlier
+    round.
   Detailed routing of a logic block of about 20,000 cells took 50 to 85
   minutes with three threads beside two other layouts on this machine, and a
   block of 30,000 to 40,000 cells needs about 12 GB in its detailed route
@@ -416,11 +421,11 @@ Missed targets and tests that fail:
   only one such block can run beside another layout. The memory of a
   detailed route grows most in its last iterations on stubborn tiles:
   `rvm_l1_shared_lanes_block` (28,236 cells) went from 8 GB to 19.8 GB in its
-  sixth iteration with five violations left. `rvm_l2_update_block` meets
-  hold at the fast corner by 0.2 ps, `rvm_l2_errq_block` by 1.8 ps,
-  `rvm_l2_line_buffer_block` by 2.4 ps and `rvm_l1_admit_block` by 2.7 ps,
-  and `rvm_l2_decide_block` meets setup at the slow corner by 17.3 ps and
-  `rvm_l2_mshr_table_block` by 79.5 ps. `rvm_l2_amo_path_block` (37,613
+  sixth iteration with five violations left, and the detailed routes of
+  `rvm_l2_tag_block` and `rvm_l1_sender_block` reached 9 GB each with two
+  threads. `rvm_l1_decide_block` meets hold at the fast corner by 1.7 ps,
+  `rvm_l2_errq_block` by 1.8 ps, `rvm_l2_line_buffer_block` by 2.4 ps and
+  `rvm_l1_admit_block` by 2.7 ps. `rvm_l2_amo_path_block` (37,613
   cells) went through the flow in about 55 minutes with six threads, at
   13 GB in its detailed route.
 - `rvm_xbar_block` has not been routed in three attempts, and was not run
@@ -465,12 +470,35 @@ Missed targets and tests that fail:
   a pass out. The check needs the banks written first, which the `write:`
   field of `syn/pnr/blocks.txt` cannot express for a write inside the D
   plan.
-- `rvm_l2_mshr_fill_block` passes reset from X on its Yosys netlist
+- `rvm_l2_mshr_fill_block` passed reset from X on its Yosys netlist
   (`make gates-reset`) with its waiter and fill RAMs written first (`write:`
-  in `syn/pnr/blocks.txt`). The flow's netlists of the block have not been
-  checked.
+  in `syn/pnr/blocks.txt`), before the stager's read hold was added. It has
+  not been run on the released RTL.
+- Stores that merge into one open L2 MSHR in every cycle keep the entry from
+  being marked finished, because an entry that the command of the cycle
+  before wrote is not finished, so its install waits as long as such stores
+  come (full-sector stores to other sectors of a missing line, with no read
+  of theirs). This wait is unbounded and has no mend and no test.
 
 Weaknesses found by reasoning or by probes:
+
+- The replay head reserves only the kinds of entry (MSHR, write-back buffer
+  entry, lock) that were full at its last pass. New requests can still take a
+  lock while the head waits for an MSHR, and lock passes and installs can
+  take a freed entry ahead of it, which has not been shown to be bounded. A
+  head that replays for another reason also reserves every kind that happened
+  to be full. `make test-l2` tests the write-back entry kind only.
+- While an urgent scrub read retries on a way whose lock waits for a fill,
+  the issue stage holds new requests and replays, possibly for a memory read.
+  This has not been measured.
+- The longest-wait checks of `stream_wait` and `perf_stream` hold every load
+  to the 20,000 cycles of the specification, so a read that waits far longer
+  than the 490 to 690 cycles measured, but less, passes. The 24,000-cycle
+  stream of `stream_wait` exceeds the 20,200 cycles that the fault before the
+  read issue mend needed by little, and the test has no R-burst interleaving.
+- The L1 unit test of the atomic return order allows 1,000 cycles, about ten
+  times the measured waits, a margin rather than a derived bound. The L1's
+  atomics of different warps have no answer order in the specification.
 
 - A system-shared atomic answered `RVM_ERR_DATA` for a double-bit error in a
   clean sector leaves memory's copy as it was, but still costs one write
