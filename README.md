@@ -120,17 +120,17 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 
 | check | make target | result | commit |
 |---|---|---|---|
-| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `b23bad9` |
-| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `b23bad9` |
-| top-level tests, 16-SM and two-SM | `test`, in `check` | 107 of 109; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `b23bad9` |
-| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `b23bad9` |
-| coverage | `coverage`, in `check` | 99.4% line, 98.7% branch, 87 of 87 cover points | `b23bad9` |
-| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 22 of 22, twins pass on three seeds | `b23bad9` |
+| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `1c5305f` |
+| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `1c5305f` |
+| top-level tests, 16-SM and two-SM | `test`, in `check` | 109 of 111; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `1c5305f` |
+| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `1c5305f` |
+| coverage | `coverage`, in `check` | 99.4% line, 98.6% branch, 87 of 87 cover points | `1c5305f` |
+| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 22 of 22, twins pass on three seeds | `1c5305f` |
 | equivalence of the L2 MSHR split | `formal-equiv` | 150 of 150 and 178 of 178 partitions at 2 and 4 MSHRs, the reference copy carrying the same read issue order, lookup and stager hold | `c6a9635` (MSHR files unchanged since) |
-| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `b23bad9` |
-| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `b23bad9` (M20's equivalence shown again on the changed decision unit) |
+| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `1c5305f` |
+| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `1c5305f` (M20's equivalence shown at `b23bad9`, its unit unchanged since) |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
-| `.ci/run` | `check` | pass, 64.0 minutes on five cores beside three layout runs, 114.8 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `b23bad9` (later commits change documents, layout settings and the declaration of the admission unit's retry entry, which elaborates to the same netlist) |
+| `.ci/run` | `check` | pass, 30.4 minutes on eight cores beside one layout run, 107.2 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `1c5305f` (later commits change documents only) |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -105.6 ps; the connection check between units not run on these reports (at the units' earlier commits: 74 connections, none negative) | `rvm_l2_slice` at `1c5305f`, `rvm_l1` at `55f3528`, six small units at `7ea713c`, `rvm_xbar` at `70a23e8` |
 | layout with the clock uncertainty | `pnr` | fails: 25 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 19 not routed with the released RTL | runs of RTL unchanged in the released tree |
 | gate-level checks | `gates-reset`, `gates-top` | each of the 25 routed blocks passes reset from X, and 21 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
@@ -170,16 +170,16 @@ two-SM build (`small`).
 | back-to-back partial stores to one resident line of a slice | 64 to one sector in 92 cycles, 64 to the four sectors in turn in 134 cycles (385 cycles each with the same stimulus on the tree before the sector locks) | none (the test allows 2 cycles per store plus 16) | `test-l2` |
 | load and store pairs to one resident L1 line, two-SM | stores alone 1.16 cycles a request; load then store, store then load and two warps 1.00 | store alone plus 1.5 cycles a pair | `test-top` (`l1_load_store`, small) |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
-| top-level tests | 107 of 109 pass (95 two-SM, 14 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
-| RTL line and branch coverage, two-SM tests | 99.4% line, 98.7% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
+| top-level tests | 109 of 111 pass (96 two-SM, 15 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
+| RTL line and branch coverage, two-SM tests | 99.4% line, 98.6% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 22 of 22 (19 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
 | protocol models | slice pipeline model: 4,363,187 states in 151 s with no error, its liveness property included (commit `21c41aa`, 37 min for the whole target on two verifier threads beside layout runs); 19 of 19 faulty variants of the three models caught, nine of them of the slice model, the slowest in 207 s (`doc/models.rst`) | no error, each model within 300 s, every variant caught | `model` |
 | equivalence of the L2 MSHR split with the unit before it, with the same later changes applied to both | 150 of 150 eqy partitions proved at 2 MSHRs and 2 waiters (331 s, run alone after the full run timed out one partition at load 28), 178 of 178 at 4 MSHRs and 4 waiters (370 s); not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 89 s wall and 2.4 CPU-minutes in the two-core `.ci/run` below, the planted copy's build included | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
-| mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the two-core `.ci/run` below (439 s wall, 14.0 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the eight-core `.ci/run` below (409 s wall, 25.7 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 293 s wall, 8.4 CPU-minutes, in the two-core `.ci/run` below with an empty compiler cache | about ten minutes on 2 cores | `build-full` |
-| `.ci/run`, clean clone, empty HOME and compiler cache, five cores (`taskset -c 0-4`) beside three layout runs of nine threads in all, gate-level model builds and synthesis, commit `b23bad9` | passed: 3,842 s (64.0 minutes) wall, 114.8 CPU-minutes (lint and elaboration 5.9, proofs 1.0, SVA twins 0.6, tests 76.0, coverage report 0.1, port assertion faults 3.1, mutants 28.0); 16-SM model build 348 s, 9.3 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
+| `.ci/run`, clean clone, empty HOME and compiler cache, eight cores beside one layout run of two threads, commit `1c5305f` | passed: 1,823 s (30.4 minutes) wall, 107.2 CPU-minutes (lint and elaboration 5.5, proofs 0.8, SVA twins 0.5, tests 71.7, coverage report 0.1, port assertion faults 2.8, mutants 25.7); 16-SM model build 172 s, 8.8 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | `.ci/run`, clean clone, empty HOME and compiler cache, two cores to itself (`taskset -c 0,1`, layout runs on the other six), commit `fda2224` | passed: 2,805 s (46.8 minutes) wall, 85.7 CPU-minutes (lint and elaboration 6.0, proofs 0.9, SVA twins 0.5, tests 61.9, coverage report 0.1, port assertion faults 2.4, mutants 14.0) | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
@@ -547,10 +547,11 @@ Weaknesses found by reasoning or by probes:
   above a poisoned one is then not corrected by that read, and a new
   double-bit error above a poisoned sector starts no correction, until a
   read of that sector alone or the scrubber finds it.
-- The last `.ci/run` used 114.8 of its 120 CPU-minutes and 64.0 minutes, on
-  five cores beside three layout runs of nine threads in all, and its
-  top-level tests 76.0 CPU-minutes, against 61.9 in the two-core run at
-  `fda2224`. It has not been run on an idle machine or on two cores since.
+- The last `.ci/run` used 107.2 of its 120 CPU-minutes in 30.4 minutes on
+  eight cores beside one layout run, with its top-level tests at 71.7
+  CPU-minutes against 61.9 in the two-core run at `fda2224`, and its mutants
+  at 25.7 against 14.0. It has not been run on an idle machine or on two
+  cores since `fda2224`.
 - `make model` passes within its 300 s limit per model, but with little
   margin under load: the slowest faulty variant of the slice model took
   207 s on two verifier threads beside layout runs.
