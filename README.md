@@ -408,7 +408,9 @@ Missed targets and tests that fail:
     attempt, at 30%, was stopped for memory before its detailed route.
   - `rvm_l1_sender_block` (with its released RTL) was killed for memory twice
     in its detailed route, and `rvm_l1_tags_block` once, which is not an
-    attempt. `rvm_l1_access_block`, `rvm_l2_data_block` (stopped in
+    attempt. The sender's third run was stopped for time in its detailed
+    route, with 827 violations after its first iteration and global routing
+    finished without overflow at 30%. `rvm_l1_access_block`, `rvm_l2_data_block` (stopped in
     synthesis), `rvm_l1_rsp_block`, `rvm_l1_mshr_block`,
     `rvm_coalescer_ctrl_block` and `rvm_l2_mshr_written_block` have not been
     laid out. The crossbar follows below. The data array's macros keep an
