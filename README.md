@@ -498,6 +498,9 @@ Weaknesses found by reasoning or by probes:
   than the 490 to 690 cycles measured, but less, passes. The 24,000-cycle
   stream of `stream_wait` exceeds the 20,200 cycles that the fault before the
   read issue mend needed by little, and the test has no R-burst interleaving.
+- The write-back buffer's round-robin acknowledgment search wraps at the
+  width of its entry index, so `l2_wb_entries` must be a power of two, as it
+  is in both configurations. Nothing checks that at elaboration.
 - The L1 unit test of the atomic return order allows 1,000 cycles, about ten
   times the measured waits, a margin rather than a derived bound. The L1's
   atomics of different warps have no answer order in the specification.
