@@ -2028,7 +2028,7 @@ Results
    The table gives the results of ``make synth`` on the released RTL.
    ``rvm_l2_slice`` was mapped at commit ``1c5305f``, ``rvm_l1`` at
    ``55f3528``, the six small units at ``7ea713c`` and ``rvm_xbar`` at
-   ``70a23e8``. The files of each unit are unchanged from that commit to the
+   ``a21754d``. The files of each unit are unchanged from that commit to the
    release. The area includes the macros. The path delay is the arrival time
    at the end point, so a path that starts at an input includes its 694.5 ps
    input delay.
@@ -2118,15 +2118,12 @@ Results
         - 842
         - ``slice_init_done[9]`` to ``l2_ready``
 
-   The connection check (``syn/report.py``) needs the port reports of every
-   unit in one folder. It was last run over ``rvm_l1`` at ``b23bad9`` and
-   the other units at ``70a23e8``, and has not been run with the
-   ``rvm_l1`` and ``rvm_l2_slice`` reports of the table, because the
-   crossbar was not mapped again. That run timed 74 connections between
-   units and found none negative. The tightest is ``rvm_mss_status.l2_ready`` into ``rvm_l1`` and
+   The connection check over the reports of the table, gathered in one folder
+   (``syn/report.py``), times 74 connections between units and finds none
+   negative. The tightest is ``rvm_mss_status.l2_ready`` into ``rvm_l1`` and
    on to ``sm_req_ready`` at 760 ps, then ``rvm_l2_slice.err_dropped`` to
    ``rvm_err_log`` at 810 ps, and the tightest through the crossbar is
-   ``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,048 ps.
+   ``rvm_xbar.rsp_out`` to ``rvm_l1.net_rsp`` at 1,074 ps.
 
 L1
    The worst path of ``rvm_l1`` runs from a bank macro's read data through the

@@ -131,7 +131,7 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 | mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `1c5305f` (M20's equivalence shown at `b23bad9`, its unit unchanged since) |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
 | `.ci/run` | `check` | pass, 30.4 minutes on eight cores beside one layout run, 107.2 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `1c5305f` (later commits change documents only) |
-| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -105.6 ps; the connection check between units not run on these reports (at the units' earlier commits: 74 connections, none negative) | `rvm_l2_slice` at `1c5305f`, `rvm_l1` at `55f3528`, six small units at `7ea713c`, `rvm_xbar` at `70a23e8` |
+| synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -105.6 ps; 74 connections between units, none negative | `rvm_l2_slice` at `1c5305f`, `rvm_l1` at `55f3528`, six small units at `7ea713c`, `rvm_xbar` at `a21754d` |
 | layout with the clock uncertainty | `pnr` | fails: 25 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 19 not routed with the released RTL | runs of RTL unchanged in the released tree |
 | gate-level checks | `gates-reset`, `gates-top` | each of the 25 routed blocks passes reset from X, and 21 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
@@ -190,8 +190,8 @@ of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
 (`doc/microarchitecture.rst`, Synthesis). Every figure below is of the
 released RTL. `rvm_l2_slice` was mapped at commit `1c5305f`, `rvm_l1` at
-`55f3528`, the six small units at `7ea713c` (with the same figures as at
-`70a23e8`) and `rvm_xbar` at `70a23e8`. `git diff` shows the files of each
+`55f3528`, the six small units at `7ea713c` and `rvm_xbar` at `a21754d`
+(these seven with the same figures as at `70a23e8`). `git diff` shows the files of each
 unit unchanged from that commit to the release.
 
 | unit | cells (macros apart) | macros | worst setup slack | total negative slack | worst path |
@@ -206,16 +206,15 @@ unit unchanged from that commit to the release.
 | `rvm_maint` | 523 | 0 | 1,459.3 ps | 0 | `errors[0]` to `errors[1]` |
 | `rvm_mss_status` | 21 | 0 | 963.5 ps | 0 | `slice_init_done[9]` to `l2_ready` |
 
-The connection check (`syn/report.py`, as `make synth` runs it) needs the
-port reports of all nine units in one folder. It was last run over `rvm_l1`
-at `b23bad9` and the other units at `70a23e8`, and found none of 74
-connections between units negative (the tightest `rvm_mss_status.l2_ready`
-into `rvm_l1` and on to `sm_req_ready` at 760 ps, the first through the
-crossbar `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,048 ps). It has not been
-run with the `rvm_l1` and `rvm_l2_slice` reports of the table above, because
-the crossbar, whose mapping takes 37 minutes and 3.4 GB, was not mapped
-again. Mapping took 14 minutes for `rvm_l1` and about 10 minutes for the
-slice, beside layout runs.
+The connection check over these nine units' reports (`syn/report.py`, as
+`make synth` runs it, over all the runs' results in one folder) times 74
+connections between units, and none is negative. The tightest is
+`rvm_mss_status.l2_ready` into `rvm_l1` and on to `sm_req_ready` at 760 ps,
+then the error-drop count of the slice to `rvm_err_log` at 810 ps and the
+maintenance unit's sweep command into the slice at 906 ps. The first through
+the crossbar is `rvm_xbar.rsp_out` to `rvm_l1.net_rsp` at 1,074 ps. Mapping
+took 30 minutes for the crossbar, 14 minutes for `rvm_l1` and about 10
+minutes for the slice.
 
 `make pnr` takes the blocks of `syn/pnr/blocks.txt` through layout. A unit
 under 40,000 cells is a block of its own at the parameters of the two-SM
