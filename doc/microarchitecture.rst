@@ -2266,6 +2266,12 @@ edge, where hold buffers (crossbar) and clock buffers (response unit) found
 no room beside them. ``rvm_l1_mshr_block`` and ``rvm_l1_tags_block`` run at
 30%, after detailed routes at 40% still had 4,609 violations in the second
 iteration and 7,088 after the first.
+``rvm_l1_sender_block`` pads every cell by one placement site on both sides.
+Its global route has no overflow, and the violations of its detailed route
+are end-of-line and spacing errors on M1 to M3 at cell pins, which the padding
+spreads apart. A lower placement density would do the same but would also
+move the register files, because the macro placer takes its target
+utilization from the placement density.
 
 A port delay that does not bind leaves its paths out of every slack without an
 error. After routing, OpenSTA's ``check_setup`` therefore lists inputs without

@@ -99,6 +99,16 @@ export PLACE_DENSITY     ?= 0.60
 ifeq ($(PNR_BLOCK),rvm_l1_decide_block)
 export PLACE_DENSITY      = 0.20
 endif
+# The sender's detailed route had 7,710 violations after its initial pass and 827 after its first
+# iteration, most of them end-of-line keep-outs on M2 and spacing on M1 to M3 at cell pins, while its
+# global route had no overflow and used 24% of M2. Its cells fill 36% of the space that the macros
+# and their halos leave, so each cell is padded by one site on both sides. The padding leaves the
+# macro placement alone, which a lower placement density would not, because the macro placer
+# takes its target utilization from PLACE_DENSITY.
+ifeq ($(PNR_BLOCK),rvm_l1_sender_block)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = 1
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT = 1
+endif
 
 # timing repair after the clock tree and after global routing
 export PRE_CTS_TCL          = $(PNR_DIR)/repair.tcl
