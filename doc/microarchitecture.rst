@@ -2272,6 +2272,10 @@ are end-of-line and spacing errors on M1 to M3 at cell pins, which the padding
 spreads apart. A lower placement density would do the same but would also
 move the register files, because the macro placer takes its target
 utilization from the placement density.
+``rvm_l1_shared_plan_block``, a crossbar with no flop or macro, runs at 30%
+with a placement density of 0.45. At 40% and the default density of 0.60, the
+violations left in its detailed route all lay in one strip of about 3 by
+15 µm and fell by about 15 an iteration.
 
 A port delay that does not bind leaves its paths out of every slack without an
 error. After routing, OpenSTA's ``check_setup`` therefore lists inputs without

@@ -99,6 +99,13 @@ export PLACE_DENSITY     ?= 0.60
 ifeq ($(PNR_BLOCK),rvm_l1_decide_block)
 export PLACE_DENSITY      = 0.20
 endif
+# The shared bank plan is a crossbar without flops or macros. At 40% every one of the 528
+# violations left in its tenth detailed-route iteration lay in one strip of 3 by 15 um, and the
+# count fell by about 15 an iteration from there. A core sized at 30% only adds empty space around
+# cells that global placement still packs to 60%, so the plan is placed at 45% to use that space.
+ifeq ($(PNR_BLOCK),rvm_l1_shared_plan_block)
+export PLACE_DENSITY      = 0.45
+endif
 # The sender's detailed route had 7,710 violations after its initial pass and 827 after its first
 # iteration, most of them end-of-line keep-outs on M2 and spacing on M1 to M3 at cell pins, while its
 # global route had no overflow and used 24% of M2. Its cells fill 36% of the space that the macros
