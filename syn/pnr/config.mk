@@ -123,8 +123,8 @@ export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)/repair.tcl
 # Hold is repaired with 10 ps in hand above the SDC's hold uncertainty, because routing takes a
 # few picoseconds off the fast corner's hold after the last repair (rvm_l2_replay_block ended at
 # -5.8 ps with no margin). The result stage lost 12.6 ps of BC hold between the last repair and the
-# routed result (-2.6 ps) with that margin, so it repairs with 20 ps. The tag unit ended at -7.5 ps on
-# a register file's write address, whose clock pin arrives 111.6 ps late inside the macro, so it
+# routed result (-2.6 ps) with that margin, so it repairs with 20 ps. The tag unit lost 16.2 ps in the
+# same way on a register file's write address (8.7 ps after global routing, -7.5 ps routed), so it
 # repairs with 25 ps.
 RVM_HOLD_MARGIN_rvm_l2_result_block = 20
 RVM_HOLD_MARGIN_rvm_l2_tag_block    = 25
