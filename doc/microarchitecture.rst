@@ -2276,6 +2276,12 @@ utilization from the placement density.
 with a placement density of 0.45. At 40% and the default density of 0.60, the
 violations left in its detailed route all lay in one strip of about 3 by
 15 µm and fell by about 15 an iteration.
+In ``rvm_l1_hold_block`` and ``rvm_l1_sender_block`` the standard-cell rows
+stop 4 µm from each register file, as far as the macro halo reaches, instead
+of the platform's 2 µm. Two register files whose halos meet then have no row
+between them. A row there would be 4 µm long and lie in the halo, where global
+placement puts no cell. It can miss the VSS strap on M5 (5.4 µm pitch), which
+leaves its fillers and row ends unconnected (PSM-0069).
 
 A port delay that does not bind leaves its paths out of every slack without an
 error. After routing, OpenSTA's ``check_setup`` therefore lists inputs without

@@ -73,6 +73,14 @@ export CORE_UTILIZATION  ?= 30
 else
 export CORE_UTILIZATION  ?= 40
 endif
+# Rows stop 4 um from a register file instead of the platform's 2 um, so that no row is left in the
+# 8 um between two macros whose 4 um halos meet. Such a row holds only fillers and row ends, and
+# being 4 um long it can miss the VSS strap on M5, whose pitch is 5.4 um (rvm_l1_hold_block at 20%,
+# PSM-0069). The sender has the same register files and halo.
+ifneq ($(filter $(PNR_BLOCK),rvm_l1_hold_block rvm_l1_sender_block),)
+export MACRO_ROWS_HALO_X  = 4
+export MACRO_ROWS_HALO_Y  = 4
+endif
 # The L2 data array's 64 RAM macros are kept 8 um apart, because with 4 um between them the power
 # grid left a channel between two of them that it could not repair (PDN-0179).
 ifeq ($(PNR_BLOCK),rvm_l2_data_block)
