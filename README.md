@@ -398,9 +398,10 @@ Missed targets and tests that fail:
   - `rvm_l2_tag_block`, first attempt (`b192c54`, hold repaired 10 ps above
     the uncertainty): routed with no DRC violation, 35,273 cells and 12
     macros, WC setup 819.1 ps, but BC hold -7.5 ps on a register file's write
-    address, whose clock pin arrives 111.6 ps late inside the macro. The
-    second attempt, which repairs hold 25 ps above the uncertainty, was
-    killed for memory in its detailed route, which is not an attempt.
+    address. The macro's clock pins hang on one long leaf clock net (111.6 ps
+    of delay), and the path lost 16.2 ps of hold from the global-route
+    estimate to extraction. The second attempt repairs hold 25 ps above the
+    uncertainty.
   - `rvm_l1_shared_plan_block`, first attempt at 40% utilization: its
     detailed route was stopped in its thirteenth iteration after 110 minutes
     with 493 violations, falling by about 15 an iteration. The second
