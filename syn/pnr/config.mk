@@ -137,4 +137,8 @@ export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)/repair.tcl
 RVM_HOLD_MARGIN_rvm_l2_result_block = 20
 RVM_HOLD_MARGIN_rvm_l2_tag_block    = 25
 export HOLD_SLACK_MARGIN    = $(or $(RVM_HOLD_MARGIN_$(PNR_BLOCK)),10)
-export SETUP_SLACK_MARGIN   = 0
+# The L2 decision unit has no flops, so every path runs from port to port, and its inputs carry hold
+# buffers for the short paths. It ended routed at -35.0 ps of WC setup after 5.8 ps at global
+# routing with no margin, so its setup is repaired with 50 ps in hand.
+RVM_SETUP_MARGIN_rvm_l2_decide_block = 50
+export SETUP_SLACK_MARGIN   = $(or $(RVM_SETUP_MARGIN_$(PNR_BLOCK)),0)
