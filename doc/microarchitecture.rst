@@ -1517,6 +1517,31 @@ Pick
    arrival can only clear it. A sector that arrives in that cycle gives the
    entry back once more.
 
+   An entry is not finished in the cycle after a command to it, because the
+   command's waiter count and needed sectors are applied in that cycle.
+   Stores that merge into an entry in every cycle, such as full-sector stores
+   to the other sectors of a missing line, would therefore keep a complete
+   entry from the picker for as long as they come. The table counts the
+   cycles in which a complete entry (valid, not installed, not owned, no
+   sector missing) is kept in this way. One count serves all entries. It
+   follows the first kept entry until that entry is picked or is no longer
+   complete, and it counts a cycle in which any entry is kept, since only the
+   entry of the last command can be kept. After 16 such cycles the count
+   joins the stager's wait on ``stage_urgent``, so the issue stage holds
+   replays and new requests. The merges already issued end within three
+   cycles, after which the followed entry is finished in every cycle until
+   the picker takes it. The flag is the top bit of a count that stops at 16,
+   so the hold gains one OR gate after a flip-flop. An assertion in
+   ``rvm_l2_mshr_table`` checks that no entry is kept once the flag has been
+   set for four cycles.
+
+   ``make test-l2`` (kept stream phase) misses one sector of a line while the
+   read port is stopped, sends 1,500 full-sector stores to the other three
+   sectors back to back and opens the port after 64 cycles. It fails if the
+   entry waits more than 35 cycles from the first cycle in which no sector is
+   missing until it is installed (16 kept cycles, three cycles of merges in
+   flight and 16 for the pick, its drain and the stager).
+
 Written bytes
    The byte masks of written bytes are kept per entry in flip-flops. A
    command applies its bytes one cycle after its update stage, because the

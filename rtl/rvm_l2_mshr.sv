@@ -104,6 +104,7 @@ module rvm_l2_mshr
   logic             [           WaiterRecW-1:0] waiter_write_data;
   logic             [         CFG.l2_mshrs-1:0] finished;
   logic             [         CFG.l2_mshrs-1:0] missing;
+  logic                                         finish_urgent;
   logic                                         pick_new;
   logic             [        RVM_L2_MSHR_W-1:0] pick_next;
   logic                                         pick_drop;
@@ -181,6 +182,7 @@ module rvm_l2_mshr
       .waiter_write_data (waiter_write_data),
       .finished          (finished),
       .missing           (missing),
+      .finish_urgent     (finish_urgent),
       .pick_new          (pick_new),
       .pick_next         (pick_next),
       .pick_drop         (pick_drop),
@@ -295,6 +297,7 @@ module rvm_l2_mshr
       .rd_rsp_data         (rd_rsp.data),
       .merge_reading       (merge_reading),
       .stage_read          (stage_read),
+      .finish_urgent       (finish_urgent),
       .stage_urgent        (stage_urgent),
       .merge_read_data     (merge_read_data),
       .install_valid       (install_valid),

@@ -55,6 +55,7 @@ module rvm_l2_mshr_fill
     // line buffer of the merged writes
     input  logic                               merge_reading,
     output logic                               stage_read,
+    input  logic                               finish_urgent,
     output logic                               stage_urgent,
     input  rvm_sector_data_t [RVM_SECTORS-1:0] merge_read_data,
 
@@ -196,8 +197,9 @@ module rvm_l2_mshr_fill
   assign stage_read = stage_reading && !merge_reading;
 
   // Stores can merge into other entries in every cycle, so once the read has waited StageWait
-  // cycles the issue stage holds requests until it is made.
-  assign stage_urgent = stage_waited == StageWaitW'(StageWait);
+  // cycles the issue stage holds requests until it is made. The table asks for the same hold for
+  // a complete entry that merges keep from the picker.
+  assign stage_urgent = stage_waited == StageWaitW'(StageWait) || finish_urgent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) stage_waited <= '0;

@@ -64,6 +64,7 @@ module rvm_l2_mshr_table
     // entries for the responder
     output logic             [       CFG.l2_mshrs-1:0] finished,
     output logic             [       CFG.l2_mshrs-1:0] missing,
+    output logic                                       finish_urgent,
     input  logic                                       pick_new,
     input  logic             [      RVM_L2_MSHR_W-1:0] pick_next,
     input  logic                                       pick_drop,
@@ -200,13 +201,50 @@ module rvm_l2_mshr_table
   end
 
   // entries for the responder
+  logic [Mshrs-1:0] complete;
+
   always_comb begin
     for (int m = 0; m < Mshrs; m++) begin
-      missing[m] = ((need[m] | requested[m]) & ~arrived[m]) != '0;
-      finished[m] = valid[m] && !installed[m] && !owned[m]
-                  && !(late_valid && late_index == IndexW'(m)) && !missing[m];
+      missing[m]  = ((need[m] | requested[m]) & ~arrived[m]) != '0;
+      complete[m] = valid[m] && !installed[m] && !owned[m] && !missing[m];
+      finished[m] = complete[m] && !(late_valid && late_index == IndexW'(m));
     end
   end
+
+  // entries kept from the picker by merges
+  // A complete entry is not finished in the cycle after a command to it, so stores that merge in
+  // every cycle would keep it from the picker for as long as they come. One count serves every
+  // entry. It follows the first kept entry until that entry is picked or is no longer complete,
+  // and counts every cycle in which any entry is kept, because only one entry can be kept per
+  // cycle. At KeptWait the issue stage holds requests, the merges already issued end within three
+  // cycles, and the followed entry is then finished in every cycle until the picker takes it.
+  localparam int unsigned KeptWait = 16;
+  localparam int unsigned KeptWaitW = $clog2(KeptWait) + 1;
+
+  logic                 kept;
+  logic [   IndexW-1:0] kept_index;
+  logic [KeptWaitW-1:0] kept_count;
+
+  assign kept = late_valid && complete[late_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_count <= '0;
+      kept_index <= '0;
+    end else if (kept_count != '0 && !complete[kept_index]) begin
+      kept_count <= '0;
+    end else if (kept_count == '0) begin
+      if (kept) begin
+        kept_count <= KeptWaitW'(1);
+        kept_index <= late_index;
+      end
+    end else if (kept && !finish_urgent) begin
+      kept_count <= kept_count + 1'b1;
+    end
+  end
+
+  // the count stops at KeptWait, a power of two, so its top bit is the flag itself
+  assign finish_urgent = kept_count[KeptWaitW-1];
 
   assign pick_line     = line[pick_index];
   assign pick_set      = set[pick_index];
@@ -480,6 +518,12 @@ module rvm_l2_mshr_table
       cmd_valid && cmd_write_valid && cmd_index == stage_index
   ))
   else $error("rvm_l2_mshr_table: staged line read before a merge to it reached the line buffer");
+
+  // entries kept from the picker
+  assert property (@(posedge clk) disable iff (!rst_n) kept_count <= KeptWaitW'(KeptWait))
+  else $error("rvm_l2_mshr_table: kept count beyond its limit");
+  assert property (@(posedge clk) disable iff (!rst_n) finish_urgent [* 4] |-> !kept)
+  else $error("rvm_l2_mshr_table: entry still kept by merges while requests are held");
 `endif
 
 endmodule

@@ -285,6 +285,43 @@ module rvm_l2_mshr_before
   logic             [                      1:0]                  emit_sector;
   logic                                                          emit_last;
 
+  // entries kept from the picker by merges, counted once for every entry
+  localparam int unsigned KeptWait = 16;
+  localparam int unsigned KeptWaitW = $clog2(KeptWait) + 1;
+
+  logic [    Mshrs-1:0] complete;
+  logic                 kept;
+  logic [   IndexW-1:0] kept_index;
+  logic [KeptWaitW-1:0] kept_count;
+  logic                 finish_urgent;
+
+  always_comb begin
+    for (int m = 0; m < Mshrs; m++) begin
+      complete[m] = valid[m] && !installed[m] && !owned[m]
+                  && ((need[m] | requested[m]) & ~arrived[m]) == '0;
+    end
+  end
+
+  assign kept = late_valid && complete[late_index];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kept_count <= '0;
+      kept_index <= '0;
+    end else if (kept_count != '0 && !complete[kept_index]) begin
+      kept_count <= '0;
+    end else if (kept_count == '0) begin
+      if (kept) begin
+        kept_count <= KeptWaitW'(1);
+        kept_index <= late_index;
+      end
+    end else if (kept && !finish_urgent) begin
+      kept_count <= kept_count + 1'b1;
+    end
+  end
+
+  assign finish_urgent = kept_count[KeptWaitW-1];
+
   // finished entries, taken round robin so that no index waits behind busy lower ones
   always_comb begin
     logic [Mshrs-1:0] upper;
@@ -292,8 +329,7 @@ module rvm_l2_mshr_before
     pick_found = 1'b0;
     pick_next  = '0;
     for (int m = 0; m < Mshrs; m++) begin
-      finished[m] = valid[m] && !installed[m] && !owned[m] && !(late_valid && late_index == IndexW'(m))
-                  && ((need[m] | requested[m]) & ~arrived[m]) == '0;
+      finished[m] = complete[m] && !(late_valid && late_index == IndexW'(m));
     end
     for (int m = Mshrs - 1; m >= 0; m--) begin
       if (finished[m]) begin
@@ -330,8 +366,8 @@ module rvm_l2_mshr_before
   assign stage_read = stage_reading && !merge_reading;
 
   // Stores can merge into other entries in every cycle, so once the read has waited StageWait
-  // cycles the issue stage holds requests until it is made.
-  assign stage_urgent = stage_waited == StageWaitW'(StageWait);
+  // cycles the issue stage holds requests until it is made, and so does a kept entry.
+  assign stage_urgent = stage_waited == StageWaitW'(StageWait) || finish_urgent;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) stage_waited <= '0;

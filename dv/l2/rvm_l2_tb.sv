@@ -2242,6 +2242,8 @@ module rvm_l2_tb;
     $display("stream phase done: %0d checks, %0d errors", checks, errors);
     merge_stream_phase();
     $display("merge stream phase done: %0d checks, %0d errors", checks, errors);
+    kept_stream_phase();
+    $display("kept stream phase done: %0d checks, %0d errors", checks, errors);
     atomic_stream_phase();
     $display("atomic stream phase done: %0d checks, %0d errors", checks, errors);
     wbuf_wait_phase();

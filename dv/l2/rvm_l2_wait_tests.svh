@@ -129,6 +129,81 @@
     end
   endtask
 
+  // An entry whose sectors have all arrived is not finished in a cycle after a command to it, so
+  // stores that merge in every cycle would keep it from the picker. Requests are held once it has
+  // been kept 16 cycles, the stores in flight still merge for up to three cycles, and the picker,
+  // its drain and an install of the stager without a merge read then take at most KeptInstall.
+  localparam int unsigned KeptStores = 1500;
+  localparam int unsigned KeptRelease = 64;
+  localparam int unsigned KeptInstall = 16;
+  localparam int unsigned KeptBound = 16 + 3 + KeptInstall;
+
+  bit          kept_watch;
+  bit          kept_complete  [CFG.l2_mshrs];
+  int unsigned kept_start     [CFG.l2_mshrs];
+  int unsigned kept_max;
+  int unsigned kept_installs;
+
+  // cycles from the first cycle in which an entry misses no sector to the cycle it is installed
+  always @(posedge clk) begin
+    if (!rst_n || !kept_watch) begin
+      foreach (kept_complete[m]) kept_complete[m] = 1'b0;
+    end else begin
+      for (int m = 0; m < CFG.l2_mshrs; m++) begin
+        bit open;
+        open = dut.u_mshr.u_table.valid[m] && !dut.u_mshr.u_table.installed[m];
+        if (open && dut.u_mshr.u_table.missing[m]) begin
+          kept_complete[m] = 1'b0;
+        end else if (open && !kept_complete[m]) begin
+          kept_complete[m] = 1'b1;
+          kept_start[m]    = cycle;
+        end else if (!open && kept_complete[m]) begin
+          kept_complete[m] = 1'b0;
+          kept_installs++;
+          if (cycle - kept_start[m] > kept_max) kept_max = cycle - kept_start[m];
+        end
+      end
+    end
+  end
+
+  // A load of one sector misses while the read port is stopped, and full-sector stores to the
+  // other three sectors of its line follow back to back. The port is opened after KeptRelease
+  // stores, so the fill arrives while the stores still merge into the entry in every cycle.
+  task automatic kept_stream_phase();
+    rvm_line_t   hot;
+    int unsigned start;
+
+    hot           = line_in_set(9, StreamFirstTag + 500);
+    kept_max      = 0;
+    kept_installs = 0;
+    read_interval = 1 << 30;
+    kept_watch    = 1'b1;
+    start         = cycle;
+    issue_read(hot, 4'b0001, RVM_POL_NORMAL);
+    fork
+      for (int n = 0; n < KeptStores; n++) begin
+        issue_write(hot, 2'(1 + n % 3), '1, random_data(), RVM_POL_NORMAL);
+      end
+      begin
+        repeat (KeptRelease) @(posedge clk);
+        read_interval = 0;
+      end
+    join
+    drain();
+    kept_watch = 1'b0;
+    issue_read(hot, 4'hf, RVM_POL_NORMAL);
+    drain();
+
+    $display("kept stream: %0d stores in %0d cycles, %0d installs, longest wait from complete to installed %0d cycles, bound %0d",
+             KeptStores, cycle - start, kept_installs, kept_max, KeptBound);
+    checks++;
+    if (kept_installs == 0 || kept_max > KeptBound) begin
+      $display("error: kept stream: an entry waited %0d cycles from complete to installed, bound %0d",
+               kept_max, KeptBound);
+      errors++;
+    end
+  endtask
+
   // A stream of single-lane atomics to one word keeps every issue cycle a bubble. Once an install
   // has waited 32 such cycles, followers are held, and the atomics already issued leave at most
   // five more bubbles before the cycle the install takes.
