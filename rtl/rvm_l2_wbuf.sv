@@ -92,6 +92,11 @@ module rvm_l2_wbuf
   localparam int unsigned OpenCycles = 16;
   localparam int unsigned AgeW = $clog2(OpenCycles);
 
+  // the entry index crosses the slice at a fixed width
+  if (Entries < 2 || Entries > 2 ** IndexW) begin : gen_entries_check
+    $error("rvm_l2_wbuf: l2_wb_entries must be from 2 to %0d", 2 ** IndexW);
+  end
+
   typedef enum logic [2:0] {
     WB_FREE,
     WB_OPEN,
@@ -294,19 +299,23 @@ module rvm_l2_wbuf
   rvm_line_t                             poison_line;
   logic             [               1:0] poison_sector;
 
-  logic             [        IndexW-1:0] send_next;
+  logic             [       Entries-1:0] send_waiting;
+  logic             [       Entries-1:0] send_after;
 
-  // closed entries are sent round robin from the one after the last burst
+  // closed entries are sent round robin from the one after the last burst, searched by mask as
+  // the acknowledgments are, so that the wrap is at the entry count
   always_comb begin
     send_pick_valid = 1'b0;
     send_pick       = '0;
-    for (int k = Entries - 1; k >= 0; k--) begin
-      logic [IndexW-1:0] e;
-      e = send_next + IndexW'(k);
-      if (queued[e] && pending[e] == '0 && !awaiting[e] && !q_here[e]) begin
+    for (int e = Entries - 1; e >= 0; e--) begin
+      send_waiting[e] = queued[e] && pending[e] == '0 && !awaiting[e] && !q_here[e];
+      if (send_waiting[e]) begin
         send_pick_valid = 1'b1;
-        send_pick       = e;
+        send_pick       = IndexW'(e);
       end
+    end
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (send_waiting[e] && send_after[e]) send_pick = IndexW'(e);
     end
     for (int s = 0; s < RVM_SECTORS; s++) begin
       line_sectors[s] = |mask[send_index][RVM_SECTOR_BYTES*s+:RVM_SECTOR_BYTES];
@@ -317,7 +326,7 @@ module rvm_l2_wbuf
     if (!rst_n) begin
       send_state <= SEND_IDLE;
       send_index <= '0;
-      send_next  <= '0;
+      send_after <= '1;
       beat       <= '0;
     end else begin
       unique case (send_state)
@@ -325,7 +334,7 @@ module rvm_l2_wbuf
           if (send_pick_valid && !issue_hold) begin
             send_state <= SEND_LOAD;
             send_index <= send_pick;
-            send_next  <= send_pick + 1'b1;
+            send_after <= {Entries{1'b1}} << send_pick << 1;
           end
         end
         SEND_LOAD: begin
@@ -377,29 +386,35 @@ module rvm_l2_wbuf
   assign wr_data.last   = beat == burst_last;
 
   // acknowledgments, entries round robin from the one after the last that sent all of its own
-  logic              ack_found;
-  logic [IndexW-1:0] ack_index;
-  logic [IndexW-1:0] ack_start;
-  logic              ack_last;
+  // The entries after that one are kept as a mask, and the search takes the lowest waiting entry
+  // in the mask, else the lowest waiting entry. The wrap is then at the entry count, which need
+  // not be a power of two, and no index is added.
+  logic               ack_found;
+  logic [ IndexW-1:0] ack_index;
+  logic [Entries-1:0] ack_waiting;
+  logic [Entries-1:0] ack_after;
+  logic               ack_last;
 
   always_comb begin
     ack_found = 1'b0;
     ack_index = '0;
-    for (int k = Entries - 1; k >= 0; k--) begin
-      logic [IndexW-1:0] e;
-      e = ack_start + IndexW'(k);
-      if (state[e] == WB_ACK) begin
+    for (int e = Entries - 1; e >= 0; e--) begin
+      ack_waiting[e] = state[e] == WB_ACK;
+      if (ack_waiting[e]) begin
         ack_found = 1'b1;
-        ack_index = e;
+        ack_index = IndexW'(e);
       end
+    end
+    for (int e = Entries - 1; e >= 0; e--) begin
+      if (ack_waiting[e] && ack_after[e]) ack_index = IndexW'(e);
     end
   end
 
   assign ack_last = ack_found && ack_ready && ack_next[ack_index] + 1'b1 == ack_count[ack_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ack_start <= '0;
-    else if (ack_last) ack_start <= ack_index + 1'b1;
+    if (!rst_n) ack_after <= '1;
+    else if (ack_last) ack_after <= {Entries{1'b1}} << ack_index << 1;
   end
 
   assign ack_valid = ack_found;
