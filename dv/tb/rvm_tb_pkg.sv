@@ -174,6 +174,7 @@ package rvm_tb_pkg;
   `include "dv/tb/rvm_tb_axi_watch.sv"
   `include "dv/tb/rvm_tb_feature_tests.sv"
   `include "dv/tb/rvm_tb_stress_tests.sv"
+  `include "dv/tb/rvm_tb_wait_tests.sv"
   `include "dv/tb/rvm_tb_contain_tests.sv"
   `include "dv/tb/rvm_tb_scrub_tests.sv"
   `include "dv/tb/rvm_tb_port_rule_tests.sv"
