@@ -1251,8 +1251,8 @@ The benches that mutants run against (``test-l1``, ``test-l2``,
 ungrouped C++ files of at most 5,000 statements each (``MUTANT_SPLIT`` in the
 Makefile). Verilator otherwise groups its output by the job count, so a copy
 built with one job shares no object with the design built with ``JOBS``.
-Split this way, the write-back buffer mutant M01 changes two of the 123 files
-of the L2 bench, and its copy takes the other objects from the cache.
+Split this way, a one-line mutant of the write-back buffer changed two of the
+123 files of the L2 bench, and its copy took the other objects from the cache.
 ``dv/mutants/run.py`` builds each unmutated bench before its mutants start,
 which in ``make check`` is already done by the ``test`` step. A mutant's test
 runs with ``STOP_AT_FAILURE=1``, which ends ``test-l2``, ``test-errq`` and

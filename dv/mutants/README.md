@@ -38,5 +38,6 @@ Rows that left the table:
 | M04 | its line is gone: the write-back buffer's release on the final response also checks that the entry is not held for a system-shared atomic |
 | M24 | its line is gone: the crossbar allocator's second pass was rewritten to run beside the first |
 | M09 | its line is gone: the L1 pass now carries the line request as one field, so the sector mask is read as `h_pass.req.sectors` |
+| M01 | its line is gone: the write-back buffer's acknowledgment search now takes a mask of the waiting entries, so the state compare is an assignment to `ack_waiting` |
 | M10 | its line is gone: the crossbar queue's pop was rewritten for the registered grant |
 | M28 | its line is gone: the request decision moved to `rvm_l2_decide_request` and sets its outcome as a field of the decision struct (`decision.mshr_cmd_write`) |
