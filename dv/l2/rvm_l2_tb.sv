@@ -2100,6 +2100,7 @@ module rvm_l2_tb;
 `include "rvm_l2_gap_tests.svh"
 `include "rvm_l2_wbuf_window_tests.svh"
 `include "rvm_l2_wait_tests.svh"
+`include "rvm_l2_replay_wait_tests.svh"
 
   task automatic check_all_lines();
     rvm_line_t lines[$];
@@ -2250,6 +2251,8 @@ module rvm_l2_tb;
     $display("write-back entry wait phase done: %0d checks, %0d errors", checks, errors);
     atomic_scrub_phase();
     $display("atomic scrub phase done: %0d checks, %0d errors", checks, errors);
+    replay_wait_phase();
+    $display("replay wait phase done: %0d checks, %0d errors", checks, errors);
 
     $display(
         "l2 slice test: %0d checks, %0d errors, %0d cycles, %0d memory reads, %0d memory writes",
