@@ -629,13 +629,16 @@ Replay wake-up
    right behind the head (see Replay rate) needs no wake-up.
 
    A head that goes back while no MSHR, write-back buffer entry or lock is
-   free keeps the next free entry of that kind for itself until its next
-   pass. A new request in the update stage meanwhile finds no free entry of
+   free keeps the next free entry of that kind for itself until it leaves the
+   queue. A new request in the update stage meanwhile finds no free entry of
    that kind and replays, because the request issued in the cycle of a release
    reaches the update stage one cycle ahead of the woken head and would take
    the entry, and a stream of requests timed to the releases could keep the
-   head waiting without bound. Lock passes, installs and replays can still
-   take a free entry.
+   head waiting without bound. The kinds kept add up over the head's passes,
+   because a head that needs two kinds (a miss with a dirty victim needs an
+   MSHR and a write-back buffer entry) finds only one of them free at the pass
+   after either release. Lock passes, installs and replays can still take a
+   free entry.
 
 Replay rate
    The queue keeps its payload in a RAM that is read one cycle ahead. An issue

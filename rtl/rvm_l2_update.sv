@@ -196,17 +196,19 @@ module rvm_l2_update
   assign replay_head_issued = t_valid && t_kind == PASS_REQ && t_replay;
 
   // A head that went back for want of a free miss entry, write-back entry or lock keeps the next
-  // one of that kind from new requests until its next pass. A new request in the update stage in
-  // the cycle after a release would otherwise take the entry ahead of the woken head every time.
+  // one of that kind from new requests until it leaves the queue. A new request in the update stage
+  // in the cycle after a release would otherwise take the entry ahead of the woken head every time.
+  // The kinds add up over its passes, because a head that needs two kinds finds only one of them
+  // free at the pass after either release.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       replay_wants_mshr <= 1'b0;
       replay_wants_wb   <= 1'b0;
       replay_wants_lock <= 1'b0;
     end else if (replay_head_issued && !replay_squash) begin
-      replay_wants_mshr <= do_replay && !mshr_free;
-      replay_wants_wb   <= do_replay && !wb_free;
-      replay_wants_lock <= do_replay && !lock_free_valid;
+      replay_wants_mshr <= do_replay && (replay_wants_mshr || !mshr_free);
+      replay_wants_wb   <= do_replay && (replay_wants_wb || !wb_free);
+      replay_wants_lock <= do_replay && (replay_wants_lock || !lock_free_valid);
     end
   end
 

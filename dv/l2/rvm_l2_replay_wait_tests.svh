@@ -49,7 +49,7 @@
     kind_watch       = 1'b1;
   endtask
 
-  task automatic kind_check(input string what, input int unsigned bound, input bit known = 1'b0);
+  task automatic kind_check(input string what, input int unsigned bound);
     kind_watch = 1'b0;
     $display("%s: %0d passes of a waiting head, longest head wait %0d cycles over %0d releases, bound %0d releases",
              what, kind_reserved, kind_wait_max, kind_release_max, bound);
@@ -58,10 +58,7 @@
       $display("error: %s: no replay head waited for an entry", what);
       errors++;
     end
-    if (kind_release_max > bound && known) begin
-      $display("known failure: %s: the replay head waited %0d cycles over %0d releases, bound %0d releases",
-               what, kind_wait_max, kind_release_max, bound);
-    end else if (kind_release_max > bound) begin
+    if (kind_release_max > bound) begin
       $display("error: %s: the replay head waited over %0d releases, bound %0d", what,
                kind_release_max, bound);
       errors++;
@@ -184,12 +181,21 @@
 
   // A load miss whose victim is dirty needs a miss entry and a write-back entry at once. Both are
   // taken, and each round frees one of them and sends a new request for it after the head's pass.
-  // The head keeps only the kind that it found taken at that pass, so it waits for as long as the
-  // rounds last. The excess over two releases of each kind is reported as a known failure and does
-  // not fail the run.
+  // The head keeps every kind that it found taken since it became the head, and both kinds are
+  // taken at its first pass, so it leaves the queue within KindReleaseBound rounds. Releases are not
+  // counted here, because a round's read can free several miss entries while the head waits for
+  // the write-back entry.
   localparam int unsigned PairRounds = 12;
   localparam int unsigned PairSet = 40;
-  localparam int unsigned PairBound = 2 * KindReleaseBound;
+
+  bit          pair_watch;
+  int unsigned pair_round;
+  int unsigned pair_left_round;
+
+  // the round in which the head, the only entry of the queue when the rounds start, leaves it
+  always @(posedge clk) begin
+    if (rst_n && pair_watch && dut.replay_pop && pair_left_round == 0) pair_left_round = pair_round;
+  end
 
   function automatic bit set_dirty(input int unsigned set);
     for (int w = 0; w < CFG.l2_ways; w++) begin
@@ -253,8 +259,11 @@
     issue_read(head, 4'b0001, RVM_POL_NORMAL);
     repeat (100) @(posedge clk);
 
-    rounds = 0;
+    rounds          = 0;
+    pair_left_round = 0;
+    pair_watch      = 1'b1;
     for (int round = 0; round < PairRounds && dut.u_replay.fill_now != '0; round++) begin
+      pair_round = round + 1;
       // one read of the held misses, then an uncached load for the entry it frees
       read_interval = cycle + 2;
       repeat (4) @(posedge clk);
@@ -284,8 +293,20 @@
     bresp_hold    = 1'b0;
     read_interval = 0;
     drain();
-    $display("entry pair wait: %0d rounds", rounds);
-    kind_check("entry pair wait", PairBound, 1'b1);
+    pair_watch = 1'b0;
+    kind_watch = 1'b0;
+    $display("entry pair wait: %0d rounds, %0d passes of a waiting head, the head left in round %0d, bound %0d",
+             rounds, kind_reserved, pair_left_round, KindReleaseBound);
+    checks++;
+    if (kind_reserved == 0) begin
+      $display("error: entry pair wait: no replay head waited for an entry");
+      errors++;
+    end
+    if (pair_left_round == 0 || pair_left_round > KindReleaseBound) begin
+      $display("error: entry pair wait: the replay head left in round %0d, bound %0d",
+               pair_left_round, KindReleaseBound);
+      errors++;
+    end
   endtask
 
   // A partial store's read finds a fresh double-bit error in a clean sector while the line has a
