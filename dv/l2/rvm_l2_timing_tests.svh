@@ -120,13 +120,13 @@
       second = model_victim(tree);
       // uncached stores hold every entry but one until their slow write responses
       write_latency = 600;
-      for (int n = 0; n < (1 << RVM_L2_WB_W) - 1; n++) begin
+      for (int n = 0; n < CFG.l2_wb_entries - 1; n++) begin
         issue_write(line_in_set(29, 1 + n + 20 * round), 2'(n % 4), random_mask(), random_data(),
                     RVM_POL_UNCACHED);
       end
       repeat (30) @(posedge clk);
       checks++;
-      if ($countones(dut.u_drain.wb_busy) != (1 << RVM_L2_WB_W) - 1) begin
+      if ($countones(dut.u_drain.wb_busy) != CFG.l2_wb_entries - 1) begin
         $display("error: evict pair: %0d buffer entries busy before the evictions",
                  $countones(dut.u_drain.wb_busy));
         errors++;
