@@ -169,6 +169,8 @@ two-SM build (`small`).
 | single-lane atomics to one 64-bit word, every warp of every SM | 64-bit add: 4,128 lanes from two SMs in 4,457 cycles, 4,608 from 16 SMs in 4,940; FP32 add: 4,128 in 4,156 and 4,608 in 4,636; CAS loops exact | one atomic per cycle (the tests allow 2,000 cycles over the count) | `test-top` (`hot_atomics_single_lane`, small and full) |
 | back-to-back partial stores to one resident line of a slice | 64 to one sector in 92 cycles, 64 to the four sectors in turn in 134 cycles (385 cycles each with the same stimulus on the tree before the sector locks) | none (the test allows 2 cycles per store plus 16) | `test-l2` |
 | load and store pairs to one resident L1 line, two-SM | stores alone 1.16 cycles a request; load then store, store then load and two warps 1.00 | store alone plus 1.5 cycles a pair | `test-top` (`l1_load_store`, small) |
+| longest wait of a sector load while both SMs send full-sector stores to the other sectors of its line for 30,000 and 24,000 cycles | 219 and 239 cycles, 20,466 stores | every request answered within 20,000 cycles | `test-top` (`merge_install_wait`, small) |
+| longest request wait, random mix of every warp of both SMs on 48 lines of two sets of slice 0, 24,000 cycles | 1,196 cycles over 5,321 requests | every request answered within 20,000 cycles | `test-top` (`wait_probe`, small) |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
 | top-level tests | 109 of 111 pass (96 two-SM, 15 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.4% line, 98.6% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
@@ -476,31 +478,41 @@ Missed targets and tests that fail:
   (`make gates-reset`) with its waiter and fill RAMs written first (`write:`
   in `syn/pnr/blocks.txt`), before the stager's read hold was added. It has
   not been run on the released RTL.
-- Stores that merge into one open L2 MSHR in every cycle keep the entry from
-  being marked finished, because an entry that the command of the cycle
-  before wrote is not finished, so its install waits as long as such stores
-  come (full-sector stores to other sectors of a missing line, with no read
-  of theirs). This wait is unbounded and has no mend and no test.
 
 Weaknesses found by reasoning or by probes:
 
-- The replay head reserves only the kinds of entry (MSHR, write-back buffer
-  entry, lock) that were full at its last pass. New requests can still take a
-  lock while the head waits for an MSHR, and lock passes and installs can
-  take a freed entry ahead of it, which has not been shown to be bounded. A
-  head that replays for another reason also reserves every kind that happened
-  to be full. `make test-l2` tests the write-back entry kind only.
-- While an urgent scrub read retries on a way whose lock waits for a fill,
-  the issue stage holds new requests and replays, possibly for a memory read.
-  This has not been measured.
+- A complete L2 MSHR entry that merging stores keep from the picker is
+  bounded by one count for the whole table, which follows one kept entry at
+  a time and holds new requests once it reaches 16. `make test-l2` (kept
+  stream phase) measures 27 cycles from complete to installed against 35,
+  and `merge_install_wait` (small) answers its loads 219 and 239 cycles after
+  acceptance under 30,000 and 24,000 cycles of stores to the other sectors
+  of their lines. Several entries kept at once are not tested, and the cost
+  in throughput of the hold, which lasts until the followed entry is picked,
+  is not measured.
+- A replay head keeps every kind of entry (MSHR, write-back buffer entry,
+  lock) that it found taken, from that pass until it leaves the queue. In
+  `make test-l2`, with a new request timed to each release, a head waiting
+  for an MSHR took one within one release (158 to 167 cycles, bound two
+  releases), one waiting for a lock within one release (10 cycles), and a
+  miss with a dirty victim, which needs an MSHR and a write-back entry, left
+  in the first of its rounds (bound two). Lock passes of refill locks, which
+  the same MSHR release wakes, and corrections, which take any free lock, can
+  still take an entry ahead of a waiting head. This has not been tested. A
+  head that replays for another reason also keeps every kind that happened
+  to be taken.
+- While an urgent scrub read retries on a way whose refill lock waits for a
+  fill, the issue stage holds new requests for about one memory read:
+  174 to 186 cycles with read latencies of 144 to 176 cycles, against bounds
+  of 201 and 217 cycles built from the read latency, the fill, install and
+  lock pass and the scrub retry (`make test-l2`, urgent scrub hold).
 - The longest-wait checks of `stream_wait` and `perf_stream` hold every load
   to the 20,000 cycles of the specification, so a read that waits far longer
   than the 490 to 690 cycles measured, but less, passes. The 24,000-cycle
   stream of `stream_wait` exceeds the 20,200 cycles that the fault before the
   read issue mend needed by little, and the test has no R-burst interleaving.
-- The write-back buffer's round-robin acknowledgment search wraps at the
-  width of its entry index, so `l2_wb_entries` must be a power of two, as it
-  is in both configurations. Nothing checks that at elaboration.
+- `l2_wb_entries` can be any count from 2 to 16, which elaboration checks.
+  The L2 unit bench runs at 16 entries only.
 - The L1 unit test of the atomic return order allows 1,000 cycles, about ten
   times the measured waits, a margin rather than a derived bound. The L1's
   atomics of different warps have no answer order in the specification.
