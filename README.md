@@ -132,21 +132,21 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
 | `.ci/run` | `check` | pass, 30.4 minutes on eight cores beside one layout run, 107.2 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `1c5305f` (later commits change documents only) |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -105.6 ps; 74 connections between units, none negative | `rvm_l2_slice` at `1c5305f`, `rvm_l1` at `55f3528`, six small units at `7ea713c`, `rvm_xbar` at `a21754d` |
-| layout with the clock uncertainty | `pnr` | fails: 25 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 19 not routed with the released RTL | runs of RTL unchanged in the released tree |
-| gate-level checks | `gates-reset`, `gates-top` | each of the 25 routed blocks passes reset from X, and 21 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
+| layout with the clock uncertainty | `pnr` | fails: 31 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 13 not routed with the released RTL | runs of RTL unchanged in the released tree |
+| gate-level checks | `gates-reset`, `gates-top` | each of the 31 routed blocks passes reset from X, and 26 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
 What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
 - `rvm_l2_slice` misses the clock by 105.6 ps.
-- 20 blocks are not routed with the clock uncertainty and the released RTL,
+- 14 blocks are not routed with the clock uncertainty and the released RTL,
   `rvm_l1_hold_block` among them as a miss after two attempts, so they have
   no gate-level check on a routed netlist, and `make pnr` fails.
   Two routed blocks have had no top-level test with their netlist in place,
-  and two cannot have one.
-- One wait of the L2 has no bound: stores that merge into an open MSHR in
-  every cycle hold off its install (Known issues).
+  and three cannot have one.
+- `rvm_l2_slice` has not been mapped again since its MSHR table, fill unit,
+  write-back buffer and update unit changed.
 - `make formal-equiv` and `make model` are not part of `make check`.
 - The 16-SM top is elaborated by Yosys only through the two-SM wrapper.
 
@@ -333,6 +333,12 @@ cannot replace its unit in the two-SM model (Known issues).
 | `rvm_l1_pass_stage_block` | `b23bad9` | 10,490 | 0 | 0 | 1,135.4 ps | 54.0 ps | 1,546.4 ps | 7.9 ps | pass | `l1_load_store` pass, in one model with the admission netlist |
 | `rvm_l1_decide_block` | `7bb7dc7` | 11,880 | 0 | 0 | 208.0 ps | 59.7 ps | 784.8 ps | 1.7 ps | pass (no flops) | `fill_race` pass |
 | `rvm_l1_bank_stage_block` | `b192c54` | 13,445 | 0 | 0 | 1,123.6 ps | 65.4 ps | 1,549.1 ps | 7.7 ps | pass | `l1_parity` pass |
+| `rvm_l2_scrub_block` | `8a44cb8` | 367 | 0 | 0 | 940.1 ps | 45.8 ps | 1,134.6 ps | 6.2 ps | pass | `scrub_single` pass |
+| `rvm_l2_rsp_block` | `8a44cb8` | 29,245 | 0 | 0 | 553.5 ps | 40.1 ps | 950.5 ps | 2.8 ps | pass | none, reduced |
+| `rvm_l2_issue_block` | `8a44cb8` | 18,122 | 0 | 0 | 381.4 ps | 40.2 ps | 874.3 ps | 5.4 ps | pass | `random` pass |
+| `rvm_l1_shared_plan_block` | `8a44cb8` | 24,204 | 0 | 0 | 126.1 ps | 100.6 ps | 683.8 ps | 19.6 ps | pass (no flops) | `shared_banks` pass |
+| `rvm_l2_decide_block` | `8fd0046` | 20,783 | 0 | 0 | 32.2 ps | 66.7 ps | 663.7 ps | 5.3 ps | pass (no flops) | `random` pass |
+| `rvm_l2_update_block` | `a6c5cfe` | 4,043 | 0 | 0 | 608.8 ps | 69.3 ps | 963.4 ps | 7.3 ps | pass | `write_order` pass |
 
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
@@ -368,26 +374,29 @@ Missed targets and tests that fail:
   unit to the scrubber's next set. The failing end points are the scrubber's
   next set, walk state, way and wait count. The design choices that keep the
   slice at this figure are described in `doc/microarchitecture.rst`
-  (Synthesis).
-- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 25 are routed
+  (Synthesis). The MSHR table, the fill unit, the write-back buffer and the
+  update unit have changed since (the kept-entry count, the mask searches of
+  the write-back buffer and the replay head's kinds), and the slice has not
+  been mapped again: a run beside three layouts was stopped for memory.
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 31 are routed
   with the clock uncertainty of the SDC from RTL unchanged in the released
   tree and pass every check at both corners and the reset check from X
   (Measured results). `rvm_l1_shared_ctrl_block` and
   `rvm_coalescer_bytes_block` have not had their top-level test with the
-  routed netlist in place. `rvm_l2_result_block` met BC hold at its second
-  attempt, with hold repaired 20 ps above the uncertainty (its first ended at
-  -2.6 ps). Layouts of earlier rounds, made without the uncertainty or of RTL
-  changed since, are not counted. The others:
-  - The bounded waits of the L2 (read issue order of the MSHR table,
-    acknowledgment order of the write-back buffer and of the responder's
-    system invalidations, the issue stage's hold of following atomics, the
-    stager's read hold, the replay head's reserved entry kinds and the
-    scrubber's retry hold) changed `rvm_l2_mshr_table`, `rvm_l2_mshr_fill`,
-    `rvm_l2_wbuf`, `rvm_l2_rsp`, `rvm_l2_issue`, `rvm_l2_decide`,
-    `rvm_l2_update` and `rvm_l2_scrub`, so their eight blocks, routed before,
-    have not been laid out with the released RTL. The same holds for the
-    L1 sender and access unit, whose atomic return order and parity record
-    order changed.
+  routed netlist in place. Three blocks met the clock at their second
+  attempt: `rvm_l2_result_block` with hold repaired 20 ps above the
+  uncertainty (its first ended at -2.6 ps of BC hold),
+  `rvm_l2_update_block` with the same 20 ps (its first, of the released RTL,
+  ended at -0.4 ps), and `rvm_l2_decide_block`, which has no flops, with
+  setup repaired 50 ps above zero (its first ended at -35.0 ps of WC setup
+  after 5.8 ps at global routing, on a path from an input through a hold
+  buffer to an output). Layouts of earlier rounds, made without the
+  uncertainty or of RTL changed since, are not counted. The others:
+  - `rvm_l2_mshr_table_block`, `rvm_l2_mshr_fill_block` and
+    `rvm_l2_wbuf_block` changed with the bounded waits of the miss path and
+    the write-back buffer's search wrap, and have not been routed with the
+    released RTL. The fill unit's and the write-back buffer's runs were
+    killed for memory in their detailed routes, which is not an attempt.
   - `rvm_l1_hold_block` misses after two attempts. At 30% utilization with a
     4 µm halo the macro placer found no placement of its 28 macros
     (MPL-0040). At 20% it routed with no DRC violation, but 529 cells in a
@@ -395,24 +404,25 @@ Missed targets and tests that fail:
     buffer) have no VSS connection to the power grid (PSM-0069), so the flow
     stopped before its final report. The block's report script and
     `check.py`, run on a copy with the fill step's SDC as the final one, give
-    10,430 cells, WC setup 438.9 ps and BC hold 17.4 ps. A next attempt needs
-    the macros placed without such narrow channels.
+    10,430 cells, WC setup 438.9 ps and BC hold 17.4 ps. Its rows now stop
+    4 µm from a register file, so that no row is left between two macros,
+    which has not been run.
   - `rvm_l2_tag_block`, first attempt (`b192c54`, hold repaired 10 ps above
     the uncertainty): routed with no DRC violation, 35,273 cells and 12
     macros, WC setup 819.1 ps, but BC hold -7.5 ps on a register file's write
     address. The macro's clock pins hang on one long leaf clock net (111.6 ps
     of delay), and the path lost 16.2 ps of hold from the global-route
-    estimate to extraction. The second attempt repairs hold 25 ps above the
-    uncertainty.
-  - `rvm_l1_shared_plan_block`, first attempt at 40% utilization: its
-    detailed route was stopped in its thirteenth iteration after 110 minutes
-    with 493 violations, falling by about 15 an iteration. The second
-    attempt, at 30%, was stopped for memory before its detailed route.
+    estimate to extraction. The second attempt, which repairs hold 25 ps
+    above the uncertainty, was killed for memory in its detailed route beside
+    two other layouts, again, which is not an attempt.
   - `rvm_l1_sender_block` (with its released RTL) was killed for memory twice
-    in its detailed route, and `rvm_l1_tags_block` once, which is not an
-    attempt. The sender's third run was stopped for time in its detailed
-    route, with 827 violations after its first iteration and global routing
-    finished without overflow at 30%. `rvm_l1_access_block`, `rvm_l2_data_block` (stopped in
+    in its detailed route, which is not an attempt, and its third run was
+    stopped for time in its detailed route, with 827 violations after its
+    first iteration and global routing finished without overflow at 30%.
+    Its cells are now padded by one site, which has not been run.
+    `rvm_l1_tags_block` was killed for memory once and stopped once in its
+    first detailed-route iteration (9,918 violations after the initial pass,
+    10.8 GB) to leave memory to other blocks, which are not attempts. `rvm_l1_access_block`, `rvm_l2_data_block` (stopped in
     synthesis), `rvm_l1_rsp_block`, `rvm_l1_mshr_block`,
     `rvm_coalescer_ctrl_block` and `rvm_l2_mshr_written_block` have not been
     laid out. The crossbar follows below. The data array's macros keep an
