@@ -2303,7 +2303,16 @@ utilization from the placement density.
 ``rvm_l1_shared_plan_block``, a crossbar with no flop or macro, runs at 30%
 with a placement density of 0.45. At 40% and the default density of 0.60, the
 violations left in its detailed route all lay in one strip of about 3 by
-15 µm and fell by about 15 an iteration.
+15 µm and fell by about 15 an iteration. At 0.45 they fell to 515 in the
+third iteration and the route finished.
+
+Timing repair keeps 10 ps of hold slack above the SDC's hold uncertainty,
+because routing takes a few picoseconds off the fast corner's hold after the
+last repair. ``rvm_l2_result_block`` and ``rvm_l2_update_block`` keep 20 ps
+and ``rvm_l2_tag_block`` 25 ps, after their routed hold fell below zero with
+10 ps. ``rvm_l2_decide_block`` has no flops, so every path runs from an
+input to an output, and it keeps 50 ps of setup slack in repair, after its
+routed WC setup ended 41 ps below the global-route figure.
 In ``rvm_l1_hold_block`` and ``rvm_l1_sender_block`` the standard-cell rows
 stop 4 µm from each register file, as far as the macro halo reaches, instead
 of the platform's 2 µm. Two register files whose halos meet then have no row
