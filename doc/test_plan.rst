@@ -319,6 +319,22 @@ Tests
        printed, and the test fails when a load waits more than 20,000 cycles
        or is never answered. ``+rvm_stream_cycles=N`` sets the stream length
        and ``+rvm_stream_base=A`` its first line
+   * - ``merge_install_wait``
+     - 335
+     - a DEV load of one sector of a line that misses in the L2, then, once
+       its read is on AR, full-sector stores from both SMs to the line's
+       other three sectors in every cycle the ports take one, for 30,000
+       cycles (slice 0) and again for 24,000 cycles on a line of slice 1. The
+       load must be answered within 20,000 cycles with memory's bytes, every
+       writer must have a store acknowledged in every 1,000 cycles and keep
+       its port busy, and line loads and memory after a write-back-all must
+       hold the last store of each sector
+   * - ``wait_probe``
+     - 336
+     - every warp of both SMs sends a random mix of loads, full-sector and
+       partial stores, atomics and fences to 48 lines in two sets of slice 0
+       for 24,000 cycles. Every request must be answered within 20,000
+       cycles, and the longest wait is printed
    * - ``release_burst``, ``random``, ``random_faults``, ``random_atomics``,
        ``mp_dev``, ``sb_dev``, ``atomics`` (full)
      - 203, 211 to 216
@@ -782,6 +798,13 @@ goes past it.
      - a load miss followed by 1,500 single-lane atomics to one resident word,
        so that every issue cycle is an atomic bubble. The miss's install must
        issue within 37 cycles of being ready (32 bubbles, plus five).
+   * - kept stream
+     - a load of one sector misses while the read port takes no read, and
+       1,500 full-sector stores to the other three sectors of its line follow
+       back to back. The port opens after 64 stores, so the fill arrives
+       while the stores still merge. The entry must be installed within
+       35 cycles of missing no sector (16 kept cycles, three for the merges
+       in flight, 16 for the pick, its drain and the install).
    * - write-back entry wait
      - uncached stores to new lines, whose write responses are held, take
        every write-back buffer entry until one waits in the replay queue. In
@@ -789,6 +812,24 @@ goes past it.
        oldest write response is released as that store reaches the request
        port, so that the store is in the update stage in the cycle after the
        release. The replay head's wait must span at most two releases.
+   * - miss entry wait, lock wait
+     - the same for a partial-store miss waiting for an MSHR while every
+       MSHR is taken (60 rounds, each letting one read through), and for
+       partial stores waiting for a lock while six refill locks are held
+       (600 stores to 16 lines). The head's wait must span at most two
+       releases of its kind.
+   * - entry pair wait
+     - a load miss whose victim is dirty needs an MSHR and a write-back
+       buffer entry while both kinds are taken. Each of 12 rounds frees an
+       MSHR and then a write-back entry, and after each head pass a new
+       request takes the freed entry if it can. The head must leave the
+       queue within two rounds.
+   * - urgent scrub hold
+     - a partial store's read finds a new double-bit error in a clean
+       sector while the line has a miss, so its refill lock holds the way,
+       and the scrubber turns urgent on that way. The issue stage's hold must
+       end within the read latency plus 57 cycles, at read latencies of 144
+       to 160 and 160 to 176 cycles.
    * - atomic scrub
      - the scrubber walks at the shortest interval while 8,000 single-lane
        atomics follow one another to one word of a line in the third set. The
