@@ -120,17 +120,17 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 
 | check | make target | result | commit |
 |---|---|---|---|
-| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `1c5305f` |
-| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `1c5305f` |
-| top-level tests, 16-SM and two-SM | `test`, in `check` | 109 of 111; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `1c5305f` |
-| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `1c5305f` |
-| coverage | `coverage`, in `check` | 99.4% line, 98.6% branch, 87 of 87 cover points | `1c5305f` |
-| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 22 of 22, twins pass on three seeds | `1c5305f` |
-| equivalence of the L2 MSHR split | `formal-equiv` | 150 of 150 and 178 of 178 partitions at 2 and 4 MSHRs, the reference copy carrying the same read issue order, lookup and stager hold | `c6a9635` (MSHR files unchanged since) |
-| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `1c5305f` |
-| mutants | `mutants`, in `check` | 25 of 25 killed, 4 equivalent, none waived | `1c5305f` (M20's equivalence shown at `b23bad9`, its unit unchanged since) |
+| lint (Verilator `-Wall`, slang; 16-SM and two-SM) | `lint`, in `check` | pass | `abd7170` |
+| unit testbenches | `test`, in `check` | all pass (crossbar 14, atomic 16 and 16, RAM wrappers, coalescer, L1, L2 three seeds, record queue 6, error log 3, CSR 6) | `abd7170` |
+| top-level tests, 16-SM and two-SM | `test`, in `check` | 111 of 113; `tag_merge_drop` and `tag_merge_drop_two` fail (known failures) | `abd7170` |
+| elaboration (Yosys) | `elab`, in `check` | pass, the top through the two-SM wrapper | `abd7170` |
+| coverage | `coverage`, in `check` | 99.4% line, 98.6% branch, 87 of 87 cover points | `abd7170` |
+| proofs and their SVA twins | `formal`, `formal-sva`, in `check` | 22 of 22, twins pass on three seeds | `abd7170` |
+| equivalence of the L2 MSHR split | `formal-equiv` | 152 of 152 and 180 of 180 partitions at 2 and 4 MSHRs, the reference copy carrying the same read issue order, lookup, stager hold and kept-entry count | the MSHR files and `.eqy` files of `3ae4404` (unchanged since) |
+| port assertion faults | `check-port-assertions`, in `check` | 57 of 57 faults stop on their own assertion | `abd7170` |
+| mutants | `mutants`, in `check` | 24 of 24 killed, 4 equivalent, none waived | `abd7170` (M20's equivalence shown at `b23bad9`, its unit unchanged since) |
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
-| `.ci/run` | `check` | pass, 30.4 minutes on eight cores beside one layout run, 107.2 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `1c5305f` (later commits change documents only) |
+| `.ci/run` | `check` | pass, 34.4 minutes on six cores beside layout runs, a synthesis and gate-level builds, 111.7 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `abd7170` (later commits change documents only) |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -106.7 ps; 74 connections between units, none negative, with the slice's report of `1c5305f` | `rvm_l2_slice` at `1d7384d`, `rvm_l1` at `55f3528`, six small units at `7ea713c`, `rvm_xbar` at `a21754d` |
 | layout with the clock uncertainty | `pnr` | fails: 31 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 13 not routed with the released RTL | runs of RTL unchanged in the released tree |
 | gate-level checks | `gates-reset`, `gates-top` | each of the 31 routed blocks passes reset from X, and 26 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
@@ -170,16 +170,16 @@ two-SM build (`small`).
 | longest wait of a sector load while both SMs send full-sector stores to the other sectors of its line for 30,000 and 24,000 cycles | 219 and 239 cycles, 20,466 stores | every request answered within 20,000 cycles | `test-top` (`merge_install_wait`, small) |
 | longest request wait, random mix of every warp of both SMs on 48 lines of two sets of slice 0, 24,000 cycles | 1,196 cycles over 5,321 requests | every request answered within 20,000 cycles | `test-top` (`wait_probe`, small) |
 | write-back buffer merge, 192 system-shared stores to 4 lines | 52 AW bursts, exact bytes and strobes | fewer bursts than stores | `test-top` (`wbuf_merge`, small) |
-| top-level tests | 109 of 111 pass (96 two-SM, 15 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
+| top-level tests | 111 of 113 pass (98 two-SM, 15 full); `tag_merge_drop` and `tag_merge_drop_two` fail (Known issues) | all | `test-top` |
 | RTL line and branch coverage, two-SM tests | 99.4% line, 98.6% branch, 87 of 87 cover points | 90%, every cover point | `coverage` |
 | proofs | 22 of 22 (19 unbounded, 3 bounded with stated depth), the longest 33 s wall on 2 cores and 95 s on 6 cores beside layout runs | all | `formal` |
 | protocol models | slice pipeline model: 4,363,187 states in 151 s with no error, its liveness property included (commit `21c41aa`, 37 min for the whole target on two verifier threads beside layout runs); 19 of 19 faulty variants of the three models caught, nine of them of the slice model, the slowest in 207 s (`doc/models.rst`) | no error, each model within 300 s, every variant caught | `model` |
-| equivalence of the L2 MSHR split with the unit before it, with the same later changes applied to both | 150 of 150 eqy partitions proved at 2 MSHRs and 2 waiters (331 s, run alone after the full run timed out one partition at load 28), 178 of 178 at 4 MSHRs and 4 waiters (370 s); not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
+| equivalence of the L2 MSHR split with the unit before it, with the same later changes applied to both | 152 of 152 eqy partitions proved at 2 MSHRs and 2 waiters (555 s), 180 of 180 at 4 MSHRs and 4 waiters (839 s), one thread each beside other builds; not part of `make check` | every output equal in every cycle from reset, at a stated small size | `formal-equiv` |
 | SVA twins of the proofs, three seeds | pass | all | `formal-sva` |
 | port assertions of `rvm_mss`, protocol faults | 57 of 57 stop on their own assertion at the expected edge: 32 on what the block receives (19 SM request hold faults, 2 R EXOKAY, a stray R, early and missing RLAST, a stray B, B EXOKAY, two PENABLE without a setup phase, PADDR, PWRITE and PWDATA changed in the access phase, PSEL dropped in a wait state) and 25 on what it sends, planted on copies of `rvm_mem_port`, `rvm_l1_ports`, `rvm_l1_rsp` and `rvm_csr`; a stray R beat as `rst_n` rises fires nothing; 89 s wall and 2.4 CPU-minutes in the two-core `.ci/run` below, the planted copy's build included | every such assertion shown to fire | `check-port-assertions` (in `make check`) |
-| mutants | 29 rows: 25 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 left the table because its line is gone; all 25 joined rows killed in the eight-core `.ci/run` below (409 s wall, 25.7 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
+| mutants | 28 rows: 24 joined and 4 equivalent (M20 by identical elaborated netlists, M26 and M30 by eqy, M35 by eqy with an `sby` strategy proving the miter from reset with abc pdr), none waived; M28 and M01 left the table because their lines are gone; all 24 joined rows killed in the six-core `.ci/run` below (456 s wall, 26.9 CPU-minutes) | every joined mutant killed or proved equivalent, at most two waived | `mutants` |
 | 16-SM testbench model build | 293 s wall, 8.4 CPU-minutes, in the two-core `.ci/run` below with an empty compiler cache | about ten minutes on 2 cores | `build-full` |
-| `.ci/run`, clean clone, empty HOME and compiler cache, eight cores beside one layout run of two threads, commit `1c5305f` | passed: 1,823 s (30.4 minutes) wall, 107.2 CPU-minutes (lint and elaboration 5.5, proofs 0.8, SVA twins 0.5, tests 71.7, coverage report 0.1, port assertion faults 2.8, mutants 25.7); 16-SM model build 172 s, 8.8 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
+| `.ci/run`, clean clone, empty HOME and compiler cache, six cores (`taskset -c 0-5`) beside layout runs, a synthesis and gate-level model builds, commit `abd7170` | passed: 2,066 s (34.4 minutes) wall, 111.7 CPU-minutes (lint and elaboration 6.4, proofs 0.9, SVA twins 0.5, tests 74.3, coverage report 0.1, port assertion faults 2.6, mutants 26.9); 16-SM model build 226 s, 9.2 CPU-minutes | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | `.ci/run`, clean clone, empty HOME and compiler cache, two cores to itself (`taskset -c 0,1`, layout runs on the other six), commit `fda2224` | passed: 2,805 s (46.8 minutes) wall, 85.7 CPU-minutes (lint and elaboration 6.0, proofs 0.9, SVA twins 0.5, tests 61.9, coverage report 0.1, port assertion faults 2.4, mutants 14.0) | 80 minutes on 2 cores, 120 CPU-minutes | `check` |
 | FP32 atomic forwarding loop, slow corner, before placement | 2,259 ps including setup | 2,500 ps budget, 2,778 ps clock | `synth` |
 
@@ -572,11 +572,11 @@ Weaknesses found by reasoning or by probes:
   above a poisoned one is then not corrected by that read, and a new
   double-bit error above a poisoned sector starts no correction, until a
   read of that sector alone or the scrubber finds it.
-- The last `.ci/run` used 107.2 of its 120 CPU-minutes in 30.4 minutes on
-  eight cores beside one layout run, with its top-level tests at 71.7
-  CPU-minutes against 61.9 in the two-core run at `fda2224`, and its mutants
-  at 25.7 against 14.0. It has not been run on an idle machine or on two
-  cores since `fda2224`.
+- The last `.ci/run` used 111.7 of its 120 CPU-minutes in 34.4 minutes on
+  six cores beside layout runs, a synthesis and gate-level model builds,
+  with its top-level tests at 74.3 CPU-minutes against 61.9 in the two-core
+  run at `fda2224`, and its mutants at 26.9 against 14.0. It has not been
+  run on an idle machine or on two cores since `fda2224`.
 - `make model` passes within its 300 s limit per model, but with little
   margin under load: the slowest faulty variant of the slice model took
   207 s on two verifier threads beside layout runs.
