@@ -132,15 +132,15 @@ uncertainty is not complete, and `rvm_l2_slice` misses the clock in synthesis.
 | protocol models | `model` | 3 of 3 with no error, 19 of 19 faulty variants caught | `21c41aa` (models unchanged since) |
 | `.ci/run` | `check` | pass, 34.4 minutes on six cores beside layout runs, a synthesis and gate-level builds, 111.7 CPU-minutes; 46.8 minutes and 85.7 CPU-minutes on two cores at `fda2224` | `abd7170` (later commits change documents only) |
 | synthesis of every unit | `synth` | 8 of 9 units meet the clock; `rvm_l2_slice` -106.7 ps; 74 connections between units, none negative, with the slice's report of `1c5305f` | `rvm_l2_slice` at `1d7384d`, `rvm_l1` at `55f3528`, six small units at `7ea713c`, `rvm_xbar` at `a21754d` |
-| layout with the clock uncertainty | `pnr` | fails: 31 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 13 not routed with the released RTL | runs of RTL unchanged in the released tree |
-| gate-level checks | `gates-reset`, `gates-top` | each of the 31 routed blocks passes reset from X, and 26 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
+| layout with the clock uncertainty | `pnr` | fails: 32 of 45 blocks routed and clean at both corners; `rvm_l1_hold_block` a listed miss after two attempts; 12 not routed with the released RTL | runs of RTL unchanged in the released tree |
+| gate-level checks | `gates-reset`, `gates-top` | each of the 32 routed blocks passes reset from X, and 27 of them their top-level test with the routed netlist in place | runs of RTL unchanged in the released tree |
 
 What fails or was not run:
 
 - `tag_merge_drop` and `tag_merge_drop_two` fail, because their stimulus does
   not reach the drop of a locked line; `make test-l2` covers the case.
 - `rvm_l2_slice` misses the clock by 106.7 ps.
-- 14 blocks are not routed with the clock uncertainty and the released RTL,
+- 13 blocks are not routed with the clock uncertainty and the released RTL,
   `rvm_l1_hold_block` among them as a miss after two attempts, so they have
   no gate-level check on a routed netlist, and `make pnr` fails.
   Two routed blocks have had no top-level test with their netlist in place,
@@ -338,6 +338,7 @@ cannot replace its unit in the two-SM model (Known issues).
 | `rvm_l1_shared_plan_block` | `8a44cb8` | 24,204 | 0 | 0 | 126.1 ps | 100.6 ps | 683.8 ps | 19.6 ps | pass (no flops) | `shared_banks` pass |
 | `rvm_l2_decide_block` | `8fd0046` | 20,783 | 0 | 0 | 32.2 ps | 66.7 ps | 663.7 ps | 5.3 ps | pass (no flops) | `random` pass |
 | `rvm_l2_update_block` | `a6c5cfe` | 4,043 | 0 | 0 | 608.8 ps | 69.3 ps | 963.4 ps | 7.3 ps | pass | `write_order` pass |
+| `rvm_l2_mshr_table_block` | `a6c5cfe` | 24,963 | 0 | 0 | 82.2 ps | 50.5 ps | 721.3 ps | 6.5 ps | pass | `fill_race` pass |
 
 The top-level tests run on the project's own models of the ASAP7 sequential
 cells (`syn/gates/asap7_seq_cells.v`), because Verilator 5.052 does not
@@ -376,7 +377,7 @@ Missed targets and tests that fail:
   (Synthesis). The connection check between units was last run with the
   slice's report of `1c5305f` (-105.6 ps), before the kept-entry count, the
   write-back buffer's mask searches and the replay head's kinds.
-- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 31 are routed
+- `make pnr` fails. Of the 45 blocks of `syn/pnr/blocks.txt`, 32 are routed
   with the clock uncertainty of the SDC from RTL unchanged in the released
   tree and pass every check at both corners and the reset check from X
   (Measured results). `rvm_l1_shared_ctrl_block` and
@@ -390,11 +391,11 @@ Missed targets and tests that fail:
   after 5.8 ps at global routing, on a path from an input through a hold
   buffer to an output). Layouts of earlier rounds, made without the
   uncertainty or of RTL changed since, are not counted. The others:
-  - `rvm_l2_mshr_table_block`, `rvm_l2_mshr_fill_block` and
-    `rvm_l2_wbuf_block` changed with the bounded waits of the miss path and
-    the write-back buffer's search wrap, and have not been routed with the
-    released RTL. The fill unit's and the write-back buffer's runs were
-    killed for memory in their detailed routes, which is not an attempt.
+  - `rvm_l2_mshr_fill_block` and `rvm_l2_wbuf_block` changed with the
+    bounded waits of the miss path and the write-back buffer's search wrap,
+    and have not been routed with the released RTL. The fill unit's and the
+    write-back buffer's runs were killed for memory in their detailed
+    routes, which is not an attempt.
   - `rvm_l1_hold_block` misses after two attempts. At 30% utilization with a
     4 µm halo the macro placer found no placement of its 28 macros
     (MPL-0040). At 20% it routed with no DRC violation, but 529 cells in a
