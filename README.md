@@ -462,6 +462,11 @@ Missed targets and tests that fail:
   lost acknowledged stores in 7 of 35 attempts, which the test does not
   excuse. The case is tested by `make test-l2` (lock drop phase). Listed in
   `dv/tests/known_failures.txt`.
+- The gate-level top-level check runs one test per block, often a short
+  directed one: `fill_race` checks 9 responses in 614 cycles with the routed
+  MSHR table in place, and `shared_banks` 104 responses with the shared bank
+  plan. Only the blocks checked with `random` (issue stage, decision unit)
+  see thousands of responses.
 - Blocks laid out at reduced sizes, and `rvm_l2_line_buffer_block`, whose
   unit is instantiated at two sizes, cannot replace their unit in the two-SM
   model, so they have no top-level test with their netlist in place.
