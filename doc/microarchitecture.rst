@@ -2180,16 +2180,14 @@ Crossbar
    Timing).
 
 L2 slice
-   ``rvm_l2_slice`` meets the clock by 29.5 ps (``make synth-rvm_l2_slice``,
-   474,182 cells). Its worst path runs from the issue stage's pass kind
+   The worst path of ``rvm_l2_slice`` runs from the issue stage's pass kind
    through the update unit's choice of the pass's line, the write-back
    buffer's line lookup and the request decision into the lock table's
    allocation of a new sector lock. That choice of the line drives 58 loads.
-   The scrubber's next position once ended this path at -106.7 ps, because the
-   update stage's retry decision and the lock table's drop of a correction
-   both decide whether the scrubber moves on. A pass that reads no data now
-   moves it on a cycle after its update, and the next position waits ready in
-   a register (Patrol scrubber).
+   A pass that reads no data moves the scrubber on a cycle after its update,
+   and the next position waits in a register, so neither the update stage's
+   retry decision nor the lock table's drop of a correction reaches the
+   scrubber's position in the same cycle (Patrol scrubber).
 
    The update stage is kept short by the choices described with the slice (L2
    slice, Update stage timing, Tag ECC, Write-back buffer command and Late

@@ -191,8 +191,7 @@ with OpenSTA at the slow corner (RVT SS libraries, 2,778 ps, a quarter period
 of delay on every port, a setup uncertainty of 277.8 ps, no wires). It then
 times every connection between units from the units' port slacks
 (`doc/microarchitecture.rst`, Synthesis). Every figure below is of the
-released RTL, from one plain `make synth` of every unit at commit `4addb98`
-(`rvm_l2_slice` at 474,185 cells with its macros).
+released RTL, from one plain `make synth` of every unit at commit `4addb98`.
 
 | unit | cells (macros apart) | macros | worst setup slack | total negative slack | worst path |
 |---|---|---|---|---|---|
@@ -282,10 +281,11 @@ the period jitter of the clock source, 30 ps for the skew between the clock
 trees of two blocks, which the port timing leaves out, and 20 ps for the
 difference between the router's parasitics and sign-off extraction. The hold
 figure is the same 30 ps of skew between blocks, because a short path from a
-neighbour's flop fails at the fast corner. The flow repairs hold with 10 ps in
-hand above it (20 ps for `rvm_l2_result_block` and 25 ps for
-`rvm_l2_tag_block`). Layouts made before the SDC had an uncertainty no longer count,
-so each block is laid out again from the RTL, and no ECO was made.
+neighbour's flop fails at the fast corner. The flow repairs hold with a margin
+above it, 10 ps for most blocks and more for the five named in
+`doc/microarchitecture.rst` (Layout). Layouts made before the SDC had an
+uncertainty no longer count, so each block is laid out again from the RTL, and
+no ECO was made.
 
 Routed with this SDC (`make pnr-layout` and `syn/pnr/check.py`, slacks after
 routing with extracted parasitics and the uncertainty; reset from X with a
